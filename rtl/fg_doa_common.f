@@ -1,0 +1,32 @@
+pkg/fg_pkg.sv
+if/fg_snap_if.sv
+if/fg_take_if.sv
+if/fg_vec_if.sv
+if/fg_ctx_if.sv
+if/fg_mat_if.sv
+if/fg_eig_if.sv
+if/fg_sub_if.sv
+if/fg_point_if.sv
+if/fg_steer_if.sv
+if/fg_pval_if.sv
+if/fg_cmpl_if.sv
+if/fg_slot_if.sv
+if/fg_push_if.sv
+if/fg_time_if.sv
+if/fg_cfg_if.sv
+if/fg_stat_if.sv
+if/fg_axil_if.sv
+if/fg_axi_wr_if.sv
+common/fg_ram_1r1w.sv
+ingest/fg_ingest.sv
+dwell/fg_dwell.sv
+rvt/fg_rvt.sv
+cov/fg_cov.sv
+jacobi/fg_jacobi.sv
+rank/fg_rank.sv
+steer/fg_steer.sv
+spec/fg_spec.sv
+valley/fg_valley.sv
+dma/fg_dma.sv
+csr/fg_csr.sv
+top/fg_doa.sv

@@ -1,0 +1,2 @@
+-F fg_doa_common.f
+top/fg_doa_large.sv

@@ -1,0 +1,187 @@
+// Shared widths, limits and record types of the direction finder.
+package fg_pkg;
+
+  // BUILD LIMITS
+  localparam int unsigned N_MAX = 16;  // elements, large build
+  localparam int unsigned K_MAX = N_MAX / 2;
+  localparam int unsigned M_LIMIT = 6;  // sources, large build
+  localparam int unsigned PROFILES = 4;
+  localparam int unsigned PROFILE_W = 2;
+  localparam int unsigned QUEUE_DEPTH = 16;
+  localparam int unsigned SLOTS = 32;
+  localparam int unsigned SLOT_W = 5;
+
+  // SAMPLE AND ARITHMETIC WIDTHS
+  localparam int unsigned SAMPLE_W = 16;
+  localparam int unsigned COEF_W = 18;
+  localparam int unsigned COEF_FRAC = 16;
+  localparam int unsigned Y_W = 18;
+  localparam int unsigned ACC_W = 50;
+  localparam int unsigned MANT_W = 24;
+  localparam int unsigned EXP_W = 6;
+  localparam int unsigned JAC_W = 32;  // Jacobi storage word
+  localparam int unsigned JAC_FRAC = 4;  // guard bits below the mantissa LSB
+  localparam int unsigned EIG_W = 32;
+  localparam int unsigned EVEC_W = 24;  // eigenvector read port of the Jacobi unit
+  localparam int unsigned EVEC_FRAC = 22;
+  localparam int unsigned VEC_W = 18;  // subspace columns, steering terms
+  localparam int unsigned VEC_FRAC = 17;
+  localparam int unsigned RECIP_W = 32;  // reciprocal of det G, mantissa
+  localparam int unsigned RECIP_SHIFT_W = 6;
+  localparam int unsigned PCODE_W = 32;  // spectrum code
+  localparam int unsigned ANGLE_W = 16;  // 0.01 degree
+  localparam int unsigned TIME_W = 64;  // snapshots
+  localparam int unsigned LEN_W = 17;  // 64 to 65,536 snapshots
+  localparam int unsigned DECIM_W = 9;  // 1 to 256
+  localparam int unsigned RHO_W = 16;  // wavelengths, unsigned
+  localparam int unsigned RHO_FRAC = 12;
+  localparam int unsigned SWEEP_W = 4;
+  localparam int unsigned SRC_W = 3;  // source count field, 0 is automatic
+  localparam int unsigned DIM_W = 4;  // subspace dimension r
+  localparam int unsigned SEQ_W = 32;
+  localparam int unsigned ID_W = 16;
+  localparam int unsigned THRESH_W = 16;  // automatic-count multiple, 8 fraction bits
+  localparam int unsigned FLOOR_W = 32;
+  localparam int unsigned DEAD_W = 16;
+  localparam int unsigned META_W = 16;  // search point tag, opaque to steer and spec
+
+  // GRID LIMITS
+  localparam int unsigned AZ_COUNT_W = 10;  // up to 1,023 coarse columns
+  localparam int unsigned EL_COUNT_W = 7;  // up to 127 coarse rows
+  localparam int unsigned EL_ROWS_MAX = 64;  // line buffer depth
+  localparam int unsigned WIN_W = 7;  // window size, odd, up to 127
+  localparam int unsigned FULL_CIRCLE = 36000;
+
+  // BUS WIDTHS
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXIL_ADDR_W = 12;
+  localparam int unsigned AXIL_DATA_W = 32;
+  localparam int unsigned RECORD_BYTES = 256;  // ring slot pitch
+
+  // RECORD FLAGS
+  localparam int unsigned FLAG_W = 16;
+  localparam int unsigned FLAG_LATE = 0;
+  localparam int unsigned FLAG_OVERRUN = 1;
+  localparam int unsigned FLAG_GAP = 2;
+  localparam int unsigned FLAG_OVERRANGE = 3;
+  localparam int unsigned FLAG_TIME_LOAD = 4;
+  localparam int unsigned FLAG_RATE = 5;
+  localparam int unsigned FLAG_DEAD = 6;
+  localparam int unsigned FLAG_ZERO = 7;
+  localparam int unsigned FLAG_DUMP_CUT = 8;
+  localparam int unsigned FLAG_DETG_LOW = 9;
+  localparam int unsigned FLAG_NOISE_FORM = 10;
+
+  // DESCRIPTOR
+  typedef struct packed {
+    logic [ID_W-1:0]      dwell_id;
+    logic                 dump;
+    logic [SWEEP_W-1:0]   sweeps;
+    logic [SRC_W-1:0]     sources;
+    logic [PROFILE_W-1:0] profile;
+    logic [RHO_W-1:0]     rho;
+    logic [DECIM_W-1:0]   decim;
+    logic [LEN_W-1:0]     snapshots;
+    logic [TIME_W-1:0]    start_time;
+  } desc_t;
+
+  // GRID PROFILE
+  typedef struct packed {
+    logic                  full_circle;  // az_step * az_count == 36000
+    logic [WIN_W-1:0]      fine_size;
+    logic [ANGLE_W-1:0]    fine_step;
+    logic [WIN_W-1:0]      mid_size;  // 0 skips the middle pass
+    logic [ANGLE_W-1:0]    mid_step;
+    logic [EL_COUNT_W-1:0] el_count;
+    logic [ANGLE_W-1:0]    el_step;
+    logic [ANGLE_W-1:0]    el_start;
+    logic [AZ_COUNT_W-1:0] az_count;
+    logic [ANGLE_W-1:0]    az_step;
+    logic [ANGLE_W-1:0]    az_start;
+  } grid_t;
+
+  // THRESHOLDS AND FLOORS
+  typedef struct packed {
+    logic                 count_rule;  // 1 counts sources against the N-Mmax noise mean
+    logic [FLOOR_W-1:0]   depth_thresh;  // spectrum code below which a valley is a source
+    logic [DEAD_W-1:0]    dead_floor;
+    logic [FLOOR_W-1:0]   signal_floor;
+    logic [FLOOR_W-1:0]   noise_floor;
+    logic [THRESH_W-1:0]  auto_thresh;
+  } thresh_t;
+
+  // DWELL CONTEXT, CAPTURED AT START AND CARRIED TO THE RECORD
+  typedef struct packed {
+    logic [31:0]                      end_cycle;  // cycle count when the last snapshot was on the port
+    logic [FLAG_W-1:0]                flags;
+    logic [TIME_W-1:0]                end_time;
+    logic [K_MAX-1:0][ANGLE_W-1:0]    alpha;
+    thresh_t                          thresh;
+    grid_t                            grid;
+    desc_t                            desc;
+    logic [SEQ_W-1:0]                 seq;
+  } ctx_t;
+
+  // RECORD CONTENT
+  typedef struct packed {
+    logic [31:0]                     end_cycle;  // not written out, feeds the latency register
+    logic [N_MAX-1:0][EIG_W-1:0]     eig;  // descending
+    logic [M_LIMIT-1:0][PCODE_W-1:0] depth;
+    logic [M_LIMIT-1:0][ANGLE_W-1:0] el;
+    logic [M_LIMIT-1:0][ANGLE_W-1:0] az;
+    logic [TIME_W-1:0]               end_time;
+    logic [TIME_W-1:0]               start_time;
+    logic [LEN_W-1:0]                snapshots;
+    logic [EXP_W-1:0]                exponent;
+    logic [DIM_W-1:0]                dim;
+    logic [DIM_W-1:0]                sources;
+    logic [FLAG_W-1:0]               flags;
+    logic [ID_W-1:0]                 dwell_id;
+    logic [SEQ_W-1:0]                seq;
+  } record_t;
+
+  // CONFIGURATION SET APPLIED AT DWELL START
+  typedef struct packed {
+    logic [N_MAX-1:0][1:0][COEF_W-1:0] cal;  // [n][0] real, [n][1] imaginary
+    logic [K_MAX-1:0][ANGLE_W-1:0]     alpha;
+    thresh_t                           thresh;
+    grid_t [PROFILES-1:0]              grid;
+  } dwell_cfg_t;
+
+  // COMPLETION KINDS
+  typedef enum logic [1:0] {
+    CMPL_RESULT  = 2'd0,
+    CMPL_LATE    = 2'd1,
+    CMPL_OVERRUN = 2'd2
+  } cmpl_kind_e;
+
+  // PUSH RESPONSE
+  typedef enum logic [2:0] {
+    PUSH_OK        = 3'd0,
+    PUSH_FULL      = 3'd1,
+    PUSH_NO_SLOT   = 3'd2,
+    PUSH_RANGE     = 3'd3
+  } push_resp_e;
+
+  // Number of 128-bit beats in a record of a build.
+  function automatic int unsigned record_beats(input int unsigned n, input int unsigned m);
+    return 2 + (m + 1) / 2 + (n + 3) / 4;
+  endfunction
+
+  // Record of a dwell that never reached the search, from its context.
+  function automatic record_t error_record(input ctx_t ctx, input logic [FLAG_W-1:0] flags);
+    record_t record;
+    record            = '0;
+    record.seq        = ctx.seq;
+    record.dwell_id   = ctx.desc.dwell_id;
+    record.flags      = ctx.flags | flags;
+    record.snapshots  = ctx.desc.snapshots;
+    record.start_time = ctx.desc.start_time;
+    record.end_time   = ctx.end_time;
+    record.end_cycle  = ctx.end_cycle;
+    return record;
+  endfunction
+
+endpackage
