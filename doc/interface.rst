@@ -1,0 +1,883 @@
+Filigree-DOA interface specification
+====================================
+
+Filigree-DOA locates up to six emitters (three in the small build) in azimuth
+and elevation from the snapshots of a centrosymmetric circular array of dipoles.
+It estimates with real-valued polarization MUSIC over a fixed-point Jacobi
+eigendecomposition and writes one record per dwell to a ring in memory. This
+note specifies what is seen at the ports and registers, and the arithmetic that
+a reference model must reproduce. Unit internals are in ``doc/units``.
+
+The algorithm follows "FPGA Implementation of DOA Estimation Method Based on
+Polarization Sensitive Array" (sections 2 and 3). Where that paper is ambiguous
+this note decides.
+
+Builds
+------
+
+One RTL serves two builds, selected by the parameters of ``fg_doa``. The
+wrappers ``fg_doa_small`` and ``fg_doa_large`` fix them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - small
+     - large
+   * - elements ``N`` (``K = N/2`` centrosymmetric pairs)
+     - 10
+     - 16
+   * - maximum sources ``M_MAX``
+     - 3
+     - 6
+   * - covariance MACs ``COV_MACS``
+     - 14
+     - 34
+   * - clocks per grid point ``SPEC_II``
+     - 2
+     - 1
+   * - record beats ``B``
+     - 7
+     - 9
+
+There is one clock, ``clk_i`` (600 MHz in the reference flow), and one
+synchronous active-low reset, ``rst_ni``. Every port is in this domain.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_axis_tvalid_i``
+     - in
+     - 1
+     - snapshot beat valid; there is no ``tready``
+   * - ``s_axis_tdata_i``
+     - in
+     - 32N
+     - channel ``n`` in bits ``[32n+31:32n]``: I in the low half, Q in the high half, both signed
+   * - ``s_axis_tuser_i``
+     - in
+     - 2
+     - bit 0 gap, bit 1 overrange, reported by the downconverter for this beat
+   * - ``pps_i``
+     - in
+     - 1
+     - single-clock pulse that loads the armed pending time
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, 12-bit address, 32-bit data: ``awvalid awready awaddr wvalid wready wdata wstrb bvalid bready bresp arvalid arready araddr rvalid rready rdata rresp``
+   * - ``m_axi_*``
+     - 
+     - 
+     - AXI4 write master, 40-bit address, 128-bit data: ``awvalid awready awaddr awlen awsize awburst awcache awprot wvalid wready wdata wstrb wlast bvalid bready bresp``
+   * - ``irq_o``
+     - out
+     - 1
+     - level, ``|(IRQ_STATUS & IRQ_ENABLE)``
+   * - ``res_strobe_o``
+     - out
+     - 1
+     - one-clock pulse when a record commits
+   * - ``res_dwell_id_o``
+     - out
+     - 16
+     - dwell ID of the committing record, valid with the strobe
+   * - ``res_error_o``
+     - out
+     - 1
+     - the committing record is a late or overrun record
+
+The master uses no ID signals. All writes carry ID 0, so responses return in
+issue order. The master has no read channels.
+
+Normal operation
+----------------
+
+Software programs the grid profiles, the pointing angles and the thresholds,
+writes ``CFG_COMMIT``, sets up the ring and sets ``CTRL.RING_EN``. It then
+pushes dwell descriptors. A descriptor names its first snapshot by timestamp.
+The block starts the dwell on exactly that snapshot, accumulates the
+covariance over the dwell's snapshots, and hands it to the eigen stage (stage
+A) and then to the search stage (stage B). Each stage has a fixed duration that
+depends only on configuration, so the record commits a fixed number of clocks
+after the dwell's last snapshot. Records are written to the ring in dwell
+order, and software frees them by advancing ``RING_TAIL``.
+
+Snapshot input
+~~~~~~~~~~~~~~
+
+A beat is accepted when at least four clocks have passed since the previous
+accepted beat. The first beat after reset is always accepted. A beat that comes
+sooner is dropped. It is not a snapshot, takes no timestamp, increments
+``CNT_RATE_DROP``, sets ``ERROR.RATE`` and ``IRQ_STATUS.RATE``, and sets the
+rate flag of the dwell that is running, if any.
+
+The time counter holds the timestamp of the next accepted beat. It starts at 0
+after reset and increments on every accepted beat. Timestamps are counted in
+snapshots.
+
+``PPS_TIME`` holds a pending time. Writing ``PPS_ARM.ARM`` arms it and writing
+``PPS_ARM.DISARM`` disarms it. A ``pps_i`` pulse while armed loads the counter
+and disarms. If a beat is accepted in the same clock, that beat carries the
+pending time and the counter becomes pending + 1. Otherwise the counter becomes
+the pending time. A ``pps_i`` pulse while not armed has no effect. A running
+dwell keeps counting its snapshots across a load, reports the true timestamp of
+its last snapshot and gets the time-load flag.
+
+Descriptors
+~~~~~~~~~~~
+
+A descriptor is staged in ``DESC_*`` and pushed by a write to ``DESC_PUSH``.
+The staging registers keep their values, so a series of similar dwells needs
+only the changed fields and a push.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - range
+     - meaning
+   * - start time
+     - 64 bits
+     - timestamp of the dwell's first snapshot
+   * - snapshots ``L``
+     - 64 to 65,536
+     - snapshots the dwell takes
+   * - decimation ``D``
+     - 1 to 256
+     - the dwell takes every ``D``-th accepted beat from its first
+   * - radius ``rho``
+     - unsigned, 4 integer and 12 fraction bits
+     - array radius in wavelengths
+   * - profile
+     - 0 to 3
+     - grid profile; it must be defined (``AZ_COUNT >= 1``, ``1 <= EL_COUNT <= 64``, ``FINE_SIZE`` odd and at least 3)
+   * - sources
+     - 0 to ``M_MAX``
+     - 0 is automatic, otherwise the fixed source count
+   * - sweeps
+     - 2 to 8
+     - Jacobi sweeps
+   * - dump
+     - 0 or 1
+     - request the coarse-spectrum dump (not built yet, see the known issues)
+   * - dwell ID
+     - 16 bits
+     - software's tag, returned on ``res_dwell_id_o`` and in the record
+
+A push is refused, and enters nothing, when the queue already holds 16
+descriptors (response full), when all 32 record slots are reserved (no slot), or
+when a field is out of range (range). A refused push increments
+``CNT_PUSH_REFUSED`` and sets the matching ``ERROR`` bit and
+``IRQ_STATUS.PUSH``. An accepted push reserves the next sequence number and its
+record slot. ``DESC_PUSH`` reads back the response of the last push, and
+``PUSH_SEQ`` the sequence number of the last accepted one. The response is
+readable from the clock after the write response.
+
+Start and late rejection
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every queued descriptor is compared with the time counter in every clock. A
+descriptor whose start time is below the counter can no longer start on time
+and is late. Late descriptors ahead of the first on-time descriptor are removed
+together, within the same clock, and complete as late records, so a run of late
+descriptors never delays an on-time start behind them. A descriptor whose start
+time falls inside a running dwell becomes late as the counter passes it. When
+no dwell is running and the head's start time equals the stamp of an accepted
+beat, the dwell starts on that beat. The next dwell can start on the beat right
+after the previous dwell's last.
+
+At its start a dwell captures its descriptor, its grid profile, the pointing
+angles, the thresholds and the floors, and the calibration. Register writes
+never affect a dwell that has started.
+
+Configuration sets
+~~~~~~~~~~~~~~~~~~
+
+The calibration coefficients, pointing angles, grid profiles, thresholds and
+floors are written into a working set. A write of ``CFG_COMMIT`` copies the
+whole working set into a pending set and arms it. The next dwell start applies
+the pending set in full and disarms it. A dwell therefore uses one complete set,
+old or new, even when software updates the set while dwells run back to back.
+Registers of the working set read back the working value.
+
+Record path
+~~~~~~~~~~~
+
+Every accepted descriptor completes its slot exactly once, as a result, a late
+record or an overrun record. Slots commit in sequence order, at most one per
+clock. A commit pulses ``res_strobe_o`` with the dwell ID and the error
+qualifier. A result commits in the clock it completes.
+
+A committed record is written to ring index ``seq mod 2^RING_LOG2_SIZE`` at
+``RING_BASE + index * 256`` as one INCR burst of ``B`` beats of 16 bytes. Its
+address phase is issued only while ``CTRL.RING_EN`` is set and
+``seq - RING_TAIL < 2^RING_LOG2_SIZE``, so an unread record is never
+overwritten. The record retires when its write response arrives, which advances
+``RING_HEAD`` and frees its slot. While the ring is full, committed records are
+held in the record buffer, and up to 16 queued descriptors and four dwells in
+flight are never lost.
+
+A write response of SLVERR or DECERR still retires the record. The first such
+response while ``ERROR.BUS`` is clear captures its address and dwell ID in
+``BUS_ERR_*``. Every one increments ``CNT_BUS_ERR`` and sets ``ERROR.BUS`` and
+``IRQ_STATUS.BUS``.
+
+Register map
+------------
+
+Registers are 32 bits at byte addresses. Byte strobes are honoured. A read or
+write of an address not in the table gets SLVERR, and a write of a read-only
+register is ignored with OKAY. Fields not listed read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``BUILD``
+     - RO
+     - build
+     - ``[7:0]`` N, ``[11:8]`` M_MAX, ``[31:16]`` 0x4647
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - ``[0]`` RING_EN
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - ``[0]`` dwell running, ``[1]`` stage A busy, ``[2]`` stage B busy, ``[3]`` PPS armed, ``[4]`` configuration set pending
+   * - 0x00C
+     - ``ERROR``
+     - W1C
+     - 0
+     - ``[0]`` PUSH_FULL, ``[1]`` PUSH_NO_SLOT, ``[2]`` PUSH_RANGE, ``[3]`` LATE, ``[4]`` OVERRUN, ``[5]`` BUS, ``[6]`` RATE
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - ``[0]`` RECORD (a record retired), ``[1]`` LATE, ``[2]`` OVERRUN, ``[3]`` BUS, ``[4]`` PUSH (a push was refused), ``[5]`` RATE
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x018
+     - ``LATENCY``
+     - RO
+     - 0
+     - clocks from the last snapshot's beat on ``s_axis`` to ``res_strobe_o`` of the most recent result
+   * - 0x020
+     - ``DESC_START_LO``
+     - RW
+     - 0
+     - start time ``[31:0]``
+   * - 0x024
+     - ``DESC_START_HI``
+     - RW
+     - 0
+     - start time ``[63:32]``
+   * - 0x028
+     - ``DESC_SNAPSHOTS``
+     - RW
+     - 0
+     - ``[16:0]`` L
+   * - 0x02C
+     - ``DESC_DECIM``
+     - RW
+     - 0
+     - ``[8:0]`` D
+   * - 0x030
+     - ``DESC_RHO``
+     - RW
+     - 0
+     - ``[15:0]`` rho
+   * - 0x034
+     - ``DESC_MODE``
+     - RW
+     - 0
+     - ``[1:0]`` profile, ``[6:4]`` sources, ``[11:8]`` sweeps, ``[16]`` dump
+   * - 0x038
+     - ``DESC_ID``
+     - RW
+     - 0
+     - ``[15:0]`` dwell ID
+   * - 0x03C
+     - ``DESC_PUSH``
+     - WO, RO
+     - 0
+     - write: push the staged descriptor; read: ``[2:0]`` last response (0 accepted, 1 full, 2 no slot, 3 range), ``[8]`` a push has completed since reset
+   * - 0x040
+     - ``PUSH_SEQ``
+     - RO
+     - 0
+     - sequence number of the last accepted push
+   * - 0x044
+     - ``LEVELS``
+     - RO
+     - 0x200000
+     - ``[4:0]`` descriptors queued, ``[21:16]`` free record slots
+   * - 0x050
+     - ``TIME_LO``
+     - RO
+     - 0
+     - time counter ``[31:0]``; the read latches ``[63:32]`` of the same value into ``TIME_HI``
+   * - 0x054
+     - ``TIME_HI``
+     - RO
+     - 0
+     - upper half latched by the last ``TIME_LO`` read
+   * - 0x058
+     - ``PPS_TIME_LO``
+     - RW
+     - 0
+     - pending time ``[31:0]``
+   * - 0x05C
+     - ``PPS_TIME_HI``
+     - RW
+     - 0
+     - pending time ``[63:32]``
+   * - 0x060
+     - ``PPS_ARM``
+     - RW
+     - 0
+     - write: ``[0]`` arm, ``[1]`` disarm; read: ``[0]`` armed
+   * - 0x070
+     - ``AUTO_THRESH``
+     - RW, set
+     - 0x0400
+     - ``[15:0]`` multiple of the noise mean, 8 fraction bits
+   * - 0x074
+     - ``NOISE_FLOOR``
+     - RW, set
+     - 1
+     - floor of the noise mean, in eigenvalue field units
+   * - 0x078
+     - ``SIGNAL_FLOOR``
+     - RW, set
+     - 1
+     - floor of the largest diagonal per snapshot, in y units squared
+   * - 0x07C
+     - ``DEAD_FLOOR``
+     - RW, set
+     - 0
+     - ``[15:0]`` a channel whose ``max(|I|,|Q|)`` never exceeds this over a dwell is dead
+   * - 0x080
+     - ``DEPTH_THRESH``
+     - RW, set
+     - 0x01000000
+     - spectrum code below which a valley counts as a source in automatic mode
+   * - 0x084
+     - ``COUNT_RULE``
+     - RW, set
+     - 0
+     - ``[0]`` 1 limits the source count against the mean of the ``N - M_MAX`` smallest eigenvalues
+   * - 0x088
+     - ``CFG_COMMIT``
+     - RW
+     - 0
+     - write ``[0]`` = 1: arm the working set; read ``[0]``: a set is pending
+   * - 0x090
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - ring base ``[31:8]`` in ``[31:8]``; ``[7:0]`` read as zero
+   * - 0x094
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - ``[7:0]`` ring base ``[39:32]``
+   * - 0x098
+     - ``RING_LOG2_SIZE``
+     - RW
+     - 0
+     - ``[4:0]`` log2 of the ring size in records, 0 to 16
+   * - 0x09C
+     - ``RING_HEAD``
+     - RO
+     - 0
+     - sequence number of the next record to retire
+   * - 0x0A0
+     - ``RING_TAIL``
+     - RW
+     - 0
+     - sequence number of the oldest record software has not freed
+   * - 0x0A4
+     - ``RING_ISSUE``
+     - RO
+     - 0
+     - sequence number of the next record to be issued
+   * - 0x0A8
+     - ``DUMP_BASE_LO``
+     - RW
+     - 0
+     - dump base ``[31:12]`` in ``[31:12]``
+   * - 0x0AC
+     - ``DUMP_BASE_HI``
+     - RW
+     - 0
+     - ``[7:0]`` dump base ``[39:32]``
+   * - 0x0B0
+     - ``DUMP_STRIDE``
+     - RW
+     - 0
+     - bytes between dump slots, a multiple of 4,096
+   * - 0x0C0
+     - ``BUS_ERR_ADDR_LO``
+     - RO
+     - 0
+     - captured burst address ``[31:0]``
+   * - 0x0C4
+     - ``BUS_ERR_ADDR_HI``
+     - RO
+     - 0
+     - ``[7:0]`` captured burst address ``[39:32]``
+   * - 0x0C8
+     - ``BUS_ERR_INFO``
+     - RO
+     - 0
+     - ``[15:0]`` dwell ID, ``[17:16]`` response
+   * - 0x0D0
+     - ``CNT_PUSH_REFUSED``
+     - RC
+     - 0
+     - refused pushes
+   * - 0x0D4
+     - ``CNT_LATE``
+     - RC
+     - 0
+     - late records
+   * - 0x0D8
+     - ``CNT_OVERRUN``
+     - RC
+     - 0
+     - overrun records
+   * - 0x0DC
+     - ``CNT_RATE_DROP``
+     - RC
+     - 0
+     - dropped beats
+   * - 0x0E0
+     - ``CNT_RECORDS``
+     - RC
+     - 0
+     - committed records
+   * - 0x0E4
+     - ``CNT_BUS_ERR``
+     - RC
+     - 0
+     - error responses
+   * - 0x100 + 0x20p
+     - ``AZ_START[p]``
+     - RW, set
+     - 0
+     - ``[15:0]`` first coarse azimuth
+   * - 0x104 + 0x20p
+     - ``AZ_STEP[p]``
+     - RW, set
+     - 0
+     - ``[15:0]`` coarse azimuth step
+   * - 0x108 + 0x20p
+     - ``AZ_COUNT[p]``
+     - RW, set
+     - 0
+     - ``[9:0]`` coarse azimuth columns
+   * - 0x10C + 0x20p
+     - ``EL_START[p]``
+     - RW, set
+     - 0
+     - ``[15:0]`` first coarse elevation
+   * - 0x110 + 0x20p
+     - ``EL_STEP[p]``
+     - RW, set
+     - 0
+     - ``[15:0]`` coarse elevation step
+   * - 0x114 + 0x20p
+     - ``EL_COUNT[p]``
+     - RW, set
+     - 0
+     - ``[6:0]`` coarse elevation rows, at most 64
+   * - 0x118 + 0x20p
+     - ``FINE[p]``
+     - RW, set
+     - 0
+     - ``[15:0]`` fine step, ``[22:16]`` fine window size (odd)
+   * - 0x11C + 0x20p
+     - ``MID[p]``
+     - RW, set
+     - 0
+     - ``[15:0]`` middle step, ``[22:16]`` middle window size (0 skips the middle pass)
+   * - 0x200 + 4k
+     - ``ALPHA[k]``
+     - RW, set
+     - 0
+     - ``[15:0]`` pointing angle of element ``k < K``
+   * - 0x300 + 8n
+     - ``CAL_RE[n]``
+     - RW, set
+     - 0x10000
+     - ``[17:0]`` real part of the calibration of channel ``n < N``
+   * - 0x304 + 8n
+     - ``CAL_IM[n]``
+     - RW, set
+     - 0
+     - ``[17:0]`` imaginary part
+
+Access ``RC`` reads the counter, and a write of any value clears it. Counters
+wrap at 2^32. "set" marks a register of the configuration set. Addresses of the
+elements beyond ``K`` or ``N`` in the small build are unmapped.
+
+Records
+-------
+
+A record is ``B`` beats of 128 bits, little-endian, with unused bits zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - ``[31:0]``
+     - sequence number
+   * - 0
+     - ``[47:32]``
+     - dwell ID
+   * - 0
+     - ``[63:48]``
+     - flags
+   * - 0
+     - ``[67:64]``
+     - source count ``M``
+   * - 0
+     - ``[71:68]``
+     - subspace dimension ``r``
+   * - 0
+     - ``[77:72]``
+     - covariance exponent ``e``
+   * - 0
+     - ``[96:80]``
+     - snapshots ``L``
+   * - 1
+     - ``[63:0]``
+     - start time, the stamp of the first snapshot
+   * - 1
+     - ``[127:64]``
+     - end time, the stamp of the last snapshot (0 in a late record)
+   * - ``2 + j/2``
+     - ``64(j%2)`` up
+     - source ``j < M_MAX``: ``[15:0]`` azimuth, ``[31:16]`` elevation, ``[63:32]`` spectrum code
+   * - ``2 + ceil(M_MAX/2) + k/4``
+     - ``32(k%4)`` up
+     - eigenvalue ``k < N``, descending, signed, 4 fraction bits at exponent ``e``
+
+Sources ``j < M`` are in ascending spectrum code, and the others are zero. An
+eigenvalue is ``field * 2^(e-4)`` in units of ``y`` squared summed over the
+dwell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flag bit
+     - name
+     - set when
+   * - 0
+     - late
+     - the dwell's start time passed before it could start
+   * - 1
+     - overrun
+     - a stage handoff found the next stage busy
+   * - 2
+     - gap
+     - a beat of the dwell had ``tuser[0]``
+   * - 3
+     - overrange
+     - a beat of the dwell had ``tuser[1]`` or saturated in calibration
+   * - 4
+     - time load
+     - the counter was loaded from PPS during the dwell
+   * - 5
+     - rate
+     - a beat was dropped for spacing during the dwell
+   * - 6
+     - dead
+     - a channel was dead for the whole dwell
+   * - 7
+     - zero
+     - the largest diagonal was below ``SIGNAL_FLOOR * L``
+   * - 8
+     - dump cut
+     - the spectrum dump was cut short or not written
+   * - 9
+     - det G low
+     - ``det G0 < 1/16`` for the pointing angles
+   * - 10
+     - noise form
+     - the spectrum used the noise subspace (``r > K``)
+
+Late and overrun records carry the sequence number, dwell ID, flags, ``L`` and
+the start time. An overrun record also carries the end time. Their other
+fields are zero. ``res_error_o`` is set for both.
+
+Arithmetic
+----------
+
+Angles
+~~~~~~
+
+Angles are unsigned 16-bit integers in units of 0.01 degree. Azimuth runs from
+0 to 35999, counterclockwise from the x axis, and elevation from 0 (the array
+plane) to 9000 (zenith). The grid steps of the requirements are exact in this
+unit.
+
+Array and signal model
+~~~~~~~~~~~~~~~~~~~~~~
+
+Element ``n`` sits at angle ``phi_n = 360 n / N`` degrees on a circle of radius
+``rho`` wavelengths, with a dipole pointing at ``alpha_n`` in the array plane.
+Element ``n + K`` is the mirror of element ``n`` and its dipole points opposite,
+``alpha_(n+K) = alpha_n + 180`` degrees. Software programs ``alpha_n`` for
+``n < K``. For an emitter at ``(az, el)`` the phase of element ``n`` is
+``psi_n = 2 pi rho cos(el) cos(az - phi_n)``, and the element's snapshot is
+``exp(-j psi_n) b_n^T E`` with ``b_n = [cos alpha_n, sin alpha_n]`` and ``E``
+the emitter's field in the array plane (the paper's equations 2 and 3).
+
+Real-valued transform and covariance
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For ``n < K``, ``y_n = Re x_n - Re x_(n+K)`` and
+``y_(K+n) = -(Im x_n + Im x_(n+K))``, signed 18-bit (the paper's equation 17).
+``y_(K+n)`` reaches +65,536 when both inputs are -32,768.
+
+The covariance is ``R = sum y y^T`` over the dwell's ``L`` snapshots, exact in
+signed 50 bits (the paper's equation 21, not divided by ``L``). Let ``d`` be the
+largest diagonal entry. The exponent ``e`` is the smallest integer ``e >= 0``
+for which ``round_e(d) <= 2^23 - 1``, where ``round_0(v) = v`` and
+``round_e(v) = floor((v + 2^(e-1)) / 2^e)`` for ``e > 0``. The mantissas are
+``m_ij = round_e(R_ij)``, signed 24-bit. Because ``|R_ij| <= d`` for a sum of
+outer products, no mantissa overflows. An all-zero matrix has ``e = 0``. The
+dwell is flagged zero when ``d < SIGNAL_FLOOR * L``.
+
+Eigendecomposition
+~~~~~~~~~~~~~~~~~~
+
+The Jacobi unit works on ``a_ij = 16 m_ij`` in signed 32 bits. Each rotation on
+a pair ``p < q`` applies ``A <- R^T A R`` and ``V <- V R``, where ``R`` is the
+identity except ``R_pp = R_qq = cos t``, ``R_pq = sin t``, ``R_qp = -sin t``.
+The angle zeroes the pair's off-diagonal element:
+``2t = atan(2 a_pq / (a_qq - a_pp))`` with ``|t| <= pi/4``. When
+``a_qq = a_pp`` the sign rule gives ``t = (pi/4) sign(a_pq)``, and ``t = 0``
+when ``a_pq = 0``. A sweep is ``N - 1`` steps of ``N/2`` disjoint pairs in the
+round-robin order of the paper's Table 1. The dwell's sweep count is fixed, with
+no early exit.
+
+The model is held to ``scipy.linalg.eigh`` of ``m``: every eigenvalue field,
+divided by 16, within ``2^-14`` of the largest eigenvalue. Six sweeps meet this
+in both builds; the accuracy run states which smaller counts do.
+
+Source count and subspace
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Eigenvalues are sorted in descending order by comparison counts, ties going to
+the lower original index. Let ``NN = N - 2 M_MAX`` (4 in both builds), ``S``
+the sum of the ``NN`` smallest eigenvalue fields and
+``S' = max(S, NN * NOISE_FLOOR)``. Then ``q`` is the number of eigenvalue
+fields ``lambda`` with ``256 NN lambda > AUTO_THRESH * S'``. With
+``COUNT_RULE = 1``, ``q_c`` is computed in the same way over the ``N - M_MAX``
+smallest; otherwise ``q_c = q``.
+
+The noise mean is taken over ``N - 2 M_MAX`` eigenvalues because every
+elliptically polarized emitter spans two real dimensions after the transform. A
+mean over ``N - M_MAX`` would include signal eigenvalues when ``M_MAX``
+elliptical emitters are present.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - limit of the source count
+     - subspace dimension ``r``
+   * - automatic (sources = 0)
+     - ``min(q_c, M_MAX)``
+     - ``min(q, 2 M_MAX)``
+   * - fixed count ``Mf``
+     - ``Mf``
+     - ``q`` clamped to ``[Mf, 2 Mf]``
+   * - zero or dead flag
+     - 0
+     - 0
+
+With ``r <= K`` the spectrum uses the ``r`` signal eigenvectors (signal form).
+With ``r > K`` it uses the ``N - r`` noise eigenvectors (noise form, flag 10).
+Each column ``v`` is scaled by ``1 - 2^-13`` so that rounding cannot make
+``G - H`` indefinite, and folded with the pointing angles into four signed
+18-bit values per element with 17 fraction bits:
+``v_n cos alpha_n``, ``v_n sin alpha_n``, ``v_(K+n) cos alpha_n``,
+``v_(K+n) sin alpha_n``.
+
+Spectrum
+~~~~~~~~
+
+The spectrum ratio ``det(D^T Pn D) / det(D^T D)`` does not change when ``D`` is
+multiplied on the right by an invertible 2x2 matrix. We therefore drop the
+paper's polarization factor (its equation 2) and use the ``N x 2`` matrix ``D``
+with row ``n`` equal to ``c_n b_n^T`` and row ``K + n`` equal to
+``s_n b_n^T``, where ``c_n = cos psi_n`` and ``s_n = sin psi_n`` (``n < K``).
+This gives the paper's spectrum wherever the paper's form is defined, and has no
+singularity at ``el = 0``. The model checks the equivalence.
+
+Per grid point, with ``c_n`` and ``s_n`` rounded to 17 fraction bits and ``X``
+the folded columns:
+
+* ``W = X^T D`` (``K x 2``), ``H = W^T W``;
+* ``G = sum_n (c_n^2 + s_n^2) b_n b_n^T`` from the same rounded values;
+* ``num = det(G - H)`` in the signal form or ``det(H)`` in the noise form,
+  clamped at 0;
+* ``P = num / det G0``, where ``G0 = sum_n b_n b_n^T`` is computed once per dwell;
+* spectrum code ``min(floor(P * 2^32), 2^32 - 1)``.
+
+The code is held to within ``2^-20 + 2^-10 P`` (as a fraction of 2^32) of a
+float64 evaluation with the same folded columns and exact ``c_n`` and ``s_n``.
+
+Search
+~~~~~~
+
+A grid profile gives a coarse grid of ``AZ_COUNT x EL_COUNT`` points. The grid
+is a full circle when ``AZ_STEP * AZ_COUNT = 36000``. The coarse pass runs
+azimuth-major with elevation fast.
+
+A point is a valley when its pair (code, key) is strictly smaller than that of
+each of its up to eight neighbours, with ``key = az_index * EL_COUNT +
+el_index``. A full-circle grid wraps in azimuth. Elevation edges, and the
+azimuth edges of a grid that is not a full circle, are one-sided. The lowest
+``M_MAX`` coarse valleys by (code, key) are kept.
+
+When ``MID_SIZE > 0``, a middle pass runs a ``MID_SIZE x MID_SIZE`` window at
+``MID_STEP`` around each of the ``M_MAX`` coarse entries, and the lowest point
+of each window by (code, az, el) becomes the centre of that entry's fine window.
+Otherwise the fine window is centred on the coarse valley. The middle pass
+catches emitters whose valley is skewed so far that a fine window centred on
+the coarse valley would not contain it (low elevation, linear polarization at
+45 degrees to the bearing).
+
+The fine pass runs exactly ``M_MAX`` windows of ``FINE_SIZE x FINE_SIZE`` points
+at ``FINE_STEP``, one per list entry, whether or not the entry holds a valley,
+so the duration never depends on the data. A window is shifted to stay inside
+the elevation range, and wraps in azimuth modulo 36000. Within a window the
+valley rule applies, and a point on a window edge is never a valley unless that
+edge is the elevation range's own edge. The fine valleys of the windows of real
+entries are merged into one list of the lowest ``M_MAX`` by (code, az, el),
+with duplicate coordinates removed, so two emitters inside one coarse cell can
+both be reported.
+
+In automatic mode ``M`` is the number of merged valleys whose code is below
+``DEPTH_THRESH``, at most the limit of the source count. With a fixed count,
+``M`` is the smaller of the limit and the number of merged valleys. A single
+circularly polarized emitter gives ``q = 2`` but only one valley below the depth
+threshold, so it is reported once.
+
+The model is held to: azimuth and elevation of each reported source within one
+fine step of the float64 model's estimate, the source count equal, and the
+spectrum codes within the spectrum bound.
+
+Latency
+-------
+
+The latency from the beat of a dwell's last snapshot on ``s_axis`` to
+``res_strobe_o`` of its result is
+
+``T = T_front + T_A(N, sweeps) + T_B(profile)``
+
+with the terms given in the table below for each build. ``LATENCY`` reads ``T``
+for the most recent result. No stage ever waits: a handoff that finds the next
+stage busy ends the dwell with an overrun record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - span
+     - clocks
+   * - ``T_front``
+     - last beat to the covariance handoff
+     - see ``doc/units/cov.rst``
+   * - ``T_A``
+     - handoff to stage B start
+     - see ``doc/units/jacobi.rst`` and ``doc/units/rank.rst``
+   * - ``T_B``
+     - stage B start to commit
+     - see ``doc/units/valley.rst``
+
+Events that meet
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - events in one clock
+     - outcome
+   * - ``pps_i`` and an accepted beat
+     - the beat carries the pending time, the counter becomes pending + 1
+   * - ``pps_i`` and a write of ``PPS_TIME``
+     - the load uses the value before the write
+   * - ``pps_i`` and a write of ``PPS_ARM``
+     - the pulse acts on the armed state before the write
+   * - a push and a removal from a full queue
+     - the push is refused: the queue is full as seen before that clock's removals
+   * - a push and the last free slot retiring
+     - the push sees the slot count before the retire
+   * - hardware set and W1C of one ``ERROR`` or ``IRQ_STATUS`` bit
+     - the bit stays set
+   * - a write of ``RING_TAIL`` and a retire
+     - both act; the issue check uses the new tail from the next clock
+   * - a ``TIME_LO`` read and a counter step
+     - both halves come from the value before the step
+   * - a write and a read of one register
+     - the read returns the value before the write
+   * - a counter read and its increment
+     - the read returns the value before the increment
+   * - ``CFG_COMMIT`` and a dwell start
+     - the dwell uses the set that was pending before the write; the new set waits for the next start
+
+Reset
+-----
+
+While ``rst_ni`` is low no port accepts a transfer: ``awready``, ``wready`` and
+``arready`` are low, ``bvalid`` and ``rvalid`` are low, snapshot beats and
+``pps_i`` are ignored, ``m_axi_awvalid`` and ``m_axi_wvalid`` are low,
+``irq_o`` and ``res_strobe_o`` are low. Reset returns every queue, counter,
+pointer, register and configuration set to its reset value and discards dwells
+in flight and unwritten records. The block has one clock domain, so this is
+the only reset. An AXI4-Lite access may start in the first clock after
+``rst_ni`` rises.
+
+Write master
+------------
+
+Every burst is INCR with ``awsize = 4`` (16 bytes), ``awlen = B - 1``,
+``awcache = 0b0011`` and ``awprot = 0``, and writes all strobes. Ring slots are
+256-byte aligned, so no burst crosses a 4 KB boundary. Up to four bursts may be
+outstanding. Write data follows the address order, and a burst's data is never
+sent before its address is issued.

@@ -1,0 +1,118 @@
+#!/usr/bin/env python3
+"""Run the testbench manifests and print one closing count."""
+import argparse
+import glob
+import os
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+
+def read_manifests(pattern):
+    tests = []
+    for path in sorted(glob.glob(os.path.join(ROOT, pattern), recursive=True)):
+        base = os.path.dirname(path)
+        with open(path) as handle:
+            for line in handle:
+                line = line.split('#', 1)[0].strip()
+                if not line:
+                    continue
+                fields = shlex.split(line)
+                name, top, filelist = fields[:3]
+                gen = None
+                plusargs = []
+                for word in fields[3:]:
+                    if word.startswith('gen='):
+                        gen = os.path.join(base, word[4:])
+                    else:
+                        plusargs.append(word)
+                tests.append(dict(name=name, top=top, filelist=os.path.join(base, filelist),
+                                  gen=gen, plusargs=plusargs))
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith('#'):
+                    name, _, reason = line.partition(' ')
+                    known[name] = reason.strip()
+    return known
+
+
+def run_one(test, sim, build_root, timeout):
+    work = os.path.join(build_root, test['name'])
+    os.makedirs(work, exist_ok=True)
+    log_path = os.path.join(work, 'sim.log')
+    with open(log_path, 'w') as log:
+        if test['gen']:
+            gen = subprocess.run([sys.executable, test['gen'], work], stdout=log,
+                                 stderr=subprocess.STDOUT, cwd=work, timeout=timeout)
+            if gen.returncode != 0:
+                return False, 'stimulus generator failed', log_path
+        cmd = shlex.split(sim) + ['-F', test['filelist'], '--top', test['top'],
+                                  '+work=' + work] + test['plusargs']
+        try:
+            proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                  cwd=work, timeout=timeout, text=True)
+        except subprocess.TimeoutExpired:
+            return False, 'wall-clock time-out', log_path
+        log.write(proc.stdout)
+    if proc.returncode != 0:
+        return False, 'simulator exit %d' % proc.returncode, log_path
+    if 'TEST PASSED' not in proc.stdout:
+        return False, 'no pass line', log_path
+    if 'TEST FAILED' in proc.stdout:
+        return False, 'fail line', log_path
+    return True, '', log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--manifests', default='dv/**/tests.txt')
+    parser.add_argument('--known', default=os.path.join(ROOT, 'dv', 'known_failures.txt'))
+    parser.add_argument('--build', default=os.path.join(ROOT, 'build', 'test'))
+    parser.add_argument('--timeout', type=int, default=1800)
+    parser.add_argument('--only', default='')
+    args = parser.parse_args()
+    sim = os.environ.get('SIM')
+    if not sim:
+        print('SIM is not set: no simulator command')
+        print('0 passed, 1 failed')
+        return 1
+    tests = read_manifests(args.manifests)
+    if args.only:
+        tests = [t for t in tests if args.only in t['name']]
+    known = read_known(args.known)
+    passed = failed = expected = 0
+    for test in tests:
+        start = time.time()
+        ok, why, log_path = run_one(test, sim, args.build, args.timeout)
+        took = time.time() - start
+        rel = os.path.relpath(log_path, ROOT)
+        if ok:
+            passed += 1
+            note = ' (listed as known failure, now passes)' if test['name'] in known else ''
+            print('PASS  %-40s %6.1fs%s' % (test['name'], took, note))
+        elif test['name'] in known:
+            expected += 1
+            print('KNOWN %-40s %6.1fs %s: %s (%s)' % (test['name'], took, why, known[test['name']], rel))
+        else:
+            failed += 1
+            print('FAIL  %-40s %6.1fs %s (%s)' % (test['name'], took, why, rel))
+    if not tests:
+        failed += 1
+        print('no tests found')
+    print('known failures: %d' % expected)
+    print('%d passed, %d failed' % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
