@@ -3,17 +3,19 @@
 import argparse
 import glob
 import os
+import re
 import shlex
 import subprocess
 import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILD_ERROR = re.compile(r'^\S+:\d+:(\d+:)? (error|%Error)', re.MULTILINE)
 
 
-def read_manifests(pattern):
+def read_manifests(pattern, root=ROOT):
     tests = []
-    for path in sorted(glob.glob(os.path.join(ROOT, pattern), recursive=True)):
+    for path in sorted(glob.glob(os.path.join(root, pattern), recursive=True)):
         base = os.path.dirname(path)
         with open(path) as handle:
             for line in handle:
@@ -56,8 +58,14 @@ def run_one(test, sim, build_root, timeout):
                                  stderr=subprocess.STDOUT, cwd=work, timeout=timeout)
             if gen.returncode != 0:
                 return False, 'stimulus generator failed', log_path
-        cmd = shlex.split(sim) + ['-F', test['filelist'], '--top', test['top'],
-                                  '+work=' + work] + test['plusargs']
+        if test['top'] == 'py':
+            cmd = [sys.executable, test['filelist'], work] + test['plusargs']
+        else:
+            words = shlex.split(sim)
+            if '{filelist}' not in sim:
+                words += ['-F', '{filelist}', '--top', '{top}']  # TEMPORARY_COMPAT
+            cmd = [word.format(filelist=test['filelist'], top=test['top'], work=work)
+                   for word in words] + ['+work=' + work] + test['plusargs']
         try:
             proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                   cwd=work, timeout=timeout, text=True)
@@ -65,7 +73,11 @@ def run_one(test, sim, build_root, timeout):
             return False, 'wall-clock time-out', log_path
         log.write(proc.stdout)
     if proc.returncode != 0:
+        if BUILD_ERROR.search(proc.stdout) and 'Time:' not in proc.stdout:
+            return False, 'build error', log_path
         return False, 'simulator exit %d' % proc.returncode, log_path
+    if test['top'] == 'py':
+        return True, '', log_path
     if 'TEST PASSED' not in proc.stdout:
         return False, 'no pass line', log_path
     if 'TEST FAILED' in proc.stdout:
@@ -83,7 +95,7 @@ def main():
     args = parser.parse_args()
     sim = os.environ.get('SIM')
     if not sim:
-        print('SIM is not set: no simulator command')
+        print('SIM is not set: no simulator command template')
         print('0 passed, 1 failed')
         return 1
     tests = read_manifests(args.manifests)

@@ -1,0 +1,41 @@
+BUILDS := small large
+BUILD_DIR := build
+PYTHON ?= python3
+
+include tools/tools.mk
+
+VERILATOR_LINT = verilator --lint-only -Wall --top-module fg_doa_$(1) \
+	rtl/lint/waivers.vlt -F rtl/fg_doa_$(1).f
+SLANG_LINT = slang --quiet --top fg_doa_$(1) -F rtl/fg_doa_$(1).f
+
+.PHONY: all lint elab test test-long mutants ci clean
+
+all: lint elab test
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint $$b: verilator"; $(call VERILATOR_LINT,$$b); \
+	  echo "lint $$b: slang"; $(call SLANG_LINT,$$b); \
+	done
+
+elab:
+	@set -e; mkdir -p $(BUILD_DIR)/elab; for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  (cd rtl && $(call elab_run,fg_doa_$$b,fg_doa_$$b.f)) > $(BUILD_DIR)/elab/$$b.log 2>&1 \
+	    || { cat $(BUILD_DIR)/elab/$$b.log; exit 1; }; \
+	  if grep -Eiq '^(error|warning)' $(BUILD_DIR)/elab/$$b.log; then cat $(BUILD_DIR)/elab/$$b.log; exit 1; fi; \
+	done
+
+test:
+	SIM='$(SIM)' $(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test
+
+test-long:
+	SIM='$(SIM)' $(PYTHON) dv/run_tests.py --manifests 'dv/**/tests_long.txt' --build $(BUILD_DIR)/test-long
+
+mutants:
+	SIM='$(SIM)' $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD_DIR)/mutants
+
+ci: lint elab mutants test
+
+clean:
+	rm -rf $(BUILD_DIR)
