@@ -1,60 +1,521 @@
-// Record buffer, ring pointers and AXI4 write master.
+// Record buffer, in-order commit and the AXI4 ring writer.
 module fg_dma
   import fg_pkg::*;
 #(
   parameter int unsigned N     = 16,
   parameter int unsigned M_MAX = 6
 ) (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
-  fg_slot_if.dst                         slot,
-  fg_cmpl_if.dst                         result,
-  fg_cmpl_if.dst                         late,
-  fg_cmpl_if.dst                         overrun_a,
-  fg_cmpl_if.dst                         overrun_b,
-  fg_cfg_if.reader                       cfg,
-  fg_axi_wr_if.master                    axi,
-  fg_stat_if.dma                         stat,
-  output logic                           res_strobe_o,
-  output logic        [fg_pkg::ID_W-1:0] res_dwell_id_o,
-  output logic                           res_error_o
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+         fg_slot_if.dst                         slot,
+         fg_cmpl_if.dst                         result,
+         fg_cmpl_if.dst                         late,
+         fg_cmpl_if.dst                         overrun_a,
+         fg_cmpl_if.dst                         overrun_b,
+         fg_cfg_if.reader                       cfg,
+         fg_axi_wr_if.master                    axi,
+         fg_stat_if.dma                         stat,
+  output logic                                  res_strobe_o,
+  output logic               [fg_pkg::ID_W-1:0] res_dwell_id_o,
+  output logic                                  res_error_o
 );
 
-  // PLACEHOLDER OUTPUTS
-  assign slot.next_seq = '0;
-  assign slot.free = '0;
-  assign slot.free_count = '0;
-  assign result.ready = '0;
-  assign late.ready = '0;
-  assign overrun_a.ready = '0;
-  assign overrun_b.ready = '0;
-  assign axi.awvalid = '0;
-  assign axi.awaddr = '0;
-  assign axi.awlen = '0;
-  assign axi.awsize = '0;
-  assign axi.awburst = '0;
-  assign axi.awcache = '0;
-  assign axi.awprot = '0;
-  assign axi.wvalid = '0;
-  assign axi.wdata = '0;
-  assign axi.wstrb = '0;
-  assign axi.wlast = '0;
-  assign axi.bready = '0;
-  assign stat.overrun_event = '0;
-  assign stat.commit = '0;
-  assign stat.commit_id = '0;
-  assign stat.commit_error = '0;
-  assign stat.latency = '0;
-  assign stat.latency_valid = '0;
-  assign stat.ring_head = '0;
-  assign stat.ring_issue = '0;
-  assign stat.slots_free = '0;
-  assign stat.bus_error = '0;
-  assign stat.bus_resp = '0;
-  assign stat.bus_addr = '0;
-  assign stat.bus_id = '0;
-  assign res_strobe_o = '0;
-  assign res_dwell_id_o = '0;
-  assign res_error_o = '0;
+  localparam int unsigned BEATS = record_beats(N, M_MAX);
+  localparam int unsigned BEAT_W = $clog2(BEATS);
+  localparam int unsigned SOURCE_BEAT = 2;
+  localparam int unsigned EIG_BEAT = SOURCE_BEAT + (M_MAX + 1) / 2;
+  localparam int unsigned SOURCE_BITS = 64;
+  localparam int unsigned EIG_BITS = 32;
+  localparam int unsigned SLOT_SHIFT = $clog2(RECORD_BYTES);
+  localparam int unsigned OUTSTANDING_MAX = 4;
+  localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING_MAX + 1);
+  localparam int unsigned BURST_TAG_W = $clog2(OUTSTANDING_MAX);
+  localparam int unsigned WAIT_PORTS = 3;  // late, overrun_a, overrun_b
+  localparam int unsigned PORT_W = $clog2(WAIT_PORTS);
+  localparam int unsigned WFIFO_DEPTH = 2;
+  localparam int unsigned WFIFO_W = $clog2(WFIFO_DEPTH + 1);
+  localparam int unsigned INDEX_W = SEQ_W;
+  localparam logic [7:0] AW_LEN = 8'(BEATS - 1);
+  localparam logic [2:0] AW_SIZE_16B = 3'd4;
+  localparam logic [1:0] AW_BURST_INCR = 2'b01;
+  localparam logic [3:0] AW_CACHE = 4'b0011;  // bufferable, modifiable
+  localparam logic [2:0] AW_PROT = 3'b000;
+
+  typedef logic [BEATS-1:0][AXI_DATA_W-1:0] beats_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  // Record layout in ring beats, little-endian, unused bits zero. The end
+  // cycle only feeds the latency register and is not written out.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic beats_t format_record(input record_t record);
+    beats_t beats;
+    beats = '0;
+    beats[0][31:0] = record.seq;
+    beats[0][47:32] = record.dwell_id;
+    beats[0][63:48] = record.flags;
+    beats[0][67:64] = record.sources;
+    beats[0][71:68] = record.dim;
+    beats[0][77:72] = record.exponent;
+    beats[0][96:80] = record.snapshots;
+    beats[1][63:0] = record.start_time;
+    beats[1][127:64] = record.end_time;
+    for (int j = 0; j < M_MAX; j++) begin
+      beats[SOURCE_BEAT+j/2][SOURCE_BITS*(j%2)+:SOURCE_BITS] = {
+        record.depth[j], record.el[j], record.az[j]
+      };
+    end
+    for (int k = 0; k < N; k++) begin
+      beats[EIG_BEAT+k/4][EIG_BITS*(k%4)+:EIG_BITS] = record.eig[k];
+    end
+    return beats;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // SEQUENCE POINTERS
+  // alloc >= commit >= issue >= head, at most SLOTS apart
+  logic [SEQ_W-1:0] alloc_ptr_q;
+  logic [SEQ_W-1:0] commit_ptr_q;
+  logic [SEQ_W-1:0] issue_ptr_q;
+  logic [SEQ_W-1:0] head_ptr_q;
+  logic [SEQ_W-1:0] wdata_ptr_q;  // burst whose beats are read next
+  logic [SLOT_W:0] free_count_q;
+
+  logic commit_now;
+  logic aw_handshake;
+  logic b_handshake;
+
+  // SLOT RESERVATION
+  logic retire;
+  assign retire = b_handshake;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      alloc_ptr_q  <= '0;
+      free_count_q <= (SLOT_W + 1)'(SLOTS);
+    end else begin
+      if (slot.alloc) begin
+        alloc_ptr_q <= alloc_ptr_q + 1'b1;
+      end
+      if (slot.alloc && !retire) begin
+        free_count_q <= free_count_q - 1'b1;
+      end else if (retire && !slot.alloc) begin
+        free_count_q <= free_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign slot.next_seq = alloc_ptr_q;
+  assign slot.free = (free_count_q != '0);
+  assign slot.free_count = free_count_q;
+
+  // COMPLETION ARBITER
+  logic [WAIT_PORTS-1:0] wait_valid;
+  logic [WAIT_PORTS-1:0] wait_grant;
+  logic [PORT_W-1:0] rr_next_q;
+
+  assign wait_valid = {overrun_b.valid, overrun_a.valid, late.valid};
+
+  always_comb begin
+    logic found;
+    wait_grant = '0;
+    found = 1'b0;
+    for (int offset = 0; offset < WAIT_PORTS; offset++) begin
+      for (int port = 0; port < WAIT_PORTS; port++) begin
+        if (!found && wait_valid[port]
+            && (int'(rr_next_q) + offset == port || int'(rr_next_q) + offset == port + WAIT_PORTS)) begin
+          wait_grant[port] = 1'b1;
+          found = 1'b1;
+        end
+      end
+    end
+    if (result.valid) begin
+      wait_grant = '0;
+    end
+  end
+
+  assign result.ready = 1'b1;
+  assign late.ready = wait_grant[0];
+  assign overrun_a.ready = wait_grant[1];
+  assign overrun_b.ready = wait_grant[2];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rr_next_q <= '0;
+    end else begin
+      for (int port = 0; port < WAIT_PORTS; port++) begin
+        if (wait_grant[port]) begin
+          rr_next_q <= (port == WAIT_PORTS - 1) ? '0 : PORT_W'(port + 1);
+        end
+      end
+    end
+  end
+
+  // Accepted completion
+  logic cmpl_take;
+  record_t cmpl_record;
+  logic cmpl_error;
+  logic cmpl_overrun;
+  slot_t cmpl_slot;
+
+  always_comb begin
+    cmpl_take = 1'b1;
+    cmpl_record = result.record;
+    cmpl_error = 1'b0;
+    cmpl_overrun = 1'b0;
+    if (result.valid) begin
+      cmpl_record = result.record;
+    end else if (wait_grant[0]) begin
+      cmpl_record = late.record;
+      cmpl_error  = 1'b1;
+    end else if (wait_grant[1]) begin
+      cmpl_record  = overrun_a.record;
+      cmpl_error   = 1'b1;
+      cmpl_overrun = 1'b1;
+    end else if (wait_grant[2]) begin
+      cmpl_record  = overrun_b.record;
+      cmpl_error   = 1'b1;
+      cmpl_overrun = 1'b1;
+    end else begin
+      cmpl_take = 1'b0;
+    end
+  end
+
+  assign cmpl_slot = cmpl_record.seq[SLOT_W-1:0];
+
+  // RECORD BUFFER
+  // One RAM per beat, so that a whole record is written in the clock of its
+  // completion and the write master reads one beat per clock.
+  beats_t ram_wr_data;
+  logic [BEATS-1:0] ram_rd_en;
+  slot_t ram_rd_slot;
+  beats_t ram_rd_data;
+
+  assign ram_wr_data = format_record(cmpl_record);
+
+  for (genvar beat = 0; beat < BEATS; beat++) begin : g_beat_ram
+    fg_ram_1r1w #(
+        .DEPTH(SLOTS),
+        .WIDTH(AXI_DATA_W)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .wr_en_i  (cmpl_take),
+        .wr_addr_i(cmpl_slot),
+        .wr_data_i(ram_wr_data[beat]),
+        .rd_en_i  (ram_rd_en[beat]),
+        .rd_addr_i(ram_rd_slot),
+        .rd_data_o(ram_rd_data[beat])
+    );
+  end
+
+  // Per-slot state kept in registers
+  logic [SLOTS-1:0] complete_q;
+  logic [SLOTS-1:0] error_q;
+  logic [SLOTS-1:0][ID_W-1:0] dwell_id_q;
+
+  always_ff @(posedge clk_i) begin
+    if (cmpl_take) begin
+      dwell_id_q[cmpl_slot] <= cmpl_record.dwell_id;
+      error_q[cmpl_slot] <= cmpl_error;
+    end
+  end
+
+  // IN-ORDER COMMIT
+  // A completion of the slot at the commit pointer commits in its own clock
+  // without passing through the complete bits.
+  slot_t commit_slot;
+  logic commit_bypass;
+  logic commit_error;
+  logic [ID_W-1:0] commit_id;
+
+  assign commit_slot = commit_ptr_q[SLOT_W-1:0];
+  assign commit_bypass = cmpl_take && (cmpl_slot == commit_slot);
+  assign commit_now = (commit_ptr_q != alloc_ptr_q) && (commit_bypass || complete_q[commit_slot]);
+  assign commit_error = commit_bypass ? cmpl_error : error_q[commit_slot];
+  assign commit_id = commit_bypass ? cmpl_record.dwell_id : dwell_id_q[commit_slot];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      complete_q   <= '0;
+      commit_ptr_q <= '0;
+    end else begin
+      if (cmpl_take && !(commit_now && commit_bypass)) begin
+        complete_q[cmpl_slot] <= 1'b1;
+      end
+      if (commit_now) begin
+        complete_q[commit_slot] <= 1'b0;
+        commit_ptr_q <= commit_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // Commit strobe, one clock after the commit
+  logic commit_q;
+  logic commit_error_q;
+  logic [ID_W-1:0] commit_id_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      commit_q       <= 1'b0;
+      commit_error_q <= 1'b0;
+      commit_id_q    <= '0;
+    end else begin
+      commit_q <= commit_now;
+      if (commit_now) begin
+        commit_error_q <= commit_error;
+        commit_id_q    <= commit_id;
+      end
+    end
+  end
+
+  // Outputs that could start a transfer are held low in the clock that reset
+  // is first seen, before the registers clear.
+  assign res_strobe_o = commit_q && rst_ni;
+  assign res_dwell_id_o = commit_id_q;
+  assign res_error_o = commit_error_q;
+  assign stat.commit = commit_q;
+  assign stat.commit_id = commit_id_q;
+  assign stat.commit_error = commit_error_q;
+
+  // Latency of a result, measured in the clock of its strobe
+  logic latency_arm_q;
+  logic [31:0] end_cycle_q;
+  logic latency_valid_q;
+  logic [31:0] latency_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      latency_arm_q   <= 1'b0;
+      end_cycle_q     <= '0;
+      latency_valid_q <= 1'b0;
+      latency_q       <= '0;
+    end else begin
+      latency_arm_q   <= commit_now && commit_bypass && result.valid;
+      latency_valid_q <= latency_arm_q;
+      if (commit_now && commit_bypass && result.valid) begin
+        end_cycle_q <= result.record.end_cycle;
+      end
+      if (latency_arm_q) begin
+        latency_q <= cfg.cycle - end_cycle_q;
+      end
+    end
+  end
+
+  assign stat.latency = latency_q;
+  assign stat.latency_valid = latency_valid_q;
+
+  // Overrun event
+  logic overrun_event_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      overrun_event_q <= 1'b0;
+    end else begin
+      overrun_event_q <= cmpl_take && cmpl_overrun;
+    end
+  end
+
+  assign stat.overrun_event = overrun_event_q;
+
+  // ADDRESS ISSUE
+  logic [INDEX_W-1:0] ring_mask;
+  logic [SEQ_W-1:0] tail_distance;
+  logic ring_room;
+  logic [OUTSTANDING_W-1:0] outstanding_q;
+  logic aw_start;
+  logic awvalid_q;
+  logic [AXI_ADDR_W-1:0] awaddr_q;
+  logic [INDEX_W-1:0] ring_index;
+  logic [AXI_ADDR_W-SLOT_SHIFT-1:0] ring_row;
+
+  always_comb begin
+    ring_mask = '0;
+    for (int bit_index = 0; bit_index < INDEX_W; bit_index++) begin
+      ring_mask[bit_index] = (5'(bit_index) < cfg.ring_log2_size);
+    end
+  end
+
+  assign tail_distance = issue_ptr_q - cfg.ring_tail;
+  assign ring_room = ((tail_distance & ~ring_mask) == '0);
+  assign ring_index = issue_ptr_q & ring_mask;
+  assign ring_row = cfg.ring_base[AXI_ADDR_W-1:SLOT_SHIFT] + ring_index;
+
+  assign aw_start = !awvalid_q && cfg.ring_enable && ring_room
+                 && (issue_ptr_q != commit_ptr_q)
+                 && (outstanding_q < OUTSTANDING_W'(OUTSTANDING_MAX));
+  assign aw_handshake = axi.awvalid && axi.awready;
+  assign b_handshake = axi.bvalid && axi.bready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      awvalid_q     <= 1'b0;
+      awaddr_q      <= '0;
+      issue_ptr_q   <= '0;
+      outstanding_q <= '0;
+    end else begin
+      if (aw_start) begin
+        awvalid_q <= 1'b1;
+        awaddr_q  <= {ring_row, SLOT_SHIFT'(0)};
+      end else if (aw_handshake) begin
+        awvalid_q <= 1'b0;
+      end
+      if (aw_handshake) begin
+        issue_ptr_q <= issue_ptr_q + 1'b1;
+      end
+      if (aw_handshake && !b_handshake) begin
+        outstanding_q <= outstanding_q + 1'b1;
+      end else if (b_handshake && !aw_handshake) begin
+        outstanding_q <= outstanding_q - 1'b1;
+      end
+    end
+  end
+
+  assign axi.awvalid = awvalid_q && rst_ni;
+  assign axi.awaddr  = awaddr_q;
+  assign axi.awlen   = AW_LEN;
+  assign axi.awsize  = AW_SIZE_16B;
+  assign axi.awburst = AW_BURST_INCR;
+  assign axi.awcache = AW_CACHE;
+  assign axi.awprot  = AW_PROT;
+
+  // Address of each outstanding burst, for error capture
+  logic [OUTSTANDING_MAX-1:0][AXI_ADDR_W-1:0] burst_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (aw_handshake) begin
+      burst_addr_q[issue_ptr_q[BURST_TAG_W-1:0]] <= awaddr_q;
+    end
+  end
+
+  // WRITE DATA
+  // Beats are read from the record buffer only after the burst's address
+  // handshake. A two-entry FIFO holds them stable under backpressure, and a
+  // read is started only when the FIFO has room for it.
+  logic [BEAT_W-1:0] read_beat_q;
+  logic read_busy_q;  // a RAM read returns this clock
+  logic [BEAT_W-1:0] returned_beat_q;
+  logic read_start;
+  logic w_pop;
+  logic [WFIFO_W-1:0] wfifo_count_q;
+  logic [WFIFO_DEPTH-1:0][AXI_DATA_W-1:0] wfifo_data_q;
+  logic [WFIFO_DEPTH-1:0] wfifo_last_q;
+  logic wfifo_wr_ptr_q;
+  logic wfifo_rd_ptr_q;
+  logic [AXI_DATA_W-1:0] returned_data;
+
+  assign w_pop = axi.wvalid && axi.wready;
+  assign read_start = (wdata_ptr_q != issue_ptr_q)
+                   && ((wfifo_count_q + WFIFO_W'(read_busy_q) - WFIFO_W'(w_pop))
+                       < WFIFO_W'(WFIFO_DEPTH));
+
+  always_comb begin
+    ram_rd_en = '0;
+    returned_data = '0;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      ram_rd_en[beat] = read_start && (read_beat_q == BEAT_W'(beat));
+      if (returned_beat_q == BEAT_W'(beat)) begin
+        returned_data = ram_rd_data[beat];
+      end
+    end
+  end
+
+  assign ram_rd_slot = wdata_ptr_q[SLOT_W-1:0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      read_beat_q     <= '0;
+      read_busy_q     <= 1'b0;
+      returned_beat_q <= '0;
+      wdata_ptr_q     <= '0;
+    end else begin
+      read_busy_q <= read_start;
+      if (read_start) begin
+        returned_beat_q <= read_beat_q;
+        if (read_beat_q == BEAT_W'(BEATS - 1)) begin
+          read_beat_q <= '0;
+          wdata_ptr_q <= wdata_ptr_q + 1'b1;
+        end else begin
+          read_beat_q <= read_beat_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wfifo_count_q  <= '0;
+      wfifo_wr_ptr_q <= 1'b0;
+      wfifo_rd_ptr_q <= 1'b0;
+    end else begin
+      if (read_busy_q) begin
+        wfifo_wr_ptr_q <= !wfifo_wr_ptr_q;
+      end
+      if (w_pop) begin
+        wfifo_rd_ptr_q <= !wfifo_rd_ptr_q;
+      end
+      if (read_busy_q && !w_pop) begin
+        wfifo_count_q <= wfifo_count_q + 1'b1;
+      end else if (w_pop && !read_busy_q) begin
+        wfifo_count_q <= wfifo_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_busy_q) begin
+      wfifo_data_q[wfifo_wr_ptr_q] <= returned_data;
+      wfifo_last_q[wfifo_wr_ptr_q] <= (returned_beat_q == BEAT_W'(BEATS - 1));
+    end
+  end
+
+  assign axi.wvalid = (wfifo_count_q != '0) && rst_ni;
+  assign axi.wdata  = wfifo_data_q[wfifo_rd_ptr_q];
+  assign axi.wlast  = wfifo_last_q[wfifo_rd_ptr_q];
+  assign axi.wstrb  = '1;
+
+  // SPECTRUM DUMP
+  // The dump bursts are not built yet. They will share the address and data
+  // channels ahead of their record, so the dump settings are not read here.
+
+  // RESPONSE AND RETIRE
+  // An error response still retires its record, so a faulty slave never
+  // stalls the ring.
+  logic bready_q;
+  logic bus_error_q;
+  logic [1:0] bus_resp_q;
+  logic [AXI_ADDR_W-1:0] bus_addr_q;
+  logic [ID_W-1:0] bus_id_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bready_q    <= 1'b0;
+      head_ptr_q  <= '0;
+      bus_error_q <= 1'b0;
+      bus_resp_q  <= '0;
+      bus_addr_q  <= '0;
+      bus_id_q    <= '0;
+    end else begin
+      bready_q    <= 1'b1;
+      bus_error_q <= b_handshake && axi.bresp[1];
+      if (b_handshake) begin
+        head_ptr_q <= head_ptr_q + 1'b1;
+      end
+      if (b_handshake && axi.bresp[1]) begin
+        bus_resp_q <= axi.bresp;
+        bus_addr_q <= burst_addr_q[head_ptr_q[BURST_TAG_W-1:0]];
+        bus_id_q   <= dwell_id_q[head_ptr_q[SLOT_W-1:0]];
+      end
+    end
+  end
+
+  assign axi.bready = bready_q && rst_ni;
+
+  // STATUS
+  assign stat.ring_head = head_ptr_q;
+  assign stat.ring_issue = issue_ptr_q;
+  assign stat.slots_free = free_count_q;
+  assign stat.bus_error = bus_error_q;
+  assign stat.bus_resp = bus_resp_q;
+  assign stat.bus_addr = bus_addr_q;
+  assign stat.bus_id = bus_id_q;
 
 endmodule

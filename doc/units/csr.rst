@@ -1,0 +1,156 @@
+Register unit (fg_csr)
+======================
+
+Design
+------
+
+The unit is the AXI4-Lite slave of the register map in the interface
+specification. It holds the descriptor staging registers, the three
+configuration sets, the ring and dump settings, the PPS pending time, the
+error and interrupt status, the counters and the free-running cycle count
+``cfg.cycle``. Registers are word-addressed, and the two low address bits are
+ignored.
+
+Bus timing
+----------
+
+The slave serves one write and one read at a time, and they run independently.
+The address and data of a write are taken in either order or together, and are
+held until both are there. The readies are registered, are low in reset and
+rise in the second clock after reset ends. A request presented in the first
+clock after reset is therefore taken one clock later. The readies stay low from
+the handshake until the response has been taken. All outputs that open or
+answer a transfer are also gated by ``rst_ni``, so nothing is taken or
+answered in the clock that reset is first seen.
+
+Let clock ``h`` be the clock in which the last of the address and data
+handshakes of a write occurs, or the address handshake of a read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - register update
+     - response valid
+   * - write
+     - end of ``h + 1``
+     - ``h + 2``
+   * - write of ``DESC_PUSH``
+     - ``push.valid`` in ``h + 2``, answer captured at the end of ``h + 3``
+     - ``h + 4``
+   * - read
+     - data sampled in ``h + 1``
+     - ``h + 2``
+
+A write and a read taken in the same clock are both performed in ``h + 1``, so
+the read returns the value before the write. The write response of a push is
+held back until the queue has answered, so a read that starts after the write
+response always sees the new ``DESC_PUSH`` and ``PUSH_SEQ``.
+
+Registers
+---------
+
+Byte strobes apply to every writable register. A write with no strobe set
+changes nothing, and in particular does not push, arm, commit or clear. The
+following details are not fixed by the register map and are decided here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - behaviour
+   * - ``PPS_ARM``
+     - ``time_port.arm`` or ``time_port.disarm`` pulses in ``h + 2``. A write
+       with both bits set disarms only.
+   * - ``CFG_COMMIT``
+     - bit 0 written as 1 copies the working set into the pending set and arms
+       it at the end of ``h + 1``
+   * - ``RING_LOG2_SIZE``
+     - stores five bits. Values above 16 are outside the specification and
+       are passed to the record unit unchanged.
+   * - ``RING_BASE_LO``, ``DUMP_BASE_LO``, ``DUMP_STRIDE``
+     - the bits below the alignment are not stored and read as zero
+   * - counters
+     - a write with any strobe clears the counter. An event in the clock of
+       the clear is counted, so the counter reads 1 (or the late count)
+       afterwards.
+   * - ``TIME_LO``
+     - both halves of ``time_port.now`` are sampled in ``h + 1``. The upper
+       half is kept for ``TIME_HI``.
+
+``ERROR`` and ``IRQ_STATUS`` are write-one-to-clear with the hardware set
+taking priority in the same clock. The events that set them are the push
+answers (full, no slot and range), ``stat.late_event``,
+``stat.overrun_event``, ``stat.bus_error`` and ``stat.rate_drop``.
+``IRQ_STATUS.RECORD`` is set when ``stat.ring_head`` moves, which is seen on
+its low bit because the head advances by at most one per clock. ``irq_o`` is
+the registered OR of ``IRQ_STATUS & IRQ_ENABLE``, one clock after the status.
+``CNT_LATE`` adds ``stat.late_count`` on each ``stat.late_event``, and
+``CNT_RECORDS`` counts ``stat.commit``.
+
+``BUS_ERR_*`` capture the response, address and dwell ID of a bus error only
+when ``ERROR.BUS`` was clear before that clock.
+
+Configuration sets
+------------------
+
+Software writes the working set. ``cfg.next_set`` is the pending set while it
+is armed and the active set otherwise. On ``cfg.apply`` the active set takes
+``cfg.next_set`` and the pending set disarms, unless ``CFG_COMMIT`` is written
+in that same clock. Then the dwell starts with the set that was pending (or
+active) before the write, and the new set is pending for the next start.
+
+The full-circle flag of each grid profile, ``AZ_STEP * AZ_COUNT == 36000``, is
+formed from the working set with a 16 x 10 product split over two register
+stages (two 16 x 5 products, then their sum and the compare). It settles two
+clocks after a grid write. Writes are at least three clocks apart, so a
+``CFG_COMMIT`` always copies a settled flag.
+
+Calibration entries beyond ``N`` and pointing angles beyond ``K`` are tied to
+zero in every set, so the small build carries no registers for them, and
+their addresses answer SLVERR.
+
+Timing
+------
+
+The unit takes no part in the record latency. Its own fixed delays are those
+of the bus timing table. ``cfg.cycle`` counts every clock from the end of
+reset, so the cycle numbers of the other units and the latency register share
+one time base.
+
+Synthesis of the large build at the slow ASAP7 corner meets the 1.667 ns
+clock. The widest paths are the full-circle product and the read multiplexer.
+
+Verification
+------------
+
+The testbench in ``dv/unit/csr`` drives the unit through the bus tasks of
+``fg_axil_master.sv``, which can send address or data first with random gaps
+and delay ``bready`` and ``rready``. Models of the other units answer pushes
+in the next clock and follow the PPS pulses. The expected values come from a
+register table written from the register map of the interface specification.
+
+* Reset value of every register, and after a reset in the middle of a write.
+* Access type of every register: read-write with its writable bits, read-only
+  writes ignored with OKAY, counters cleared by a write.
+* SLVERR and zero data for unmapped addresses, including the elements beyond
+  ``N`` and ``K`` of the small build.
+* Byte strobes, and a write without strobes.
+* Write-one-to-clear, and a hardware set in the exact clock of its clear.
+* Interrupt enable and ``irq_o``, the latency and bus error capture.
+* Counters, and an event in the clock of the clear.
+* Descriptor push: the staged fields, every answer, ``PUSH_SEQ`` and the
+  push error bits.
+* PPS arm and disarm pulses.
+* Coherent time read across a carry of the low half.
+* Configuration sets: commit and apply, and a commit in the clock of an apply
+  with and without a set already pending.
+* A read and a write of one register taken in the same clock, and the response
+  delays of the table above.
+* An access in the first clock after reset ends.
+
+``csr_small_all`` and ``csr_large_all`` run everything with address and data
+together, and ``csr_large_random`` with random ordering and delays. The bound
+checker ``fg_csr_chk`` asserts the AXI4-Lite handshake rules, one response
+per request, closed channels in reset, a one-clock push answered in the next
+clock, and that arm and disarm never pulse together.

@@ -1,0 +1,12 @@
+../../../rtl/pkg/fg_pkg.sv
+../../../rtl/if/fg_axil_if.sv
+../../../rtl/if/fg_push_if.sv
+../../../rtl/if/fg_time_if.sv
+../../../rtl/if/fg_cfg_if.sv
+../../../rtl/if/fg_stat_if.sv
+../../../rtl/csr/fg_csr.sv
+../../../rtl/csr/fg_csr_chk.sv
+fg_axil_master.sv
+tb_fg_csr.sv
+tb_fg_csr_small.sv
+tb_fg_csr_large.sv

@@ -1,0 +1,967 @@
+// Register block testbench: map, access types, strobes, collisions, sets.
+
+// The checks keep their own state in blocking variables at the clock edge,
+// and only the signals that drive the unit use nonblocking assignments.
+/* verilator lint_off BLKSEQ */
+
+module tb_fg_csr
+  import fg_pkg::*;
+#(
+  parameter int unsigned N     = 16,
+  parameter int unsigned M_MAX = 6
+);
+
+  localparam int unsigned K = N / 2;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  typedef enum int {
+    ACCESS_RW,
+    ACCESS_RO,
+    ACCESS_W1C,
+    ACCESS_RC,
+    ACCESS_SPECIAL
+  } access_e;
+
+  typedef struct {
+    logic [11:0]     addr;
+    access_e access;
+    logic [31:0]     reset;
+    logic [31:0]     mask;   // writable bits of RW registers
+    string           name;
+  } reg_t;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  logic [31:0] cycle;
+  int failures;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // INTERFACES AND DUT
+  fg_axil_if axil ();
+  fg_push_if push ();
+  fg_time_if time_port ();
+  fg_cfg_if cfg ();
+  fg_stat_if stat ();
+  logic irq;
+
+  fg_csr #(
+      .N    (N),
+      .M_MAX(M_MAX)
+  ) dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axil     (axil),
+      .push     (push),
+      .time_port(time_port),
+      .cfg      (cfg),
+      .stat     (stat),
+      .irq_o    (irq)
+  );
+
+  fg_axil_master bfm (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .awvalid(axil.awvalid),
+      .awready(axil.awready),
+      .awaddr (axil.awaddr),
+      .wvalid (axil.wvalid),
+      .wready (axil.wready),
+      .wdata  (axil.wdata),
+      .wstrb  (axil.wstrb),
+      .bvalid (axil.bvalid),
+      .bready (axil.bready),
+      .bresp  (axil.bresp),
+      .arvalid(axil.arvalid),
+      .arready(axil.arready),
+      .araddr (axil.araddr),
+      .rvalid (axil.rvalid),
+      .rready (axil.rready),
+      .rdata  (axil.rdata),
+      .rresp  (axil.rresp)
+  );
+
+  // MODELS OF THE OTHER UNITS
+  // Status inputs are driven by the test, and the dwell queue answers each
+  // push in the next clock with the response the test selects.
+  logic [5:0] event_manual;  // indexed by event_e
+  logic [5:0] event_auto;
+  logic [5:0] events;
+  logic late_event;
+  logic [4:0] late_count;
+  logic rate_drop;
+  logic overrun_event;
+  logic commit;
+  logic latency_valid;
+  logic [31:0] latency;
+  logic [SEQ_W-1:0] ring_head;
+  logic bus_error;
+  logic [1:0] bus_resp;
+  logic [AXI_ADDR_W-1:0] bus_addr;
+  logic [ID_W-1:0] bus_id;
+  logic apply_manual;
+  logic apply_auto;
+  logic armed;
+  logic [TIME_W-1:0] time_base;
+  push_resp_e next_push_resp;
+  logic [SEQ_W-1:0] next_push_seq;
+  desc_t pushed_desc;
+  int pushes;
+  int arms;
+  int disarms;
+
+  assign stat.dwell_active = 1'b0;
+  assign stat.late_event = late_event;
+  assign stat.late_count = late_count;
+  assign stat.rate_drop = rate_drop;
+  assign stat.stage_a_busy = 1'b1;
+  assign stat.stage_b_busy = 1'b0;
+  assign stat.overrun_event = overrun_event;
+  assign stat.commit = commit;
+  assign stat.commit_id = '0;
+  assign stat.commit_error = 1'b0;
+  assign stat.latency = latency;
+  assign stat.latency_valid = latency_valid;
+  assign stat.ring_head = ring_head;
+  assign stat.ring_issue = 32'h0000_0ABC;
+  assign stat.slots_free = 6'd32;
+  assign stat.bus_error = bus_error;
+  assign stat.bus_resp = bus_resp;
+  assign stat.bus_addr = bus_addr;
+  assign stat.bus_id = bus_id;
+  assign cfg.apply = apply_manual || apply_auto;
+  assign time_port.armed = armed;
+  assign time_port.now = time_base + TIME_W'(cycle);
+  assign push.level = 5'd3;
+
+  always @(posedge clk) begin
+    push.resp_valid <= 1'b0;
+    if (!rst_n) begin
+      armed <= 1'b0;
+      pushes = 0;
+      arms = 0;
+      disarms = 0;
+    end else begin
+      if (push.valid) begin
+        push.resp_valid <= 1'b1;
+        push.resp <= next_push_resp;
+        push.resp_seq <= next_push_seq;
+        pushed_desc = push.desc;
+        pushes++;
+      end
+      if (time_port.arm) begin
+        armed <= 1'b1;
+        arms++;
+      end
+      if (time_port.disarm) begin
+        armed <= 1'b0;
+        disarms++;
+      end
+    end
+  end
+
+  task automatic fail(input string message);
+    $display("ERROR %0d: %s", cycle, message);
+    failures++;
+  endtask
+
+  // REGISTER TABLE
+  // Written from the register map of the interface specification.
+  reg_t regs[$];
+
+  function automatic void add(input logic [11:0] addr, input access_e access,
+                              input logic [31:0] reset, input logic [31:0] mask, input string name);
+    reg_t entry;
+    entry.addr   = addr;
+    entry.access = access;
+    entry.reset  = reset;
+    entry.mask   = mask;
+    entry.name   = name;
+    regs.push_back(entry);
+  endfunction
+
+  function automatic void build_table();
+    regs.delete();
+    add(12'h000, ACCESS_RO, {16'h4647, 4'd0, 4'(M_MAX), 8'(N)}, 0, "BUILD");
+    add(12'h004, ACCESS_RW, 0, 32'h1, "CTRL");
+    add(12'h008, ACCESS_RO, 32'h2, 0, "STATUS");
+    add(12'h00C, ACCESS_W1C, 0, 32'h7F, "ERROR");
+    add(12'h010, ACCESS_W1C, 0, 32'h3F, "IRQ_STATUS");
+    add(12'h014, ACCESS_RW, 0, 32'h3F, "IRQ_ENABLE");
+    add(12'h018, ACCESS_RO, 0, 0, "LATENCY");
+    add(12'h020, ACCESS_RW, 0, 32'hFFFF_FFFF, "DESC_START_LO");
+    add(12'h024, ACCESS_RW, 0, 32'hFFFF_FFFF, "DESC_START_HI");
+    add(12'h028, ACCESS_RW, 0, 32'h1_FFFF, "DESC_SNAPSHOTS");
+    add(12'h02C, ACCESS_RW, 0, 32'h1FF, "DESC_DECIM");
+    add(12'h030, ACCESS_RW, 0, 32'hFFFF, "DESC_RHO");
+    add(12'h034, ACCESS_RW, 0, 32'h1_0F73, "DESC_MODE");
+    add(12'h038, ACCESS_RW, 0, 32'hFFFF, "DESC_ID");
+    add(12'h03C, ACCESS_SPECIAL, 0, 0, "DESC_PUSH");
+    add(12'h040, ACCESS_RO, 0, 0, "PUSH_SEQ");
+    add(12'h044, ACCESS_RO, 32'h0020_0003, 0, "LEVELS");
+    add(12'h050, ACCESS_SPECIAL, 0, 0, "TIME_LO");
+    add(12'h054, ACCESS_SPECIAL, 0, 0, "TIME_HI");
+    add(12'h058, ACCESS_RW, 0, 32'hFFFF_FFFF, "PPS_TIME_LO");
+    add(12'h05C, ACCESS_RW, 0, 32'hFFFF_FFFF, "PPS_TIME_HI");
+    add(12'h060, ACCESS_SPECIAL, 0, 0, "PPS_ARM");
+    add(12'h070, ACCESS_RW, 32'h400, 32'hFFFF, "AUTO_THRESH");
+    add(12'h074, ACCESS_RW, 1, 32'hFFFF_FFFF, "NOISE_FLOOR");
+    add(12'h078, ACCESS_RW, 1, 32'hFFFF_FFFF, "SIGNAL_FLOOR");
+    add(12'h07C, ACCESS_RW, 0, 32'hFFFF, "DEAD_FLOOR");
+    add(12'h080, ACCESS_RW, 32'h0100_0000, 32'hFFFF_FFFF, "DEPTH_THRESH");
+    add(12'h084, ACCESS_RW, 0, 32'h1, "COUNT_RULE");
+    add(12'h088, ACCESS_SPECIAL, 0, 0, "CFG_COMMIT");
+    add(12'h090, ACCESS_RW, 0, 32'hFFFF_FF00, "RING_BASE_LO");
+    add(12'h094, ACCESS_RW, 0, 32'hFF, "RING_BASE_HI");
+    add(12'h098, ACCESS_RW, 0, 32'h1F, "RING_LOG2_SIZE");
+    add(12'h09C, ACCESS_RO, 0, 0, "RING_HEAD");
+    add(12'h0A0, ACCESS_RW, 0, 32'hFFFF_FFFF, "RING_TAIL");
+    add(12'h0A4, ACCESS_RO, 32'hABC, 0, "RING_ISSUE");
+    add(12'h0A8, ACCESS_RW, 0, 32'hFFFF_F000, "DUMP_BASE_LO");
+    add(12'h0AC, ACCESS_RW, 0, 32'hFF, "DUMP_BASE_HI");
+    add(12'h0B0, ACCESS_RW, 0, 32'hFFFF_F000, "DUMP_STRIDE");
+    add(12'h0C0, ACCESS_RO, 0, 0, "BUS_ERR_ADDR_LO");
+    add(12'h0C4, ACCESS_RO, 0, 0, "BUS_ERR_ADDR_HI");
+    add(12'h0C8, ACCESS_RO, 0, 0, "BUS_ERR_INFO");
+    add(12'h0D0, ACCESS_RC, 0, 0, "CNT_PUSH_REFUSED");
+    add(12'h0D4, ACCESS_RC, 0, 0, "CNT_LATE");
+    add(12'h0D8, ACCESS_RC, 0, 0, "CNT_OVERRUN");
+    add(12'h0DC, ACCESS_RC, 0, 0, "CNT_RATE_DROP");
+    add(12'h0E0, ACCESS_RC, 0, 0, "CNT_RECORDS");
+    add(12'h0E4, ACCESS_RC, 0, 0, "CNT_BUS_ERR");
+    for (int p = 0; p < 4; p++) begin
+      logic [11:0] base;
+      base = 12'h100 + 12'(32 * p);
+      add(base + 12'h00, ACCESS_RW, 0, 32'hFFFF, $sformatf("AZ_START[%0d]", p));
+      add(base + 12'h04, ACCESS_RW, 0, 32'hFFFF, $sformatf("AZ_STEP[%0d]", p));
+      add(base + 12'h08, ACCESS_RW, 0, 32'h3FF, $sformatf("AZ_COUNT[%0d]", p));
+      add(base + 12'h0C, ACCESS_RW, 0, 32'hFFFF, $sformatf("EL_START[%0d]", p));
+      add(base + 12'h10, ACCESS_RW, 0, 32'hFFFF, $sformatf("EL_STEP[%0d]", p));
+      add(base + 12'h14, ACCESS_RW, 0, 32'h7F, $sformatf("EL_COUNT[%0d]", p));
+      add(base + 12'h18, ACCESS_RW, 0, 32'h7F_FFFF, $sformatf("FINE[%0d]", p));
+      add(base + 12'h1C, ACCESS_RW, 0, 32'h7F_FFFF, $sformatf("MID[%0d]", p));
+    end
+    for (int k = 0; k < int'(K); k++) begin
+      add(12'h200 + 12'(4 * k), ACCESS_RW, 0, 32'hFFFF, $sformatf("ALPHA[%0d]", k));
+    end
+    for (int n = 0; n < int'(N); n++) begin
+      add(12'h300 + 12'(8 * n), ACCESS_RW, 32'h1_0000, 32'h3_FFFF, $sformatf("CAL_RE[%0d]", n));
+      add(12'h304 + 12'(8 * n), ACCESS_RW, 0, 32'h3_FFFF, $sformatf("CAL_IM[%0d]", n));
+    end
+  endfunction
+
+  function automatic bit mapped(input logic [11:0] addr);
+    foreach (regs[i]) begin
+      if (regs[i].addr == addr) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ACCESS HELPERS
+  task automatic write_check(input logic [11:0] addr, input logic [31:0] data,
+                             input logic [3:0] strobe = 4'hF, input logic [1:0] expected = OKAY);
+    logic [1:0] resp;
+    bfm.write_strobe(addr, data, strobe, resp);
+    if (resp !== expected) begin
+      fail($sformatf("write 0x%03h: response %b, expected %b", addr, resp, expected));
+    end
+  endtask
+
+  task automatic read_value(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    bfm.read(addr, data, resp);
+    if (resp !== OKAY) begin
+      fail($sformatf("read 0x%03h: response %b", addr, resp));
+    end
+  endtask
+
+  task automatic read_check(input logic [11:0] addr, input logic [31:0] expected,
+                            input string what = "");
+    logic [31:0] data;
+    read_value(addr, data);
+    if (data !== expected) begin
+      fail($sformatf("read 0x%03h %s: %h, expected %h", addr, what, data, expected));
+    end
+  endtask
+
+  typedef enum int {
+    EVENT_LATE,
+    EVENT_OVERRUN,
+    EVENT_RATE,
+    EVENT_COMMIT,
+    EVENT_BUS,
+    EVENT_LATENCY,
+    EVENT_NONE
+  } event_e;
+
+  event_e event_with_write;
+
+  // Pulses the selected event in the clock in which a write whose address
+  // and data were taken together takes effect.
+  // A commit train runs while commit_train is set, and the commits from the
+  // clock in which a paired write of CNT_RECORDS takes effect are counted.
+  bit commit_train;
+  bit train_clear_seen;
+  int train_after_clear;
+
+  always @(posedge clk) begin
+    if (train_clear_seen && events[EVENT_COMMIT]) begin
+      train_after_clear++;
+    end
+    event_auto <= '0;
+    if (axil.awvalid && axil.awready && axil.wvalid && axil.wready) begin
+      if (event_with_write != EVENT_NONE) begin
+        event_auto[event_with_write] <= 1'b1;
+      end
+      if (commit_train && axil.awaddr == 12'h0E0) begin
+        train_clear_seen = 1'b1;
+      end
+    end
+    if (commit_train) begin
+      event_auto[EVENT_COMMIT] <= 1'b1;
+    end
+  end
+
+  assign events = event_manual | event_auto;
+  assign late_event = events[EVENT_LATE];
+  assign overrun_event = events[EVENT_OVERRUN];
+  assign rate_drop = events[EVENT_RATE];
+  assign commit = events[EVENT_COMMIT];
+  assign bus_error = events[EVENT_BUS];
+  assign latency_valid = events[EVENT_LATENCY];
+
+  task automatic drive_event(input event_e which, input logic value);
+    for (int index = 0; index < 6; index++) begin
+      if (index == int'(which)) begin
+        event_manual[index] <= value;
+      end
+    end
+  endtask
+
+  task automatic pulse(input event_e which, input int clocks = 1);
+    @(posedge clk);
+    drive_event(which, 1'b1);
+    repeat (clocks) @(posedge clk);
+    drive_event(which, 1'b0);
+  endtask
+
+  // TESTS
+  task automatic test_reset_values();
+    foreach (regs[i]) begin
+      if (regs[i].access != ACCESS_SPECIAL) begin
+        read_check(regs[i].addr, regs[i].reset, regs[i].name);
+      end
+    end
+    read_check(12'h03C, 32'h0, "DESC_PUSH");
+    read_check(12'h054, 32'h0, "TIME_HI");
+    read_check(12'h060, 32'h0, "PPS_ARM");
+    read_check(12'h088, 32'h0, "CFG_COMMIT");
+  endtask
+
+  task automatic test_access_types();
+    foreach (regs[i]) begin
+      logic [31:0] data;
+      logic [31:0] old_value;
+      data = $urandom();
+      case (regs[i].access)
+        ACCESS_RW: begin
+          write_check(regs[i].addr, data);
+          read_check(regs[i].addr, data & regs[i].mask, regs[i].name);
+          write_check(regs[i].addr, regs[i].reset);
+        end
+        ACCESS_RO: begin
+          read_value(regs[i].addr, old_value);
+          write_check(regs[i].addr, data);
+          read_check(regs[i].addr, old_value, {regs[i].name, " after a write"});
+        end
+        ACCESS_RC: begin
+          write_check(regs[i].addr, data);
+          read_check(regs[i].addr, 32'h0, regs[i].name);
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
+  task automatic test_unmapped();
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [1:0] resp;
+    int checked;
+    checked = 0;
+    for (int word = 0; word < 1024; word++) begin
+      addr = 12'(4 * word);
+      if (!mapped(
+              addr
+          ) && (word % 3 == 0 || addr < 12'h100 || addr[7:0] < 8'h10 ||
+                (addr >= 12'h200 + 12'(4 * K) && addr < 12'h220) ||
+                (addr >= 12'h300 + 12'(8 * N) && addr < 12'h380))) begin
+        bfm.read(addr, data, resp);
+        if (resp !== SLVERR || data !== 32'h0) begin
+          fail($sformatf("read of unmapped 0x%03h: %b %h", addr, resp, data));
+        end
+        write_check(addr, $urandom(), 4'hF, SLVERR);
+        checked++;
+      end
+    end
+    $display("unmapped addresses checked: %0d", checked);
+  endtask
+
+  task automatic test_strobes();
+    logic [11:0] addrs[$];
+    addrs = '{12'h020, 12'h0A0, 12'h074, 12'h058, 12'h090, 12'h118, 12'h300};
+    foreach (addrs[i]) begin
+      logic [31:0] mask;
+      logic [31:0] value;
+      logic [31:0] data;
+      logic [ 3:0] strobe;
+      foreach (regs[j]) begin
+        if (regs[j].addr == addrs[i]) begin
+          mask = regs[j].mask;
+        end
+      end
+      value = $urandom();
+      write_check(addrs[i], value);
+      for (int round = 0; round < 6; round++) begin
+        data   = $urandom();
+        strobe = 4'($urandom_range(0, 15));
+        write_check(addrs[i], data, strobe);
+        for (int lane = 0; lane < 4; lane++) begin
+          if (strobe[lane]) begin
+            value[8*lane+:8] = data[8*lane+:8];
+          end
+        end
+        read_check(addrs[i], value & mask, $sformatf("strobe %b", strobe));
+      end
+    end
+
+    // A write with no strobe changes nothing and pushes nothing.
+    write_check(12'h03C, 32'h0, 4'h0);
+    repeat (3) @(posedge clk);
+    if (pushes != 0) begin
+      fail("push on a write with no strobe");
+    end
+  endtask
+
+  task automatic test_w1c();
+    // Every source sets its bits
+    pulse(EVENT_LATE);
+    pulse(EVENT_OVERRUN);
+    pulse(EVENT_RATE);
+    bus_resp <= 2'b10;
+    bus_addr <= 40'h12_3456_7800;
+    bus_id   <= 16'hBEEF;
+    pulse(EVENT_BUS);
+    ring_head <= ring_head + 1;
+    repeat (2) @(posedge clk);
+    read_check(12'h00C, 32'h78, "ERROR after events");
+    read_check(12'h010, 32'h2F, "IRQ_STATUS after events");
+
+    // Clear a subset, then by byte lane
+    write_check(12'h00C, 32'h08);
+    read_check(12'h00C, 32'h70, "ERROR after clearing LATE");
+    write_check(12'h00C, 32'hFFFF_FFFF, 4'h2);
+    read_check(12'h00C, 32'h70, "ERROR after a clear in another lane");
+    write_check(12'h00C, 32'hFFFF_FFFF);
+    read_check(12'h00C, 32'h0, "ERROR cleared");
+
+    // Set and clear in one clock: the bit stays set
+    bfm.order = 0;
+    write_check(12'h00C, 32'hFF);
+    event_with_write = EVENT_LATE;
+    write_check(12'h00C, 32'h08);
+    event_with_write = EVENT_NONE;
+    read_check(12'h00C, 32'h08, "ERROR.LATE set during its clear");
+    event_with_write = EVENT_RATE;
+    write_check(12'h010, 32'h20);
+    event_with_write = EVENT_NONE;
+    read_check(12'h010, 32'h2F, "IRQ_STATUS.RATE set during its clear");
+    write_check(12'h00C, 32'hFF);
+    write_check(12'h010, 32'hFF);
+    read_check(12'h010, 32'h0, "IRQ_STATUS cleared");
+  endtask
+
+  task automatic test_irq();
+    write_check(12'h014, 32'h04);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b0) fail("irq with no status");
+    pulse(EVENT_LATE);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b0) fail("irq from a disabled bit");
+    pulse(EVENT_OVERRUN);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b1) fail("no irq from an enabled bit");
+    write_check(12'h014, 32'h0);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b0) fail("irq after disable");
+    write_check(12'h014, 32'h3F);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b1) fail("no irq after enable");
+    write_check(12'h010, 32'h3F);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b0) fail("irq after the status was cleared");
+    write_check(12'h014, 32'h0);
+    write_check(12'h00C, 32'hFF);
+  endtask
+
+  task automatic test_counters();
+    int late_total;
+    int saved_order;
+    for (int index = 0; index < 6; index++) begin
+      write_check(12'h0D0 + 12'(4 * index), 32'h0);
+    end
+    late_total = 0;
+    repeat (5) begin
+      int count;
+      count = $urandom_range(1, 16);
+      late_count <= 5'(count);
+      pulse(EVENT_LATE);
+      late_total += count;
+    end
+    pulse(EVENT_OVERRUN, 3);
+    pulse(EVENT_RATE, 4);
+    pulse(EVENT_COMMIT, 7);
+    pulse(EVENT_BUS, 2);
+    next_push_resp = PUSH_FULL;
+    write_check(12'h03C, 32'h1);
+    write_check(12'h03C, 32'h1);
+    read_check(12'h0D0, 32'd2, "CNT_PUSH_REFUSED");
+    read_check(12'h0D4, 32'(late_total), "CNT_LATE");
+    read_check(12'h0D8, 32'd3, "CNT_OVERRUN");
+    read_check(12'h0DC, 32'd4, "CNT_RATE_DROP");
+    read_check(12'h0E0, 32'd7, "CNT_RECORDS");
+    read_check(12'h0E4, 32'd2, "CNT_BUS_ERR");
+
+    // Clear while counting: events from the clearing clock on are kept.
+    saved_order = bfm.order;
+    bfm.order = 0;
+    train_clear_seen = 1'b0;
+    train_after_clear = 0;
+    commit_train = 1'b1;
+    repeat (5) @(posedge clk);
+    write_check(12'h0E0, 32'h0);
+    repeat (8) @(posedge clk);
+    commit_train = 1'b0;
+    repeat (3) @(posedge clk);
+    if (!train_clear_seen || train_after_clear < 8) fail("commit train");
+    read_check(12'h0E0, 32'(train_after_clear), "CNT_RECORDS cleared while counting");
+    bfm.order = saved_order;
+    write_check(12'h00C, 32'hFF);
+    write_check(12'h010, 32'hFF);
+  endtask
+
+  task automatic test_push();
+    desc_t expected;
+    expected.start_time = {$urandom(), $urandom()};
+    expected.snapshots = LEN_W'($urandom());
+    expected.decim = DECIM_W'($urandom());
+    expected.rho = RHO_W'($urandom());
+    expected.profile = PROFILE_W'($urandom());
+    expected.sources = SRC_W'($urandom());
+    expected.sweeps = SWEEP_W'($urandom());
+    expected.dump = 1'($urandom());
+    expected.dwell_id = ID_W'($urandom());
+    write_check(12'h020, expected.start_time[31:0]);
+    write_check(12'h024, expected.start_time[63:32]);
+    write_check(12'h028, 32'(expected.snapshots));
+    write_check(12'h02C, 32'(expected.decim));
+    write_check(12'h030, 32'(expected.rho));
+    write_check(
+        12'h034, {
+        15'd0, expected.dump, 4'd0, expected.sweeps, 1'b0, expected.sources, 2'd0, expected.profile
+        });
+    write_check(12'h038, 32'(expected.dwell_id));
+    for (int round = 0; round < 8; round++) begin
+      int old_value;
+      push_resp_e resp;
+      resp = push_resp_e'(round % 4);
+      next_push_resp = resp;
+      next_push_seq = $urandom();
+      old_value = pushes;
+      write_check(12'h03C, $urandom());
+      if (pushes != old_value + 1) fail("push count");
+      if (pushed_desc !== expected) fail("pushed descriptor differs from the staging registers");
+      read_check(12'h03C, {23'd0, 1'b1, 5'd0, 3'(resp)}, "DESC_PUSH response");
+      if (resp == PUSH_OK) begin
+        read_check(12'h040, next_push_seq, "PUSH_SEQ");
+      end
+    end
+    read_check(12'h00C, 32'h07, "ERROR after refused pushes");
+    read_check(12'h010, 32'h10, "IRQ_STATUS.PUSH");
+    write_check(12'h00C, 32'hFF);
+    write_check(12'h010, 32'hFF);
+  endtask
+
+  task automatic test_pps();
+    write_check(12'h058, 32'h89AB_CDEF);
+    write_check(12'h05C, 32'h0123_4567);
+    if (time_port.pending !== 64'h0123_4567_89AB_CDEF) fail("pending time");
+    write_check(12'h060, 32'h1);
+    repeat (2) @(posedge clk);
+    read_check(12'h060, 32'h1, "PPS_ARM armed");
+    read_check(12'h008, 32'h0A, "STATUS armed");
+    write_check(12'h060, 32'h2);
+    repeat (2) @(posedge clk);
+    read_check(12'h060, 32'h0, "PPS_ARM disarmed");
+    write_check(12'h060, 32'h3);
+    repeat (2) @(posedge clk);
+    read_check(12'h060, 32'h0, "PPS_ARM after arm and disarm");
+    write_check(12'h060, 32'h0);
+    if (arms != 1 || disarms != 2) fail($sformatf("%0d arm and %0d disarm pulses", arms, disarms));
+  endtask
+
+  task automatic test_time();
+    // The low half wraps near the clock of each TIME_LO read, so halves
+    // taken in different clocks would be off by 2^32.
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [TIME_W-1:0] seen;
+    logic [TIME_W-1:0] first;
+    logic [TIME_W-1:0] last;
+    for (int trial = 0; trial < 16; trial++) begin
+      @(posedge clk);
+      time_base = 64'h0000_0004_FFFF_FFFF - TIME_W'(cycle) - TIME_W'(trial % 8);
+      first = time_base + TIME_W'(cycle);
+      read_value(12'h050, low);
+      read_value(12'h054, high);
+      last = time_base + TIME_W'(cycle);
+      seen = {high, low};
+      if (seen < first || seen > last) begin
+        fail($sformatf("time read %h outside %h to %h", seen, first, last));
+      end
+    end
+  endtask
+
+  task automatic test_latency_and_bus();
+    latency <= 32'd29980;
+    pulse(EVENT_LATENCY);
+    latency <= 32'd1;
+    repeat (2) @(posedge clk);
+    read_check(12'h018, 32'd29980, "LATENCY");
+
+    write_check(12'h00C, 32'hFF);
+    bus_resp <= 2'b11;
+    bus_addr <= 40'hAB_CDEF_0100;
+    bus_id   <= 16'h1234;
+    pulse(EVENT_BUS);
+    bus_resp <= 2'b10;
+    bus_addr <= 40'h11_2222_3300;
+    bus_id   <= 16'h5678;
+    pulse(EVENT_BUS);
+    read_check(12'h0C0, 32'hCDEF_0100, "BUS_ERR_ADDR_LO");
+    read_check(12'h0C4, 32'h0000_00AB, "BUS_ERR_ADDR_HI");
+    read_check(12'h0C8, 32'h0003_1234, "BUS_ERR_INFO");
+    write_check(12'h00C, 32'h20);
+    pulse(EVENT_BUS);
+    read_check(12'h0C0, 32'h2222_3300, "BUS_ERR_ADDR_LO after clear");
+    read_check(12'h0C8, 32'h0002_5678, "BUS_ERR_INFO after clear");
+    write_check(12'h00C, 32'hFF);
+    write_check(12'h010, 32'hFF);
+  endtask
+
+  // Configuration set model
+  dwell_cfg_t model_working;
+  dwell_cfg_t model_pending;
+  dwell_cfg_t model_active;
+  bit model_armed;
+
+  function automatic dwell_cfg_t reset_set();
+    dwell_cfg_t set;
+    set = '0;
+    set.thresh.auto_thresh = 16'h0400;
+    set.thresh.noise_floor = 1;
+    set.thresh.signal_floor = 1;
+    set.thresh.depth_thresh = 32'h0100_0000;
+    for (int n = 0; n < int'(N); n++) begin
+      set.cal[n][0] = 18'h1_0000;
+    end
+    return set;
+  endfunction
+
+  task automatic write_random_set();
+    for (int p = 0; p < 4; p++) begin
+      logic [11:0] base;
+      grid_t grid;
+      base = 12'h100 + 12'(32 * p);
+      grid.az_start = 16'($urandom());
+      grid.az_step = ($urandom_range(0, 1) != 0) ? 16'd200 : 16'($urandom_range(1, 999));
+      grid.az_count = ($urandom_range(0, 1) != 0) ? 10'd180 : 10'($urandom());
+      grid.el_start = 16'($urandom());
+      grid.el_step = 16'($urandom());
+      grid.el_count = 7'($urandom());
+      grid.fine_step = 16'($urandom());
+      grid.fine_size = 7'($urandom());
+      grid.mid_step = 16'($urandom());
+      grid.mid_size = 7'($urandom());
+      grid.full_circle = (32'(grid.az_step) * 32'(grid.az_count) == 36000);
+      write_check(base + 12'h00, 32'(grid.az_start));
+      write_check(base + 12'h04, 32'(grid.az_step));
+      write_check(base + 12'h08, 32'(grid.az_count));
+      write_check(base + 12'h0C, 32'(grid.el_start));
+      write_check(base + 12'h10, 32'(grid.el_step));
+      write_check(base + 12'h14, 32'(grid.el_count));
+      write_check(base + 12'h18, {9'd0, grid.fine_size, grid.fine_step});
+      write_check(base + 12'h1C, {9'd0, grid.mid_size, grid.mid_step});
+      model_working.grid[p] = grid;
+    end
+    for (int k = 0; k < int'(K); k++) begin
+      model_working.alpha[k] = 16'($urandom());
+      write_check(12'h200 + 12'(4 * k), 32'(model_working.alpha[k]));
+    end
+    for (int n = 0; n < int'(N); n++) begin
+      model_working.cal[n][0] = 18'($urandom());
+      model_working.cal[n][1] = 18'($urandom());
+      write_check(12'h300 + 12'(8 * n), 32'(model_working.cal[n][0]));
+      write_check(12'h304 + 12'(8 * n), 32'(model_working.cal[n][1]));
+    end
+    model_working.thresh.auto_thresh  = 16'($urandom());
+    model_working.thresh.noise_floor  = $urandom();
+    model_working.thresh.signal_floor = $urandom();
+    model_working.thresh.dead_floor   = 16'($urandom());
+    model_working.thresh.depth_thresh = $urandom();
+    model_working.thresh.count_rule   = 1'($urandom());
+    write_check(12'h070, 32'(model_working.thresh.auto_thresh));
+    write_check(12'h074, model_working.thresh.noise_floor);
+    write_check(12'h078, model_working.thresh.signal_floor);
+    write_check(12'h07C, 32'(model_working.thresh.dead_floor));
+    write_check(12'h080, model_working.thresh.depth_thresh);
+    write_check(12'h084, 32'(model_working.thresh.count_rule));
+  endtask
+
+  task automatic check_sets(input string when);
+    dwell_cfg_t expected_next;
+    expected_next = model_armed ? model_pending : model_active;
+    if (cfg.next_set !== expected_next) fail({"next_set ", when});
+    if (cfg.active_set !== model_active) fail({"active_set ", when});
+    read_check(12'h088, 32'(model_armed), {"CFG_COMMIT ", when});
+  endtask
+
+  task automatic apply_now();
+    @(posedge clk);
+    apply_manual <= 1'b1;
+    @(posedge clk);
+    apply_manual <= 1'b0;
+    model_active = model_armed ? model_pending : model_active;
+    model_armed  = 1'b0;
+    @(posedge clk);
+  endtask
+
+  logic apply_with_write;
+
+  // Raises apply in the clock in which a write whose address and data were
+  // taken together takes effect.
+  always @(posedge clk) begin
+    apply_auto <= 1'b0;
+    if (apply_with_write && axil.awvalid && axil.awready && axil.wvalid && axil.wready) begin
+      apply_auto <= 1'b1;
+    end
+  end
+
+  task automatic test_sets();
+    model_working = reset_set();
+    model_pending = reset_set();
+    model_active  = reset_set();
+    model_armed   = 1'b0;
+    check_sets("after reset");
+
+    write_random_set();
+    check_sets("after working writes");
+    write_check(12'h088, 32'h1);
+    model_pending = model_working;
+    model_armed   = 1'b1;
+    check_sets("after commit");
+    read_check(12'h008, 32'h12, "STATUS pending");
+    apply_now();
+    check_sets("after apply");
+
+    // A commit without a pending set and an apply in the same clock: the
+    // dwell keeps the active set and the new set waits.
+    write_random_set();
+    bfm.order = 0;
+    apply_with_write = 1'b1;
+    write_check(12'h088, 32'h1);
+    apply_with_write = 1'b0;
+    model_pending = model_working;
+    model_armed = 1'b1;
+    check_sets("after commit with apply");
+
+    // A second commit while one is pending and an apply in the same clock:
+    // the dwell takes the older pending set.
+    write_random_set();
+    apply_with_write = 1'b1;
+    write_check(12'h088, 32'h1);
+    apply_with_write = 1'b0;
+    model_active = model_pending;
+    model_pending = model_working;
+    model_armed = 1'b1;
+    check_sets("after a second commit with apply");
+    apply_now();
+    check_sets("after the last apply");
+
+    // Readback of the working set
+    foreach (regs[i]) begin
+      if (regs[i].addr >= 12'h300 && regs[i].addr < 12'h300 + 12'(8 * N)) begin
+        int n;
+        n = int'(regs[i].addr[7:3]);
+        read_check(regs[i].addr, 32'(model_working.cal[n][regs[i].addr[2]]), regs[i].name);
+      end
+    end
+  endtask
+
+  task automatic test_same_register();
+    // A read and a write of one register taken in the same clock: the read
+    // returns the value before the write.
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    write_check(12'h0A0, 32'h1111_1111);
+    bfm.order = 0;
+    fork
+      write_check(12'h0A0, 32'h2222_2222);
+      bfm.read(12'h0A0, data, resp);
+    join
+    if (bfm.write_taken_clock != bfm.read_taken_clock) begin
+      fail("read and write not taken in one clock");
+    end
+    if (bfm.response_delay_max == 0) begin
+      if (bfm.write_done_clock - bfm.write_taken_clock != 2
+          || bfm.read_done_clock - bfm.read_taken_clock != 2) begin
+        fail("write or read response not two clocks after its request");
+      end
+      write_check(12'h03C, 32'h1);
+      if (bfm.write_done_clock - bfm.write_taken_clock != 4) begin
+        fail("push response not four clocks after its request");
+      end
+    end
+    if (data !== 32'h1111_1111 || resp !== OKAY) begin
+      fail($sformatf("read with a write returned %h", data));
+    end
+    read_check(12'h0A0, 32'h2222_2222, "RING_TAIL after the write");
+  endtask
+
+  // The record path is reset with the block, so its head returns to zero.
+  task automatic do_reset(input int clocks);
+    rst_n <= 1'b0;
+    ring_head <= '0;
+    repeat (clocks) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic test_reset_access();
+    // Reset in the middle of a write, then an access in the first clock
+    // after reset ends.
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    fork
+      begin
+        bfm.write(12'h004, 32'h1, resp);
+      end
+      begin
+        @(posedge clk);
+        do_reset(3);
+      end
+    join
+    read_check(12'h004, 32'h0, "CTRL after reset");
+    rst_n <= 1'b0;
+    ring_head <= '0;
+    repeat (3) @(posedge clk);
+    fork
+      begin
+        rst_n <= 1'b1;
+        bfm.write(12'h014, 32'h3F, resp);
+        if (resp !== OKAY) fail("write in the first clock after reset");
+      end
+      begin
+        bfm.read(12'h000, data, resp);
+        if (resp !== OKAY || data !== {16'h4647, 4'd0, 4'(M_MAX), 8'(N)}) begin
+          fail("read in the first clock after reset");
+        end
+      end
+    join
+    read_check(12'h014, 32'h3F, "IRQ_ENABLE written in the first clock");
+    write_check(12'h014, 32'h0);
+  endtask
+
+  // SEQUENCE
+  string test_case;
+
+  initial begin
+    int random_timing;
+    failures = 0;
+    cycle = '0;
+    time_base = '0;
+    apply_with_write = 1'b0;
+    apply_manual = 1'b0;
+    event_with_write = EVENT_NONE;
+    commit_train = 1'b0;
+    event_manual = '0;
+    late_count = 5'd1;
+    latency = '0;
+    ring_head = '0;
+    bus_resp = '0;
+    bus_addr = '0;
+    bus_id = '0;
+    next_push_resp = PUSH_OK;
+    next_push_seq = '0;
+    test_case = "all";
+    random_timing = 0;
+    void'($value$plusargs("case=%s", test_case));
+    void'($value$plusargs("random_timing=%d", random_timing));
+    build_table();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (random_timing != 0) begin
+      bfm.order = 1;
+      bfm.gap_max = 4;
+      bfm.response_delay_max = 3;
+    end
+
+    if (test_case == "all" || test_case == "map") begin
+      test_reset_values();
+      test_access_types();
+      test_unmapped();
+      test_strobes();
+    end
+    if (test_case == "all" || test_case == "status") begin
+      test_w1c();
+      test_irq();
+      test_counters();
+      test_push();
+      test_latency_and_bus();
+    end
+    if (test_case == "all" || test_case == "time") begin
+      test_pps();
+      test_time();
+    end
+    if (test_case == "all" || test_case == "sets") begin
+      test_sets();
+      test_same_register();
+    end
+    if (test_case == "all" || test_case == "reset") begin
+      test_reset_access();
+      test_reset_values();
+    end
+
+    repeat (5) @(posedge clk);
+    failures += bfm.errors;
+    if (failures == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", failures);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,7 @@
+// Register block testbench at the large build's size.
+module tb_fg_csr_large;
+  tb_fg_csr #(
+      .N    (16),
+      .M_MAX(6)
+  ) tb ();
+endmodule

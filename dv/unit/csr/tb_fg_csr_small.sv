@@ -1,0 +1,7 @@
+// Register block testbench at the small build's size.
+module tb_fg_csr_small;
+  tb_fg_csr #(
+      .N    (10),
+      .M_MAX(3)
+  ) tb ();
+endmodule

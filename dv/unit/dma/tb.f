@@ -1,0 +1,13 @@
+../../../rtl/pkg/fg_pkg.sv
+../../../rtl/if/fg_cmpl_if.sv
+../../../rtl/if/fg_slot_if.sv
+../../../rtl/if/fg_cfg_if.sv
+../../../rtl/if/fg_stat_if.sv
+../../../rtl/if/fg_axi_wr_if.sv
+../../../rtl/common/fg_ram_1r1w.sv
+../../../rtl/dma/fg_dma.sv
+../../../rtl/dma/fg_dma_chk.sv
+fg_axi_mem_model.sv
+tb_fg_dma.sv
+tb_fg_dma_small.sv
+tb_fg_dma_large.sv

@@ -1,0 +1,674 @@
+// Record buffer and ring writer testbench with a random memory slave.
+
+// The scoreboard updates its own state in place at the clock edge, and only
+// the signals that drive the unit use nonblocking assignments.
+/* verilator lint_off BLKSEQ */
+
+module tb_fg_dma
+  import fg_pkg::*;
+#(
+  parameter int unsigned N     = 16,
+  parameter int unsigned M_MAX = 6
+);
+
+  localparam int unsigned BEATS = record_beats(N, M_MAX);
+  localparam int unsigned MAX_RECORDS = 4096;
+  localparam int unsigned TIMEOUT = 2_000_000;
+
+  typedef enum int {
+    KIND_RESULT,
+    KIND_LATE,
+    KIND_OVERRUN_A,
+    KIND_OVERRUN_B
+  } kind_e;
+
+  // SETTINGS
+  int records;  // dwells per phase
+  int ring_log2;
+  int tail_delay_max;
+  int tail_hold;  // tail frozen until this many records wait
+  int alloc_pct;
+  int result_pct;
+  int present_pct;
+  int aw_ready_pct;
+  int w_ready_pct;
+  int b_delay_max;
+  int error_pct;
+  int ring_toggle;
+  int reset_mid;
+  int failures;
+
+  initial begin
+    records = 300;
+    ring_log2 = 16;
+    tail_delay_max = 4;
+    tail_hold = 0;
+    alloc_pct = 50;
+    result_pct = 40;
+    present_pct = 50;
+    aw_ready_pct = 60;
+    w_ready_pct = 70;
+    b_delay_max = 12;
+    error_pct = 0;
+    ring_toggle = 0;
+    reset_mid = 0;
+    failures = 0;
+    void'($value$plusargs("records=%d", records));
+    void'($value$plusargs("ring_log2=%d", ring_log2));
+    void'($value$plusargs("tail_delay_max=%d", tail_delay_max));
+    void'($value$plusargs("tail_hold=%d", tail_hold));
+    void'($value$plusargs("alloc_pct=%d", alloc_pct));
+    void'($value$plusargs("result_pct=%d", result_pct));
+    void'($value$plusargs("present_pct=%d", present_pct));
+    void'($value$plusargs("aw_ready_pct=%d", aw_ready_pct));
+    void'($value$plusargs("w_ready_pct=%d", w_ready_pct));
+    void'($value$plusargs("b_delay_max=%d", b_delay_max));
+    void'($value$plusargs("error_pct=%d", error_pct));
+    void'($value$plusargs("ring_toggle=%d", ring_toggle));
+    void'($value$plusargs("reset_mid=%d", reset_mid));
+  end
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  logic [31:0] cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // INTERFACES AND DUT
+  fg_slot_if slot ();
+  fg_cmpl_if result ();
+  fg_cmpl_if late ();
+  fg_cmpl_if overrun_a ();
+  fg_cmpl_if overrun_b ();
+  fg_cfg_if cfg ();
+  fg_axi_wr_if axi ();
+  fg_stat_if stat ();
+  logic res_strobe;
+  logic [ID_W-1:0] res_dwell_id;
+  logic res_error;
+
+  fg_dma #(
+      .N    (N),
+      .M_MAX(M_MAX)
+  ) dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .slot          (slot),
+      .result        (result),
+      .late          (late),
+      .overrun_a     (overrun_a),
+      .overrun_b     (overrun_b),
+      .cfg           (cfg),
+      .axi           (axi),
+      .stat          (stat),
+      .res_strobe_o  (res_strobe),
+      .res_dwell_id_o(res_dwell_id),
+      .res_error_o   (res_error)
+  );
+
+  fg_axi_mem_model u_mem (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .awvalid     (axi.awvalid),
+      .awready     (axi.awready),
+      .awaddr      (axi.awaddr),
+      .awlen       (axi.awlen),
+      .wvalid      (axi.wvalid),
+      .wready      (axi.wready),
+      .wdata       (axi.wdata),
+      .wlast       (axi.wlast),
+      .bvalid      (axi.bvalid),
+      .bready      (axi.bready),
+      .bresp       (axi.bresp),
+      .aw_ready_pct(aw_ready_pct),
+      .w_ready_pct (w_ready_pct),
+      .b_delay_max (b_delay_max),
+      .error_pct   (error_pct)
+  );
+
+  // CONFIGURATION
+  logic [AXI_ADDR_W-1:0] ring_base;
+  logic ring_enable;
+  logic [SEQ_W-1:0] tail;
+
+  assign cfg.cycle = cycle;
+  assign cfg.ring_enable = ring_enable;
+  assign cfg.ring_base = ring_base;
+  assign cfg.ring_log2_size = 5'(ring_log2);
+  assign cfg.ring_tail = tail;
+  assign cfg.dump_base = '0;
+  assign cfg.dump_stride = '0;
+  assign cfg.next_set = '0;
+  assign cfg.active_set = '0;
+  assign cfg.apply = 1'b0;
+  assign stat.dwell_active = 1'b0;
+  assign stat.late_event = 1'b0;
+  assign stat.late_count = '0;
+  assign stat.rate_drop = 1'b0;
+  assign stat.stage_a_busy = 1'b0;
+  assign stat.stage_b_busy = 1'b0;
+
+  // Independent record formatter, from the record table of the interface
+  // specification: fields are placed by their beat and bit offsets.
+  typedef logic [BEATS*AXI_DATA_W-1:0] image_t;
+
+  function automatic void place(inout image_t image, input int beat, input int bit_offset,
+                                input int width, input logic [63:0] value);
+    for (int i = 0; i < width; i++) begin
+      image[beat*AXI_DATA_W+bit_offset+i] = value[i];
+    end
+  endfunction
+
+  // The end cycle is not part of the image.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic image_t expected_image(input record_t record);
+    image_t image;
+    int eig_beat;
+    image = '0;
+    place(image, 0, 0, 32, 64'(record.seq));
+    place(image, 0, 32, 16, 64'(record.dwell_id));
+    place(image, 0, 48, 16, 64'(record.flags));
+    place(image, 0, 64, 4, 64'(record.sources));
+    place(image, 0, 68, 4, 64'(record.dim));
+    place(image, 0, 72, 6, 64'(record.exponent));
+    place(image, 0, 80, 17, 64'(record.snapshots));
+    place(image, 1, 0, 64, record.start_time);
+    place(image, 1, 64, 64, record.end_time);
+    for (int j = 0; j < int'(M_MAX); j++) begin
+      place(image, 2 + j / 2, 64 * (j % 2), 16, 64'(record.az[j]));
+      place(image, 2 + j / 2, 64 * (j % 2) + 16, 16, 64'(record.el[j]));
+      place(image, 2 + j / 2, 64 * (j % 2) + 32, 32, 64'(record.depth[j]));
+    end
+    eig_beat = 2 + (int'(M_MAX) + 1) / 2;
+    for (int k = 0; k < int'(N); k++) begin
+      place(image, eig_beat + k / 4, 32 * (k % 4), 32, 64'(record.eig[k]));
+    end
+    return image;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic record_t random_record(input logic [SEQ_W-1:0] seq);
+    record_t record;
+    logic [$bits(record_t)-1:0] bits;
+    for (int i = 0; i < $bits(record_t); i += 32) begin
+      bits[i+:32] = $urandom();
+    end
+    record = record_t'(bits);
+    record.seq = seq;
+    return record;
+  endfunction
+
+  // SCOREBOARD STATE
+  record_t records_q[MAX_RECORDS];
+  kind_e kinds_q[MAX_RECORDS];
+  bit completed_q[MAX_RECORDS];
+  logic [31:0] completed_cycle_q[MAX_RECORDS];
+  int alloc_count;
+  int oldest_open;
+  int commit_count;
+  int issue_count;
+  int retire_count;
+  int checked_count;
+  int overrun_accepted;
+  int overrun_events;
+  int bus_errors_expected;
+  int bus_errors_seen;
+  int latency_checks;
+  bit running;
+  int pending_latency;
+  logic [31:0] expected_latency;
+  bit expect_bus_error;
+  logic [1:0] expected_bus_resp;
+  logic [AXI_ADDR_W-1:0] expected_bus_addr;
+  logic [ID_W-1:0] expected_bus_id;
+  bit ring_busy[int];  // ring index written and not yet freed
+  int freed_count;
+
+  task automatic fail(input string message);
+    $display("ERROR %0d: %s", cycle, message);
+    failures++;
+  endtask
+
+  function automatic int ring_index(input int seq);
+    return seq & ((1 << ring_log2) - 1);
+  endfunction
+
+  // DWELL MODEL: SLOT RESERVATION
+  logic alloc;
+  logic alloc_first;  // reservation in the first clock after reset
+  assign slot.alloc = alloc || alloc_first;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc <= 1'b0;
+      alloc_count = 0;
+    end else begin
+      if (slot.alloc) begin
+        if (slot.next_seq != SEQ_W'(alloc_count)) begin
+          fail($sformatf("next_seq %0d, expected %0d", slot.next_seq, alloc_count));
+        end
+        records_q[alloc_count]   = random_record(SEQ_W'(alloc_count));
+        completed_q[alloc_count] = 1'b0;
+        if ($urandom_range(0, 99) < result_pct) begin
+          kinds_q[alloc_count] = KIND_RESULT;
+        end else begin
+          kinds_q[alloc_count] = kind_e'($urandom_range(1, 3));
+        end
+        alloc_count++;
+      end
+      alloc <= running && slot.free && !slot.alloc && (alloc_count < records) && ($urandom_range(
+          0, 99
+      ) < alloc_pct);
+    end
+  end
+
+  // COMPLETION SOURCES
+  // The three held ports complete reserved slots in random order. A result
+  // completes only when every older slot has committed, as in the pipeline,
+  // where a result follows the last late or overrun completion by thousands
+  // of clocks.
+  logic result_valid;
+  record_t result_record;
+  logic [2:0] port_valid;
+  record_t port_record[3];
+  int port_seq[3];
+
+  assign result.valid = result_valid;
+  assign result.kind = CMPL_RESULT;
+  assign result.record = result_record;
+  assign late.valid = port_valid[0];
+  assign late.kind = CMPL_LATE;
+  assign late.record = port_record[0];
+  assign overrun_a.valid = port_valid[1];
+  assign overrun_a.kind = CMPL_OVERRUN;
+  assign overrun_a.record = port_record[1];
+  assign overrun_b.valid = port_valid[2];
+  assign overrun_b.kind = CMPL_OVERRUN;
+  assign overrun_b.record = port_record[2];
+
+  function automatic bit port_ready(input int port);
+    case (port)
+      0: return late.ready;
+      1: return overrun_a.ready;
+      default: return overrun_b.ready;
+    endcase
+  endfunction
+
+  function automatic bit presented(input int seq);
+    for (int port = 0; port < 3; port++) begin
+      if (port_valid[port] && port_seq[port] == seq) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      result_valid <= 1'b0;
+      port_valid   <= '0;
+      oldest_open = 0;
+      overrun_accepted = 0;
+      for (int port = 0; port < 3; port++) begin
+        port_seq[port] = -1;
+      end
+    end else begin
+      // Handshakes of the last clock
+      if (result_valid) begin
+        completed_q[result_record.seq] = 1'b1;
+        completed_cycle_q[result_record.seq] = cycle;
+        if (!result.ready) begin
+          fail("result port not ready");
+        end
+      end
+      for (int port = 0; port < 3; port++) begin
+        if (port_valid[port] && port_ready(port)) begin
+          completed_q[port_seq[port]] = 1'b1;
+          completed_cycle_q[port_seq[port]] = cycle;
+          if (port != 0) begin
+            overrun_accepted++;
+          end
+        end
+      end
+      while (oldest_open < alloc_count && completed_q[oldest_open]) begin
+        oldest_open++;
+      end
+
+      // New completions
+      result_valid <= 1'b0;
+      if (oldest_open < alloc_count && kinds_q[oldest_open] == KIND_RESULT
+          && commit_count == oldest_open && !result_valid
+          && ($urandom_range(
+              0, 99
+          ) < present_pct)) begin
+        record_t record;
+        record = records_q[oldest_open];
+        record.end_cycle = cycle - $urandom_range(0, 40000);
+        records_q[oldest_open] = record;
+        result_valid  <= 1'b1;
+        result_record <= record;
+      end
+      for (int port = 0; port < 3; port++) begin
+        if (port_valid[port] && port_ready(port)) begin
+          port_valid[port] <= 1'b0;
+          port_seq[port] = -1;
+        end
+        if (port_seq[port] < 0 && $urandom_range(0, 99) < present_pct) begin
+          int candidates[$];
+          candidates.delete();
+          for (int seq = oldest_open; seq < alloc_count; seq++) begin
+            if (!completed_q[seq] && int'(kinds_q[seq]) == port + 1 && !presented(seq)) begin
+              candidates.push_back(seq);
+            end
+          end
+          if (candidates.size() != 0) begin
+            int pick;
+            pick = candidates[$urandom_range(0, candidates.size()-1)];
+            port_seq[port] = pick;
+            port_valid[port]  <= 1'b1;
+            port_record[port] <= records_q[pick];
+          end
+        end
+      end
+    end
+  end
+
+  // COMMIT MONITOR
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_count = 0;
+      pending_latency = 0;
+      latency_checks = 0;
+      overrun_events = 0;
+    end else begin
+      if (stat.overrun_event) begin
+        overrun_events++;
+      end
+      if (stat.latency_valid) begin
+        if (pending_latency == 0) begin
+          fail("latency without a result");
+        end else if (stat.latency != expected_latency) begin
+          fail($sformatf("latency %0d, expected %0d", stat.latency, expected_latency));
+        end
+        pending_latency = 0;
+        latency_checks++;
+      end
+      if (res_strobe) begin
+        int seq;
+        seq = commit_count;
+        if (seq >= alloc_count || !completed_q[seq]) begin
+          fail($sformatf("commit of slot %0d before it completed", seq));
+        end else begin
+          if (res_dwell_id != records_q[seq].dwell_id
+              || res_error != (kinds_q[seq] != KIND_RESULT)) begin
+            fail($sformatf("commit %0d: id %h error %0d", seq, res_dwell_id, res_error));
+          end
+          if (stat.commit != 1'b1 || stat.commit_id != res_dwell_id
+              || stat.commit_error != res_error) begin
+            fail("stat.commit differs from the result strobe");
+          end
+          if (kinds_q[seq] == KIND_RESULT) begin
+            if (completed_cycle_q[seq] + 1 != cycle) begin
+              fail($sformatf(
+                   "result %0d strobed %0d clocks after its completion",
+                   seq,
+                   cycle - completed_cycle_q[seq]
+                   ));
+            end
+            expected_latency = cycle - records_q[seq].end_cycle;
+            pending_latency  = 1;
+          end
+        end
+        commit_count++;
+      end
+    end
+  end
+
+  // RING MONITOR
+  // Every address phase must hit the ring index of the next record, inside
+  // the window software has freed, and never an index still unread.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_count = 0;
+      retire_count = 0;
+      bus_errors_expected = 0;
+      bus_errors_seen = 0;
+      expect_bus_error = 1'b0;
+      freed_count = 0;
+      ring_busy.delete();
+    end else begin
+      if (expect_bus_error) begin
+        if (!stat.bus_error || stat.bus_resp != expected_bus_resp
+            || stat.bus_addr != expected_bus_addr || stat.bus_id != expected_bus_id) begin
+          fail("bus error report");
+        end
+        expect_bus_error = 1'b0;
+      end else if (stat.bus_error) begin
+        fail("bus error with no error response");
+      end
+      if (stat.bus_error) begin
+        bus_errors_seen++;
+      end
+      if (stat.ring_head != SEQ_W'(retire_count) || stat.ring_issue != SEQ_W'(issue_count)) begin
+        fail("ring pointers differ from the bus");
+      end
+
+      while (freed_count < checked_count) begin
+        ring_busy.delete(ring_index(freed_count));
+        freed_count++;
+      end
+
+      if (axi.awvalid && axi.awready) begin
+        int index;
+        logic [AXI_ADDR_W-1:0] expected_addr;
+        index = ring_index(issue_count);
+        expected_addr = ring_base + AXI_ADDR_W'(index) * RECORD_BYTES;
+        if (axi.awaddr != expected_addr) begin
+          fail($sformatf("record %0d at %h, expected %h", issue_count, axi.awaddr, expected_addr));
+        end
+        if (issue_count >= commit_count) begin
+          fail("record issued before it committed");
+        end
+        if (SEQ_W'(issue_count) - tail >= (SEQ_W'(1) << ring_log2)) begin
+          fail($sformatf("record %0d issued with tail %0d", issue_count, tail));
+        end
+        if (ring_busy.exists(index)) begin
+          fail($sformatf("ring index %0d written twice before it was freed", index));
+        end
+        ring_busy[index] = 1'b1;
+        issue_count++;
+      end
+
+      if (axi.bvalid && axi.bready) begin
+        if (axi.bresp[1]) begin
+          expect_bus_error  = 1'b1;
+          expected_bus_resp = axi.bresp;
+          expected_bus_addr = ring_base + AXI_ADDR_W'(ring_index(retire_count)) * RECORD_BYTES;
+          expected_bus_id   = records_q[retire_count].dwell_id;
+          bus_errors_expected++;
+        end
+        retire_count++;
+      end
+    end
+  end
+
+  // ADDRESS TO DATA SPACING
+  logic [31:0] aw_clock_q[$];
+  int w_beat;
+  int data_lead_min;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_clock_q.delete();
+      w_beat = 0;
+      data_lead_min = 1000;
+    end else begin
+      if (axi.awvalid && axi.awready) begin
+        aw_clock_q.push_back(cycle);
+      end
+      if (axi.wvalid && w_beat == 0) begin
+        if (aw_clock_q.size() == 0 || aw_clock_q[0] >= cycle) begin
+          fail("write data before its address handshake");
+        end else if (int'(cycle - aw_clock_q[0]) < data_lead_min) begin
+          data_lead_min = int'(cycle - aw_clock_q[0]);
+        end
+      end
+      if (axi.wvalid && axi.wready) begin
+        w_beat = axi.wlast ? 0 : w_beat + 1;
+        if (axi.wlast) begin
+          void'(aw_clock_q.pop_front());
+        end
+      end
+    end
+  end
+
+  // SOFTWARE MODEL
+  // Reads each retired record from memory, checks it and frees it after a
+  // random delay, or in batches once tail_hold records wait.
+  int tail_wait;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail <= '0;
+      checked_count = 0;
+      tail_wait = 0;
+    end else if (checked_count < retire_count) begin
+      if (tail_hold > 0 && (alloc_count - checked_count) < tail_hold && alloc_count < records) begin
+        tail_wait = 0;
+      end else if (tail_wait > 0) begin
+        tail_wait--;
+      end else begin
+        image_t expected;
+        image_t seen;
+        int index;
+        index = ring_index(checked_count);
+        expected = expected_image(records_q[checked_count]);
+        for (int beat = 0; beat < int'(BEATS); beat++) begin
+          longint key;
+          key = longint'({24'd0, (ring_base + AXI_ADDR_W'(index) * RECORD_BYTES) >> 4})
+              + longint'(beat);
+          if (u_mem.mem.exists(key)) begin
+            seen[beat*AXI_DATA_W+:AXI_DATA_W] = u_mem.mem[key];
+          end else begin
+            seen[beat*AXI_DATA_W+:AXI_DATA_W] = 'x;
+          end
+        end
+        if (seen !== expected) begin
+          fail($sformatf("record %0d in memory differs from its expected image", checked_count));
+          for (int beat = 0; beat < int'(BEATS); beat++) begin
+            $display("  beat %0d seen %h expected %h", beat, seen[beat*AXI_DATA_W+:AXI_DATA_W],
+                     expected[beat*AXI_DATA_W+:AXI_DATA_W]);
+          end
+        end
+        checked_count++;
+        tail <= SEQ_W'(checked_count);
+        tail_wait = $urandom_range(0, tail_delay_max);
+      end
+    end
+  end
+
+  // RING ENABLE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_enable <= 1'b1;
+    end else if (ring_toggle != 0 && $urandom_range(0, 199) == 0) begin
+      ring_enable <= !ring_enable;
+    end else if (!ring_enable && $urandom_range(0, 49) == 0) begin
+      ring_enable <= 1'b1;
+    end
+  end
+
+  // SEQUENCE
+  task automatic run_phase(input int stop_after);
+    int start;
+    start   = int'(cycle);
+    running = 1'b1;
+    while (checked_count < records && int'(cycle) - start < int'(TIMEOUT)) begin
+      @(posedge clk);
+      if (stop_after > 0 && int'(cycle) - start >= stop_after) begin
+        return;
+      end
+    end
+    if (checked_count < records) begin
+      fail($sformatf(
+           "time-out: %0d reserved, %0d committed, %0d issued, %0d retired, %0d checked",
+           alloc_count,
+           commit_count,
+           issue_count,
+           retire_count,
+           checked_count
+           ));
+    end
+  endtask
+
+  task automatic final_checks();
+    repeat (20) @(posedge clk);
+    if (commit_count != records || issue_count != records || retire_count != records) begin
+      fail($sformatf(
+           "%0d committed, %0d issued, %0d retired of %0d",
+           commit_count,
+           issue_count,
+           retire_count,
+           records
+           ));
+    end
+    if (overrun_events != overrun_accepted) begin
+      fail($sformatf(
+           "%0d overrun events for %0d overrun completions", overrun_events, overrun_accepted));
+    end
+    if (bus_errors_seen != bus_errors_expected) begin
+      fail("bus error count");
+    end
+    if (stat.slots_free != (SLOT_W + 1)'(SLOTS) || !slot.free) begin
+      fail("slots not all free at the end");
+    end
+    $display("dwells %0d, results with latency %0d, overruns %0d, bus errors %0d", records,
+             latency_checks, overrun_events, bus_errors_seen);
+    $display("first data beat at least %0d clocks after its address handshake", data_lead_min);
+  endtask
+
+  initial begin
+    cycle = '0;
+    running = 1'b0;
+    alloc_first = 1'b0;
+    ring_base = 40'h12_3456_7800;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    if (reset_mid != 0) begin
+      run_phase(int'($urandom_range(2000, 6000)));
+      running = 1'b0;
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      if (axi.awvalid || axi.wvalid || axi.bready || res_strobe) begin
+        fail("master active during reset");
+      end
+      rst_n <= 1'b1;
+      alloc_first <= 1'b1;
+      ring_base = 40'h00_0001_0000;
+      running   = 1'b1;
+      @(posedge clk);
+      alloc_first <= 1'b0;
+    end
+    run_phase(0);
+    running = 1'b0;
+    final_checks();
+
+    if (failures == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", failures);
+    end
+    $finish;
+  end
+
+endmodule

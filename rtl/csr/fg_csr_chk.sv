@@ -1,0 +1,112 @@
+// Assertions on the AXI4-Lite slave and the descriptor push.
+module fg_csr_chk
+  import fg_pkg::*;
+(
+  input logic                   clk_i,
+  input logic                   rst_ni,
+  input logic                   awvalid,
+  input logic                   awready,
+  input logic                   wvalid,
+  input logic                   wready,
+  input logic                   bvalid,
+  input logic                   bready,
+  input logic [            1:0] bresp,
+  input logic                   arvalid,
+  input logic                   arready,
+  input logic                   rvalid,
+  input logic                   rready,
+  input logic [AXIL_DATA_W-1:0] rdata,
+  input logic [            1:0] rresp,
+  input logic                   push_valid,
+  input logic                   push_resp_valid,
+  input logic                   irq,
+  input logic                   arm,
+  input logic                   disarm
+);
+
+  // REQUEST AND RESPONSE COUNTS
+  logic [31:0] aw_count_q;
+  logic [31:0] w_count_q;
+  logic [31:0] b_count_q;
+  logic [31:0] ar_count_q;
+  logic [31:0] r_count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aw_count_q <= '0;
+      w_count_q  <= '0;
+      b_count_q  <= '0;
+      ar_count_q <= '0;
+      r_count_q  <= '0;
+    end else begin
+      aw_count_q <= aw_count_q + 32'(awvalid && awready);
+      w_count_q  <= w_count_q + 32'(wvalid && wready);
+      b_count_q  <= b_count_q + 32'(bvalid && bready);
+      ar_count_q <= ar_count_q + 32'(arvalid && arready);
+      r_count_q  <= r_count_q + 32'(rvalid && rready);
+    end
+  end
+
+  // RESET
+  assert property (@(posedge clk_i)
+    !rst_ni |-> !awready && !wready && !arready && !bvalid && !rvalid && !irq)
+  else $error("a channel is open during reset");
+
+  // HANDSHAKES
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ))
+  else $error("write response dropped or changed before bready");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid && !rready |=> rvalid && $stable(
+      {rdata, rresp}
+  ))
+  else $error("read data dropped or changed before rready");
+
+  // ONE RESPONSE PER REQUEST
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_count_q - b_count_q <= 1 && w_count_q - b_count_q <= 1)
+  else $error("more than one write outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bvalid |-> aw_count_q == b_count_q + 1 && w_count_q == b_count_q + 1)
+  else $error("write response without its address and data");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_count_q - r_count_q <= 1)
+  else $error("more than one read outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid |-> ar_count_q == r_count_q + 1)
+  else $error("read response without its address");
+
+  // DESCRIPTOR PUSH AND PPS PULSES
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_valid |=> !push_valid && push_resp_valid)
+  else $error("push not a single clock, or no response in the next clock");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(arm && disarm))
+  else $error("arm and disarm together");
+
+endmodule
+
+bind fg_csr fg_csr_chk u_fg_csr_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .awvalid        (axil.awvalid),
+    .awready        (axil.awready),
+    .wvalid         (axil.wvalid),
+    .wready         (axil.wready),
+    .bvalid         (axil.bvalid),
+    .bready         (axil.bready),
+    .bresp          (axil.bresp),
+    .arvalid        (axil.arvalid),
+    .arready        (axil.arready),
+    .rvalid         (axil.rvalid),
+    .rready         (axil.rready),
+    .rdata          (axil.rdata),
+    .rresp          (axil.rresp),
+    .push_valid     (push.valid),
+    .push_resp_valid(push.resp_valid),
+    .irq            (irq_o),
+    .arm            (time_port.arm),
+    .disarm         (time_port.disarm)
+);

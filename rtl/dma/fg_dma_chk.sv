@@ -1,0 +1,178 @@
+// Assertions on the record buffer and the AXI4 write master.
+module fg_dma_chk
+  import fg_pkg::*;
+#(
+  parameter int unsigned N     = 16,
+  parameter int unsigned M_MAX = 6
+) (
+  input logic                  clk_i,
+  input logic                  rst_ni,
+  // write master
+  input logic                  awvalid,
+  input logic                  awready,
+  input logic [AXI_ADDR_W-1:0] awaddr,
+  input logic [           7:0] awlen,
+  input logic [           2:0] awsize,
+  input logic [           1:0] awburst,
+  input logic [           3:0] awcache,
+  input logic [           2:0] awprot,
+  input logic                  wvalid,
+  input logic                  wready,
+  input logic [AXI_DATA_W-1:0] wdata,
+  input logic [AXI_STRB_W-1:0] wstrb,
+  input logic                  wlast,
+  input logic                  bvalid,
+  input logic                  bready,
+  // record buffer
+  input logic                  alloc,
+  input logic [      SLOT_W:0] free_count,
+  input logic                  result_valid,
+  input logic                  cmpl_take,
+  input logic [     SEQ_W-1:0] cmpl_seq,
+  input logic [     SLOTS-1:0] complete,
+  input logic                  commit_now,
+  input logic                  commit_bypass,
+  input logic [     SEQ_W-1:0] alloc_ptr,
+  input logic [     SEQ_W-1:0] commit_ptr,
+  input logic [     SEQ_W-1:0] issue_ptr,
+  input logic [     SEQ_W-1:0] head_ptr,
+  input logic                  aw_start,
+  input logic [     SEQ_W-1:0] ring_tail,
+  input logic [           4:0] ring_log2_size
+);
+
+  localparam int unsigned BEATS = record_beats(N, M_MAX);
+  localparam int unsigned OUTSTANDING_MAX = 4;
+
+  // PROTOCOL BOOKKEEPING
+  logic [31:0] aw_count_q;
+  logic [31:0] w_burst_count_q;
+  logic [31:0] b_count_q;
+  logic [7:0] w_beat_q;
+  logic [SLOTS-1:0] committed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aw_count_q      <= '0;
+      w_burst_count_q <= '0;
+      b_count_q       <= '0;
+      w_beat_q        <= '0;
+      committed_q     <= '0;
+    end else begin
+      if (awvalid && awready) begin
+        aw_count_q <= aw_count_q + 1'b1;
+      end
+      if (wvalid && wready) begin
+        w_beat_q <= wlast ? '0 : w_beat_q + 1'b1;
+        if (wlast) begin
+          w_burst_count_q <= w_burst_count_q + 1'b1;
+        end
+      end
+      if (bvalid && bready) begin
+        b_count_q <= b_count_q + 1'b1;
+        committed_q[head_ptr[SLOT_W-1:0]] <= 1'b0;
+      end
+      if (commit_now) begin
+        committed_q[commit_ptr[SLOT_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // ADDRESS CHANNEL
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    awvalid && !awready |=> awvalid && $stable(
+      {awaddr, awlen, awsize, awburst, awcache, awprot}
+  ))
+  else $error("awvalid dropped or AW payload changed before awready");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    awvalid |-> awlen == 8'(BEATS - 1) && awsize == 3'd4 && awburst == 2'b01
+             && awcache == 4'b0011 && awprot == 3'b000 && awaddr[7:0] == '0)
+  else $error("AW attributes differ from the record burst");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_count_q - b_count_q <= OUTSTANDING_MAX)
+  else $error("more than four bursts outstanding");
+
+  // DATA CHANNEL
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ))
+  else $error("wvalid dropped or W payload changed before wready");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wvalid |-> wstrb == '1 && wlast == (w_beat_q == 8'(BEATS - 1)))
+  else $error("wlast not on the last beat of the record, or a strobe is low");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wvalid |-> aw_count_q > w_burst_count_q)
+  else $error("write data before its address was issued");
+
+  // RESPONSE CHANNEL
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bvalid && bready |-> b_count_q < w_burst_count_q)
+  else $error("write response without a completed burst");
+
+  // RECORD BUFFER
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> free_count != '0)
+  else $error("slot reserved with none free");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmpl_take |-> (cmpl_seq - commit_ptr) < (alloc_ptr - commit_ptr)
+               && !complete[cmpl_seq[SLOT_W-1:0]])
+  else $error("completion of a slot that is not reserved or already complete");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_now |-> !committed_q[commit_ptr[SLOT_W-1:0]])
+  else $error("slot committed twice");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    result_valid |-> commit_now && commit_bypass)
+  else $error("result did not commit in the clock it completed");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (alloc_ptr - head_ptr) <= SLOTS && (alloc_ptr - commit_ptr) <= (alloc_ptr - issue_ptr)
+    && (alloc_ptr - issue_ptr) <= (alloc_ptr - head_ptr))
+  else $error("sequence pointers out of order");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_start |-> ((issue_ptr - ring_tail) >> ring_log2_size) == 0)
+  else $error("record issued more than the ring size ahead of the tail");
+
+endmodule
+
+bind fg_dma fg_dma_chk #(
+    .N    (N),
+    .M_MAX(M_MAX)
+) u_fg_dma_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .awvalid       (axi.awvalid),
+    .awready       (axi.awready),
+    .awaddr        (axi.awaddr),
+    .awlen         (axi.awlen),
+    .awsize        (axi.awsize),
+    .awburst       (axi.awburst),
+    .awcache       (axi.awcache),
+    .awprot        (axi.awprot),
+    .wvalid        (axi.wvalid),
+    .wready        (axi.wready),
+    .wdata         (axi.wdata),
+    .wstrb         (axi.wstrb),
+    .wlast         (axi.wlast),
+    .bvalid        (axi.bvalid),
+    .bready        (axi.bready),
+    .alloc         (slot.alloc),
+    .free_count    (free_count_q),
+    .result_valid  (result.valid),
+    .cmpl_take     (cmpl_take),
+    .cmpl_seq      (cmpl_record.seq),
+    .complete      (complete_q),
+    .commit_now    (commit_now),
+    .commit_bypass (commit_bypass),
+    .alloc_ptr     (alloc_ptr_q),
+    .commit_ptr    (commit_ptr_q),
+    .issue_ptr     (issue_ptr_q),
+    .head_ptr      (head_ptr_q),
+    .aw_start      (aw_start),
+    .ring_tail     (cfg.ring_tail),
+    .ring_log2_size(cfg.ring_log2_size)
+);
