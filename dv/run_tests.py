@@ -49,7 +49,7 @@ def read_known(path):
 
 
 def run_one(test, sim, build_root, timeout):
-    work = os.path.join(build_root, test['name'])
+    work = os.path.abspath(os.path.join(build_root, test['name']))
     os.makedirs(work, exist_ok=True)
     log_path = os.path.join(work, 'sim.log')
     with open(log_path, 'w') as log:

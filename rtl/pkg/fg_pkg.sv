@@ -45,6 +45,9 @@ package fg_pkg;
   localparam int unsigned DEAD_W = 16;
   localparam int unsigned META_W = 16;  // search point tag, opaque to steer and spec
 
+  // PIPELINE
+  localparam int unsigned INGEST_LATENCY = 4;  // beat on s_axis to snap.valid
+
   // GRID LIMITS
   localparam int unsigned AZ_COUNT_W = 10;  // up to 1,023 coarse columns
   localparam int unsigned EL_COUNT_W = 7;  // up to 127 coarse rows

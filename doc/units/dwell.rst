@@ -1,0 +1,242 @@
+Dwell sequencer (fg_dwell)
+==========================
+
+Design
+------
+
+The unit holds the descriptor queue, starts each dwell on exactly its
+programmed snapshot, rejects descriptors that can no longer start on time,
+marks the snapshots a dwell takes, and collects the dwell's flags and context
+for the covariance unit. It works on the beat stream of ``snap`` and never
+stalls it.
+
+Queue
+-----
+
+The queue is 16 registered entries, each a ``desc_t`` with its sequence number,
+in a circular buffer with three pointers:
+
+* ``head`` to ``tail`` are live descriptors, in push order;
+* ``drain`` to ``head`` are descriptors that have left the live queue, started
+  or rejected, and a rejected one still waits for its late record to be taken.
+
+A push is checked in the clock of ``push.valid``. The response, the sequence
+number and ``slot.alloc`` follow one clock later, and the entry is live from
+that clock. The checks, in order of priority:
+
+.. list-table::
+   :header-rows: 1
+
+   * - response
+     - condition
+   * - ``PUSH_FULL``
+     - 16 entries held (``tail - drain``), counted before the removals of that clock
+   * - ``PUSH_NO_SLOT``
+     - ``slot.free`` is low, or only one slot is free and the push of the
+       previous clock is taking it
+   * - ``PUSH_RANGE``
+     - snapshots outside 64 to 65,536, decimation outside 1 to 256, sweeps
+       outside 2 to 8, sources above ``M_MAX``, or the selected profile of
+       ``cfg.next_set`` undefined (``az_count = 0``, ``el_count`` outside 1 to
+       64, ``fine_size`` even or below 3)
+   * - ``PUSH_OK``
+     - otherwise; ``resp_seq`` is the sequence number that ``slot.alloc`` takes
+
+The sequence number is ``slot.next_seq``, plus one when the previous clock
+accepted a push, because the record buffer counts that allocation only in the
+clock of ``slot.alloc``. ``push.level`` reports the entries held. Note that a
+rejected descriptor holds its entry until its late record is taken, so a full
+response can come with fewer than 16 live descriptors while ``late.ready`` is
+low.
+
+Late check
+----------
+
+A descriptor can still start on time when its start time is at or after
+
+``E = snap.next_time + span``
+
+where ``span`` is the number of beats still to come up to the running dwell's
+last take, and 0 between dwells. ``E`` is the stamp of the first beat on which
+a new dwell could start, so a descriptor below it is late. This covers both a
+start time that has passed and one that falls inside the running dwell.
+
+The check runs in every clock as a three-stage pipeline:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - content
+   * - 1
+     - ``E``, a 64-bit add on its own
+   * - 2
+     - 16 comparisons of start time against ``E``
+   * - 3
+     - the run of late live entries from the head is counted, and ``head``
+       moves past all of them in one clock
+   * - 4
+     - ``stat.late_event`` and ``stat.late_count``
+
+A descriptor becomes late on the values of clock ``t`` and leaves the live
+queue at the end of clock ``t + 2``. An entry written after stage 2 sampled the
+queue is not counted in that run. The ingest pipeline presents each beat three
+clocks after ``snap.next_time`` shows its stamp, so every late run ahead of an
+on-time descriptor is gone before that descriptor's beat arrives, also after a
+PPS load in the clock before the beat.
+
+A late descriptor leaves at the earliest in the third clock after its push.
+An on-time descriptor queued right behind it therefore starts on time only if
+its beat is presented at least three clocks after that push.
+
+``span`` is ``(L - 1) * D`` from the third clock after a start and counts down
+on every beat. The product is formed from the captured descriptor as two 8 x 9
+partial products and a sum, in the two clocks after the start, when no beat
+can arrive. Until it is loaded the check uses ``span = 0``, which removes a
+subset of what it removes once loaded. ``snap.next_time`` steps in the clock a
+beat is presented and ``span`` one clock later, so the check uses ``span - 1``
+in that clock.
+
+Late records
+------------
+
+The drain pointer walks the entries behind ``head`` one per clock. A started
+entry is skipped. A rejected one is loaded into the output register of the late
+port, ``error_record(ctx, 1 << FLAG_LATE)`` of kind ``CMPL_LATE`` with the
+descriptor's sequence number, dwell ID, snapshot count and start time, and
+``end_time = 0``. The record is held until ``late.ready``. Late records never
+delay a start, because the live queue has already moved on.
+
+Start and takes
+---------------
+
+With no dwell running, a beat whose stamp equals the head's start time starts
+the dwell in the clock it is presented. ``cfg.apply`` pulses in that clock, and
+the context captures the descriptor, its sequence number, the selected grid
+profile, the thresholds and the pointing angles of ``cfg.next_set``.
+
+The dwell takes the start beat and then every ``D``-th presented beat,
+counted with a phase counter, so a PPS load during the dwell does not change
+which beats are taken. A dwell of ``L`` snapshots spans ``(L - 1) * D + 1``
+beats. The next dwell can start on the beat right after the last take.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - timing
+   * - ``take.valid``, ``re``, ``im``
+     - one clock after the beat is presented
+   * - ``take.first``
+     - with the first take
+   * - ``take.last``, ``closed.valid``
+     - with the ``L``-th take
+   * - ``take.bank``
+     - constant over a dwell, toggled by every start; the first dwell after
+       reset uses bank 0
+   * - ``closed.ctx``
+     - loaded with ``closed.valid`` and held until the next one
+
+Flags and end of dwell
+----------------------
+
+From the start beat to the last take, inclusive, the unit collects:
+
+* ``FLAG_GAP`` and ``FLAG_OVERRANGE`` from any presented beat, taken or not;
+* ``FLAG_RATE`` and ``FLAG_TIME_LOAD`` from the events of ``snap``, which the
+  ingest pipeline keeps in order with the beats;
+* ``FLAG_DEAD`` when some channel has ``max(|I|, |Q|) <= dead_floor`` on every
+  take. The start beat is compared against ``cfg.next_set`` and later takes
+  against the captured floor.
+
+At the last take ``closed.ctx`` receives the flags, ``end_time`` (the stamp of
+the last take) and ``end_cycle = cfg.cycle - INGEST_LATENCY``, the value of
+``cfg.cycle`` in the clock the last take's beat was on ``s_axis``.
+
+Fixed timing
+------------
+
+Nothing in the unit depends on data. Counted from the clock in which a dwell's
+last snapshot is on ``s_axis``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - clocks
+   * - ``snap.valid`` of the last beat
+     - ``INGEST_LATENCY`` = 4
+   * - ``take.last`` and ``closed.valid``
+     - ``INGEST_LATENCY + 1`` = 5
+   * - ``vec.last`` at the transform output
+     - ``INGEST_LATENCY + 3`` = 7
+
+Verification
+------------
+
+The front-end testbench (``dv/unit/frontend``) drives ``fg_ingest``,
+``fg_dwell`` and ``fg_rvt`` together, with stubs for the register block and
+the record buffer, in both builds. A Python golden model written from the
+interface specification (``gen_frontend.py``) produces the stimulus and the
+expected push responses, transformed takes with their marks, closed contexts,
+late records, and rate-drop and time-load counts. The testbench compares them
+in order, holds ``late.ready`` low at random, and ends with an empty queue.
+Both checkers are bound in every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - content
+   * - ``exact_start``
+     - three dwells start on their programmed stamps, decimation 1 to 3
+   * - ``decimation``
+     - dwells at decimation 1, 2, 7, 256 and 3, and one of 300 snapshots
+   * - ``late_single``
+     - one descriptor whose start has passed, then an on-time one
+   * - ``late_four``
+     - a running dwell, four descriptors inside it and an on-time one that
+       starts on the beat after the last take
+   * - ``late_pps``
+     - sixteen queued descriptors made late together by a PPS load, a refused
+       17th push, then a new dwell in the loaded time
+   * - ``back_to_back``
+     - seven dwells with no snapshot between them
+   * - ``rate_drop``
+     - beats one to three clocks after an accepted beat, in and out of dwells
+   * - ``pps_beat``
+     - a PPS load in the clock of a beat during a dwell, PPS while not armed,
+       arm and PPS in one clock, arm then disarm, and a dwell that starts on a
+       loaded stamp
+   * - ``rvt_min``
+     - -32768 on both channels of a pair (``y = +65536``) and full-scale
+       values of both signs
+   * - ``push_refusals``
+     - every range refusal, boundary values accepted, no slot, two pushes on
+       the last slot, full queue
+   * - ``flags``
+     - gap, overrange, a dead channel, a channel that exceeds the floor once,
+       and a channel that is quiet on every take but loud on the beats between
+   * - ``reset``
+     - reset between dwells with a push and a beat in the first clock after
+       it, and reset in the middle of a dwell with a beat inside the pipeline
+   * - ``random``
+     - random bursts, spacing, drops, PPS loads and pushes, about 60,000 clocks
+
+The bound checker ``fg_dwell_chk`` asserts, each as a single clocked
+expression where it can be proved:
+
+* entries are written and consumed in consecutive sequence order, and late
+  records leave in increasing order;
+* a dwell starts only when none runs, only on a stamp equal to the head's start
+  time, and never in a clock that removes late entries;
+* exactly one take per selected beat, with ``first`` and ``last`` where an
+  independent phase model puts them, and ``L`` takes per dwell;
+* ``closed.valid`` with the last take, and the closed start and end times
+  equal the stamps of the first and last takes;
+* the queue pointers stay in bounds, the response follows the push by one
+  clock, and ``slot.alloc`` comes with an accepted response and its sequence
+  number.
+
+A late record is held until it is taken, and the head makes progress whenever
+the live queue is not empty (a strong property, checked at the end of a run).

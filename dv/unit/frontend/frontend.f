@@ -1,0 +1,19 @@
+../../../rtl/pkg/fg_pkg.sv
+../../../rtl/if/fg_snap_if.sv
+../../../rtl/if/fg_take_if.sv
+../../../rtl/if/fg_vec_if.sv
+../../../rtl/if/fg_ctx_if.sv
+../../../rtl/if/fg_cmpl_if.sv
+../../../rtl/if/fg_slot_if.sv
+../../../rtl/if/fg_push_if.sv
+../../../rtl/if/fg_time_if.sv
+../../../rtl/if/fg_cfg_if.sv
+../../../rtl/if/fg_stat_if.sv
+../../../rtl/ingest/fg_ingest.sv
+../../../rtl/dwell/fg_dwell.sv
+../../../rtl/rvt/fg_rvt.sv
+../../../rtl/ingest/fg_ingest_chk.sv
+../../../rtl/dwell/fg_dwell_chk.sv
+tb_frontend.sv
+tb_frontend_small.sv
+tb_frontend_large.sv

@@ -1,0 +1,728 @@
+#!/usr/bin/env python3
+"""Stimulus and expected traces for the front-end testbench.
+
+The golden model follows the interface specification: beat spacing, the
+snapshot time counter and its PPS load, the descriptor queue with its range
+checks and late rejection, decimated takes, per-dwell flags and the
+real-valued transform. The work folder's name selects the scenario and the
+build, for example frontend_late_four_small.
+"""
+import os
+import random
+import sys
+import zlib
+
+BUILDS = {'small': (10, 3), 'large': (16, 6)}
+
+SPACING = 4
+LATENCY = 4          # beat on s_axis to the dwell sequencer
+VEC_DELAY = 3        # dwell sequencer to the transform output
+DEPTH = 16
+SLOTS = 32
+EL_ROWS_MAX = 64
+
+FLAG_LATE = 0
+FLAG_GAP = 2
+FLAG_OVERRANGE = 3
+FLAG_TIME_LOAD = 4
+FLAG_RATE = 5
+FLAG_DEAD = 6
+
+RESP_OK = 0
+RESP_FULL = 1
+RESP_NO_SLOT = 2
+RESP_RANGE = 3
+
+
+def signed16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+class Ambiguous(Exception):
+    """The scenario leaves an outcome to timing the specification leaves free."""
+
+
+class Stimulus:
+    """Events by clock, written as the testbench reads them."""
+
+    def __init__(self, n):
+        self.n = n
+        self.events = []
+
+    def add(self, cycle, kind, *fields):
+        self.events.append((cycle, len(self.events), kind, fields))
+
+    def beat(self, cycle, samples, gap=0, overrange=0):
+        self.add(cycle, 'B', (overrange << 1) | gap, samples)
+
+    def pps(self, cycle):
+        self.add(cycle, 'P')
+
+    def arm(self, cycle, pending):
+        self.add(cycle, 'R', pending)
+
+    def disarm(self, cycle):
+        self.add(cycle, 'X')
+
+    def push(self, cycle, desc):
+        self.add(cycle, 'Q', desc)
+
+    def grid(self, cycle, profile, **fields):
+        self.add(cycle, 'G', profile, fields)
+
+    def thresh(self, cycle, dead_floor):
+        self.add(cycle, 'T', dead_floor)
+
+    def alpha(self, cycle, k, value):
+        self.add(cycle, 'A', k, value)
+
+    def slots(self, cycle, free):
+        self.add(cycle, 'S', free)
+
+    def reset(self, cycle, length):
+        self.add(cycle, 'Z', length)
+
+    def end(self, cycle):
+        self.add(cycle, 'E')
+
+    def sorted(self):
+        return sorted(self.events)
+
+    def write(self, path):
+        with open(path, 'w') as out:
+            for cycle, _, kind, fields in self.sorted():
+                if kind == 'B':
+                    tuser, samples = fields
+                    word = 0
+                    for ch, (i, q) in enumerate(samples):
+                        word |= ((i & 0xFFFF) | ((q & 0xFFFF) << 16)) << (32 * ch)
+                    out.write('B %d %d %x\n' % (cycle, tuser, word))
+                elif kind == 'R':
+                    out.write('R %d %x\n' % (cycle, fields[0]))
+                elif kind == 'Q':
+                    d = fields[0]
+                    out.write('Q %d %x %d %d %d %d %d %d %d %d\n' % (
+                        cycle, d['start'], d['snapshots'], d['decim'], d['rho'], d['profile'],
+                        d['sources'], d['sweeps'], d['dump'], d['id']))
+                elif kind == 'G':
+                    p, g = fields
+                    out.write('G %d %d %d %d %d %d %d %d %d %d %d %d %d\n' % (
+                        cycle, p, g['az_start'], g['az_step'], g['az_count'], g['el_start'],
+                        g['el_step'], g['el_count'], g['mid_step'], g['mid_size'],
+                        g['fine_step'], g['fine_size'], g['full_circle']))
+                elif kind == 'T':
+                    out.write('T %d 1024 1 1 %d 16777216 0\n' % (cycle, fields[0]))
+                else:
+                    out.write(' '.join([kind, str(cycle)] + [str(f) for f in fields]) + '\n')
+
+
+def descriptor(start, snapshots=64, decim=1, ident=0, profile=0, sources=0, sweeps=6):
+    return dict(start=start, snapshots=snapshots, decim=decim, rho=0x0800, profile=profile,
+                sources=sources, sweeps=sweeps, dump=0, id=ident)
+
+
+class Golden:
+    """Clock-by-clock model of the front end from the specification."""
+
+    def __init__(self, n, m_max):
+        self.n = n
+        self.k = n // 2
+        self.m_max = m_max
+        self.resp = []
+        self.takes = []
+        self.closed = []
+        self.late = []
+        self.grids = [dict(az_count=0, el_count=0, fine_size=0) for _ in range(4)]
+        self.dead_floor = 0
+        self.alpha = [0] * 8
+        self.free = SLOTS
+        self.reset_until = -1
+        self.clear()
+
+    def clear(self):
+        self.counter = 0
+        self.armed = False
+        self.pending = 0
+        self.last_accept = None
+        self.inflight = []        # (accept cycle, stamp, samples, gap, overrange)
+        self.events_at = {}       # dwell-side clock -> set of 'rate', 'load'
+        self.queue = []
+        self.next_seq = 0
+        self.active = False
+        self.span = 0
+        self.next_bank = 0
+        self.removed_at = []
+
+    # QUEUE
+    def range_ok(self, d):
+        g = self.grids[d['profile']]
+        return (64 <= d['snapshots'] <= 65536 and 1 <= d['decim'] <= 256
+                and 2 <= d['sweeps'] <= 8 and 0 <= d['sources'] <= self.m_max
+                and g['az_count'] >= 1 and 1 <= g['el_count'] <= EL_ROWS_MAX
+                and g['fine_size'] % 2 == 1 and g['fine_size'] >= 3)
+
+    def push(self, cycle, d):
+        recent = [c for c in self.removed_at if cycle - c < 300]
+        if recent and len(self.queue) + len(recent) >= DEPTH:
+            raise Ambiguous('push while late records may still hold the queue')
+        if len(self.queue) >= DEPTH:
+            resp = RESP_FULL
+        elif self.free == 0:
+            resp = RESP_NO_SLOT
+        elif not self.range_ok(d):
+            resp = RESP_RANGE
+        else:
+            resp = RESP_OK
+        seq = self.next_seq
+        if resp == RESP_OK:
+            self.queue.append(dict(seq=seq, desc=d))
+            self.next_seq += 1
+            self.free -= 1
+        self.resp.append((cycle + 1, resp, seq))
+
+    def remove_late(self, cycle, earliest):
+        while self.queue and self.queue[0]['desc']['start'] < earliest:
+            entry = self.queue.pop(0)
+            d = entry['desc']
+            self.late.append((entry['seq'], d['id'], d['start'], d['snapshots']))
+            self.removed_at.append(cycle)
+
+    # DWELL SIDE
+    def quiet(self, samples, floor):
+        return [abs(i) <= floor and abs(q) <= floor for i, q in samples]
+
+    def take(self, cycle, samples, first, last):
+        y = [0] * self.n
+        for m in range(self.k):
+            y[m] = samples[m][0] - samples[m + self.k][0]
+            y[self.k + m] = -(samples[m][1] + samples[m + self.k][1])
+        self.takes.append((cycle + VEC_DELAY, int(first), int(last), self.bank, y))
+
+    def window_flags(self, cycle, beat):
+        flags = 0
+        events = self.events_at.get(cycle, set())
+        if 'rate' in events:
+            flags |= 1 << FLAG_RATE
+        if 'load' in events:
+            flags |= 1 << FLAG_TIME_LOAD
+        if beat is not None:
+            if beat[3]:
+                flags |= 1 << FLAG_GAP
+            if beat[4]:
+                flags |= 1 << FLAG_OVERRANGE
+        return flags
+
+    def dwell_clock(self, cycle):
+        beat = None
+        if self.inflight and self.inflight[0][0] + LATENCY == cycle:
+            beat = self.inflight.pop(0)
+        was_active = self.active
+        flags_now = self.window_flags(cycle, beat)
+        if beat is not None:
+            stamp, samples = beat[1], beat[2]
+            self.remove_late(cycle, stamp + self.span)
+            if not self.active and self.queue and self.queue[0]['desc']['start'] == stamp:
+                entry = self.queue.pop(0)
+                d = entry['desc']
+                self.active = True
+                self.ctx = dict(seq=entry['seq'], desc=d, grid=dict(self.grids[d['profile']]),
+                                dead_floor=self.dead_floor, alpha0=self.alpha[0])
+                self.left = d['snapshots'] - 1
+                self.phase = d['decim'] - 1
+                self.span = (d['snapshots'] - 1) * d['decim']
+                self.bank = self.next_bank
+                self.next_bank ^= 1
+                self.flags = flags_now
+                self.dead = self.quiet(samples, self.dead_floor)
+                self.take(cycle, samples, True, False)
+                return
+            if self.active:
+                self.span -= 1
+                if self.phase == 0:
+                    last = self.left == 1
+                    self.left -= 1
+                    self.phase = self.ctx['desc']['decim'] - 1
+                    quiet = self.quiet(samples, self.ctx['dead_floor'])
+                    self.dead = [a and b for a, b in zip(self.dead, quiet)]
+                    self.take(cycle, samples, False, last)
+                    if last:
+                        flags = self.flags | flags_now
+                        if any(self.dead):
+                            flags |= 1 << FLAG_DEAD
+                        c = self.ctx
+                        self.closed.append((cycle + 1, c['seq'], c['desc']['id'], c['desc']['start'],
+                                            stamp, (cycle - LATENCY) & 0xFFFFFFFF, flags,
+                                            c['desc']['snapshots'], c['desc']['decim'],
+                                            c['desc']['profile'], c['grid']['az_count'],
+                                            c['grid']['el_count'], c['grid']['fine_size'],
+                                            c['dead_floor'], c['alpha0']))
+                        self.active = False
+                        self.span = 0
+                        return
+                else:
+                    self.phase -= 1
+        if was_active:
+            self.flags |= flags_now
+
+    # PORT SIDE
+    def port_clock(self, cycle, events):
+        pps = any(k == 'P' for k, _ in events)
+        arm = any(k == 'R' for k, _ in events)
+        disarm = any(k == 'X' for k, _ in events)
+        for kind, fields in events:
+            if kind == 'R':
+                self.pending = fields[0]
+        load = pps and self.armed
+        stamp = self.pending if load else self.counter
+        accepted = False
+        for kind, fields in events:
+            if kind != 'B':
+                continue
+            tuser, samples = fields
+            if self.last_accept is None or cycle - self.last_accept >= SPACING:
+                accepted = True
+                self.last_accept = cycle
+                self.inflight.append((cycle, stamp, samples, tuser & 1, (tuser >> 1) & 1))
+            else:
+                self.events_at.setdefault(cycle + LATENCY, set()).add('rate')
+                self.rate_drops_at.append(cycle + LATENCY)
+        self.counter = (self.pending if load else self.counter) + int(accepted)
+        if load:
+            self.events_at.setdefault(cycle + LATENCY, set()).add('load')
+            self.time_loads_at.append(cycle + LATENCY)
+        self.armed = arm or (self.armed and not pps and not disarm)
+
+    def next_time(self, cycle):
+        ahead = [b for b in self.inflight if b[0] >= cycle - (LATENCY - 1)]
+        return ahead[0][1] if ahead else self.counter
+
+    def run(self, stim):
+        by_cycle = {}
+        for cycle, _, kind, fields in stim.sorted():
+            by_cycle.setdefault(cycle, []).append((kind, fields))
+        end = max(by_cycle)
+        self.rate_drops_at = []
+        self.time_loads_at = []
+        resets = []
+        cycle = 0
+        while cycle <= end:
+            events = by_cycle.get(cycle, [])
+            for kind, fields in events:
+                if kind == 'Z':
+                    self.reset_until = cycle + fields[0]
+                    resets.append((cycle, self.reset_until))
+            if cycle < self.reset_until:
+                if any(k not in ('Z',) for k, _ in events):
+                    raise SystemExit('events inside reset at %d' % cycle)
+                self.clear()
+                cycle += 1
+                continue
+            for kind, fields in events:
+                if kind == 'G':
+                    self.grids[fields[0]] = dict(fields[1])
+                elif kind == 'T':
+                    self.dead_floor = fields[0]
+                elif kind == 'A':
+                    self.alpha[fields[0]] = fields[1]
+                elif kind == 'S':
+                    self.free = fields[0]
+            self.dwell_clock(cycle)
+            for kind, fields in events:
+                if kind == 'Q':
+                    self.push(cycle, fields[0])
+            self.remove_late(cycle, self.next_time(cycle) + self.span)
+            self.port_clock(cycle, events)
+            cycle += 1
+        self.resets = resets
+
+    def write(self, folder):
+        def keep(when, birth=None):
+            for start, stop in self.resets:
+                if birth is not None and birth < start <= when:
+                    return False
+                if start <= when < stop:
+                    return False
+            return True
+
+        with open(os.path.join(folder, 'exp_resp.txt'), 'w') as out:
+            for when, resp, seq in self.resp:
+                if keep(when, when - 1):
+                    out.write('%d %d\n' % (resp, seq))
+        with open(os.path.join(folder, 'exp_take.txt'), 'w') as out:
+            for when, first, last, bank, y in self.takes:
+                if keep(when, when - VEC_DELAY):
+                    out.write('%d %d %d %s\n' % (first, last, bank, ' '.join(str(v) for v in y)))
+        with open(os.path.join(folder, 'exp_closed.txt'), 'w') as out:
+            for item in self.closed:
+                when = item[0]
+                if keep(when, when - 1):
+                    out.write('%d %d %x %x %d %x %d %d %d %d %d %d %d %d\n' % item[1:])
+        with open(os.path.join(folder, 'exp_late.txt'), 'w') as out:
+            for seq, ident, start, snapshots in self.late:
+                out.write('%d %d %x %d\n' % (seq, ident, start, snapshots))
+        with open(os.path.join(folder, 'exp_count.txt'), 'w') as out:
+            drops = sum(1 for c in self.rate_drops_at if keep(c))
+            loads = sum(1 for c in self.time_loads_at if keep(c))
+            out.write('%d %d\n' % (drops, loads))
+
+
+# SCENARIOS
+
+def samples_for(rng, n):
+    return [(rng.randint(-32768, 32767), rng.randint(-32768, 32767)) for _ in range(n)]
+
+
+def setup(stim, n):
+    stim.grid(0, 0, az_start=0, az_step=200, az_count=180, el_start=0, el_step=200, el_count=46,
+              mid_step=0, mid_size=0, fine_step=20, fine_size=41, full_circle=1)
+    stim.grid(0, 1, az_start=100, az_step=100, az_count=10, el_start=0, el_step=100, el_count=64,
+              mid_step=50, mid_size=5, fine_step=10, fine_size=3, full_circle=0)
+    stim.grid(0, 2, az_start=0, az_step=1000, az_count=36, el_start=0, el_step=1000, el_count=9,
+              mid_step=0, mid_size=0, fine_step=100, fine_size=9, full_circle=1)
+    stim.grid(0, 3, az_start=0, az_step=0, az_count=0, el_start=0, el_step=0, el_count=0,
+              mid_step=0, mid_size=0, fine_step=0, fine_size=0, full_circle=0)
+    stim.thresh(0, 0)
+    for k in range(n // 2):
+        stim.alpha(0, k, 1500 * k + 700)
+
+
+def beats(stim, rng, first, count, period=SPACING, shape=None):
+    """A run of beats; shape(i) may return (samples, gap, overrange)."""
+    cycle = first
+    for i in range(count):
+        if shape is not None:
+            samples, gap, overrange = shape(i)
+        else:
+            samples, gap, overrange = samples_for(rng, stim.n), 0, 0
+        stim.beat(cycle, samples, gap, overrange)
+        cycle += period
+    return cycle
+
+
+def sc_exact_start(stim, rng):
+    stim.push(10, descriptor(20, ident=1))
+    stim.push(14, descriptor(100, decim=3, ident=2))
+    stim.push(18, descriptor(400, snapshots=70, decim=2, ident=3, profile=1))
+    end = beats(stim, rng, 40, 600)
+    stim.end(end + 40)
+
+
+def sc_decimation(stim, rng):
+    start = 10
+    stamp = 30
+    plan = [(1, 64), (2, 64), (7, 65), (256, 64), (3, 100), (1, 300)]
+    total = 0
+    for i, (decim, length) in enumerate(plan):
+        stim.push(start + 4 * i, descriptor(stamp, snapshots=length, decim=decim, ident=10 + i))
+        stamp += (length - 1) * decim + 1 + 5
+        total = stamp
+    end = beats(stim, rng, 100, total + 20)
+    stim.end(end + 40)
+
+
+def sc_late_single(stim, rng):
+    end = beats(stim, rng, 20, 40)
+    # stamps 0..39 have passed; the counter is 40
+    stim.push(end + 20, descriptor(25, ident=7))
+    stim.push(end + 40, descriptor(60, ident=8))
+    end = beats(stim, rng, end + 80, 120)
+    stim.end(end + 40)
+
+
+def sc_late_four(stim, rng):
+    s0 = 50
+    stim.push(5, descriptor(s0, ident=100))
+    for i in range(4):
+        stim.push(9 + 4 * i, descriptor(s0 + 5 + 15 * i, ident=101 + i))
+    stim.push(30, descriptor(s0 + 64, ident=105))
+    stim.push(34, descriptor(s0 + 128, decim=2, ident=106))
+    end = beats(stim, rng, 60, 400)
+    stim.end(end + 40)
+
+
+def sc_late_pps(stim, rng):
+    for i in range(DEPTH):
+        stim.push(5 + 3 * i, descriptor(5000 + 100 * i, ident=200 + i))
+    stim.push(60, descriptor(9000, ident=216))          # full
+    end = beats(stim, rng, 80, 30)
+    stim.arm(end + 10, 1000000)
+    stim.pps(end + 20)
+    end = beats(stim, rng, end + 21, 20)
+    stim.push(end + 400, descriptor(1000000 + 20 + 40, ident=217))
+    end = beats(stim, rng, end + 500, 120)
+    stim.end(end + 40)
+
+
+def sc_back_to_back(stim, rng):
+    stamp = 40
+    for i in range(5):
+        stim.push(5 + 4 * i, descriptor(stamp, ident=300 + i))
+        stamp += 64
+    for i in range(2):
+        stim.push(30 + 4 * i, descriptor(stamp, decim=2, ident=305 + i))
+        stamp += 63 * 2 + 1
+    end = beats(stim, rng, 60, stamp + 20)
+    stim.end(end + 40)
+
+
+def sc_rate_drop(stim, rng):
+    stim.push(5, descriptor(10, ident=400))
+    stim.push(9, descriptor(200, ident=401))
+    cycle = 40
+    for i in range(320):
+        stim.beat(cycle, samples_for(rng, stim.n))
+        if i in (20, 21, 90, 230):
+            stim.beat(cycle + 1 + (i % 3), samples_for(rng, stim.n))
+        cycle += SPACING if i % 7 else SPACING + 3
+    stim.end(cycle + 40)
+
+
+def sc_pps_beat(stim, rng):
+    stim.push(5, descriptor(20, ident=500))
+    stim.push(9, descriptor(7000, ident=501))
+    stim.push(13, descriptor(7064, ident=502))
+    end = beats(stim, rng, 40, 30)
+    # armed load while dwell 500 runs, in the same clock as a beat
+    stim.arm(end + 2, 6000)
+    end = beats(stim, rng, end + 8, 10)
+    stim.pps(end - SPACING)
+    end = beats(stim, rng, end, 60)
+    # pps while not armed is ignored
+    stim.pps(end + 1)
+    # arm and pps in one clock: the pulse sees the old state
+    stim.arm(end + 6, 6990)
+    stim.pps(end + 6)
+    end = beats(stim, rng, end + 10, 20)
+    stim.pps(end + 3)
+    end = beats(stim, rng, end + 4, 40)
+    # arm then disarm: a later pps is ignored
+    stim.arm(end + 5, 123456)
+    stim.disarm(end + 9)
+    stim.pps(end + 13)
+    end = beats(stim, rng, end + 20, 140)
+    stim.end(end + 40)
+
+
+def sc_rvt_min(stim, rng):
+    n = stim.n
+    k = n // 2
+
+    def shape(i):
+        samples = samples_for(rng, n)
+        pair = i % k
+        samples[pair] = (-32768, -32768)
+        samples[pair + k] = (-32768, -32768)
+        other = (pair + 1) % k
+        samples[other] = (32767, 32767)
+        samples[other + k] = (-32768, 32767)
+        return samples, 0, 0
+
+    stim.push(5, descriptor(10, ident=600))
+    end = beats(stim, rng, 30, 90, shape=shape)
+    stim.end(end + 40)
+
+
+def sc_push_refusals(stim, rng):
+    m_max = BUILDS[stim.build][1]
+    cycle = 5
+    bad = [dict(snapshots=63), dict(snapshots=65537), dict(decim=0), dict(decim=257),
+           dict(sweeps=1), dict(sweeps=9), dict(sources=m_max + 1), dict(profile=3)]
+    for i, change in enumerate(bad):
+        d = descriptor(100000, ident=700 + i)
+        d.update(change)
+        stim.push(cycle, d)
+        cycle += 2
+    # profile 3 made defined but with an even fine window, then too many rows
+    for fields in (dict(az_count=4, el_count=4, fine_size=4), dict(az_count=4, el_count=65,
+                                                                    fine_size=5),
+                   dict(az_count=4, el_count=4, fine_size=1), dict(az_count=0, el_count=4,
+                                                                   fine_size=5)):
+        g = dict(az_start=0, az_step=1, mid_step=0, mid_size=0, fine_step=1, full_circle=0,
+                 el_start=0, el_step=1)
+        g.update(fields)
+        stim.grid(cycle, 3, **g)
+        stim.push(cycle + 2, descriptor(100000, ident=720, profile=3))
+        cycle += 6
+    # boundary values are accepted
+    good = [dict(snapshots=64, decim=256, sweeps=8, sources=m_max),
+            dict(snapshots=65536, decim=1, sweeps=2, sources=0)]
+    for i, change in enumerate(good):
+        d = descriptor(300 + 100 * i, ident=730 + i)
+        d.update(change)
+        stim.push(cycle, d)
+        cycle += 2
+    # no slot: the record buffer is exhausted
+    stim.slots(cycle, 0)
+    stim.push(cycle + 3, descriptor(500000, ident=740))
+    cycle += 6
+    # one slot left and two pushes in a row: the second finds none
+    stim.slots(cycle, 1)
+    stim.push(cycle + 3, descriptor(500001, ident=741))
+    stim.push(cycle + 4, descriptor(500002, ident=742))
+    cycle += 8
+    # fill to sixteen, one more is refused as full
+    stim.slots(cycle, SLOTS)
+    cycle += 3
+    for i in range(13):
+        stim.push(cycle, descriptor(600000 + i, ident=750 + i))
+        cycle += 1
+    stim.push(cycle, descriptor(700000, ident=770))
+    cycle += 3
+    end = beats(stim, rng, cycle + 20, 10)
+    # a pps jump makes all sixteen late at once
+    stim.arm(end, 10 ** 7)
+    stim.pps(end + 4)
+    end = beats(stim, rng, end + 5, 10)
+    stim.push(end + 402, descriptor(10 ** 7 + 20 + 60, ident=771))
+    end = beats(stim, rng, end + 460, 150)
+    stim.push(end + 20, descriptor(2 * 10 ** 7 - 1, ident=772))
+    stim.arm(end + 30, 2 * 10 ** 7 + 500)
+    stim.pps(end + 40)
+    end = beats(stim, rng, end + 44, 10)
+    stim.end(end + 400)
+
+
+def sc_flags(stim, rng):
+    n = stim.n
+    stim.thresh(1, 100)
+
+    def shape_dead(i):
+        samples = samples_for(rng, n)
+        samples[3] = (rng.randint(-100, 100), rng.randint(-100, 100))
+        samples[n - 1] = (rng.randint(-100, 100), -100)
+        return samples, int(i == 17), 0
+
+    def shape_alive(i):
+        samples = samples_for(rng, n)
+        samples[2] = (rng.randint(-100, 100), rng.randint(-100, 100))
+        if i == 63:
+            samples[2] = (-101, 0)
+        return samples, 0, int(i == 40)
+
+    def shape_skip(i):
+        samples = samples_for(rng, n)
+        samples[0] = (5, 5) if i % 2 == 0 else (30000, 30000)
+        return samples, 0, 0
+
+    stim.push(5, descriptor(10, ident=800))
+    stim.push(9, descriptor(100, ident=801))
+    stim.push(13, descriptor(200, decim=2, ident=802))
+    end = beats(stim, rng, 30, 10)
+    end = beats(stim, rng, end, 64, shape=shape_dead)
+    end = beats(stim, rng, end, 26)
+    end = beats(stim, rng, end, 64, shape=shape_alive)
+    end = beats(stim, rng, end, 36)
+    end = beats(stim, rng, end, 140, shape=shape_skip)
+    stim.end(end + 40)
+
+
+def sc_reset(stim, rng):
+    stim.push(5, descriptor(10, ident=900))
+    stim.push(9, descriptor(90, ident=901))
+    end = beats(stim, rng, 30, 110)
+    reset_at = end + 1
+    stim.reset(reset_at, 6)
+    after = reset_at + 6
+    # first clock after reset: a push and a beat
+    stim.push(after, descriptor(0, ident=902))
+    stim.beat(after, samples_for(rng, stim.n))
+    stim.push(after + 1, descriptor(20, ident=903))
+    end = beats(stim, rng, after + 4, 120)
+    # reset in mid-dwell with a beat inside the pipeline
+    last_beat = end - SPACING
+    stim.reset(last_beat + 2, 3)
+    after = last_beat + 5
+    stim.push(after + 1, descriptor(40, ident=904))
+    end = beats(stim, rng, after + 2, 140)
+    stim.end(end + 40)
+
+
+def sc_random(stim, rng):
+    cycle = 10
+    stamp = 0
+    ident = 1000
+    while cycle < 60000:
+        # a burst of beats, with the odd drop and a rare pps
+        count = rng.randint(20, 300)
+        for _ in range(count):
+            gap = int(rng.random() < 0.01)
+            overrange = int(rng.random() < 0.01)
+            stim.beat(cycle, samples_for(rng, stim.n), gap, overrange)
+            if rng.random() < 0.02:
+                stim.beat(cycle + rng.randint(1, 3), samples_for(rng, stim.n))
+            cycle += SPACING + (rng.randint(0, 6) if rng.random() < 0.2 else 0)
+            stamp += 1
+        cycle += 12
+        stim.slots(cycle, SLOTS)
+        cycle += 4
+        roll = rng.random()
+        if roll < 0.15:
+            target = stamp + rng.randint(-50, 400)
+            stim.arm(cycle, max(target, 0))
+            stim.pps(cycle + rng.randint(2, 6))
+            stamp = max(target, 0)
+            cycle += 12
+        for _ in range(rng.randint(0, 3)):
+            start = stamp + rng.randint(-30, 600)
+            d = descriptor(max(start, 0), snapshots=rng.randint(64, 90), decim=rng.choice(
+                [1, 1, 2, 3]), ident=ident, profile=rng.randint(0, 2))
+            ident += 1
+            stim.push(cycle, d)
+            cycle += rng.randint(2, 5)
+        cycle += 12
+    # a jump far ahead retires whatever is still queued
+    stim.arm(cycle, 1 << 40)
+    stim.pps(cycle + 5)
+    stim.end(cycle + 400)
+
+
+SCENARIOS = {
+    'exact_start': sc_exact_start,
+    'decimation': sc_decimation,
+    'late_single': sc_late_single,
+    'late_four': sc_late_four,
+    'late_pps': sc_late_pps,
+    'back_to_back': sc_back_to_back,
+    'rate_drop': sc_rate_drop,
+    'pps_beat': sc_pps_beat,
+    'rvt_min': sc_rvt_min,
+    'push_refusals': sc_push_refusals,
+    'flags': sc_flags,
+    'reset': sc_reset,
+    'random': sc_random,
+}
+
+
+def main():
+    folder = sys.argv[1]
+    if not os.path.isdir(folder):
+        folder = os.getcwd()
+    name = os.path.basename(os.path.normpath(folder))
+    body = name[len('frontend_'):] if name.startswith('frontend_') else name
+    scenario, _, build = body.rpartition('_')
+    if build not in BUILDS or scenario not in SCENARIOS:
+        raise SystemExit('unknown test %s' % name)
+    n, m_max = BUILDS[build]
+    for attempt in range(20):
+        rng = random.Random(zlib.crc32(name.encode()) + attempt)
+        stim = Stimulus(n)
+        stim.build = build
+        setup(stim, n)
+        SCENARIOS[scenario](stim, rng)
+        golden = Golden(n, m_max)
+        try:
+            golden.run(stim)
+            break
+        except Ambiguous as why:
+            print('attempt %d: %s' % (attempt, why))
+    else:
+        raise SystemExit('no usable stimulus for %s' % name)
+    stim.write(os.path.join(folder, 'stim.txt'))
+    golden.write(folder)
+    print('%s: %d takes, %d dwells, %d late, %d pushes' % (
+        name, len(golden.takes), len(golden.closed), len(golden.late), len(golden.resp)))
+
+
+if __name__ == '__main__':
+    main()

@@ -1,0 +1,11 @@
+`verilator_config
+// The testbench instantiates shared interfaces for the front end only, so
+// members that belong to other units stay undriven or unread here, and so do
+// package constants of the later stages.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/if/*"
+lint_off -rule UNDRIVEN -file "*/rtl/if/*"
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/pkg/*"
+// The local variable of the progress property makes the tool declare a
+// counter of its own twice in one scope.
+lint_off -rule VARHIDDEN -file "*/rtl/dwell/fg_dwell_chk.sv" -match "*__VinitialCnt*"

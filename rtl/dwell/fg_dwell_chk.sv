@@ -1,0 +1,285 @@
+// Assertions on the descriptor queue, dwell starts and snapshot takes.
+module fg_dwell_chk
+  import fg_pkg::*;
+#(
+  parameter int unsigned PTR_W = 5
+) (
+  input logic                     clk_i,
+  input logic                     rst_ni,
+  input logic                     snap_valid,
+  input logic       [ TIME_W-1:0] snap_stamp,
+  input logic                     start_now,
+  input logic       [  SEQ_W-1:0] head_seq,
+  input logic       [ TIME_W-1:0] head_start,
+  input logic       [  LEN_W-1:0] head_snapshots,
+  input logic       [DECIM_W-1:0] head_decim,
+  input logic       [  PTR_W-1:0] drain_ptr,
+  input logic       [  PTR_W-1:0] head_ptr,
+  input logic       [  PTR_W-1:0] tail_ptr,
+  input logic       [  PTR_W-1:0] remove_count,
+  input logic                     push_valid,
+  input logic                     push_accept,
+  input logic       [  SEQ_W-1:0] push_seq,
+  input logic                     resp_valid,
+  input push_resp_e               resp,
+  input logic       [  SEQ_W-1:0] resp_seq,
+  input logic                     slot_alloc,
+  input logic       [  SEQ_W-1:0] slot_next_seq,
+  input logic                     take_valid,
+  input logic                     take_first,
+  input logic                     take_last,
+  input logic                     closed_valid,
+  input logic       [ TIME_W-1:0] closed_start,
+  input logic       [ TIME_W-1:0] closed_end,
+  input logic       [  LEN_W-1:0] closed_snapshots,
+  input logic       [  SEQ_W-1:0] closed_seq,
+  input logic                     late_valid,
+  input logic                     late_ready,
+  input logic       [  SEQ_W-1:0] late_seq
+);
+
+  localparam int unsigned DEPTH = QUEUE_DEPTH;
+
+  logic [PTR_W-1:0] consume_count;
+
+  assign consume_count = remove_count + PTR_W'(start_now);
+
+  // TAKE MODEL
+  logic               model_active_q;
+  logic [  LEN_W-1:0] model_left_q;
+  logic [DECIM_W-1:0] model_phase_q;
+  logic [DECIM_W-1:0] model_decim_q;
+  logic               model_select;
+  logic               model_last;
+  logic               select_q;
+  logic               last_q;
+  logic               first_q;
+
+  assign model_select = snap_valid && (start_now || (model_active_q && model_phase_q == '0));
+  assign model_last   = snap_valid && model_active_q && model_phase_q == '0
+                      && model_left_q == LEN_W'(1);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      model_active_q <= 1'b0;
+      model_left_q   <= '0;
+      model_phase_q  <= '0;
+      model_decim_q  <= '0;
+      select_q       <= 1'b0;
+      last_q         <= 1'b0;
+      first_q        <= 1'b0;
+    end else begin
+      select_q <= model_select;
+      last_q   <= model_last;
+      first_q  <= start_now;
+      if (start_now) begin
+        model_active_q <= 1'b1;
+        model_left_q   <= head_snapshots - 1'b1;
+        model_phase_q  <= head_decim - 1'b1;
+        model_decim_q  <= head_decim;
+      end else if (snap_valid && model_active_q) begin
+        if (model_phase_q == '0) begin
+          model_left_q   <= model_left_q - 1'b1;
+          model_phase_q  <= model_decim_q - 1'b1;
+          model_active_q <= model_left_q != LEN_W'(1);
+        end else begin
+          model_phase_q <= model_phase_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  // DWELL BOOKKEEPING
+  logic [TIME_W-1:0] first_stamp_q;
+  logic [TIME_W-1:0] last_stamp_q;
+  logic [LEN_W:0]    take_count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      first_stamp_q <= '0;
+      last_stamp_q  <= '0;
+      take_count_q  <= '0;
+    end else begin
+      if (start_now) begin
+        first_stamp_q <= snap_stamp;
+      end
+      if (model_last) begin
+        last_stamp_q <= snap_stamp;
+      end
+      if (take_valid) begin
+        take_count_q <= take_last ? '0 : take_count_q + 1'b1;
+      end
+    end
+  end
+
+  // QUEUE ORDER
+  logic             written_any_q;
+  logic [SEQ_W-1:0] written_seq_q;
+  logic             consumed_any_q;
+  logic [SEQ_W-1:0] consumed_seq_q;
+  logic             late_any_q;
+  logic [SEQ_W-1:0] late_last_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      written_any_q  <= 1'b0;
+      written_seq_q  <= '0;
+      consumed_any_q <= 1'b0;
+      consumed_seq_q <= '0;
+      late_any_q     <= 1'b0;
+      late_last_q    <= '0;
+    end else begin
+      if (push_accept) begin
+        written_any_q <= 1'b1;
+        written_seq_q <= push_seq;
+      end
+      if (consume_count != '0) begin
+        consumed_any_q <= 1'b1;
+        consumed_seq_q <= head_seq + SEQ_W'(consume_count) - 1'b1;
+      end
+      if (late_valid && late_ready) begin
+        late_any_q  <= 1'b1;
+        late_last_q <= late_seq;
+      end
+    end
+  end
+
+  // RESPONSE TIMING
+  logic push_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      push_valid_q <= 1'b0;
+    end else begin
+      push_valid_q <= push_valid;
+    end
+  end
+
+  // PROOF PROPERTIES
+  a_written_in_order :
+  assert property (@(posedge clk_i)
+    !rst_ni || !push_accept || !written_any_q || push_seq == written_seq_q + 1'b1);
+
+  a_consumed_in_order :
+  assert property (@(posedge clk_i)
+    !rst_ni || consume_count == '0 || !consumed_any_q || head_seq == consumed_seq_q + 1'b1);
+
+  a_late_in_order :
+  assert property (@(posedge clk_i)
+    !rst_ni || !(late_valid && late_ready) || !late_any_q
+    || (late_seq - late_last_q) inside {[SEQ_W'(1) : SEQ_W'(DEPTH)]});
+
+  a_queue_bounds :
+  assert property (@(posedge clk_i)
+    !rst_ni || (PTR_W'(tail_ptr - drain_ptr) <= PTR_W'(DEPTH)
+                && PTR_W'(tail_ptr - head_ptr) <= PTR_W'(tail_ptr - drain_ptr)));
+
+  a_consume_live :
+  assert property (@(posedge clk_i) !rst_ni || consume_count <= PTR_W'(tail_ptr - head_ptr));
+
+  a_start_on_stamp :
+  assert property (@(posedge clk_i) !rst_ni || !start_now || head_start == snap_stamp);
+
+  // The head that starts was compared against its own stamp, so it is never
+  // in the late run of the same clock.
+  a_start_without_removal :
+  assert property (@(posedge clk_i) !rst_ni || !start_now || remove_count == '0);
+
+  a_start_when_idle :
+  assert property (@(posedge clk_i) !rst_ni || !start_now || !model_active_q);
+
+  a_take_per_selected_beat :
+  assert property (@(posedge clk_i)
+    !rst_ni || (take_valid == select_q && take_first == first_q && take_last == last_q));
+
+  a_closed_with_last :
+  assert property (@(posedge clk_i) !rst_ni || closed_valid == (take_valid && take_last));
+
+  a_closed_times :
+  assert property (@(posedge clk_i)
+    !rst_ni || !closed_valid
+    || (closed_start == first_stamp_q && closed_end == last_stamp_q));
+
+  a_take_count :
+  assert property (@(posedge clk_i)
+    !rst_ni || !closed_valid || take_count_q + 1'b1 == {1'b0, closed_snapshots});
+
+  a_response_timing :
+  assert property (@(posedge clk_i) !rst_ni || resp_valid == push_valid_q);
+
+  a_alloc_with_accept :
+  assert property (@(posedge clk_i) !rst_ni || slot_alloc == (resp_valid && resp == PUSH_OK));
+
+  a_alloc_seq :
+  assert property (@(posedge clk_i) !rst_ni || !slot_alloc || slot_next_seq == resp_seq);
+
+  // HANDSHAKE AND PROGRESS
+  logic             late_wait_q;
+  logic [SEQ_W-1:0] late_wait_seq_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      late_wait_q     <= 1'b0;
+      late_wait_seq_q <= '0;
+    end else begin
+      late_wait_q     <= late_valid && !late_ready;
+      late_wait_seq_q <= late_seq;
+    end
+  end
+
+  a_late_hold :
+  assert property (@(posedge clk_i)
+    !rst_ni || !late_wait_q || (late_valid && late_seq == late_wait_seq_q));
+
+  a_closed_seq_started :
+  assert property (@(posedge clk_i)
+    !rst_ni || !closed_valid
+    || (consumed_any_q && (consumed_seq_q - closed_seq) < SEQ_W'(DEPTH + 1)));
+
+`ifndef FORMAL
+  // With entries written and consumed in sequence order, progress of the
+  // head is enough for every accepted push to be started or rejected. The
+  // proofs take single expressions only, so this one runs in simulation.
+  a_head_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tail_ptr != head_ptr |-> s_eventually (consume_count != '0));
+`endif
+
+endmodule
+
+bind fg_dwell fg_dwell_chk #(
+  .PTR_W(PTR_W)
+) u_dwell_chk (
+  .clk_i           (clk_i),
+  .rst_ni          (rst_ni),
+  .snap_valid      (snap.valid),
+  .snap_stamp      (snap.time_stamp),
+  .start_now       (start_now),
+  .head_seq        (head_entry.seq),
+  .head_start      (head_entry.desc.start_time),
+  .head_snapshots  (head_entry.desc.snapshots),
+  .head_decim      (head_entry.desc.decim),
+  .drain_ptr       (drain_q),
+  .head_ptr        (head_q),
+  .tail_ptr        (tail_q),
+  .remove_count    (remove_count),
+  .push_valid      (push.valid),
+  .push_accept     (push_accept),
+  .push_seq        (push_seq),
+  .resp_valid      (push.resp_valid),
+  .resp            (push.resp),
+  .resp_seq        (push.resp_seq),
+  .slot_alloc      (slot.alloc),
+  .slot_next_seq   (slot.next_seq),
+  .take_valid      (take.valid),
+  .take_first      (take.first),
+  .take_last       (take.last),
+  .closed_valid    (closed.valid),
+  .closed_start    (closed.ctx.desc.start_time),
+  .closed_end      (closed.ctx.end_time),
+  .closed_snapshots(closed.ctx.desc.snapshots),
+  .closed_seq      (closed.ctx.seq),
+  .late_valid      (late.valid),
+  .late_ready      (late.ready),
+  .late_seq        (late.record.seq)
+);
