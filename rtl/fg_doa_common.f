@@ -22,6 +22,10 @@ ingest/fg_ingest.sv
 dwell/fg_dwell.sv
 rvt/fg_rvt.sv
 cov/fg_cov.sv
+jacobi/fg_jacobi_vect.sv
+jacobi/fg_jacobi_rot.sv
+jacobi/fg_jacobi_unit.sv
+jacobi/fg_jacobi_ctrl.sv
 jacobi/fg_jacobi.sv
 rank/fg_rank.sv
 steer/fg_steer.sv

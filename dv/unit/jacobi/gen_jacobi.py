@@ -1,0 +1,92 @@
+#!/usr/bin/env python3
+import os
+import sys
+
+import numpy as np
+
+try:
+    from scipy.linalg import eigh
+except ImportError:
+    from numpy.linalg import eigh
+
+CASES = 200
+SEED = 20240611
+MANT_MAX = 2**23 - 1
+FAMILIES = ['psd', 'low_rank', 'clustered', 'near_diag', 'zero']
+WEIGHTS = [50, 50, 46, 46, 8]
+TOP = 3
+
+
+def orthonormal(rng, n):
+    q, r = np.linalg.qr(rng.standard_normal((n, n)))
+    return q * np.sign(np.diag(r))
+
+
+def family_matrix(rng, family, n):
+    if family == 'psd':
+        snaps = int(rng.integers(n, 4 * n + 1))
+        x = rng.standard_normal((n, snaps)) * rng.uniform(0.2, 1.0, size=(n, 1))
+        return x @ x.T
+    if family == 'low_rank':
+        rank = int(rng.integers(1, n // 2 + 1))
+        u = orthonormal(rng, n)[:, :rank]
+        power = 10.0 ** rng.uniform(0.0, 4.0, size=rank)
+        snaps = int(rng.integers(4 * n, 64 * n))
+        w = rng.standard_normal((n, snaps))
+        return (u * power) @ u.T + w @ w.T / snaps
+    if family == 'clustered':
+        clusters = int(rng.integers(2, 4))
+        centre = 10.0 ** rng.uniform(-2.0, 0.0, size=clusters)
+        centre[0] = 1.0
+        lam = centre[rng.integers(0, clusters, size=n)]
+        lam = lam * (1.0 + 1e-4 * rng.standard_normal(n))
+        q = orthonormal(rng, n)
+        return (q * lam) @ q.T
+    if family == 'near_diag':
+        diag = rng.uniform(0.1, 1.0, size=n)
+        off = rng.standard_normal((n, n)) * 10.0 ** rng.uniform(-4.0, -2.0)
+        off = np.triu(off, 1)
+        return np.diag(diag) + off + off.T
+    return np.zeros((n, n))
+
+
+def mantissas(rng, r):
+    d = np.max(np.diag(r))
+    if d <= 0.0:
+        return np.zeros(r.shape, dtype=np.int64)
+    target = rng.uniform(2.0**22, MANT_MAX)
+    m = np.rint(r * (target / d)).astype(np.int64)
+    return np.clip(m, -MANT_MAX, MANT_MAX)
+
+
+def write_set(path, n, seed):
+    rng = np.random.default_rng(seed)
+    order = np.repeat(np.arange(len(FAMILIES)), WEIGHTS)
+    rng.shuffle(order)
+    with open(path, 'w') as out:
+        for case, code in enumerate(order):
+            m = mantissas(rng, family_matrix(rng, FAMILIES[code], n))
+            lam, vec = eigh(m.astype(np.float64))
+            lam = lam[::-1]
+            vec = vec[:, ::-1]
+            scale = max(lam[0], 1.0)
+            gaps = [int((lam[r - 1] - lam[r]) / scale >= 2.0**-8) for r in range(1, TOP + 1)]
+            out.write('%d %d\n' % (case, code))
+            upper = [m[i, j] for i in range(n) for j in range(i, n)]
+            out.write(' '.join(str(v) for v in upper) + '\n')
+            out.write(' '.join('%.17e' % v for v in lam) + '\n')
+            out.write(' '.join(str(g) for g in gaps) + '\n')
+            for r in range(TOP):
+                out.write(' '.join('%.17e' % v for v in vec[:, r]) + '\n')
+
+
+def main():
+    work = sys.argv[1] if len(sys.argv) > 1 else '.'
+    os.makedirs(work, exist_ok=True)
+    write_set(os.path.join(work, 'cases_n16.txt'), 16, SEED)
+    write_set(os.path.join(work, 'cases_n10.txt'), 10, SEED + 1)
+    return 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())

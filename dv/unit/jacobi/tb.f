@@ -1,0 +1,13 @@
+../../../rtl/pkg/fg_pkg.sv
+../../../rtl/if/fg_mat_if.sv
+../../../rtl/if/fg_eig_if.sv
+../../../rtl/if/fg_stat_if.sv
+../../../rtl/jacobi/fg_jacobi_vect.sv
+../../../rtl/jacobi/fg_jacobi_rot.sv
+../../../rtl/jacobi/fg_jacobi_unit.sv
+../../../rtl/jacobi/fg_jacobi_ctrl.sv
+../../../rtl/jacobi/fg_jacobi.sv
+../../../rtl/jacobi/fg_jacobi_chk.sv
+tb_fg_jacobi.sv
+tb_fg_jacobi_large.sv
+tb_fg_jacobi_small.sv
