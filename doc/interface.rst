@@ -192,15 +192,23 @@ readable from the clock after the write response.
 Start and late rejection
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every queued descriptor is compared with the time counter in every clock. A
-descriptor whose start time is below the counter can no longer start on time
-and is late. Late descriptors ahead of the first on-time descriptor are removed
-together, within the same clock, and complete as late records, so a run of late
-descriptors never delays an on-time start behind them. A descriptor whose start
-time falls inside a running dwell becomes late as the counter passes it. When
-no dwell is running and the head's start time equals the stamp of an accepted
-beat, the dwell starts on that beat. The next dwell can start on the beat right
-after the previous dwell's last.
+Every queued descriptor is compared in every clock with the stamp of the next
+beat to reach the dwell sequencer, plus the beats still to come in the running
+dwell. A descriptor whose start time is below that sum can no longer start on
+time and is late. This includes a descriptor whose start falls inside the
+running dwell, which is rejected as soon as it is queued behind it. Late
+descriptors ahead of the first on-time descriptor are removed together, three
+clocks after the time counter steps, which is always before the next beat can
+reach the sequencer. They complete as late records, so a run of late
+descriptors never delays an on-time start behind them. When no dwell is running
+and the head's start time equals the stamp of an accepted beat, the dwell
+starts on that beat. The next dwell can start on the beat right after the
+previous dwell's last. A descriptor pushed behind a late one starts on time if
+its first beat arrives at least three clocks after the push.
+
+Removed late descriptors keep their queue entries until their late records are
+written to the record buffer, which takes a clock each. ``LEVELS`` counts them,
+and a push that finds 16 entries in use is refused as full.
 
 At its start a dwell captures its descriptor, its grid profile, the pointing
 angles, the thresholds and the floors, and the calibration. Register writes
@@ -241,7 +249,8 @@ response while ``ERROR.BUS`` is clear captures its address and dwell ID in
 Register map
 ------------
 
-Registers are 32 bits at byte addresses. Byte strobes are honoured. A read or
+Registers are 32 bits at byte addresses, and the two low address bits are
+ignored. Byte strobes are honoured. A read or
 write of an address not in the table gets SLVERR, and a write of a read-only
 register is ignored with OKAY. Fields not listed read as zero.
 
@@ -860,6 +869,12 @@ Events that meet
      - the read returns the value before the increment
    * - ``CFG_COMMIT`` and a dwell start
      - the dwell uses the set that was pending before the write; the new set waits for the next start
+   * - a counter write (clear) and its event
+     - the counter reads as the event's count, usually 1
+   * - ``PPS_ARM`` written with both bits set
+     - disarms only
+   * - a write with no byte strobes
+     - nothing happens, including no push, arm, commit or clear
 
 Reset
 -----
