@@ -30,6 +30,8 @@ jacobi/fg_jacobi.sv
 rank/fg_rank.sv
 steer/fg_steer.sv
 spec/fg_spec.sv
+valley/fg_valley_list.sv
+valley/fg_valley_scan.sv
 valley/fg_valley.sv
 dma/fg_dma.sv
 csr/fg_csr.sv

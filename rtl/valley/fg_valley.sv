@@ -2,28 +2,553 @@
 module fg_valley
   import fg_pkg::*;
 #(
-  parameter int unsigned N       = 16,
-  parameter int unsigned M_MAX   = 6,
-  parameter int unsigned SPEC_II = 1
+  parameter int unsigned N            = 16,
+  parameter int unsigned M_MAX        = 6,
+  parameter int unsigned SPEC_II      = 1,
+  parameter int unsigned PIPE_LATENCY = 61   // point to pval, steering and spectrum
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  fg_sub_if.stage     sub,
-  fg_point_if.src     point,
-  fg_pval_if.dst      pval,
-  fg_cmpl_if.src      result,
-  fg_stat_if.stage_b  stat
+  input logic              clk_i,
+  input logic              rst_ni,
+        fg_sub_if.stage    sub,
+        fg_point_if.src    point,
+        fg_pval_if.dst     pval,
+        fg_cmpl_if.src     result,
+        fg_stat_if.stage_b stat
 );
 
-  // PLACEHOLDER OUTPUTS
-  assign sub.busy = '0;
-  assign point.valid = '0;
-  assign point.az = '0;
-  assign point.el = '0;
-  assign point.meta = '0;
-  assign result.valid = '0;
-  assign result.kind = CMPL_RESULT;
-  assign result.record = '0;
-  assign stat.stage_b_busy = '0;
+  localparam int unsigned SETUP_STEPS = WIN_W;  // serial multiply, one bit a clock
+  localparam int unsigned SETUP_CLOCKS = SETUP_STEPS + 2;
+  localparam int unsigned PLAN_CLOCKS = M_MAX + 3;
+  localparam int unsigned FINISH_CLOCKS = 3;
+  localparam int unsigned DRAIN_CLOCKS = PIPE_LATENCY + 7;  // last point to settled lists
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned EL_W = ANGLE_W + WIN_W + 3;  // signed elevation arithmetic
+  localparam int unsigned AZ_W = ANGLE_W + 2;  // signed azimuth arithmetic
+  localparam int unsigned PRODUCTS = 3;
+  localparam int unsigned WINDOW_W = (M_MAX > 1) ? $clog2(M_MAX) : 1;
+  localparam int unsigned WINDOWS = 1 << WINDOW_W;  // window index range, padded
+  localparam int unsigned II_W = (SPEC_II > 1) ? $clog2(SPEC_II) : 1;
+  localparam logic [AZ_W-1:0] CIRCLE = AZ_W'(FULL_CIRCLE);
+
+  // PASSES AND STATES
+  typedef enum logic [1:0] {
+    PASS_COARSE = 2'd0,
+    PASS_MID    = 2'd1,
+    PASS_FINE   = 2'd2
+  } pass_e;
+
+  typedef enum logic [2:0] {
+    ST_IDLE   = 3'd0,
+    ST_SETUP  = 3'd1,
+    ST_PLAN   = 3'd2,
+    ST_ISSUE  = 3'd3,
+    ST_DRAIN  = 3'd4,
+    ST_FINISH = 3'd5,
+    ST_DONE   = 3'd6
+  } state_e;
+
+  // Point tag, returned unchanged with the spectrum code.
+  typedef struct packed {
+    pass_e                 pass;
+    logic [2:0]            window;
+    logic                  win_first;
+    logic                  col_first;
+    logic                  pass_last;
+    logic                  spare;
+    logic [EL_COUNT_W-1:0] row;
+  } tag_t;
+
+  state_e                          state_q;
+  pass_e                           pass_q;
+  logic   [COUNT_W-1:0]            count_q;  // clocks left in SETUP, PLAN, DRAIN and FINISH
+
+  // DWELL CAPTURE
+  grid_t                           grid_q;
+  logic                            automatic_q;
+  logic   [FLOOR_W-1:0]            depth_thresh_q;
+  logic   [  DIM_W-1:0]            sources_max_q;
+  logic   [  SEQ_W-1:0]            seq_q;
+  logic   [   ID_W-1:0]            dwell_id_q;
+  logic   [ FLAG_W-1:0]            flags_q;
+  logic   [  DIM_W-1:0]            dim_q;
+  logic   [  EXP_W-1:0]            exponent_q;
+  logic   [  LEN_W-1:0]            snapshots_q;
+  logic   [ TIME_W-1:0]            start_time_q;
+  logic   [ TIME_W-1:0]            end_time_q;
+  logic   [       31:0]            end_cycle_q;
+  logic   [      N-1:0][EIG_W-1:0] eig_q;
+  logic                            launch;
+
+  assign launch = sub.start && (state_q == ST_IDLE);
+
+  always_ff @(posedge clk_i) begin
+    if (launch) begin
+      grid_q         <= sub.ctx.grid;
+      automatic_q    <= (sub.ctx.desc.sources == '0);
+      depth_thresh_q <= sub.ctx.thresh.depth_thresh;
+      sources_max_q  <= sub.sources_max;
+      seq_q          <= sub.ctx.seq;
+      dwell_id_q     <= sub.ctx.desc.dwell_id;
+      flags_q        <= sub.ctx.flags | (FLAG_W'(sub.noise_form) << FLAG_NOISE_FORM);
+      dim_q          <= sub.dim;
+      exponent_q     <= sub.exponent;
+      snapshots_q    <= sub.ctx.desc.snapshots;
+      start_time_q   <= sub.ctx.desc.start_time;
+      end_time_q     <= sub.ctx.end_time;
+      end_cycle_q    <= sub.ctx.end_cycle;
+      eig_q          <= sub.eig;
+    end
+  end
+
+  // SETUP
+  // Window spans and the top of the elevation range come from a shift-add
+  // multiply over SETUP_STEPS clocks.
+  logic [PRODUCTS-1:0][ EL_W-1:0] mul_sum_q;
+  logic [PRODUCTS-1:0][ EL_W-1:0] mul_part_q;
+  logic [PRODUCTS-1:0][WIN_W-1:0] mul_bits_q;
+  logic [    EL_W-1:0]            el_first_q;  // lowest row of the range
+  logic [    EL_W-1:0]            el_last_q;  // highest row of the range
+  logic [    EL_W-1:0]            fine_half_q;
+  logic [    EL_W-1:0]            fine_top_q;  // lowest row of a window ending on el_last
+  logic [    EL_W-1:0]            mid_half_q;
+  logic [    EL_W-1:0]            mid_top_q;
+  logic [ ANGLE_W-1:0]            coarse_az_q;  // first issued coarse column
+  logic [AZ_COUNT_W:0]            coarse_cols_q;
+  logic [    AZ_W-1:0]            az_back;
+
+  assign az_back = AZ_W'(sub.ctx.grid.az_start) - AZ_W'(sub.ctx.grid.az_step);
+
+  always_ff @(posedge clk_i) begin
+    if (launch) begin
+      mul_sum_q     <= '0;
+      mul_part_q[0] <= EL_W'(sub.ctx.grid.el_step);
+      mul_part_q[1] <= EL_W'(sub.ctx.grid.fine_step);
+      mul_part_q[2] <= EL_W'(sub.ctx.grid.mid_step);
+      mul_bits_q[0] <= WIN_W'(sub.ctx.grid.el_count - 1'b1);
+      mul_bits_q[1] <= sub.ctx.grid.fine_size >> 1;
+      mul_bits_q[2] <= sub.ctx.grid.mid_size >> 1;
+      el_first_q    <= EL_W'(sub.ctx.grid.el_start);
+      if (sub.ctx.grid.full_circle) begin
+        coarse_az_q   <= ANGLE_W'(az_back[AZ_W-1] ? az_back + CIRCLE : az_back);
+        coarse_cols_q <= {1'b0, sub.ctx.grid.az_count} + (AZ_COUNT_W + 1)'(2);
+      end else begin
+        coarse_az_q   <= sub.ctx.grid.az_start;
+        coarse_cols_q <= {1'b0, sub.ctx.grid.az_count};
+      end
+    end else if (state_q == ST_SETUP) begin
+      for (int i = 0; i < PRODUCTS; i++) begin
+        if (mul_bits_q[i][0]) begin
+          mul_sum_q[i] <= mul_sum_q[i] + mul_part_q[i];
+        end
+        mul_part_q[i] <= mul_part_q[i] << 1;
+        mul_bits_q[i] <= mul_bits_q[i] >> 1;
+      end
+      if (count_q == 2) begin
+        el_last_q   <= el_first_q + mul_sum_q[0];
+        fine_half_q <= mul_sum_q[1];
+        mid_half_q  <= mul_sum_q[2];
+      end
+      if (count_q == 1) begin
+        fine_top_q <= el_last_q - (fine_half_q << 1);
+        mid_top_q  <= el_last_q - (mid_half_q << 1);
+      end
+    end
+  end
+
+  // COARSE AND MIDDLE RESULTS
+  logic [   M_MAX-1:0]              coarse_valid;
+  logic [   M_MAX-1:0][ANGLE_W-1:0] coarse_az;
+  logic [   M_MAX-1:0][ANGLE_W-1:0] coarse_el;
+  logic [   M_MAX-1:0][ANGLE_W-1:0] mid_az;
+  logic [   M_MAX-1:0][ANGLE_W-1:0] mid_el;
+  logic [   M_MAX-1:0]              fine_valid;
+  logic [   M_MAX-1:0][PCODE_W-1:0] fine_pcode;
+  logic [   M_MAX-1:0][ANGLE_W-1:0] fine_az;
+  logic [   M_MAX-1:0][ANGLE_W-1:0] fine_el;
+
+  // WINDOW PLAN
+  // One window enters the plan pipeline per clock. An empty coarse entry is
+  // centred on the first grid point, and its windows run for timing only.
+  logic [   M_MAX-1:0][ANGLE_W-1:0] plan_az_q;
+  logic [   M_MAX-1:0][   EL_W-1:0] plan_el_q;
+  logic [   M_MAX-1:0]              bottom_edge_q;
+  logic [   M_MAX-1:0]              top_edge_q;
+
+  logic [         2:0]              plan_valid_q;
+  logic [         2:0][        2:0] plan_window_q;
+  logic [         2:0]              plan_next;
+  logic [WINDOW_W-1:0]              plan_index;
+  logic [ ANGLE_W-1:0]              centre_az_q;
+  logic [ ANGLE_W-1:0]              centre_el_q;
+  logic [    AZ_W-1:0]              low_az_q;
+  logic [    EL_W-1:0]              low_el_q;
+  logic [ ANGLE_W-1:0]              wrap_az_q;
+  logic [    EL_W-1:0]              clamp_el_q;
+  logic [    EL_W-1:0]              half;
+  logic [    EL_W-1:0]              top;
+
+  // Window arrays are read through copies padded to the index range.
+  logic [ WINDOWS-1:0]              coarse_valid_all;
+  logic [ WINDOWS-1:0][ANGLE_W-1:0] coarse_az_all;
+  logic [ WINDOWS-1:0][ANGLE_W-1:0] coarse_el_all;
+  logic [ WINDOWS-1:0][ANGLE_W-1:0] mid_az_all;
+  logic [ WINDOWS-1:0][ANGLE_W-1:0] mid_el_all;
+  logic [ WINDOWS-1:0][ANGLE_W-1:0] plan_az_all;
+  logic [ WINDOWS-1:0][   EL_W-1:0] plan_el_all;
+
+  assign coarse_valid_all = WINDOWS'(coarse_valid);
+  assign coarse_az_all    = (WINDOWS * ANGLE_W)'(coarse_az);
+  assign coarse_el_all    = (WINDOWS * ANGLE_W)'(coarse_el);
+  assign mid_az_all       = (WINDOWS * ANGLE_W)'(mid_az);
+  assign mid_el_all       = (WINDOWS * ANGLE_W)'(mid_el);
+  assign plan_az_all      = (WINDOWS * ANGLE_W)'(plan_az_q);
+  assign plan_el_all      = (WINDOWS * EL_W)'(plan_el_q);
+
+  assign plan_next        = 3'(PLAN_CLOCKS - count_q);
+  assign plan_index       = (32'(plan_next) < M_MAX) ? WINDOW_W'(plan_next) : '0;
+  assign half             = (pass_q == PASS_MID) ? mid_half_q : fine_half_q;
+  assign top              = (pass_q == PASS_MID) ? mid_top_q : fine_top_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      plan_valid_q <= '0;
+    end else begin
+      plan_valid_q <= {plan_valid_q[1:0], (state_q == ST_PLAN) && (32'(plan_next) < M_MAX)};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    plan_window_q <= {plan_window_q[1:0], plan_next};
+
+    // centre
+    if (pass_q == PASS_FINE && grid_q.mid_size != '0) begin
+      centre_az_q <= mid_az_all[plan_index];
+      centre_el_q <= mid_el_all[plan_index];
+    end else if (coarse_valid_all[plan_index]) begin
+      centre_az_q <= coarse_az_all[plan_index];
+      centre_el_q <= coarse_el_all[plan_index];
+    end else begin
+      centre_az_q <= grid_q.az_start;
+      centre_el_q <= grid_q.el_start;
+    end
+
+    // lower corner
+    low_az_q   <= AZ_W'(centre_az_q) - AZ_W'(half);
+    low_el_q   <= EL_W'(centre_el_q) - half;
+
+    // azimuth wrap, elevation shift
+    wrap_az_q  <= ANGLE_W'(low_az_q[AZ_W-1] ? low_az_q + CIRCLE : low_az_q);
+    clamp_el_q <= ($signed(low_el_q) < $signed(top)) ? low_el_q : top;
+
+    if (plan_valid_q[2]) begin
+      plan_az_q[WINDOW_W'(plan_window_q[2])] <= wrap_az_q;
+      if ($signed(clamp_el_q) < $signed(el_first_q)) begin
+        plan_el_q[WINDOW_W'(plan_window_q[2])]     <= el_first_q;
+        bottom_edge_q[WINDOW_W'(plan_window_q[2])] <= 1'b1;
+        top_edge_q[WINDOW_W'(plan_window_q[2])]    <= (top == el_first_q);
+      end else begin
+        plan_el_q[WINDOW_W'(plan_window_q[2])]     <= clamp_el_q;
+        bottom_edge_q[WINDOW_W'(plan_window_q[2])] <= (clamp_el_q == el_first_q);
+        top_edge_q[WINDOW_W'(plan_window_q[2])]    <= (clamp_el_q == top);
+      end
+    end
+  end
+
+  // POINT GENERATOR
+  logic [      II_W-1:0] phase_q;
+  logic [           2:0] window_q;
+  logic [  AZ_COUNT_W:0] column_q;
+  logic [EL_COUNT_W-1:0] row_q;
+  logic [   ANGLE_W-1:0] az_q;
+  logic [   ANGLE_W-1:0] el_q;
+  logic [   ANGLE_W-1:0] el_base_q;
+  logic                  issued_q;  // last point of the pass is out
+
+  logic                  issue;
+  logic [  AZ_COUNT_W:0] columns;
+  logic [EL_COUNT_W-1:0] rows;
+  logic [   ANGLE_W-1:0] az_step;
+  logic [   ANGLE_W-1:0] el_step;
+  logic                  last_row;
+  logic                  last_column;
+  logic                  last_window;
+  logic [      AZ_W-1:0] az_sum;
+  logic [   ANGLE_W-1:0] az_next;
+  logic [           2:0] window_next;
+  logic                  pass_done;  // ISSUE lasts exactly SPEC_II clocks a point
+
+  always_comb begin
+    case (pass_q)
+      PASS_COARSE: begin
+        columns = coarse_cols_q;
+        rows    = grid_q.el_count;
+        az_step = grid_q.az_step;
+        el_step = grid_q.el_step;
+      end
+      PASS_MID: begin
+        columns = (AZ_COUNT_W + 1)'(grid_q.mid_size);
+        rows    = grid_q.mid_size;
+        az_step = grid_q.mid_step;
+        el_step = grid_q.mid_step;
+      end
+      default: begin
+        columns = (AZ_COUNT_W + 1)'(grid_q.fine_size);
+        rows    = grid_q.fine_size;
+        az_step = grid_q.fine_step;
+        el_step = grid_q.fine_step;
+      end
+    endcase
+  end
+
+  assign issue = (state_q == ST_ISSUE) && (phase_q == '0) && !issued_q;
+  assign last_row = (row_q == rows - 1'b1);
+  assign last_column = (column_q == columns - 1'b1);
+  assign last_window = (pass_q == PASS_COARSE) || (32'(window_q) == M_MAX - 1);
+  assign az_sum = AZ_W'(az_q) + AZ_W'(az_step);
+  assign az_next = ANGLE_W'((az_sum >= CIRCLE) ? az_sum - CIRCLE : az_sum);
+  assign window_next = window_q + 1'b1;
+  assign pass_done   = (32'(phase_q) == SPEC_II - 1) &&
+                       (issued_q || (issue && last_row && last_column && last_window));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      issued_q <= 1'b0;
+      phase_q  <= '0;
+    end else if (state_q != ST_ISSUE) begin
+      issued_q <= 1'b0;
+      phase_q  <= '0;
+    end else begin
+      if (issue && last_row && last_column && last_window) begin
+        issued_q <= 1'b1;
+      end
+      phase_q <= (32'(phase_q) == SPEC_II - 1) ? '0 : phase_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q != ST_ISSUE) begin
+      window_q <= '0;
+      column_q <= '0;
+      row_q    <= '0;
+      if (pass_q == PASS_COARSE) begin
+        az_q      <= coarse_az_q;
+        el_q      <= grid_q.el_start;
+        el_base_q <= grid_q.el_start;
+      end else begin
+        az_q      <= plan_az_q[0];
+        el_q      <= ANGLE_W'(plan_el_q[0]);
+        el_base_q <= ANGLE_W'(plan_el_q[0]);
+      end
+    end else if (issue) begin
+      if (!last_row) begin
+        row_q <= row_q + 1'b1;
+        el_q  <= el_q + el_step;
+      end else if (!last_column) begin
+        row_q    <= '0;
+        column_q <= column_q + 1'b1;
+        az_q     <= az_next;
+        el_q     <= el_base_q;
+      end else if (!last_window) begin
+        row_q     <= '0;
+        column_q  <= '0;
+        window_q  <= window_next;
+        az_q      <= plan_az_all[WINDOW_W'(window_next)];
+        el_q      <= ANGLE_W'(plan_el_all[WINDOW_W'(window_next)]);
+        el_base_q <= ANGLE_W'(plan_el_all[WINDOW_W'(window_next)]);
+      end
+    end
+  end
+
+  // POINT OUTPUT
+  tag_t point_tag;
+
+  assign point_tag = '{
+          pass: pass_q,
+          window: window_q,
+          win_first: (row_q == '0) && (column_q == '0),
+          col_first: (row_q == '0),
+          pass_last: last_row && last_column && last_window,
+          spare: 1'b0,
+          row: row_q
+      };
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      point.valid <= 1'b0;
+    end else begin
+      point.valid <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      point.az   <= az_q;
+      point.el   <= el_q;
+      point.meta <= point_tag;
+    end
+  end
+
+  // SPECTRUM STREAM
+  // The spare tag bit returns unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_t pval_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pval_tag = tag_t'(pval.meta);
+
+  fg_valley_scan #(
+    .M_MAX(M_MAX)
+  ) u_scan (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .clear_i          (launch),
+    .full_circle_i    (grid_q.full_circle),
+    .az_count_i       (grid_q.az_count),
+    .el_count_i       (grid_q.el_count),
+    .el_start_i       (grid_q.el_start),
+    .el_step_i        (grid_q.el_step),
+    .fine_size_i      (grid_q.fine_size),
+    .bottom_edge_i    (bottom_edge_q),
+    .top_edge_i       (top_edge_q),
+    .point_valid_i    (pval.valid && (state_q != ST_IDLE)),
+    .point_pcode_i    (pval.pcode),
+    .point_az_i       (pval.az),
+    .point_el_i       (pval.el),
+    .point_coarse_i   (pval_tag.pass == PASS_COARSE),
+    .point_mid_i      (pval_tag.pass == PASS_MID),
+    .point_fine_i     (pval_tag.pass == PASS_FINE),
+    .point_window_i   (pval_tag.window),
+    .point_win_first_i(pval_tag.win_first),
+    .point_col_first_i(pval_tag.col_first),
+    .point_pass_last_i(pval_tag.pass_last),
+    .point_row_i      (pval_tag.row),
+    .coarse_valid_o   (coarse_valid),
+    .coarse_az_o      (coarse_az),
+    .coarse_el_o      (coarse_el),
+    .mid_az_o         (mid_az),
+    .mid_el_o         (mid_el),
+    .fine_valid_o     (fine_valid),
+    .fine_pcode_o     (fine_pcode),
+    .fine_az_o        (fine_az),
+    .fine_el_o        (fine_el)
+  );
+
+  // SEQUENCER
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= ST_IDLE;
+      pass_q  <= PASS_COARSE;
+      count_q <= '0;
+    end else begin
+      if (count_q != '0) begin
+        count_q <= count_q - 1'b1;
+      end
+      case (state_q)
+        ST_IDLE: begin
+          if (sub.start) begin
+            state_q <= ST_SETUP;
+            pass_q  <= PASS_COARSE;
+            count_q <= COUNT_W'(SETUP_CLOCKS);
+          end
+        end
+        ST_SETUP: begin
+          if (count_q == 1) begin
+            state_q <= ST_ISSUE;
+          end
+        end
+        ST_PLAN: begin
+          if (count_q == 1) begin
+            state_q <= ST_ISSUE;
+          end
+        end
+        ST_ISSUE: begin
+          if (pass_done) begin
+            state_q <= ST_DRAIN;
+            // An open coarse grid adds one virtual column to the drain.
+            if (pass_q == PASS_COARSE && !grid_q.full_circle) begin
+              count_q <= COUNT_W'(DRAIN_CLOCKS) + COUNT_W'(grid_q.el_count);
+            end else begin
+              count_q <= COUNT_W'(DRAIN_CLOCKS);
+            end
+          end
+        end
+        ST_DRAIN: begin
+          if (count_q == 1) begin
+            if (pass_q == PASS_FINE) begin
+              state_q <= ST_FINISH;
+              count_q <= COUNT_W'(FINISH_CLOCKS);
+            end else begin
+              state_q <= ST_PLAN;
+              count_q <= COUNT_W'(PLAN_CLOCKS);
+              if (pass_q == PASS_COARSE && grid_q.mid_size != '0) begin
+                pass_q <= PASS_MID;
+              end else begin
+                pass_q <= PASS_FINE;
+              end
+            end
+          end
+        end
+        ST_FINISH: begin
+          if (count_q == 1) begin
+            state_q <= ST_DONE;
+          end
+        end
+        default: begin
+          state_q <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // SOURCE COUNT AND RECORD
+  logic    [M_MAX-1:0] deep;
+  logic    [DIM_W-1:0] found_q;
+  logic    [DIM_W-1:0] reported_q;
+  record_t             record_q;
+
+  always_comb begin
+    for (int i = 0; i < M_MAX; i++) begin
+      deep[i] = fine_valid[i] && (!automatic_q || fine_pcode[i] < depth_thresh_q);
+    end
+  end
+
+  // The fine list is sorted, so the deep entries form a prefix.
+  always_ff @(posedge clk_i) begin
+    found_q    <= DIM_W'($countones(deep));
+    reported_q <= (found_q < sources_max_q) ? found_q : sources_max_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_FINISH) begin
+      record_q            <= '0;
+      record_q.seq        <= seq_q;
+      record_q.dwell_id   <= dwell_id_q;
+      record_q.flags      <= flags_q;
+      record_q.sources    <= reported_q;
+      record_q.dim        <= dim_q;
+      record_q.exponent   <= exponent_q;
+      record_q.snapshots  <= snapshots_q;
+      record_q.start_time <= start_time_q;
+      record_q.end_time   <= end_time_q;
+      record_q.end_cycle  <= end_cycle_q;
+      for (int i = 0; i < N; i++) begin
+        record_q.eig[i] <= eig_q[i];
+      end
+      for (int i = 0; i < M_MAX; i++) begin
+        if (32'(i) < 32'(reported_q)) begin
+          record_q.az[i]    <= fine_az[i];
+          record_q.el[i]    <= fine_el[i];
+          record_q.depth[i] <= fine_pcode[i];
+        end
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign sub.busy          = (state_q != ST_IDLE);
+  assign stat.stage_b_busy = (state_q != ST_IDLE);
+  assign result.valid      = (state_q == ST_DONE);
+  assign result.kind       = CMPL_RESULT;
+  assign result.record     = record_q;
 
 endmodule

@@ -1,0 +1,204 @@
+Search sequencer (fg_valley)
+============================
+
+Design
+------
+
+The unit runs stage B of a dwell. It issues grid points to the steering and
+spectrum pipeline, finds the valleys of the returned spectrum codes, and
+completes the result record. It is split in three modules:
+
+* ``fg_valley`` captures the dwell, runs the schedule, places the windows,
+  issues the points and assembles the record;
+* ``fg_valley_scan`` holds the line buffers, the 3x3 valley test, the middle
+  window minimum and the two sorted lists;
+* ``fg_valley_list`` is a sorted list of ``M_MAX`` keys with shift insertion and
+  optional removal of duplicate coordinates.
+
+On ``sub.start`` the unit captures the grid profile, the automatic-count mode,
+``DEPTH_THRESH``, ``sources_max`` and every record field of the active bank, so
+the bank may change once ``sub.busy`` is high. ``sub.busy`` and
+``stat.stage_b_busy`` are high from the clock after the start up to and
+including the clock of ``result.valid``. A start while busy is ignored, and
+the checker flags it.
+
+Each issued point carries a 16-bit tag on ``point.meta``, which the pipeline
+returns unchanged. The tag is private to the unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - ``[15:14]``
+     - pass (0 coarse, 1 middle, 2 fine)
+   * - ``[13:11]``
+     - window of the pass
+   * - ``[10]``
+     - first point of the window
+   * - ``[9]``
+     - first point of a column
+   * - ``[8]``
+     - last point of the pass
+   * - ``[7]``
+     - zero
+   * - ``[6:0]``
+     - row within the column
+
+Passes
+------
+
+The coarse pass runs column by column with elevation fast. A full-circle grid
+issues the last column first and the first column again at the end
+(``AZ_COUNT + 2`` columns), so every centre column sees both of its wrap
+neighbours. An open grid issues ``AZ_COUNT`` columns.
+
+After the coarse pass the unit places ``M_MAX`` windows, one a clock, around
+the entries of the coarse list. An empty entry is centred on the first grid
+point (``AZ_START``, ``EL_START``). For a window of size ``S`` at step ``s``
+with ``h = floor(S/2) * s``:
+
+* the first column is ``(az_c - h) mod 36000``;
+* the lowest row is ``max(min(el_c - h, el_end - 2h), EL_START)``, where
+  ``el_end = EL_START + (EL_COUNT - 1) EL_STEP``;
+* the window touches the lower range edge when its lowest row is
+  ``EL_START``, and the upper edge when it is ``el_end - 2h``.
+
+The products ``(EL_COUNT - 1) EL_STEP`` and ``h`` for both window sizes come
+from a shift-add multiply in the setup clocks. Points are issued one every
+``SPEC_II`` clocks, and the windows of a pass run back to back. The middle
+pass (``MID_SIZE > 0``) keeps the lowest point of each window by
+(code, az, el), and the fine windows are then centred on those points.
+
+Valley test
+-----------
+
+The scan registers each returned point and reads two line buffers of 64
+codes, which hold the two previous columns. The point and the two buffered
+codes of its row form a triple. The newest triple is the upper row of the
+centre held one event earlier, whose own lower row is the triple before it,
+so each returned point tests exactly one centre, one row and one column
+behind it. The test compares the centre with its up to eight neighbours in
+one clock:
+
+* a neighbour with the smaller key must be strictly larger, one with the
+  larger key larger or equal;
+* in the coarse pass the key is the grid index, so across the seam of a
+  full circle the left neighbours of column 0 have the larger key and the
+  right neighbours of column ``AZ_COUNT - 1`` the smaller one;
+* in a fine window the key is the point's column and row within the window;
+* rows below the lowest and above the highest row, and the columns beside an
+  open grid, are absent.
+
+A fine-window centre on the first or last column is never tested. A centre on
+the lowest or highest row is tested only when that window edge is the range
+edge.
+
+After the last point of the coarse and fine passes the scan inserts virtual
+points. An open grid gets one column with no right neighbours, so that its
+last column is tested, and every pass gets one more point to test the top
+row of its last column.
+
+Coarse valleys enter a list sorted by (code, grid index). Fine valleys of the
+windows whose coarse entry is valid enter a list sorted by (code, az, el) that
+drops a point whose coordinates are already listed. In automatic mode the
+reported count ``M`` is the number of fine entries below ``DEPTH_THRESH``,
+and with a fixed count it is the number of fine entries, both limited to
+``sources_max``. Sources ``M`` and above are zero in the record.
+
+Timing
+------
+
+The schedule has fixed steps, and no step waits for the data. A drain of
+``PIPE_LATENCY + 7`` clocks follows every pass, the time from the last issued
+point until the lists have taken its valley. An open grid adds ``EL_COUNT``
+clocks to the coarse drain for its virtual column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - clocks
+   * - start and setup
+     - 10
+   * - coarse pass
+     - ``SPEC_II (AZ_COUNT + 2f) EL_COUNT``
+   * - coarse drain
+     - ``PIPE_LATENCY + 7 + (1 - f) EL_COUNT``
+   * - window placement, each window pass
+     - ``M_MAX + 3``
+   * - middle pass and drain, if any
+     - ``SPEC_II M_MAX MID_SIZE^2 + PIPE_LATENCY + 7``
+   * - fine pass and drain
+     - ``SPEC_II M_MAX FINE_SIZE^2 + PIPE_LATENCY + 7``
+   * - count and record
+     - 3
+
+Here ``f`` is 1 for a full-circle grid and 0 otherwise. With ``m`` 1 when the
+middle pass runs, ``result.valid`` is high exactly
+
+``T_B = 2 PIPE_LATENCY + M_MAX + 30 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2) + (1 - f) EL_COUNT + m (PIPE_LATENCY + M_MAX + 10 + SPEC_II M_MAX MID_SIZE^2)``
+
+clocks after the clock of ``sub.start``. ``PIPE_LATENCY`` is the number of
+clocks from ``point.valid`` to ``pval.valid`` (61 in the large build and 65 in
+the small build), and the top sets it. The large-build target profile (180
+columns and 46 rows at 2 degrees, six 41 x 41 fine windows at 0.1 degree, no
+middle pass) takes 18,616 clocks, within the 18,800 of the budget.
+
+Limits
+------
+
+* Window sizes are odd and at most 63, the depth of the line buffers.
+* A window fits the elevation range, ``(S - 1) s <= (EL_COUNT - 1) EL_STEP``.
+* ``h`` is below 36000.
+
+A full circle of one or two columns is searched as well. Its wrap neighbours
+are then its own columns, so with one column a point meets itself and is
+never a valley.
+
+Synthesis of the unit alone at the slow ASAP7 corner meets 1.667 ns with a
+large margin (about 0.7 ns by the estimate of synthesis). The comparisons of
+the valley test, the list insertion and the middle minimum take one clock
+each. The line buffers are 4,096 register bits.
+
+Verification
+------------
+
+The testbench (``dv/unit/valley``) replaces the steering and spectrum units
+with a delay line of ``PIPE_LATENCY`` clocks that returns an integer test
+spectrum. The spectrum is the lowest of several bowls, one per emitter, whose
+azimuth width shrinks to zero at the zenith, plus an optional hashed ripple
+that makes many small valleys. The same function in Python drives an
+independent model of the search written from the rules above, which gives
+the expected record, the stage duration, the number of issued points and a
+checksum over the issue order. The testbench scrambles the bank while the
+stage runs, and the checker ``fg_valley_chk`` asserts the issue spacing, the
+pipeline latency, busy from start to completion, one completion per start
+and the duration formula.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - ``valley_small_corners``, ``valley_large_corners``
+     - valley across the 0/360 seam; a valley exactly at the depth
+       threshold; windows smaller than a coarse cell, whose lowest points lie
+       on inner edges; valleys on the lowest and highest rows; two emitters in
+       one coarse cell; fewer coarse valleys than ``M_MAX``; all-zero
+       spectra in automatic and fixed mode; the middle pass; an open grid with
+       valleys on its first column and in its last corner; the zenith plateau
+       and the target profile (large build)
+   * - ``valley_small_random``, ``valley_large_random``
+     - random emitters, ripple, grids, counts and thresholds; full circles
+       of one and two columns and 3 x 3 fine windows; a merge whose top entries
+       hold a duplicate point
+   * - ``valley_small_reset``, ``valley_large_reset``
+     - reset in mid-dwell, three clocks after start and one clock before
+       completion, each followed by a normal dwell
+
+A point at the zenith is the same for every azimuth, so the top row of a
+full-circle grid is a plateau. The coarse pass gives it exactly one valley,
+but within a fine window every point of the flat row loses the tie to the
+point on its left, and the leftmost is an inner edge. An emitter at the
+zenith is therefore not reported.

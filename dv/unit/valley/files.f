@@ -1,0 +1,13 @@
+../../../rtl/pkg/fg_pkg.sv
+../../../rtl/if/fg_sub_if.sv
+../../../rtl/if/fg_point_if.sv
+../../../rtl/if/fg_pval_if.sv
+../../../rtl/if/fg_cmpl_if.sv
+../../../rtl/if/fg_stat_if.sv
+../../../rtl/valley/fg_valley_list.sv
+../../../rtl/valley/fg_valley_scan.sv
+../../../rtl/valley/fg_valley.sv
+../../../rtl/valley/fg_valley_chk.sv
+tb_fg_valley.sv
+tb_fg_valley_small.sv
+tb_fg_valley_large.sv

@@ -1,0 +1,253 @@
+#!/usr/bin/env python3
+"""Write the search stage cases and their expected records into a work folder."""
+import os
+import random
+import sys
+
+import valley_model as vm
+
+BUILDS = {
+    'small': dict(n=10, m_max=3, spec_ii=2, pipe_latency=65),
+    'large': dict(n=16, m_max=6, spec_ii=1, pipe_latency=61),
+}
+
+FLAG_ZERO = 7
+FLAG_DETG_LOW = 9
+TARGET_CLOCKS = 18800
+
+
+def paper_grid(**extra):
+    return vm.Grid(0, 200, 180, 0, 200, 16, 20, 21, **extra)
+
+
+def target_grid(**extra):
+    return vm.Grid(0, 200, 180, 0, 200, 46, 10, 41, **extra)
+
+
+def bowl(az, el, depth=0x100, kaz=4, kel=4):
+    return (az, el, depth, kaz, kel)
+
+
+def spec(emitters=(), base=vm.PCODE_MAX, mask=0, seed=0):
+    return dict(emitters=list(emitters), base=base, mask=mask, seed=seed)
+
+
+class Dwell:
+    def __init__(self, build, grid, spectrum, rng, automatic=True, sources_max=None,
+                 depth_thresh=0x01000000, flags=0, reset_at=0, gap=3):
+        self.build = build
+        self.grid = grid
+        self.spec = spectrum
+        self.automatic = automatic
+        m_max = build['m_max']
+        self.sources_max = m_max if sources_max is None else sources_max
+        self.desc_sources = 0 if automatic else max(1, self.sources_max)
+        self.depth_thresh = depth_thresh
+        self.dim = rng.randrange(0, build['n'] // 2 + 4)
+        self.noise_form = int(self.dim > build['n'] // 2)
+        self.exponent = rng.randrange(0, 40)
+        self.flags = flags
+        self.seq = rng.randrange(0, 1 << 32)
+        self.dwell_id = rng.randrange(0, 1 << 16)
+        self.snapshots = rng.randrange(64, 65537)
+        self.start_time = rng.randrange(0, 1 << 62)
+        self.end_time = self.start_time + self.snapshots - 1
+        self.end_cycle = rng.randrange(0, 1 << 32)
+        self.eig = sorted((rng.randrange(-(1 << 31), 1 << 31) for _ in range(build['n'])),
+                          reverse=True)
+        self.reset_at = reset_at
+        self.gap = gap
+
+        merged, issued, self.stats = vm.search(grid, self.spec, m_max)
+        self.duration = vm.duration(grid, m_max, build['spec_ii'], build['pipe_latency'])
+        self.points = len(issued)
+        self.checksum = vm.issue_checksum(issued)
+        self.count = vm.report_count(merged, automatic, self.sources_max, depth_thresh)
+        self.sources = [merged[i] if i < self.count else (0, 0, 0) for i in range(m_max)]
+        self.record_flags = flags | (self.noise_form << 10)
+
+    def lines(self):
+        out = ['%d %d' % (self.reset_at, self.gap),
+               ' '.join(str(v) for v in self.grid.fields()),
+               '%d %d %d %d %d %d %d %d %d %d %d %d %d' % (
+                   self.desc_sources, self.sources_max, self.depth_thresh, self.dim,
+                   self.noise_form, self.exponent, self.flags, self.seq, self.dwell_id,
+                   self.snapshots, self.start_time, self.end_time, self.end_cycle),
+               ' '.join(str(v) for v in self.eig),
+               '%d %d %d %d' % (self.spec['base'], self.spec['mask'], self.spec['seed'],
+                                len(self.spec['emitters']))]
+        out += [' '.join(str(v) for v in e) for e in self.spec['emitters']]
+        out.append('%d %d %d %d %d' % (self.duration, self.points, self.checksum,
+                                       self.count, self.record_flags))
+        out += ['%d %d %d' % (az, el, code) for code, az, el in self.sources]
+        return out
+
+
+def random_spectrum(rng, grid, emitters, mask):
+    found = []
+    for _ in range(emitters):
+        if grid.full_circle:
+            az = rng.randrange(0, vm.CIRCLE)
+        else:
+            az = grid.az(rng.randrange(0, (grid.az_count - 1) * grid.az_step) // grid.az_step)
+        el = rng.randrange(grid.el_start, grid.el_end + 1)
+        found.append(bowl(az, el, rng.randrange(0, 0x10000), rng.randrange(1, 9),
+                          rng.randrange(1, 9)))
+    return spec(found, mask=mask, seed=rng.randrange(0, 1 << 32))
+
+
+def corner_cases(name, build, rng):
+    m_max = build['m_max']
+    large = m_max == 6
+    grid = target_grid if large else paper_grid
+    dwells = []
+
+    # valley across the 0/360 seam, found in the fine window that wraps
+    d = Dwell(build, grid(), spec([bowl(35960, 1520), bowl(35200, 2400, 0x400)]), rng,
+              automatic=False, sources_max=2)
+    assert d.count == 2 and d.sources[0][1] == 35960, d.sources
+    dwells.append(d)
+
+    # automatic count with a valley exactly at the depth threshold, not counted
+    d = Dwell(build, grid(), spec([bowl(35960, 1520), bowl(35200, 2400, 0x400)]), rng,
+              depth_thresh=0x400)
+    assert d.count == 1, d.sources
+    dwells.append(d)
+
+    # windows smaller than a coarse cell, with the emitters above and below
+    # them: the lowest points lie on inner window edges and are no valleys
+    d = Dwell(build, vm.Grid(0, 200, 180, 0, 200, 16, 10, 9),
+              spec([bowl(10000, 1480), bowl(20000, 1320, 0x180)]), rng, automatic=False,
+              sources_max=2)
+    assert d.stats['coarse'] == 2 and d.count == 0, (d.stats, d.sources)
+    dwells.append(d)
+
+    # valleys on the lowest and the highest row of the range
+    top_grid = vm.Grid(0, 200, 180, 0, 200, 31, 10, 41) if large else paper_grid()
+    d = Dwell(build, top_grid, spec([bowl(9010, 0), bowl(20030, top_grid.el_end, 0x300)]), rng)
+    assert d.count == 2 and {d.sources[0][2], d.sources[1][2]} == {0, top_grid.el_end}, d.sources
+    dwells.append(d)
+
+    # two emitters inside one coarse cell
+    d = Dwell(build, grid(), spec([bowl(10040, 1540, 0x100, 8, 8),
+                                   bowl(10140, 1460, 0x180, 8, 8)]), rng,
+              automatic=False, sources_max=2)
+    assert d.stats['coarse'] == 1 and d.count == 2, (d.stats, d.sources)
+    dwells.append(d)
+
+    # fewer coarse valleys than M_MAX, fixed count above the valleys found
+    d = Dwell(build, grid(), spec([bowl(27040, 810)]), rng, automatic=False,
+              sources_max=m_max)
+    assert d.stats['coarse'] == 1 and d.count == 1, d.stats
+    dwells.append(d)
+
+    # all-zero spectrum of a zero dwell: one plateau valley, nothing reported
+    d = Dwell(build, grid(), spec(base=0), rng, sources_max=0, flags=1 << FLAG_ZERO)
+    assert d.stats['coarse'] == 1 and d.count == 0, d.stats
+    dwells.append(d)
+
+    # all-zero spectrum with a fixed count: the plateau gives no fine valley
+    d = Dwell(build, grid(), spec(base=0), rng, automatic=False, sources_max=1)
+    dwells.append(d)
+
+    # middle pass pulls a skewed valley into its fine window
+    d = Dwell(build, grid(mid_step=100, mid_size=5),
+              spec([bowl(20090, 700, 0x80, 1, 8), bowl(5000, 2500, 0x200)]), rng)
+    assert d.count == 2, d.sources
+    dwells.append(d)
+
+    # open grid with valleys on its first column and in its last corner, the
+    # last point that the coarse pass tests
+    open_grid = vm.Grid(9000, 200, 61, 0, 200, 16 if not large else 31, 20, 21)
+    d = Dwell(build, open_grid, spec([bowl(9000, 1000), bowl(21000, open_grid.el_end, 0x80)]),
+              rng)
+    assert d.count == 2, d.sources
+    dwells.append(d)
+
+    if large:
+        # zenith plateau: the top row is flat, one coarse valley on it
+        d = Dwell(build, target_grid(), spec([bowl(4000, 9000)]), rng)
+        assert d.stats['coarse'] == 1, d.stats
+        dwells.append(d)
+
+        # the target configuration with random emitters and the duration limit
+        d = Dwell(build, target_grid(), random_spectrum(rng, target_grid(), 4, 0x3FF), rng,
+                  flags=1 << FLAG_DETG_LOW)
+        assert d.duration <= TARGET_CLOCKS, d.duration
+        dwells.append(d)
+    return dwells
+
+
+def random_cases(name, build, rng):
+    m_max = build['m_max']
+    dwells = []
+    duplicates = 0
+    for trial in range(6):
+        if trial % 2:
+            grid = vm.Grid(rng.randrange(0, 36000), 100, 360, 200, 100, 12, 20, 21)
+        else:
+            count = rng.randrange(20, 60)
+            mid_step, mid_size = rng.choice([(0, 0), (50, 3)])
+            grid = vm.Grid(rng.randrange(0, 20000), 200, count, 1000, 150, 20, 10,
+                           rng.choice([7, 9, 15]), mid_step=mid_step, mid_size=mid_size)
+        automatic = bool(rng.randrange(2))
+        d = Dwell(build, grid, random_spectrum(rng, grid, rng.randrange(0, m_max + 2),
+                                               rng.choice([0, 0xFF, 0xFFFF])), rng,
+                  automatic=automatic, sources_max=rng.randrange(0, m_max + 1),
+                  depth_thresh=rng.choice([0x8000, 0x20000, 0x01000000]),
+                  gap=rng.choice([0, 1, 5]))
+        duplicates += d.stats['duplicates']
+        dwells.append(d)
+    # full circles of one and two columns, and the smallest fine window
+    for grid in (vm.Grid(500, 36000, 1, 0, 300, 8, 20, 5),
+                 vm.Grid(500, 18000, 2, 1000, 300, 5, 20, 3),
+                 vm.Grid(100, 1000, 36, 0, 100, 4, 50, 3)):
+        dwells.append(Dwell(build, grid, random_spectrum(rng, grid, 2, 0xFF), rng,
+                            automatic=False, sources_max=m_max, gap=0))
+    # overlapping windows on a fine coarse grid, so that a duplicate reaches
+    # the top of the merge; the search starts at a seed known to give one
+    grid = vm.Grid(0, 100, 360, 1000, 100, 10, 10, 41)
+    seed = 89 if m_max == 6 else 451
+    while True:
+        d = Dwell(build, grid, spec(base=0x10000000, mask=0xFFFF, seed=seed), rng, automatic=False,
+                  sources_max=m_max, gap=0)
+        if d.stats['listed_duplicates']:
+            break
+        seed += 1
+    dwells.append(d)
+    return dwells
+
+
+def reset_cases(name, build, rng):
+    grid = vm.Grid(0, 400, 90, 0, 400, 12, 20, 15)
+    first = Dwell(build, grid, spec([bowl(3080, 1240)]), rng)
+    aborted = Dwell(build, grid, spec([bowl(3080, 1240)]), rng, reset_at=first.duration // 2)
+    early = Dwell(build, grid, spec([bowl(9000, 2000)]), rng, reset_at=3)
+    late = Dwell(build, grid, spec([bowl(9000, 2000)]), rng, reset_at=first.duration - 1)
+    after = Dwell(build, grid, spec([bowl(17000, 800), bowl(30000, 3200)]), rng, gap=0)
+    return [first, aborted, after, early, late, after]
+
+
+CASES = {'corners': corner_cases, 'random': random_cases, 'reset': reset_cases}
+
+
+def main():
+    work = sys.argv[1] if len(sys.argv) > 1 else '.'
+    os.makedirs(work, exist_ok=True)
+    for build_name, build in BUILDS.items():
+        for case_name, make in CASES.items():
+            rng = random.Random('%s-%s' % (build_name, case_name))
+            dwells = make(case_name, build, rng)
+            lines = ['%d %d %d %d %d' % (build['pipe_latency'], build['spec_ii'],
+                                         build['m_max'], build['n'], len(dwells))]
+            for d in dwells:
+                lines += d.lines()
+            path = os.path.join(work, '%s_%s.txt' % (build_name, case_name))
+            with open(path, 'w') as handle:
+                handle.write('\n'.join(lines) + '\n')
+            print('%s: %d dwells, durations %s, counts %s' % (
+                path, len(dwells), [d.duration for d in dwells], [d.count for d in dwells]))
+
+
+if __name__ == '__main__':
+    main()

@@ -1,0 +1,211 @@
+"""Independent model of the search stage, written from its rules."""
+
+CIRCLE = 36000
+ZENITH = 9000
+PCODE_MAX = (1 << 32) - 1
+MASK32 = (1 << 32) - 1
+
+# Fixed parts of the stage duration, in clocks.
+SETUP_CLOCKS = 9
+DRAIN_EXTRA = 7
+FINISH_CLOCKS = 3
+
+
+def ripple(az, el, seed, mask):
+    """Integer hash of a grid point, the same in the testbench."""
+    h = (az * 2654435761 + el * 40503 + seed) & MASK32
+    h ^= h >> 13
+    h = (h * 2246822519) & MASK32
+    h ^= h >> 16
+    return h & mask
+
+
+def spectrum(az, el, spec):
+    """Test spectrum: bowls around the emitters, flattened towards the zenith."""
+    best = spec['base']
+    for eaz, eel, depth, kaz, kel in spec['emitters']:
+        d = (az - eaz) % CIRCLE
+        if d > CIRCLE // 2:
+            d = CIRCLE - d
+        daz = (d * (ZENITH - el)) >> 13
+        de = abs(el - eel)
+        best = min(best, depth + kaz * daz * daz + kel * de * de)
+    if spec['mask']:
+        best += ripple(az, el, spec['seed'], spec['mask'])
+    return min(best, PCODE_MAX)
+
+
+class Grid:
+    def __init__(self, az_start, az_step, az_count, el_start, el_step, el_count,
+                 fine_step, fine_size, mid_step=0, mid_size=0):
+        self.az_start = az_start
+        self.az_step = az_step
+        self.az_count = az_count
+        self.el_start = el_start
+        self.el_step = el_step
+        self.el_count = el_count
+        self.fine_step = fine_step
+        self.fine_size = fine_size
+        self.mid_step = mid_step
+        self.mid_size = mid_size
+        self.full_circle = int(az_step * az_count == CIRCLE)
+        self.el_end = el_start + (el_count - 1) * el_step
+
+    def fields(self):
+        return [self.az_start, self.az_step, self.az_count, self.el_start, self.el_step,
+                self.el_count, self.full_circle, self.fine_step, self.fine_size,
+                self.mid_step, self.mid_size]
+
+    def az(self, i):
+        return (self.az_start + i * self.az_step) % CIRCLE
+
+    def el(self, j):
+        return self.el_start + j * self.el_step
+
+
+def coarse_valleys(grid, code):
+    """Every coarse valley as (code, key, az, el)."""
+    cols, rows = grid.az_count, grid.el_count
+    found = []
+    for i in range(cols):
+        for j in range(rows):
+            centre = (code[i][j], i * rows + j)
+            valley = True
+            for di in (-1, 0, 1):
+                for dj in (-1, 0, 1):
+                    if di == 0 and dj == 0:
+                        continue
+                    ii, jj = i + di, j + dj
+                    if jj < 0 or jj >= rows:
+                        continue
+                    if grid.full_circle:
+                        ii %= cols
+                    elif ii < 0 or ii >= cols:
+                        continue
+                    if not centre < (code[ii][jj], ii * rows + jj):
+                        valley = False
+            if valley:
+                found.append((code[i][j], i * rows + j, grid.az(i), grid.el(j)))
+    return sorted(found)
+
+
+def place_window(grid, centre, size, step):
+    """Lower corner of a window and whether its rows touch the range edges."""
+    half = (size // 2) * step
+    span = 2 * half
+    az_low = (centre[0] - half) % CIRCLE
+    top = grid.el_end - span
+    el_low = max(min(centre[1] - half, top), grid.el_start)
+    return az_low, el_low, el_low == grid.el_start, el_low == top
+
+
+def window_points(az_low, el_low, size, step):
+    return [[((az_low + i * step) % CIRCLE, el_low + j * step) for j in range(size)]
+            for i in range(size)]
+
+
+def window_valleys(points, code, bottom, top):
+    """Valleys inside one fine window as (code, az, el)."""
+    size = len(points)
+    found = []
+    for i in range(1, size - 1):
+        for j in range(size):
+            if (j == 0 and not bottom) or (j == size - 1 and not top):
+                continue
+            centre = (code[i][j], i, j)
+            valley = True
+            for di in (-1, 0, 1):
+                for dj in (-1, 0, 1):
+                    if di == 0 and dj == 0:
+                        continue
+                    ii, jj = i + di, j + dj
+                    if jj < 0 or jj >= size:
+                        continue
+                    if not centre < (code[ii][jj], ii, jj):
+                        valley = False
+            if valley:
+                found.append((code[i][j],) + points[i][j])
+    return found
+
+
+def search(grid, spec, m_max):
+    """Run the search. Returns the merged list, issue order and statistics."""
+    issued = []
+    cols = list(range(grid.az_count))
+    if grid.full_circle:
+        cols = [grid.az_count - 1] + cols + [0]
+    for i in cols:
+        for j in range(grid.el_count):
+            issued.append((grid.az(i), grid.el(j)))
+
+    code = [[spectrum(grid.az(i), grid.el(j), spec) for j in range(grid.el_count)]
+            for i in range(grid.az_count)]
+    coarse = coarse_valleys(grid, code)
+    listed = coarse[:m_max]
+    centres = [(v[2], v[3]) for v in listed]
+    centres += [(grid.az_start, grid.el_start)] * (m_max - len(listed))
+
+    if grid.mid_size:
+        mid_centres = []
+        for centre in centres:
+            az_low, el_low, _, _ = place_window(grid, centre, grid.mid_size, grid.mid_step)
+            points = window_points(az_low, el_low, grid.mid_size, grid.mid_step)
+            best = None
+            for column in points:
+                for az, el in column:
+                    issued.append((az, el))
+                    point = (spectrum(az, el, spec), az, el)
+                    if best is None or point < best:
+                        best = point
+            mid_centres.append((best[1], best[2]))
+        centres = mid_centres
+
+    merged = []
+    windows_with_valleys = 0
+    for w, centre in enumerate(centres):
+        az_low, el_low, bottom, top = place_window(grid, centre, grid.fine_size, grid.fine_step)
+        points = window_points(az_low, el_low, grid.fine_size, grid.fine_step)
+        for column in points:
+            issued.extend(column)
+        if w >= len(listed):
+            continue
+        fcode = [[spectrum(az, el, spec) for az, el in column] for column in points]
+        found = window_valleys(points, fcode, bottom, top)
+        windows_with_valleys += bool(found)
+        merged.extend(found)
+
+    unique = sorted(set(merged))
+    stats = dict(coarse=len(coarse), fine=len(merged), duplicates=len(merged) - len(unique),
+                 listed_duplicates=sorted(merged)[:m_max] != unique[:m_max],
+                 windows_with_valleys=windows_with_valleys)
+    return unique[:m_max], issued, stats
+
+
+def report_count(merged, automatic, sources_max, depth_thresh):
+    if automatic:
+        deep = sum(1 for v in merged if v[0] < depth_thresh)
+        return min(deep, sources_max)
+    return min(sources_max, len(merged))
+
+
+def duration(grid, m_max, spec_ii, pipe_latency):
+    """Clocks from the start pulse to the result completion."""
+    drain = pipe_latency + DRAIN_EXTRA
+    plan = m_max + 3
+    coarse_cols = grid.az_count + (2 if grid.full_circle else 0)
+    total = 1 + SETUP_CLOCKS
+    total += coarse_cols * grid.el_count * spec_ii + drain
+    if not grid.full_circle:
+        total += grid.el_count
+    if grid.mid_size:
+        total += plan + m_max * grid.mid_size ** 2 * spec_ii + drain
+    total += plan + m_max * grid.fine_size ** 2 * spec_ii + drain
+    total += FINISH_CLOCKS
+    return total
+
+
+def issue_checksum(issued):
+    total = 0
+    for index, (az, el) in enumerate(issued):
+        total = (total + ((az << 16) | el) * (index + 1)) & MASK32
+    return total
