@@ -1,4 +1,6 @@
 pkg/fg_pkg.sv
+rank/fg_rank_trig_pkg.sv
+steer/fg_steer_table_pkg.sv
 if/fg_snap_if.sv
 if/fg_take_if.sv
 if/fg_vec_if.sv
@@ -27,8 +29,18 @@ jacobi/fg_jacobi_rot.sv
 jacobi/fg_jacobi_unit.sv
 jacobi/fg_jacobi_ctrl.sv
 jacobi/fg_jacobi.sv
+rank/fg_rank_trig.sv
+rank/fg_rank_recip.sv
 rank/fg_rank.sv
+steer/fg_steer_angle.sv
+steer/fg_steer_phase.sv
 steer/fg_steer.sv
+spec/fg_spec_delay.sv
+spec/fg_spec_strobe.sv
+spec/fg_spec_mul.sv
+spec/fg_spec_mul_wide.sv
+spec/fg_spec_mul_bank.sv
+spec/fg_spec_sum.sv
 spec/fg_spec.sv
 valley/fg_valley_list.sv
 valley/fg_valley_scan.sv

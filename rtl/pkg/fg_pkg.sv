@@ -47,6 +47,7 @@ package fg_pkg;
 
   // PIPELINE
   localparam int unsigned INGEST_LATENCY = 4;  // beat on s_axis to snap.valid
+  localparam int unsigned STEER_LATENCY = 32;  // point to steering terms
 
   // GRID LIMITS
   localparam int unsigned AZ_COUNT_W = 10;  // up to 1,023 coarse columns
@@ -171,6 +172,11 @@ package fg_pkg;
   // Number of 128-bit beats in a record of a build.
   function automatic int unsigned record_beats(input int unsigned n, input int unsigned m);
     return 2 + (m + 1) / 2 + (n + 3) / 4;
+  endfunction
+
+  // Steering terms to spectrum code, in clocks.
+  function automatic int unsigned spec_latency(input int unsigned n, input int unsigned spec_ii);
+    return 22 + ((spec_ii > 1) ? 4 : 0) + $clog2(n) + $clog2(n / 2);
   endfunction
 
   // Record of a dwell that never reached the search, from its context.

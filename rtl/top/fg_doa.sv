@@ -214,9 +214,10 @@ module fg_doa
   );
 
   fg_valley #(
-    .N      (N),
-    .M_MAX  (M_MAX),
-    .SPEC_II(SPEC_II)
+    .N           (N),
+    .M_MAX       (M_MAX),
+    .SPEC_II     (SPEC_II),
+    .PIPE_LATENCY(STEER_LATENCY + spec_latency(N, SPEC_II))
   ) u_valley (
     .clk_i (clk_i),
     .rst_ni(rst_ni),

@@ -1,0 +1,163 @@
+Covariance unit (fg_cov)
+========================
+
+Design
+------
+
+The unit accumulates the upper triangle of ``R = sum y y^T`` over a dwell and
+hands a block-floating copy of it to the Jacobi unit. The ``N(N+1)/2`` entries
+(55 small, 136 large) are numbered in row-major order, ``(0,0), (0,1) ..
+(N-1,N-1)``. MAC ``m`` owns entries ``4m`` to ``4m+3`` and computes one of them
+in each clock of the four-clock snapshot interval, so ``COV_MACS`` MACs (14
+small, 34 large) cover the triangle. The last slot of the small build has no
+entry and multiplies zeros.
+
+Each MAC has four pipeline stages:
+
+* operand select from the captured snapshot and the first half of an 18 x 18
+  signed multiply (``a * b[8:0]`` and ``a * b[17:9]``);
+* the sum of the two partial products, 36 bits;
+* the low 25 bits of the accumulator, with the carry registered;
+* the high 25 bits, adding the sign-extended upper product and the carry.
+
+No adder in the MAC is wider than 27 bits. An entry receives its next product
+four clocks later, so the split accumulator has no hazard. The first snapshot
+of a dwell writes the product instead of adding it, so a bank is never cleared.
+
+There are two accumulator banks, selected by ``vec.bank``. One dwell
+accumulates while the previous one is normalized and streamed. Accumulators,
+banks and the partial products are registers (2 x 4 x 50 bits per MAC).
+
+Normalization
+-------------
+
+After the last snapshot the unit finds ``d = max R_ii`` with a registered
+compare tree of ``ceil(log2 N)`` levels. Each compare is split into a 25-bit
+and a 24-bit half. In the decision clock it registers:
+
+* the coarse exponent ``e0 = max(b - 23, 0)``, where ``b`` is the bit length
+  of ``d`` (a priority encoder);
+* the zero flag, ``d < SIGNAL_FLOOR * L``. The product is formed from the
+  captured context in two stages as two 16 x 17 partial products and a 33-bit
+  sum.
+
+In the next clock the exponent becomes ``e = e0 + 1`` when ``e0 > 0`` and bits
+``e0 - 1`` to ``e0 + 22`` of ``d`` are all ones, because only then does
+rounding carry ``round_e0(d)`` up to ``2^23``. Otherwise ``e = e0``.
+
+The stream reads one entry per clock in row-major order. A mantissa is
+``(R >>> e) + R[e-1]`` (round half up, the added bit is 0 for ``e = 0``), which
+is computed as a 50-bit arithmetic shift of ``{R, 0}`` followed by a 24-bit
+increment in the next stage.
+
+Handoff and timing
+------------------
+
+Let clock 0 be the clock in which ``vec.valid`` and ``vec.last`` are high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - event
+   * - 7
+     - last accumulator write
+   * - 8 to 7 + ceil(log2 N)
+     - compare tree
+   * - ``D = 8 + ceil(log2 N)``
+     - decision: ``mat.ready`` is sampled, exponent and zero flag registered
+   * - ``D + 3``
+     - ``mat.start``, with ``mat.ctx``, ``mat.exponent`` and ``mat.zero``
+   * - ``D + 4`` to ``D + 3 + N(N+1)/2``
+     - ``mat.valid``, one entry per clock
+
+Both builds have ``ceil(log2 N) = 4``, so the fixed delays are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - ``vec.last`` to decision
+     - ``vec.last`` to ``mat.start``
+     - ``vec.last`` to the last entry
+   * - small (N = 10)
+     - 12
+     - 15
+     - 70
+   * - large (N = 16)
+     - 12
+     - 15
+     - 151
+
+These clocks count from the ``vec.last`` beat at the unit's input. That beat
+comes 7 clocks after the last snapshot's beat on ``s_axis`` (4 in the ingest
+pipeline, 1 in the dwell unit and 2 in the transform), so the front term of
+the block latency, from that beat to ``mat.start``, is 22 clocks in both
+builds.
+
+With ``mat.ready`` high in the decision clock the bank is streamed. With it
+low, the bank is released at once and an overrun completion,
+``error_record(ctx, 1 << FLAG_OVERRUN)`` of kind ``CMPL_OVERRUN``, is raised on
+the overrun port from the next clock. It is held until ``overrun.ready`` is
+high. Each bank keeps its own pending completion, and when both wait the older
+one goes first.
+
+``mat.ctx``, ``mat.exponent`` and ``mat.zero`` are loaded in the clock before
+``mat.start`` and held until the next start. The context is captured when
+``closed.valid`` pulses, which the dwell unit does two clocks ahead of
+``vec.last``.
+
+Operating limits
+----------------
+
+The unit relies on three properties of its inputs, each checked by an
+assertion:
+
+* beats are at least four clocks apart;
+* ``closed.valid`` pulses after the previous ``vec.last`` and before or with
+  the next one;
+* consecutive ``vec.last`` beats are more than ``D + 4 + N(N+1)/2`` clocks
+  apart. The shortest dwell (64 snapshots) ends 256 clocks after the previous
+  one, so a bank has always been streamed before its next dwell writes it.
+
+An overrun completion that still waits when its bank refuses again would be
+lost. That needs ``overrun.ready`` low for more than one shortest dwell, which
+the record buffer never does.
+
+Verification
+------------
+
+The testbench (``dv/unit/cov``) runs both builds. A Python generator writes
+snapshot vectors and the expected covariance, exponent, mantissas and zero flag,
+computed with Python integers directly from the rules above. The testbench
+drives ``vec`` and ``closed`` with the dwell unit's timing, models
+``mat.ready`` as a Jacobi unit that is busy for a while after each start,
+holds ``overrun.ready`` low at random, and compares every stream bit for bit.
+It also checks ``mat.ctx``, the overrun record, and the start latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - content
+   * - random
+     - ten dwells of 64 to 160 snapshots at scales that give exponents from 0
+       to about 26, random beat spacing, the zero flag on both sides of
+       ``d = SIGNAL_FLOOR * L``, one refused handoff
+   * - extreme
+     - full scale with ``L = 64`` and ``L = 65536`` (``d = 2^48``, ``e = 26``),
+       -32768 on both channels of every pair (``y = +65536``), all-zero dwells
+       with and without a floor, ``d`` at ``2^23 - 1``, ``2^23``,
+       ``2^24 - 2``, ``2^24 - 1`` (the rounding carry) and ``2^25 - 1``, and
+       mantissa ties of both signs
+   * - overrun
+     - back-to-back dwells with ``mat.ready`` low, both banks waiting on a held
+       ``overrun.ready``, then served in order
+   * - reset
+     - reset in the middle of a dwell and while an overrun completion waits,
+       then dwells that start from reset
+
+The bound checker (``fg_cov_chk``) asserts the fixed handoff delay, one start
+per accepted bank and none without a decision, the stream length, the stable
+overrun record while it waits, at most one waiting completion per bank, and the
+input limits above.

@@ -1,0 +1,364 @@
+// Covariance unit testbench, driven from generated case files.
+module tb_fg_cov
+  import fg_pkg::*;
+#(
+  parameter int unsigned N    = 16,
+  parameter int unsigned MACS = 34
+);
+
+  localparam int unsigned ENTRIES = N * (N + 1) / 2;
+  localparam int unsigned START_LATENCY = 11 + $clog2(N);  // last beat to mat.start
+  localparam int unsigned BUSY_AFTER_START = ENTRIES + 30;
+  localparam int unsigned FORCE_BUSY = START_LATENCY + 8;
+  localparam int unsigned DRAIN_CLOCKS = 800;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  int   cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // INTERFACES AND DUT
+  fg_vec_if #(.N(N)) vec ();
+  fg_ctx_if closed ();
+  fg_mat_if #(.N(N)) mat ();
+  fg_cmpl_if overrun ();
+
+  fg_cov #(
+    .N   (N),
+    .MACS(MACS)
+  ) dut (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .vec    (vec),
+    .closed (closed),
+    .mat    (mat),
+    .overrun(overrun)
+  );
+
+  // STAGE A AND COMPLETION MODELS
+  int busy_count;
+  int force_until;
+  int hold_until;
+  bit overrun_coin;
+
+  assign mat.ready     = (busy_count == 0) && (cycle >= force_until);
+  assign overrun.ready = (cycle >= hold_until) && overrun_coin;
+
+  always @(posedge clk) begin
+    overrun_coin <= ($urandom_range(0, 3) != 0);
+    if (!rst_n) begin
+      busy_count <= 0;
+    end else if (mat.start) begin
+      busy_count <= BUSY_AFTER_START;
+    end else if (busy_count > 0) begin
+      busy_count <= busy_count - 1;
+    end
+  end
+
+  // EXPECTATIONS
+  ctx_t    start_ctx_q  [$];
+  int      start_exp_q  [$];
+  int      start_zero_q [$];
+  int      mant_q       [$];
+  record_t overrun_q    [$];
+  int      errors;
+  int      starts;
+  int      overruns;
+  int      entries_seen;
+  int      last_cycle;
+  int      latency_seen;
+
+  function automatic ctx_t random_ctx();
+    logic [$bits(ctx_t)-1:0] bits;
+    for (int i = 0; i < $bits(ctx_t); i++) begin
+      bits[i] = 1'($urandom);
+    end
+    return ctx_t'(bits);
+  endfunction
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) begin
+      $display("%0d: mismatch: %s", cycle, what);
+    end
+  endtask
+
+  // MONITOR
+  int row;
+  int col;
+
+  initial
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        start_ctx_q.delete();
+        start_exp_q.delete();
+        start_zero_q.delete();
+        mant_q.delete();
+        overrun_q.delete();
+        row = 0;
+        col = 0;
+      end else begin
+        if (vec.valid && vec.last) begin
+          last_cycle = cycle;
+        end
+
+        if (mat.start) begin
+          starts++;
+          latency_seen = cycle - last_cycle;
+          if (latency_seen != START_LATENCY) begin
+            fail($sformatf("start latency %0d, expected %0d", latency_seen, START_LATENCY));
+          end
+          if (start_ctx_q.size() == 0) begin
+            fail("unexpected mat.start");
+          end else begin
+            if (mat.ctx !== start_ctx_q[0]) fail("mat.ctx");
+            if (mat.exponent !== EXP_W'(start_exp_q[0])) begin
+              fail($sformatf("exponent %0d, expected %0d", mat.exponent, start_exp_q[0]));
+            end
+            if (mat.zero !== start_zero_q[0][0]) begin
+              fail($sformatf("zero %0b, expected %0d", mat.zero, start_zero_q[0]));
+            end
+            void'(start_ctx_q.pop_front());
+            void'(start_exp_q.pop_front());
+            void'(start_zero_q.pop_front());
+          end
+          row = 0;
+          col = 0;
+        end
+
+        if (mat.valid) begin
+          entries_seen++;
+          if (mant_q.size() == 0) begin
+            fail("unexpected matrix entry");
+          end else begin
+            if (mat.row !== $clog2(N)'(row) || mat.col !== $clog2(N)'(col)) begin
+              fail($sformatf("entry at (%0d,%0d), expected (%0d,%0d)", mat.row, mat.col, row, col));
+            end
+            if (mat.value !== MANT_W'(mant_q[0])) begin
+              fail($sformatf(
+                   "m(%0d,%0d) = %0d, expected %0d", row, col, $signed(mat.value), mant_q[0]));
+            end
+            void'(mant_q.pop_front());
+          end
+          if (col == N - 1) begin
+            row = row + 1;
+            col = row;
+          end else begin
+            col = col + 1;
+          end
+        end
+
+        if (overrun.valid && overrun.ready) begin
+          overruns++;
+          if (overrun_q.size() == 0) begin
+            fail("unexpected overrun completion");
+          end else begin
+            if (overrun.kind !== CMPL_OVERRUN) fail("overrun kind");
+            if (overrun.record !== overrun_q[0]) begin
+              fail($sformatf(
+                   "overrun record seq %0d, expected %0d", overrun.record.seq, overrun_q[0].seq));
+            end
+            void'(overrun_q.pop_front());
+          end
+        end
+      end
+    end
+
+  // DRIVER
+  int   fd;
+  int   kind;
+  int   value;
+  int   beat_count;
+  int   dwell_length;
+  bit   dwell_bank;
+  ctx_t dwell_ctx;
+  int   expected_starts;
+  int   expected_overruns;
+  bit   dwell_ready;
+
+  task automatic read_int(output int result);
+    if ($fscanf(fd, "%d", result) != 1) begin
+      $fatal(1, "case file ends early");
+    end
+  endtask
+
+  // Case files hold 32-bit integers, of which each field keeps its own width.
+  /* verilator lint_off UNUSEDSIGNAL */
+  task automatic read_header();
+    int bank;
+    int length;
+    int seq;
+    int dwell_id;
+    int signal_floor;
+    int flags;
+    int ready;
+    read_int(bank);
+    read_int(length);
+    read_int(seq);
+    read_int(dwell_id);
+    read_int(signal_floor);
+    read_int(flags);
+    read_int(ready);
+    dwell_bank   = bank[0];
+    dwell_length = length;
+    dwell_ready  = ready[0];
+    beat_count   = 0;
+    dwell_ctx    = random_ctx();
+    dwell_ctx.seq = SEQ_W'(seq);
+    dwell_ctx.desc.dwell_id = ID_W'(dwell_id);
+    dwell_ctx.desc.snapshots = LEN_W'(length);
+    dwell_ctx.thresh.signal_floor = FLOOR_W'(signal_floor);
+    dwell_ctx.flags = FLAG_W'(flags);
+  endtask
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  task automatic read_expect_start();
+    int exponent;
+    int zero;
+    read_int(exponent);
+    read_int(zero);
+    start_ctx_q.push_back(dwell_ctx);
+    start_exp_q.push_back(exponent);
+    start_zero_q.push_back(zero);
+    for (int i = 0; i < ENTRIES; i++) begin
+      read_int(value);
+      mant_q.push_back(value);
+    end
+    expected_starts++;
+  endtask
+
+  task automatic drive_beats();
+    int repeat_count;
+    int spacing;
+    logic [N-1:0][Y_W-1:0] y;
+    bit closing;
+    read_int(repeat_count);
+    read_int(spacing);
+    for (int n = 0; n < N; n++) begin
+      read_int(value);
+      y[n] = Y_W'(value);
+    end
+    for (int r = 0; r < repeat_count; r++) begin
+      closing = (beat_count == dwell_length - 1);
+      for (int gap = 1; gap < spacing; gap++) begin
+        if (closing && gap == spacing - 2) begin
+          closed.valid <= 1'b1;
+          closed.ctx   <= dwell_ctx;
+          if (!dwell_ready) begin
+            force_until <= cycle + FORCE_BUSY;
+          end
+        end else begin
+          closed.valid <= 1'b0;
+        end
+        @(posedge clk);
+      end
+      closed.valid <= 1'b0;
+      vec.valid    <= 1'b1;
+      vec.y        <= y;
+      vec.first    <= (beat_count == 0);
+      vec.last     <= closing;
+      vec.bank     <= dwell_bank;
+      beat_count++;
+      @(posedge clk);
+      vec.valid <= 1'b0;
+      vec.first <= 1'b0;
+      vec.last  <= 1'b0;
+    end
+  endtask
+
+  initial begin
+    string work;
+    string case_name;
+    string path;
+    rst_n        = 1'b0;
+    cycle        = 0;
+    force_until  = 0;
+    hold_until   = 0;
+    vec.valid    = 1'b0;
+    vec.first    = 1'b0;
+    vec.last     = 1'b0;
+    vec.bank     = 1'b0;
+    vec.y        = '0;
+    closed.valid = 1'b0;
+    closed.ctx   = '0;
+    if (!$value$plusargs("work=%s", work)) work = ".";
+    if (!$value$plusargs("case=%s", case_name)) case_name = "random";
+    path = $sformatf("%s/%s_n%0d.txt", work, case_name, N);
+    fd   = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    forever begin
+      read_int(kind);
+      if (kind == 0) break;
+      case (kind)
+        1: read_header();
+        2: drive_beats();
+        3: read_expect_start();
+        4: begin
+          overrun_q.push_back(error_record(dwell_ctx, FLAG_W'(1) << FLAG_OVERRUN));
+          expected_overruns++;
+        end
+        5: begin
+          read_int(value);
+          repeat (value) @(posedge clk);
+        end
+        6: begin
+          read_int(value);
+          rst_n <= 1'b0;
+          repeat (value) @(posedge clk);
+          rst_n <= 1'b1;
+          expected_starts   = starts;
+          expected_overruns = overruns;
+          @(posedge clk);
+        end
+        7: begin
+          read_int(value);
+          hold_until <= cycle + value;
+        end
+        default: $fatal(1, "bad line kind %0d", kind);
+      endcase
+    end
+    $fclose(fd);
+
+    repeat (DRAIN_CLOCKS) @(posedge clk);
+    if (start_ctx_q.size() != 0 || mant_q.size() != 0 || overrun_q.size() != 0) begin
+      fail($sformatf(
+           "left over: %0d starts, %0d entries, %0d overruns",
+           start_ctx_q.size(),
+           mant_q.size(),
+           overrun_q.size()
+           ));
+    end
+    if (starts != expected_starts || overruns != expected_overruns) begin
+      fail($sformatf(
+           "%0d starts and %0d overruns, expected %0d and %0d",
+           starts,
+           overruns,
+           expected_starts,
+           expected_overruns
+           ));
+    end
+    $display("case %s, N = %0d: %0d matrices (%0d entries), %0d overruns, start latency %0d",
+             case_name, N, starts, entries_seen, overruns, START_LATENCY);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
