@@ -1,0 +1,12 @@
+../../../rtl/pkg/fg_pkg.sv
+../../../rtl/rank/fg_rank_trig_pkg.sv
+../../../rtl/if/fg_eig_if.sv
+../../../rtl/if/fg_sub_if.sv
+../../../rtl/if/fg_cmpl_if.sv
+../../../rtl/rank/fg_rank_trig.sv
+../../../rtl/rank/fg_rank_recip.sv
+../../../rtl/rank/fg_rank.sv
+../../../rtl/rank/fg_rank_chk.sv
+tb_fg_rank.sv
+tb_fg_rank_small.sv
+tb_fg_rank_large.sv
