@@ -2,21 +2,585 @@
 module fg_spec
   import fg_pkg::*;
 #(
-  parameter int unsigned N       = 16,
-  parameter int unsigned SPEC_II = 1
+    parameter int unsigned N       = 16,
+    parameter int unsigned SPEC_II = 1
 ) (
-  input  logic     clk_i,
-  input  logic     rst_ni,
-  fg_sub_if.dst    sub,
-  fg_steer_if.dst  steer,
-  fg_pval_if.src   pval
+    input logic           clk_i,
+    input logic           rst_ni,
+          fg_sub_if.dst   sub,
+          fg_steer_if.dst steer,
+          fg_pval_if.src  pval
 );
 
-  // PLACEHOLDER OUTPUTS
-  assign pval.valid = '0;
-  assign pval.pcode = '0;
-  assign pval.az = '0;
-  assign pval.el = '0;
-  assign pval.meta = '0;
+  localparam int unsigned K = N / 2;
+  localparam bit SHARE = SPEC_II > 1;  // each multiplier serves two products
+
+  // PIPELINE LENGTHS
+  localparam int unsigned NARROW_LATENCY = 2 + int'(SHARE);
+  localparam int unsigned WIDE_LATENCY = 4 + int'(SHARE);
+  localparam int unsigned W_LEVELS = $clog2(2 * K);
+  localparam int unsigned K_LEVELS = $clog2(K);
+  localparam int unsigned H_LATENCY = 1 + NARROW_LATENCY + W_LEVELS + 1 + WIDE_LATENCY + K_LEVELS + 1;
+  localparam int unsigned G_LATENCY = 1 + NARROW_LATENCY + 1 + NARROW_LATENCY + K_LEVELS + 1;
+  localparam int unsigned G_DELAY = H_LATENCY - G_LATENCY;
+  localparam int unsigned LATENCY = H_LATENCY + 1 + WIDE_LATENCY + 2 + WIDE_LATENCY + 2;
+
+  if (LATENCY != spec_latency(N, SPEC_II)) begin : g_latency_match
+    $error("fg_spec: spec_latency() does not match the pipeline");
+  end
+
+  // FORMATS
+  // Fraction bits: products of c, s and columns 34, W 30, H and G terms 32, det operands 30.
+  localparam int unsigned PROD_W = 2 * VEC_W;
+  localparam int unsigned W_SUM_W = PROD_W + W_LEVELS;
+  localparam int unsigned W_SHIFT = 4;
+  localparam int unsigned W_W = 35;
+  localparam int unsigned SQ_DROP = 28;
+  localparam int unsigned H_PROD_W = 2 * W_W - SQ_DROP;
+  localparam int unsigned H_SUM_W = H_PROD_W + K_LEVELS;
+  localparam int unsigned TERM_W = H_SUM_W + 2;
+  localparam int unsigned E_W = 20;
+  localparam int unsigned GCOEF_W = VEC_W + 1;
+  localparam int unsigned EG_DROP = 19;
+  localparam int unsigned EG_W = E_W + GCOEF_W - EG_DROP;
+  localparam int unsigned EG_SUM_W = EG_W + K_LEVELS;
+  localparam int unsigned G0_W = GCOEF_W + K_LEVELS;
+  localparam int unsigned G0_SHIFT = 15;
+  localparam int unsigned DET_W = 36;
+  localparam int unsigned DET_SHIFT = 2;
+  localparam int unsigned D_W = 2 * DET_W - SQ_DROP;
+  localparam int unsigned NUM_RAW_W = D_W + 1;
+  localparam int unsigned NUM_W = 34;  // 30 fraction bits, below 16
+  localparam int unsigned RECIP_TOP_W = 18;
+  localparam int unsigned P_DROP = 17;
+  localparam int unsigned P_W = NUM_W + RECIP_TOP_W + 2 - P_DROP;
+  localparam int unsigned PROD_TOP_W = NUM_W + RECIP_TOP_W - P_DROP;
+  localparam int unsigned CODE_SHIFT = 33;
+  localparam int unsigned EXT_W = PROD_TOP_W + CODE_SHIFT;
+  localparam logic signed [PROD_W:0] UNIT = (PROD_W + 1)'(1) <<< (2 * VEC_FRAC);
+  localparam logic signed [E_W-1:0] E_LIMIT = E_W'((1 << (E_W - 1)) - 1);
+
+  // COUNTS
+  localparam int unsigned W_COUNT = 4 * K * K;
+  localparam int unsigned TAG_W = 2 * ANGLE_W + META_W;
+  localparam int unsigned TAG_DEPTH = 1 << $clog2(LATENCY / SPEC_II + 2);
+  localparam int unsigned TAG_PTR_W = $clog2(TAG_DEPTH);
+
+  logic in_valid_q;
+  logic signed [VEC_W-1:0] c_q[K];
+  logic signed [VEC_W-1:0] s_q[K];
+  logic signed [VEC_W-1:0] w_a[W_COUNT];
+  logic signed [VEC_W-1:0] w_b[W_COUNT];
+  logic signed [PROD_W-1:0] w_prod[W_COUNT];
+  logic w_prod_valid;
+  logic signed [W_SUM_W-1:0] w_sum[K][2];
+  logic w_valid;
+  logic h_in_valid_q;
+  logic signed [W_W-1:0] h_in_q[3*K];
+  logic signed [H_PROD_W-1:0] h_prod[3*K];
+  logic h_prod_valid;
+  logic signed [H_SUM_W-1:0] h_sum[3];
+  logic h_sum_valid;
+  logic h_valid_q;
+  logic signed [TERM_W-1:0] h_plus_q;
+  logic signed [TERM_W-1:0] h_minus_q;
+  logic signed [TERM_W-1:0] h_cross_q;
+  logic signed [GCOEF_W-1:0] coef_q[3*K];
+  logic signed [G0_W-1:0] g0_plus_q;
+  logic signed [G0_W-1:0] g0_minus_q;
+  logic signed [G0_W-1:0] g0_cross_q;
+  logic signed [VEC_W-1:0] sq_in[2*K];
+  logic signed [PROD_W-1:0] sq_prod[2*K];
+  logic sq_valid;
+  logic e_valid_q;
+  logic signed [E_W-1:0] e_q[K];
+  logic signed [E_W-1:0] eg_a[3*K];
+  logic signed [EG_W-1:0] eg_prod[3*K];
+  logic unused_eg_valid;  // the G terms are timed by their alignment delay
+  logic signed [EG_SUM_W-1:0] eg_sum[3];
+  logic signed [TERM_W-1:0] g_plus_q;
+  logic signed [TERM_W-1:0] g_minus_q;
+  logic signed [TERM_W-1:0] g_cross_q;
+  logic signed [TERM_W-1:0] g_plus;
+  logic signed [TERM_W-1:0] g_minus;
+  logic signed [TERM_W-1:0] g_cross;
+  logic det_valid_q;
+  logic signed [DET_W-1:0] det_in_q[3];
+  logic signed [D_W-1:0] det_prod[3];
+  logic det_prod_valid;
+  logic num_raw_valid_q;
+  logic signed [NUM_RAW_W-1:0] num_raw_q;
+  logic num_valid_q;
+  logic signed [NUM_W:0] num_q[1];
+  logic signed [RECIP_TOP_W:0] recip_top[1];
+  logic signed [P_W-1:0] p_prod[1];
+  logic p_valid;
+  logic ext_valid_q;
+  logic [EXT_W-1:0] ext_q;
+  logic [TAG_W-1:0] tag_mem_q[TAG_DEPTH];
+  logic [TAG_PTR_W-1:0] tag_write_q;
+  logic [TAG_PTR_W-1:0] tag_read_q;
+  logic out_valid_q;
+  logic [PCODE_W-1:0] pcode_q;
+  logic [TAG_W-1:0] tag_q;
+
+  // INPUT
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= steer.valid;
+    end
+  end
+
+  // Operand registers load on valid only, so they hold while a shared multiplier takes its second product.
+  always_ff @(posedge clk_i) begin
+    if (steer.valid) begin
+      for (int element = 0; element < K; element++) begin
+        c_q[element] <= steer.c[element];
+        s_q[element] <= steer.s[element];
+      end
+    end
+  end
+
+  // W PRODUCTS
+  // Index (half, trig, column, element): half 0 feeds W column 0, half 1 column 1, and the two
+  // halves of a pair share the c or s operand.
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      for (int trig = 0; trig < 2; trig++) begin
+        for (int column = 0; column < K; column++) begin
+          for (int element = 0; element < K; element++) begin
+            w_a[((half*2+trig)*K+column)*K+element] = trig == 0 ? c_q[element] : s_q[element];
+            w_b[((half*2+trig)*K+column)*K+element] = sub.col[column][element][2*trig+half];
+          end
+        end
+      end
+    end
+  end
+
+  fg_spec_mul_bank #(
+      .COUNT (W_COUNT),
+      .A_W   (VEC_W),
+      .B_W   (VEC_W),
+      .DROP  (0),
+      .SQUARE(1'b0),
+      .SHARE (SHARE)
+  ) u_w_bank (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(in_valid_q),
+      .a_i    (w_a),
+      .b_i    (w_b),
+      .valid_o(w_prod_valid),
+      .p_o    (w_prod)
+  );
+
+  // W SUMS
+  for (genvar column = 0; column < K; column++) begin : g_w_column
+    for (genvar half = 0; half < 2; half++) begin : g_w_half
+      logic signed [PROD_W-1:0] terms[2*K];
+
+      for (genvar trig = 0; trig < 2; trig++) begin : g_trig
+        for (genvar element = 0; element < K; element++) begin : g_element
+          assign terms[trig*K+element] = w_prod[((half*2+trig)*K+column)*K+element];
+        end
+      end
+
+      fg_spec_sum #(
+          .COUNT(2 * K),
+          .IN_W (PROD_W)
+      ) u_sum (
+          .clk_i(clk_i),
+          .x_i  (terms),
+          .sum_o(w_sum[column][half])
+      );
+    end
+  end
+
+  fg_spec_strobe #(
+      .DEPTH(W_LEVELS)
+  ) u_w_strobe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (w_prod_valid),
+      .q_o   (w_valid)
+  );
+
+  // H OPERANDS
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      h_in_valid_q <= 1'b0;
+    end else begin
+      h_in_valid_q <= w_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_valid) begin
+      for (int column = 0; column < K; column++) begin
+        h_in_q[column] <= W_W'(w_sum[column][0] >>> W_SHIFT);
+        h_in_q[K+column] <= W_W'(w_sum[column][1] >>> W_SHIFT);
+        h_in_q[2*K+column] <= W_W'(w_sum[column][0] >>> W_SHIFT) + W_W'(w_sum[column][1] >>> W_SHIFT);
+      end
+    end
+  end
+
+  // H SQUARES
+  // W0^2, W1^2 and (W0 + W1)^2 give H00, H11 and, by difference, twice H01.
+  fg_spec_mul_bank #(
+      .COUNT (3 * K),
+      .A_W   (W_W),
+      .B_W   (W_W),
+      .DROP  (SQ_DROP),
+      .SQUARE(1'b1),
+      .SHARE (SHARE)
+  ) u_h_bank (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(h_in_valid_q),
+      .a_i    (h_in_q),
+      .b_i    (h_in_q),
+      .valid_o(h_prod_valid),
+      .p_o    (h_prod)
+  );
+
+  // H SUMS
+  for (genvar group = 0; group < 3; group++) begin : g_h_group
+    logic signed [H_PROD_W-1:0] terms[K];
+
+    for (genvar column = 0; column < K; column++) begin : g_column
+      assign terms[column] = h_prod[group*K+column];
+    end
+
+    fg_spec_sum #(
+        .COUNT(K),
+        .IN_W (H_PROD_W)
+    ) u_sum (
+        .clk_i(clk_i),
+        .x_i  (terms),
+        .sum_o(h_sum[group])
+    );
+  end
+
+  fg_spec_strobe #(
+      .DEPTH(K_LEVELS)
+  ) u_h_strobe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (h_prod_valid),
+      .q_o   (h_sum_valid)
+  );
+
+  // H TERMS
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      h_valid_q <= 1'b0;
+    end else begin
+      h_valid_q <= h_sum_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    h_plus_q  <= TERM_W'(h_sum[0]) + TERM_W'(h_sum[1]);
+    h_minus_q <= TERM_W'(h_sum[0]) - TERM_W'(h_sum[1]);
+    h_cross_q <= (TERM_W'(h_sum[2]) - TERM_W'(h_sum[0]) - TERM_W'(h_sum[1])) >>> 1;
+  end
+
+  // POINTING COEFFICIENTS
+  // G0 and the coefficients of the unit-circle correction are constant over a dwell.
+  always_ff @(posedge clk_i) begin
+    for (int element = 0; element < K; element++) begin
+      coef_q[element] <= GCOEF_W'($signed(
+          sub.gcoef[element][0]
+      )) + GCOEF_W'($signed(
+          sub.gcoef[element][2]
+      ));
+      coef_q[K+element] <= GCOEF_W'($signed(
+          sub.gcoef[element][0]
+      )) - GCOEF_W'($signed(
+          sub.gcoef[element][2]
+      ));
+      coef_q[2*K+element] <= GCOEF_W'($signed(sub.gcoef[element][1]));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic signed [G0_W-1:0] plus_sum;
+    logic signed [G0_W-1:0] minus_sum;
+    logic signed [G0_W-1:0] cross_sum;
+    plus_sum  = '0;
+    minus_sum = '0;
+    cross_sum = '0;
+    for (int element = 0; element < K; element++) begin
+      plus_sum  = plus_sum + G0_W'(coef_q[element]);
+      minus_sum = minus_sum + G0_W'(coef_q[K+element]);
+      cross_sum = cross_sum + G0_W'(coef_q[2*K+element]);
+    end
+    g0_plus_q  <= plus_sum;
+    g0_minus_q <= minus_sum;
+    g0_cross_q <= cross_sum;
+  end
+
+  // SQUARES OF c AND s
+  always_comb begin
+    for (int element = 0; element < K; element++) begin
+      sq_in[element]   = c_q[element];
+      sq_in[K+element] = s_q[element];
+    end
+  end
+
+  fg_spec_mul_bank #(
+      .COUNT (2 * K),
+      .A_W   (VEC_W),
+      .B_W   (VEC_W),
+      .DROP  (0),
+      .SQUARE(1'b1),
+      .SHARE (SHARE)
+  ) u_sq_bank (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(in_valid_q),
+      .a_i    (sq_in),
+      .b_i    (sq_in),
+      .valid_o(sq_valid),
+      .p_o    (sq_prod)
+  );
+
+  // UNIT CIRCLE ERROR
+  // c^2 + s^2 - 1 stays within a few LSB of c and s, so 20 bits hold it with margin.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      e_valid_q <= 1'b0;
+    end else begin
+      e_valid_q <= sq_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sq_valid) begin
+      for (int element = 0; element < K; element++) begin
+        logic signed [PROD_W:0] error;
+        error = (PROD_W + 1)'(sq_prod[element]) + (PROD_W + 1)'(sq_prod[K+element]) - UNIT;
+        if (error > (PROD_W + 1)'(E_LIMIT)) begin
+          e_q[element] <= E_LIMIT;
+        end else if (error < -(PROD_W + 1)'(E_LIMIT)) begin
+          e_q[element] <= -E_LIMIT;
+        end else begin
+          e_q[element] <= E_W'(error);
+        end
+      end
+    end
+  end
+
+  // CORRECTION PRODUCTS
+  always_comb begin
+    for (int group = 0; group < 3; group++) begin
+      for (int element = 0; element < K; element++) begin
+        eg_a[group*K+element] = e_q[element];
+      end
+    end
+  end
+
+  fg_spec_mul_bank #(
+      .COUNT (3 * K),
+      .A_W   (E_W),
+      .B_W   (GCOEF_W),
+      .DROP  (EG_DROP),
+      .SQUARE(1'b0),
+      .SHARE (SHARE)
+  ) u_eg_bank (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(e_valid_q),
+      .a_i    (eg_a),
+      .b_i    (coef_q),
+      .valid_o(unused_eg_valid),
+      .p_o    (eg_prod)
+  );
+
+  // CORRECTION SUMS
+  for (genvar group = 0; group < 3; group++) begin : g_g_group
+    logic signed [EG_W-1:0] terms[K];
+
+    for (genvar element = 0; element < K; element++) begin : g_element
+      assign terms[element] = eg_prod[group*K+element];
+    end
+
+    fg_spec_sum #(
+        .COUNT(K),
+        .IN_W (EG_W)
+    ) u_sum (
+        .clk_i(clk_i),
+        .x_i  (terms),
+        .sum_o(eg_sum[group])
+    );
+  end
+
+  // G TERMS
+  always_ff @(posedge clk_i) begin
+    g_plus_q  <= (TERM_W'(g0_plus_q) <<< G0_SHIFT) + TERM_W'(eg_sum[0]);
+    g_minus_q <= (TERM_W'(g0_minus_q) <<< G0_SHIFT) + TERM_W'(eg_sum[1]);
+    g_cross_q <= (TERM_W'(g0_cross_q) <<< G0_SHIFT) + TERM_W'(eg_sum[2]);
+  end
+
+  fg_spec_delay #(
+      .W    (3 * TERM_W),
+      .DEPTH(G_DELAY)
+  ) u_g_delay (
+      .clk_i(clk_i),
+      .d_i  ({g_plus_q, g_minus_q, g_cross_q}),
+      .q_o  ({g_plus, g_minus, g_cross})
+  );
+
+  // DET OPERANDS
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      det_valid_q <= 1'b0;
+    end else begin
+      det_valid_q <= h_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (h_valid_q) begin
+      if (sub.noise_form) begin
+        det_in_q[0] <= DET_W'(h_plus_q >>> DET_SHIFT);
+        det_in_q[1] <= DET_W'(h_minus_q >>> DET_SHIFT);
+        det_in_q[2] <= DET_W'(h_cross_q >>> DET_SHIFT);
+      end else begin
+        det_in_q[0] <= DET_W'((g_plus - h_plus_q) >>> DET_SHIFT);
+        det_in_q[1] <= DET_W'((g_minus - h_minus_q) >>> DET_SHIFT);
+        det_in_q[2] <= DET_W'((g_cross - h_cross_q) >>> DET_SHIFT);
+      end
+    end
+  end
+
+  // DET SQUARES
+  // det A = ((A00 + A11)^2 - (A00 - A11)^2) / 4 - A01^2
+  fg_spec_mul_bank #(
+      .COUNT (3),
+      .A_W   (DET_W),
+      .B_W   (DET_W),
+      .DROP  (SQ_DROP),
+      .SQUARE(1'b1),
+      .SHARE (SHARE)
+  ) u_det_bank (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(det_valid_q),
+      .a_i    (det_in_q),
+      .b_i    (det_in_q),
+      .valid_o(det_prod_valid),
+      .p_o    (det_prod)
+  );
+
+  // NUMERATOR
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      num_raw_valid_q <= 1'b0;
+      num_valid_q     <= 1'b0;
+    end else begin
+      num_raw_valid_q <= det_prod_valid;
+      num_valid_q     <= num_raw_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    num_raw_q <= ((NUM_RAW_W'(det_prod[0]) - NUM_RAW_W'(det_prod[1])) >>> 2) - NUM_RAW_W'(det_prod[2]);
+  end
+
+  // A negative numerator comes only from rounding at a deep valley and is clamped to zero.
+  always_ff @(posedge clk_i) begin
+    if (num_raw_valid_q) begin
+      if (num_raw_q < 0) begin
+        num_q[0] <= '0;
+      end else if ((num_raw_q >>> 2) > NUM_RAW_W'({NUM_W{1'b1}})) begin
+        num_q[0] <= (NUM_W + 1)'({NUM_W{1'b1}});
+      end else begin
+        num_q[0] <= (NUM_W + 1)'(num_raw_q >>> 2);
+      end
+    end
+  end
+
+  // SCALE BY 1/det G0
+  // The top 18 bits of the reciprocal keep P within 2^-17 of its relative value, far inside the bound.
+  assign recip_top[0] = {1'b0, sub.recip[RECIP_W-1-:RECIP_TOP_W]};
+
+  logic unused_recip;
+  assign unused_recip = ^sub.recip[RECIP_W-RECIP_TOP_W-1:0];
+
+  fg_spec_mul_bank #(
+      .COUNT (1),
+      .A_W   (NUM_W + 1),
+      .B_W   (RECIP_TOP_W + 1),
+      .DROP  (P_DROP),
+      .SQUARE(1'b0),
+      .SHARE (SHARE)
+  ) u_p_bank (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(num_valid_q),
+      .a_i    (num_q),
+      .b_i    (recip_top),
+      .valid_o(p_valid),
+      .p_o    (p_prod)
+  );
+
+  // CODE SHIFT
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ext_valid_q <= 1'b0;
+    end else begin
+      ext_valid_q <= p_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ext_q <= {p_prod[0][PROD_TOP_W-1:0], CODE_SHIFT'(0)} >> sub.recip_shift;
+  end
+
+  // POINT TAG
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tag_write_q <= '0;
+      tag_read_q  <= '0;
+    end else begin
+      if (steer.valid) begin
+        tag_write_q <= tag_write_q + 1'b1;
+      end
+      if (ext_valid_q) begin
+        tag_read_q <= tag_read_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (steer.valid) begin
+      tag_mem_q[tag_write_q] <= {steer.az, steer.el, steer.meta};
+    end
+  end
+
+  // OUTPUT
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= ext_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ext_valid_q) begin
+      pcode_q <= |ext_q[EXT_W-1:PCODE_W] ? '1 : ext_q[PCODE_W-1:0];
+      tag_q   <= tag_mem_q[tag_read_q];
+    end
+  end
+
+  assign pval.valid = out_valid_q;
+  assign pval.pcode = pcode_q;
+  assign pval.az = tag_q[TAG_W-1-:ANGLE_W];
+  assign pval.el = tag_q[META_W+:ANGLE_W];
+  assign pval.meta = tag_q[META_W-1:0];
 
 endmodule
