@@ -26,8 +26,8 @@ OPERATORS = [
     ('ne-to-eq', r'!=', '=='),
     ('lt-to-le', r'(?<![<=])<(?![<=])', '<='),
     ('ge-to-gt', r'>=', '>'),
-    ('plus-to-minus', r'(?<![+])\+(?![+:])', '-'),
-    ('minus-to-plus', r'(?<![-])-(?![-:>])', '+'),
+    ('plus-to-minus', r'(?<![+])\+(?![+:]|1\s*[\]:])', '-'),
+    ('minus-to-plus', r'(?<![-])-(?![-:>]|1\s*[\]:])', '+'),
     ('and-to-or', r'&&', '||'),
     ('or-to-and', r'\|\|', '&&'),
     ('bitand-to-bitor', r'(?<![&])&(?![&])', '|'),
@@ -39,7 +39,13 @@ OPERATORS = [
 
 SKIP = re.compile(r'^\s*(//|`|import|module|endmodule|package|localparam|parameter|typedef|'
                   r'input|output|inout|\.|\)|\(|end|begin|else\s*$|case|default|function|'
-                  r'return|assert|assume|cover|bind|generate|genvar)')
+                  r'return|assert|assume|cover|bind|generate|genvar|logic|wire|reg|int|'
+                  r'bit|byte|typedef|\w+_t\s|\w+_e\s)')
+
+
+def is_generated(path):
+    with open(path) as handle:
+        return 'generated' in handle.readline().lower()
 
 
 def candidate_lines(paths):
@@ -84,8 +90,10 @@ def main():
     paths = []
     for unit in tests:
         folder = os.path.join(ROOT, 'rtl', unit)
-        paths += [os.path.join(folder, name) for name in sorted(os.listdir(folder))
-                  if name.endswith('.sv') and not name.endswith('_chk.sv')]
+        for name in sorted(os.listdir(folder)):
+            path = os.path.join(folder, name)
+            if name.endswith('.sv') and not name.endswith('_chk.sv') and not is_generated(path):
+                paths.append(path)
     control, datapath = candidate_lines(paths)
     existing = set()
     if os.path.exists(TABLE):
