@@ -673,6 +673,27 @@ Element ``n + K`` is the mirror of element ``n`` and its dipole points opposite,
 ``exp(-j psi_n) b_n^T E`` with ``b_n = [cos alpha_n, sin alpha_n]`` and ``E``
 the emitter's field in the array plane (the paper's equations 2 and 3).
 
+Calibration
+~~~~~~~~~~~
+
+Channel ``n`` has the complex coefficient ``cr + j ci`` from ``CAL_RE[n]`` and
+``CAL_IM[n]``, two signed 18-bit values with 16 fraction bits (reset 1.0 and
+0). A beat with ``I`` and ``Q`` on channel ``n`` is calibrated to
+
+* ``re = sat16(floor((I cr - Q ci + 2^15) / 2^16))``;
+* ``im = sat16(floor((I ci + Q cr + 2^15) / 2^16))``.
+
+The products and sums are exact, the rounding is half up (-1.5 becomes -1),
+and ``sat16`` limits the result to -32,768 to 32,767. A beat on which either
+part of any channel saturates counts as overrange, as if ``tuser[1]`` were set.
+The transform below uses the calibrated values as ``Re x`` and ``Im x``.
+
+Every beat of a dwell, taken or not, is calibrated with the coefficients of
+that dwell's configuration set, so a committed set takes effect exactly at the
+first beat of the next dwell that starts. Beats between dwells use the set of
+the last dwell started. The dead-channel test looks at the received samples,
+before calibration.
+
 Real-valued transform and covariance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -21,6 +21,8 @@ if/fg_axil_if.sv
 if/fg_axi_wr_if.sv
 common/fg_ram_1r1w.sv
 ingest/fg_ingest.sv
+dwell/fg_dwell_cal_lane.sv
+dwell/fg_dwell_cal.sv
 dwell/fg_dwell.sv
 rvt/fg_rvt.sv
 cov/fg_cov.sv

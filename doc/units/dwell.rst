@@ -112,8 +112,10 @@ Start and takes
 
 With no dwell running, a beat whose stamp equals the head's start time starts
 the dwell in the clock it is presented. ``cfg.apply`` pulses in that clock, and
-the context captures the descriptor, its sequence number, the selected grid
-profile, the thresholds and the pointing angles of ``cfg.next_set``.
+the unit keeps the descriptor and its sequence number. The selected grid
+profile, the thresholds and the pointing angles are read from
+``cfg.active_set``, which holds the set applied at the start until the next
+start.
 
 The dwell takes the start beat and then every ``D``-th presented beat,
 counted with a phase counter, so a PPS load during the dwell does not change
@@ -126,7 +128,7 @@ beats. The next dwell can start on the beat right after the last take.
    * - output
      - timing
    * - ``take.valid``, ``re``, ``im``
-     - one clock after the beat is presented
+     - eight clocks after the beat is presented, calibrated
    * - ``take.first``
      - with the first take
    * - ``take.last``, ``closed.valid``
@@ -142,16 +144,84 @@ Flags and end of dwell
 
 From the start beat to the last take, inclusive, the unit collects:
 
-* ``FLAG_GAP`` and ``FLAG_OVERRANGE`` from any presented beat, taken or not;
+* ``FLAG_GAP`` and ``FLAG_OVERRANGE`` from any presented beat, taken or not,
+  where ``FLAG_OVERRANGE`` also comes from a saturation in the calibration;
 * ``FLAG_RATE`` and ``FLAG_TIME_LOAD`` from the events of ``snap``, which the
   ingest pipeline keeps in order with the beats;
 * ``FLAG_DEAD`` when some channel has ``max(|I|, |Q|) <= dead_floor`` on every
-  take. The start beat is compared against ``cfg.next_set`` and later takes
-  against the captured floor.
+  take, tested on the received samples before calibration. The start beat is
+  compared against the floor of ``cfg.next_set`` and later takes against that
+  of ``cfg.active_set``.
 
-At the last take ``closed.ctx`` receives the flags, ``end_time`` (the stamp of
-the last take) and ``end_cycle = cfg.cycle - INGEST_LATENCY``, the value of
-``cfg.cycle`` in the clock the last take's beat was on ``s_axis``.
+When the last take is presented, the closing context is formed with the flags
+so far, ``end_time`` (the stamp of the last take) and
+``end_cycle = cfg.cycle - INGEST_LATENCY``, the value of ``cfg.cycle`` in the
+clock the last take's beat was on ``s_axis``. It is parked in a register,
+because the next dwell can start four clocks later, before the last take has
+left the calibration. ``closed.ctx`` is loaded from it in the clock the last
+take leaves, with the saturation of the dwell's beats added, and
+``closed.valid`` pulses with ``take.last``.
+
+Calibration
+-----------
+
+Every presented beat is calibrated behind the start decision by
+``fg_dwell_cal``, so that a new coefficient set takes effect exactly on a
+dwell's first beat (the ingest note gives the reasons for this placement). The
+arithmetic is that of the interface specification. Per channel,
+``re = sat16(floor((I cr - Q ci + 2^15) / 2^16))`` and
+``im = sat16(floor((I ci + Q cr + 2^15) / 2^16))``.
+
+The coefficients come from ``cfg.active_set``, which the register block loads
+from ``cfg.next_set`` when ``cfg.apply`` pulses and resets to 1.0 and 0. The
+operands of a product are registered one clock before it is multiplied. In the
+clock of a start, ``cfg.active_set`` still shows the old set, so the first
+operand of the start beat (the real part) is taken from ``cfg.next_set``. Its
+later operands come from ``cfg.active_set``, which holds the new set from the
+next clock. The start beat and every later beat therefore use the new set, and
+every earlier beat has registered its last operand with the old set by then.
+The operand registers also keep the wires from the register block out of the
+multiplier paths.
+
+Each channel has one 18 x 16 multiplier, time-shared over the four clocks that
+separate two beats at the closest, so the unit holds ``N`` multipliers. The
+multiply is split over two register stages: the coefficient times two unsigned
+6-bit chunks and the signed top 4 bits of the sample, then the sum of the
+three. Products are accumulated exactly in 35 bits, and the rounding constant
+is added with the first product of each part.
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock after the beat is presented
+     - step
+   * - 0
+     - samples and the operands of ``I cr`` registered
+   * - 1
+     - partial products of ``I cr``, operands of ``Q ci``
+   * - 2
+     - partial products of ``Q ci``, sum of ``I cr``, operands of ``I ci``
+   * - 3
+     - partial products of ``I ci``, sum of ``Q ci``, ``real = I cr + 2^15``,
+       operands of ``Q cr``
+   * - 4
+     - partial products of ``Q cr``, sum of ``I ci``, ``real = real - Q ci``
+   * - 5
+     - sum of ``Q cr``, real part rounded and saturated, ``imag = I ci + 2^15``
+   * - 6
+     - ``imag = imag + Q cr``
+   * - 7
+     - imaginary part rounded and saturated, the beat leaves the calibration
+   * - 8
+     - ``take`` and ``closed`` registers
+
+Two beats are at least four clocks apart, so their steps never use a register
+in the same clock. The marks of a beat (take, first, last, bank, and whether it
+lies inside the dwell) travel with it. A saturation of either part on any
+channel of a beat inside the dwell, taken or not, sets ``FLAG_OVERRANGE``.
+
+The calibration holds about 260 registers per channel, including the
+operand registers.
 
 Fixed timing
 ------------
@@ -167,19 +237,21 @@ last snapshot is on ``s_axis``:
    * - ``snap.valid`` of the last beat
      - ``INGEST_LATENCY`` = 4
    * - ``take.last`` and ``closed.valid``
-     - ``INGEST_LATENCY + 1`` = 5
+     - ``INGEST_LATENCY + 8`` = 12
    * - ``vec.last`` at the transform output
-     - ``INGEST_LATENCY + 3`` = 7
+     - ``INGEST_LATENCY + 10`` = 14
 
 Verification
 ------------
 
 The front-end testbench (``dv/unit/frontend``) drives ``fg_ingest``,
 ``fg_dwell`` and ``fg_rvt`` together, with stubs for the register block and
-the record buffer, in both builds. A Python golden model written from the
+the record buffer, in both builds. The register stub applies grid, threshold
+and angle writes at once, and follows the commit rule of the configuration
+sets for the calibration coefficients. A Python golden model written from the
 interface specification (``gen_frontend.py``) produces the stimulus and the
-expected push responses, transformed takes with their marks, closed contexts,
-late records, and rate-drop and time-load counts. The testbench compares them
+expected push responses, calibrated and transformed takes with their marks,
+closed contexts, late records, and rate-drop and time-load counts. The testbench compares them
 in order, holds ``late.ready`` low at random, and ends with an empty queue.
 Both checkers are bound in every run.
 
@@ -222,6 +294,23 @@ Both checkers are bound in every run.
        it, and reset in the middle of a dwell with a beat inside the pipeline
    * - ``random``
      - random bursts, spacing, drops, PPS loads and pushes, about 60,000 clocks
+   * - ``cal_random``
+     - 14 dwells back to back or apart at decimation 1 to 3, random sets near
+       unit gain with some parts at the limits, commits at random points inside
+       and between dwells, and amplitudes that saturate often or never
+   * - ``cal_saturation``
+     - values that just fit, exact halves for the rounding, and saturation on
+       an untaken beat, outside any dwell, on the start beat, on the last
+       take, on the imaginary part alone and at the negative limit
+   * - ``cal_switch``
+     - five dwells back to back: a set committed mid-dwell waits for the next
+       start, a commit in the clock of a start waits for the following one, a
+       commit one clock before a start replaces the pending set, and a commit
+       in the clock of the last take applies at the next dwell
+   * - ``cal_reset``
+     - a pending set dropped by reset, after which a dwell runs at unit gain,
+       and a reset in the middle of a calibrated dwell with beats inside the
+       calibration
 
 The bound checker ``fg_dwell_chk`` asserts, each as a single clocked
 expression where it can be proved:
@@ -240,3 +329,10 @@ expression where it can be proved:
 
 A late record is held until it is taken, and the head makes progress whenever
 the live queue is not empty (a strong property, checked at the end of a run).
+
+The bound checker ``fg_dwell_cal_chk`` asserts that beats enter the calibration
+at least four clocks apart, that the coefficients are constant over the four
+products of a beat and that ``cfg.active_set`` changes only in the clock
+after ``cfg.apply``, to the applied set, that every beat leaves exactly seven clocks later with its marks,
+and that the calibrated samples and the saturation equal a reference computed
+with whole 64-bit products.

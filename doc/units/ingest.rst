@@ -31,7 +31,9 @@ starts at 0 after reset and increments on every accepted beat.
 
 ``time_port.now`` is the counter itself. The load produces a time-load event
 that travels down the pipeline with the beats, so the sequencer sees it in
-order with them.
+order with them. Both ``counter + 1`` and ``pending + 1`` are formed ahead of
+the selection, so ``pps_i`` and the beat valid only steer the last
+multiplexer in front of the counter.
 
 Pipeline
 --------
@@ -45,7 +47,7 @@ Pipeline
    * - port
      - 1
      - acceptance, stamp, ``tuser`` flags, PPS load, rate-drop and time-load events
-   * - calibration 1 and 2
+   * - hold 1 and 2
      - 2, 3
      - samples and tags carried unchanged
    * - output
@@ -57,10 +59,33 @@ exactly ``INGEST_LATENCY = 4`` clocks, for every beat and every configuration.
 The dwell sequencer has the same value as a parameter and subtracts it to
 report ``end_cycle``.
 
-The two calibration stages are the place of the per-channel complex gain, which
-is not built yet. They keep the latency that its two-stage multiply will need,
-and the samples pass them unchanged. Overrange is ``tuser[1]`` until the
-calibration adds its saturation.
+The two hold stages do no arithmetic. They keep each beat inside for the three
+clocks that the late check needs (see below), and ``snap`` presents the
+received samples with ``snap.overrange = tuser[1]``.
+
+Placement of the calibration
+----------------------------
+
+The per-channel complex calibration does not sit in this unit. It runs in the
+dwell sequencer, behind the start decision (``fg_dwell_cal``, see the dwell
+note), for the following reason.
+
+A committed coefficient set must switch exactly at the first beat of the dwell
+that applies it. Whether a beat is that first beat is known only when it
+reaches the sequencer. Until then the late check may still remove descriptors
+ahead of it, a descriptor may be pushed that starts on it, and a PPS load can
+change its stamp up to the clock in which it is accepted. An announcement from
+the sequencer to ingest would have to come before the first product of the
+beat. It would predict a decision that can still change, and a dwell pushed
+while its first beat is in flight would start with the wrong set. Behind the
+decision none of this arises. ``cfg.apply`` pulses in the clock of the start,
+and the calibration takes the start beat's coefficients from the set being
+applied.
+
+The cost is a longer front end. The take now leaves the sequencer eight clocks
+after ``snap.valid`` instead of one, a fixed seven clocks more, for every beat
+and every configuration. ``INGEST_LATENCY`` keeps its meaning and its value of
+4, because the late check still needs the same time inside this unit.
 
 Next stamp
 ----------
@@ -85,8 +110,10 @@ Ports
 
    * - signal
      - meaning
-   * - ``snap.valid``, ``re``, ``im``, ``time_stamp``
+   * - ``snap.valid``, ``time_stamp``
      - an accepted beat, ``INGEST_LATENCY`` clocks after the port
+   * - ``snap.re``, ``snap.im``
+     - the received samples, not calibrated
    * - ``snap.gap``, ``snap.overrange``
      - ``tuser[0]`` and ``tuser[1]`` of that beat
    * - ``snap.rate_drop``, ``stat.rate_drop``

@@ -25,6 +25,7 @@ module fg_dwell
   localparam int unsigned PART_W = SPLIT + DECIM_W;
   localparam int unsigned SPAN_W = COUNT_W + DECIM_W;
   localparam int unsigned MAG_W = SAMPLE_W + 1;
+  localparam int unsigned CAL_LATENCY = 7;  // presented beat to calibrated beat, take one later
 
   // DESCRIPTOR LIMITS
   localparam int unsigned MIN_SNAPSHOTS = 64;
@@ -40,6 +41,15 @@ module fg_dwell
   } entry_t;
 
   typedef logic signed [SAMPLE_W-1:0] sample_t;
+
+  // Marks that travel with a beat through the calibration
+  typedef struct packed {
+    logic take;
+    logic first;
+    logic last;
+    logic bank;
+    logic in_dwell;  // from the start beat to the last take
+  } mark_t;
 
   function automatic logic [DEPTH-1:0] span_mask(input logic [IDX_W-1:0] from,
                                                  input logic [PTR_W-1:0] count);
@@ -161,17 +171,17 @@ module fg_dwell
   end
 
   // DWELL STATE
-  logic               active_q;
-  logic               start_now;
-  logic               take_now;
-  logic               last_now;
-  logic [  LEN_W-1:0] takes_left_q;  // after the current take
-  logic [DECIM_W-1:0] phase_q;  // beats to skip before the next take
-  logic [ SPAN_W-1:0] span_q;  // beats up to the last take
-  logic [ SPAN_W-1:0] span_less_q;  // span_q - 1
-  logic [ SPAN_W-1:0] span_seen;
-  logic               bank_q;
-  ctx_t               ctx_q;
+  logic                 active_q;
+  logic                 start_now;
+  logic                 take_now;
+  logic                 last_now;
+  logic   [  LEN_W-1:0] takes_left_q;  // after the current take
+  logic   [DECIM_W-1:0] phase_q;  // beats to skip before the next take
+  logic   [ SPAN_W-1:0] span_q;  // beats up to the last take
+  logic   [ SPAN_W-1:0] span_less_q;  // span_q - 1
+  logic   [ SPAN_W-1:0] span_seen;
+  logic                 bank_q;
+  entry_t               entry_q;  // descriptor of the running dwell
 
   assign start_now = snap.valid & ~active_q & (head_q != tail_q)
                    & (head_entry.desc.start_time == snap.time_stamp);
@@ -288,20 +298,9 @@ module fg_dwell
   end
 
   // DWELL SEQUENCING
-  ctx_t start_ctx;
-
-  always_comb begin
-    start_ctx        = '0;
-    start_ctx.seq    = head_entry.seq;
-    start_ctx.desc   = head_entry.desc;
-    start_ctx.grid   = cfg.next_set.grid[head_entry.desc.profile];
-    start_ctx.thresh = cfg.next_set.thresh;
-    start_ctx.alpha  = cfg.next_set.alpha;
-  end
-
   always_ff @(posedge clk_i) begin
     if (start_now) begin
-      ctx_q <= start_ctx;
+      entry_q <= head_entry;
     end
   end
 
@@ -319,7 +318,7 @@ module fg_dwell
     end else if (snap.valid && active_q) begin
       if (phase_q == '0) begin
         takes_left_q <= takes_left_q - 1'b1;
-        phase_q      <= ctx_q.desc.decim - 1'b1;
+        phase_q      <= entry_q.desc.decim - 1'b1;
         if (takes_left_q == LEN_W'(1)) begin
           active_q <= 1'b0;
         end
@@ -349,8 +348,8 @@ module fg_dwell
 
   always_ff @(posedge clk_i) begin
     if (span_load_q) begin
-      span_low_q  <= PART_W'(takes_left_q[SPLIT-1:0]) * PART_W'(ctx_q.desc.decim);
-      span_high_q <= PART_W'(takes_left_q[COUNT_W-1:SPLIT]) * PART_W'(ctx_q.desc.decim);
+      span_low_q  <= PART_W'(takes_left_q[SPLIT-1:0]) * PART_W'(entry_q.desc.decim);
+      span_high_q <= PART_W'(takes_left_q[COUNT_W-1:SPLIT]) * PART_W'(entry_q.desc.decim);
     end
   end
 
@@ -394,12 +393,13 @@ module fg_dwell
     beat_flags[FLAG_RATE]      = snap.rate_drop;
   end
 
-  assign dead_floor = active_q ? ctx_q.thresh.dead_floor : cfg.next_set.thresh.dead_floor;
+  // The set applied at the start stays in cfg.active_set until the next start.
+  assign dead_floor = active_q ? cfg.active_set.thresh.dead_floor : cfg.next_set.thresh.dead_floor;
 
   always_comb begin
     for (int n = 0; n < N; n++) begin
       quiet[n] = magnitude(sample_t'(snap.re[n])) <= MAG_W'(dead_floor) &&
-          magnitude(sample_t'(snap.im[n])) <= MAG_W'(dead_floor);
+        magnitude(sample_t'(snap.im[n])) <= MAG_W'(dead_floor);
     end
   end
 
@@ -421,12 +421,18 @@ module fg_dwell
   end
 
   // CLOSING
-  logic closed_valid_q;
-  ctx_t closed_ctx_q;
+  // Everything but the calibration saturation is known at the last take. The
+  // context is parked here until that take leaves the calibration.
   ctx_t closing_ctx;
+  ctx_t closing_q;
 
   always_comb begin
-    closing_ctx                  = ctx_q;
+    closing_ctx                  = '0;
+    closing_ctx.seq              = entry_q.seq;
+    closing_ctx.desc             = entry_q.desc;
+    closing_ctx.grid             = cfg.active_set.grid[entry_q.desc.profile];
+    closing_ctx.thresh           = cfg.active_set.thresh;
+    closing_ctx.alpha            = cfg.active_set.alpha;
     closing_ctx.flags            = flags_q | beat_flags;
     closing_ctx.flags[FLAG_DEAD] = |(dead_q & quiet);
     closing_ctx.end_time         = snap.time_stamp;
@@ -434,47 +440,114 @@ module fg_dwell
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      closed_valid_q <= 1'b0;
-    end else begin
-      closed_valid_q <= last_now;
+    if (last_now) begin
+      closing_q <= closing_ctx;
     end
   end
+
+  // CALIBRATION
+  // Calibration runs behind the start decision, so the start beat and every
+  // later beat use the set that cfg.apply makes active in the same clock.
+  mark_t                       beat_mark;
+  logic                        cal_valid;
+  mark_t                       cal_mark;
+  logic  [N-1:0][SAMPLE_W-1:0] cal_re;
+  logic  [N-1:0][SAMPLE_W-1:0] cal_im;
+  logic                        cal_saturated;
+
+  logic  [N-1:0][  COEF_W-1:0] apply_real;  // the first product of a start beat needs only these
+
+  always_comb begin
+    for (int n = 0; n < N; n++) begin
+      apply_real[n] = cfg.next_set.cal[n][0];
+    end
+  end
+
+  always_comb begin
+    beat_mark.take = take_now;
+    beat_mark.first = start_now;
+    beat_mark.last = last_now;
+    beat_mark.bank = start_now ? ~bank_q : bank_q;
+    beat_mark.in_dwell = start_now | active_q;
+  end
+
+  fg_dwell_cal #(
+    .N      (N),
+    .TAG_W  ($bits(mark_t)),
+    .LATENCY(CAL_LATENCY)
+  ) u_cal (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .valid_i    (snap.valid),
+    .re_i       (snap.re),
+    .im_i       (snap.im),
+    .tag_i      (beat_mark),
+    .apply_i    (start_now),
+    .set_real_i (apply_real),
+    .coef_i     (cfg.active_set.cal[N-1:0]),
+    .valid_o    (cal_valid),
+    .re_o       (cal_re),
+    .im_o       (cal_im),
+    .saturated_o(cal_saturated),
+    .tag_o      (cal_mark)
+  );
+
+  // SATURATION OF THE DWELL
+  logic saturated_q;  // a beat of the dwell saturated, not counting the present one
 
   always_ff @(posedge clk_i) begin
-    if (last_now) begin
-      closed_ctx_q <= closing_ctx;
+    if (!rst_ni) begin
+      saturated_q <= 1'b0;
+    end else if (cal_valid && cal_mark.in_dwell) begin
+      saturated_q <= (saturated_q & ~cal_mark.first) | cal_saturated;
     end
   end
 
-  // TAKE OUTPUT
+  // TAKE AND CLOSED OUTPUT
   logic                       take_valid_q;
   logic                       take_first_q;
   logic                       take_last_q;
   logic                       take_bank_q;
   logic [N-1:0][SAMPLE_W-1:0] take_re_q;
   logic [N-1:0][SAMPLE_W-1:0] take_im_q;
+  logic                       closed_valid_q;
+  ctx_t                       closed_ctx_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      take_valid_q <= 1'b0;
-      take_first_q <= 1'b0;
-      take_last_q  <= 1'b0;
-      take_bank_q  <= 1'b0;
+      take_valid_q   <= 1'b0;
+      take_first_q   <= 1'b0;
+      take_last_q    <= 1'b0;
+      take_bank_q    <= 1'b0;
+      closed_valid_q <= 1'b0;
     end else begin
-      take_valid_q <= take_now;
-      take_first_q <= start_now;
-      take_last_q  <= last_now;
-      if (take_now) begin
-        take_bank_q <= start_now ? ~bank_q : bank_q;
+      take_valid_q   <= cal_valid & cal_mark.take;
+      take_first_q   <= cal_valid & cal_mark.first;
+      take_last_q    <= cal_valid & cal_mark.last;
+      closed_valid_q <= cal_valid & cal_mark.last;
+      if (cal_valid && cal_mark.take) begin
+        take_bank_q <= cal_mark.bank;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (take_now) begin
-      take_re_q <= snap.re;
-      take_im_q <= snap.im;
+    if (cal_valid && cal_mark.take) begin
+      take_re_q <= cal_re;
+      take_im_q <= cal_im;
+    end
+  end
+
+  ctx_t closed_ctx;
+
+  always_comb begin
+    closed_ctx = closing_q;
+    closed_ctx.flags[FLAG_OVERRANGE] = closing_q.flags[FLAG_OVERRANGE] | saturated_q | cal_saturated;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cal_valid && cal_mark.last) begin
+      closed_ctx_q <= closed_ctx;
     end
   end
 

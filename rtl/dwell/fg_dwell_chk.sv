@@ -2,7 +2,8 @@
 module fg_dwell_chk
   import fg_pkg::*;
 #(
-  parameter int unsigned PTR_W = 5
+  parameter int unsigned PTR_W        = 5,
+  parameter int unsigned TAKE_LATENCY = 8
 ) (
   input logic                     clk_i,
   input logic                     rst_ni,
@@ -45,15 +46,15 @@ module fg_dwell_chk
   assign consume_count = remove_count + PTR_W'(start_now);
 
   // TAKE MODEL
-  logic               model_active_q;
-  logic [  LEN_W-1:0] model_left_q;
-  logic [DECIM_W-1:0] model_phase_q;
-  logic [DECIM_W-1:0] model_decim_q;
-  logic               model_select;
-  logic               model_last;
-  logic               select_q;
-  logic               last_q;
-  logic               first_q;
+  logic                    model_active_q;
+  logic [       LEN_W-1:0] model_left_q;
+  logic [     DECIM_W-1:0] model_phase_q;
+  logic [     DECIM_W-1:0] model_decim_q;
+  logic                    model_select;
+  logic                    model_last;
+  logic [TAKE_LATENCY-1:0] select_q;  // delay lines to the take output
+  logic [TAKE_LATENCY-1:0] last_q;
+  logic [TAKE_LATENCY-1:0] first_q;
 
   assign model_select = snap_valid && (start_now || (model_active_q && model_phase_q == '0));
   assign model_last   = snap_valid && model_active_q && model_phase_q == '0
@@ -65,13 +66,13 @@ module fg_dwell_chk
       model_left_q   <= '0;
       model_phase_q  <= '0;
       model_decim_q  <= '0;
-      select_q       <= 1'b0;
-      last_q         <= 1'b0;
-      first_q        <= 1'b0;
+      select_q       <= '0;
+      last_q         <= '0;
+      first_q        <= '0;
     end else begin
-      select_q <= model_select;
-      last_q   <= model_last;
-      first_q  <= start_now;
+      select_q <= {select_q[TAKE_LATENCY-2:0], model_select};
+      last_q   <= {last_q[TAKE_LATENCY-2:0], model_last};
+      first_q  <= {first_q[TAKE_LATENCY-2:0], start_now};
       if (start_now) begin
         model_active_q <= 1'b1;
         model_left_q   <= head_snapshots - 1'b1;
@@ -90,21 +91,26 @@ module fg_dwell_chk
   end
 
   // DWELL BOOKKEEPING
+  // The stamps of a dwell are parked at its last take, because the next dwell
+  // can start before that take leaves the calibration.
   logic [TIME_W-1:0] first_stamp_q;
-  logic [TIME_W-1:0] last_stamp_q;
+  logic [TIME_W-1:0] closing_first_q;
+  logic [TIME_W-1:0] closing_last_q;
   logic [LEN_W:0]    take_count_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      first_stamp_q <= '0;
-      last_stamp_q  <= '0;
-      take_count_q  <= '0;
+      first_stamp_q   <= '0;
+      closing_first_q <= '0;
+      closing_last_q  <= '0;
+      take_count_q    <= '0;
     end else begin
       if (start_now) begin
         first_stamp_q <= snap_stamp;
       end
       if (model_last) begin
-        last_stamp_q <= snap_stamp;
+        closing_first_q <= first_stamp_q;
+        closing_last_q  <= snap_stamp;
       end
       if (take_valid) begin
         take_count_q <= take_last ? '0 : take_count_q + 1'b1;
@@ -190,7 +196,8 @@ module fg_dwell_chk
 
   a_take_per_selected_beat :
   assert property (@(posedge clk_i)
-    !rst_ni || (take_valid == select_q && take_first == first_q && take_last == last_q));
+    !rst_ni || (take_valid == select_q[TAKE_LATENCY-1] && take_first == first_q[TAKE_LATENCY-1]
+                && take_last == last_q[TAKE_LATENCY-1]));
 
   a_closed_with_last :
   assert property (@(posedge clk_i) !rst_ni || closed_valid == (take_valid && take_last));
@@ -198,7 +205,7 @@ module fg_dwell_chk
   a_closed_times :
   assert property (@(posedge clk_i)
     !rst_ni || !closed_valid
-    || (closed_start == first_stamp_q && closed_end == last_stamp_q));
+    || (closed_start == closing_first_q && closed_end == closing_last_q));
 
   a_take_count :
   assert property (@(posedge clk_i)
@@ -248,7 +255,8 @@ module fg_dwell_chk
 endmodule
 
 bind fg_dwell fg_dwell_chk #(
-  .PTR_W(PTR_W)
+  .PTR_W       (PTR_W),
+  .TAKE_LATENCY(CAL_LATENCY + 1)
 ) u_dwell_chk (
   .clk_i           (clk_i),
   .rst_ni          (rst_ni),

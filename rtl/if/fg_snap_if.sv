@@ -9,7 +9,7 @@ interface fg_snap_if
   logic [N-1:0][SAMPLE_W-1:0]         im;
   logic [TIME_W-1:0]                  time_stamp;
   logic                               gap;
-  logic                               overrange;  // tuser or calibration saturation
+  logic                               overrange;  // tuser[1], calibration adds its saturation later
   logic [TIME_W-1:0]                  next_time;  // stamp the next accepted beat will carry
   logic                               rate_drop;  // a beat was dropped for spacing
   logic                               time_load;  // the counter was loaded from PPS

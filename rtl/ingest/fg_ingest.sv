@@ -18,8 +18,8 @@ module fg_ingest
 
   // PIPELINE SHAPE
   localparam int unsigned PORT_STAGES = 1;
-  localparam int unsigned CAL_STAGES = 2;  // complex gain, split over two register stages
-  localparam int unsigned INNER_STAGES = PORT_STAGES + CAL_STAGES;
+  localparam int unsigned HOLD_STAGES = 2;
+  localparam int unsigned INNER_STAGES = PORT_STAGES + HOLD_STAGES;
   localparam int unsigned BEAT_SPACING = 4;
   localparam int unsigned HOLD_W = $clog2(BEAT_SPACING);
 
@@ -67,12 +67,26 @@ module fg_ingest
   logic              armed_q;
   logic              load;
   logic [TIME_W-1:0] counter_q;
+  logic [TIME_W-1:0] counter_step;
+  logic [TIME_W-1:0] pending_step;
   logic [TIME_W-1:0] stamp;
   logic [TIME_W-1:0] counter_d;
 
-  assign load      = pps_i & armed_q;
-  assign stamp     = load ? time_port.pending : counter_q;
-  assign counter_d = stamp + TIME_W'(accept);
+  // Both increments are formed ahead of the selection, so pps_i and the
+  // beat valid only steer the final multiplexer.
+  assign counter_step = counter_q + 1'b1;
+  assign pending_step = time_port.pending + 1'b1;
+
+  assign load = pps_i & armed_q;
+  assign stamp = load ? time_port.pending : counter_q;
+
+  always_comb begin
+    if (load) begin
+      counter_d = accept ? pending_step : time_port.pending;
+    end else begin
+      counter_d = accept ? counter_step : counter_q;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -105,9 +119,9 @@ module fg_ingest
     port_tag.stamp     = stamp;
   end
 
-  // CALIBRATION STAGES
-  // The per-channel complex gain is not built yet. These stages carry the
-  // beat unchanged and keep the latency the multiplier will need.
+  // HOLD STAGES
+  // Calibration runs behind the start decision in the dwell sequencer. These
+  // stages only keep each beat inside for the clocks the late check needs.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       tag_q <= '0;

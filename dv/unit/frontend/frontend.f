@@ -10,10 +10,13 @@
 ../../../rtl/if/fg_cfg_if.sv
 ../../../rtl/if/fg_stat_if.sv
 ../../../rtl/ingest/fg_ingest.sv
+../../../rtl/dwell/fg_dwell_cal_lane.sv
+../../../rtl/dwell/fg_dwell_cal.sv
 ../../../rtl/dwell/fg_dwell.sv
 ../../../rtl/rvt/fg_rvt.sv
 ../../../rtl/ingest/fg_ingest_chk.sv
 ../../../rtl/dwell/fg_dwell_chk.sv
+../../../rtl/dwell/fg_dwell_cal_chk.sv
 tb_frontend.sv
 tb_frontend_small.sv
 tb_frontend_large.sv

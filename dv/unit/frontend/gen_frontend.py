@@ -3,8 +3,8 @@
 
 The golden model follows the interface specification: beat spacing, the
 snapshot time counter and its PPS load, the descriptor queue with its range
-checks and late rejection, decimated takes, per-dwell flags and the
-real-valued transform. The work folder's name selects the scenario and the
+checks and late rejection, decimated takes, per-dwell flags, the calibration
+with its configuration-set commit rule, and the real-valued transform. The work folder's name selects the scenario and the
 build, for example frontend_late_four_small.
 """
 import os
@@ -16,7 +16,8 @@ BUILDS = {'small': (10, 3), 'large': (16, 6)}
 
 SPACING = 4
 LATENCY = 4          # beat on s_axis to the dwell sequencer
-VEC_DELAY = 3        # dwell sequencer to the transform output
+TAKE_DELAY = 8       # dwell sequencer to the take and the closed context
+VEC_DELAY = TAKE_DELAY + 2
 DEPTH = 16
 SLOTS = 32
 EL_ROWS_MAX = 64
@@ -34,9 +35,40 @@ RESP_NO_SLOT = 2
 RESP_RANGE = 3
 
 
+COEF_FRAC = 16
+COEF_MIN = -(1 << 17)
+COEF_MAX = (1 << 17) - 1
+
+
 def signed16(value):
     value &= 0xFFFF
     return value - 0x10000 if value & 0x8000 else value
+
+
+def unity_set(n):
+    return [(1 << COEF_FRAC, 0) for _ in range(n)]
+
+
+def sat16(value):
+    """Limit to signed 16 bits; also report whether it had to."""
+    if value > 32767:
+        return 32767, True
+    if value < -32768:
+        return -32768, True
+    return value, False
+
+
+def calibrate(samples, coefs):
+    """Calibrated samples of a beat and whether any part saturated."""
+    out = []
+    saturated = False
+    for (i, q), (cr, ci) in zip(samples, coefs):
+        half = 1 << (COEF_FRAC - 1)
+        re, sat_re = sat16((i * cr - q * ci + half) >> COEF_FRAC)
+        im, sat_im = sat16((i * ci + q * cr + half) >> COEF_FRAC)
+        saturated = saturated or sat_re or sat_im
+        out.append((re, im))
+    return out, saturated
 
 
 class Ambiguous(Exception):
@@ -79,6 +111,12 @@ class Stimulus:
 
     def slots(self, cycle, free):
         self.add(cycle, 'S', free)
+
+    def cal(self, cycle, channel, real, imag):
+        self.add(cycle, 'C', channel, real, imag)
+
+    def commit(self, cycle):
+        self.add(cycle, 'M')
 
     def reset(self, cycle, length):
         self.add(cycle, 'Z', length)
@@ -153,6 +191,10 @@ class Golden:
         self.span = 0
         self.next_bank = 0
         self.removed_at = []
+        self.cal_working = unity_set(self.n)
+        self.cal_pending = unity_set(self.n)
+        self.cal_active = unity_set(self.n)
+        self.cal_armed = False
 
     # QUEUE
     def range_ok(self, d):
@@ -213,6 +255,11 @@ class Golden:
                 flags |= 1 << FLAG_OVERRANGE
         return flags
 
+    def apply_set(self):
+        if self.cal_armed:
+            self.cal_active = list(self.cal_pending)
+            self.cal_armed = False
+
     def dwell_clock(self, cycle):
         beat = None
         if self.inflight and self.inflight[0][0] + LATENCY == cycle:
@@ -220,9 +267,18 @@ class Golden:
         was_active = self.active
         flags_now = self.window_flags(cycle, beat)
         if beat is not None:
-            stamp, samples = beat[1], beat[2]
+            stamp, raw = beat[1], beat[2]
             self.remove_late(cycle, stamp + self.span)
-            if not self.active and self.queue and self.queue[0]['desc']['start'] == stamp:
+            starting = (not self.active and self.queue
+                        and self.queue[0]['desc']['start'] == stamp)
+            if starting:
+                self.apply_set()
+            samples, saturated = calibrate(raw, self.cal_active)
+            if saturated:
+                flags_now |= 1 << FLAG_OVERRANGE
+            self.calibrated += 1
+            self.saturated += int(saturated)
+            if starting:
                 entry = self.queue.pop(0)
                 d = entry['desc']
                 self.active = True
@@ -234,7 +290,7 @@ class Golden:
                 self.bank = self.next_bank
                 self.next_bank ^= 1
                 self.flags = flags_now
-                self.dead = self.quiet(samples, self.dead_floor)
+                self.dead = self.quiet(raw, self.dead_floor)
                 self.take(cycle, samples, True, False)
                 return
             if self.active:
@@ -243,7 +299,7 @@ class Golden:
                     last = self.left == 1
                     self.left -= 1
                     self.phase = self.ctx['desc']['decim'] - 1
-                    quiet = self.quiet(samples, self.ctx['dead_floor'])
+                    quiet = self.quiet(raw, self.ctx['dead_floor'])
                     self.dead = [a and b for a, b in zip(self.dead, quiet)]
                     self.take(cycle, samples, False, last)
                     if last:
@@ -251,7 +307,8 @@ class Golden:
                         if any(self.dead):
                             flags |= 1 << FLAG_DEAD
                         c = self.ctx
-                        self.closed.append((cycle + 1, c['seq'], c['desc']['id'], c['desc']['start'],
+                        self.closed.append((cycle + TAKE_DELAY, c['seq'], c['desc']['id'],
+                                            c['desc']['start'],
                                             stamp, (cycle - LATENCY) & 0xFFFFFFFF, flags,
                                             c['desc']['snapshots'], c['desc']['decim'],
                                             c['desc']['profile'], c['grid']['az_count'],
@@ -305,6 +362,8 @@ class Golden:
         self.rate_drops_at = []
         self.time_loads_at = []
         resets = []
+        self.calibrated = 0
+        self.saturated = 0
         cycle = 0
         while cycle <= end:
             events = by_cycle.get(cycle, [])
@@ -319,7 +378,9 @@ class Golden:
                 cycle += 1
                 continue
             for kind, fields in events:
-                if kind == 'G':
+                if kind == 'C':
+                    self.cal_working[fields[0]] = (fields[1], fields[2])
+                elif kind == 'G':
                     self.grids[fields[0]] = dict(fields[1])
                 elif kind == 'T':
                     self.dead_floor = fields[0]
@@ -331,6 +392,9 @@ class Golden:
             for kind, fields in events:
                 if kind == 'Q':
                     self.push(cycle, fields[0])
+                elif kind == 'M':
+                    self.cal_pending = list(self.cal_working)
+                    self.cal_armed = True
             self.remove_late(cycle, self.next_time(cycle) + self.span)
             self.port_clock(cycle, events)
             cycle += 1
@@ -356,7 +420,7 @@ class Golden:
         with open(os.path.join(folder, 'exp_closed.txt'), 'w') as out:
             for item in self.closed:
                 when = item[0]
-                if keep(when, when - 1):
+                if keep(when, when - TAKE_DELAY):
                     out.write('%d %d %x %x %d %x %d %d %d %d %d %d %d %d\n' % item[1:])
         with open(os.path.join(folder, 'exp_late.txt'), 'w') as out:
             for seq, ident, start, snapshots in self.late:
@@ -677,6 +741,186 @@ def sc_random(stim, rng):
     stim.end(cycle + 400)
 
 
+# CALIBRATION SCENARIOS
+
+def random_set(rng, n, spread=1.5, extreme=0.0):
+    """Coefficients around unit gain at random phase, some at the limits."""
+    coefs = []
+    for _ in range(n):
+        if rng.random() < extreme:
+            coefs.append((rng.choice([COEF_MIN, COEF_MAX, 0]), rng.choice([COEF_MIN, COEF_MAX, 0])))
+            continue
+        limit = int(spread * (1 << COEF_FRAC))
+        coefs.append((rng.randint(-limit, limit), rng.randint(-limit, limit)))
+    return coefs
+
+
+def write_set(stim, cycle, coefs):
+    for channel, (real, imag) in enumerate(coefs):
+        stim.cal(cycle, channel, real, imag)
+
+
+def scaled_samples(rng, n, amplitude):
+    return [(rng.randint(-amplitude, amplitude), rng.randint(-amplitude, amplitude))
+            for _ in range(n)]
+
+
+def sc_cal_random(stim, rng):
+    n = stim.n
+    write_set(stim, 1, random_set(rng, n))
+    stim.commit(3)
+    cycle = 40
+    stamp = 0
+    ident = 1100
+    # Dwells back to back or apart, commits between and inside them.
+    for _ in range(14):
+        gap = rng.choice([0, 0, 3, 20])
+        decim = rng.choice([1, 1, 2, 3])
+        length = rng.randint(64, 80)
+        start = stamp + gap + 2
+        stim.push(cycle, descriptor(start, snapshots=length, decim=decim, ident=ident))
+        ident += 1
+        amplitude = rng.choice([3000, 12000, 32767])
+        beats_total = start - stamp + (length - 1) * decim + 1
+        commit_beat = rng.randint(0, beats_total - 1) if rng.random() < 0.8 else None
+        for index in range(beats_total):
+            stim.beat(cycle + 8, scaled_samples(rng, n, amplitude))
+            if index == commit_beat:
+                write_set(stim, cycle + 9, random_set(rng, n, extreme=0.1))
+                stim.commit(cycle + 10 + rng.randint(0, 3))
+            cycle += SPACING + (rng.randint(1, 3) if rng.random() < 0.1 else 0)
+            stamp += 1
+    stim.end(cycle + 60)
+
+
+def sc_cal_saturation(stim, rng):
+    n = stim.n
+    unity = 1 << COEF_FRAC
+    coefs = unity_set(n)
+    coefs[0] = (unity + 1, 0)              # 32767 stays, one more LSB of gain rounds over
+    coefs[1] = (unity + 2, 0)
+    coefs[2] = (unity // 2, 0)             # exact halves test round half up
+    coefs[3] = (0, unity)                  # j: re = -Q, which overflows at Q = -32768
+    coefs[4] = (COEF_MIN, COEF_MIN)        # -2 - 2j
+    coefs[5] = (unity + 2, unity + 2)      # im = I ci + Q cr saturates alone when I = -Q
+    write_set(stim, 1, coefs)
+    stim.commit(3)
+
+    def safe(i):
+        samples = scaled_samples(rng, n, 6000)
+        if i % 4 == 0:
+            samples[0] = (32767, -32768)
+            samples[1] = (rng.randint(-32767, 32767) // 2, rng.randint(-32767, 32767) // 2)
+            samples[3] = (rng.randint(-32768, 32767), -32767)
+        samples[2] = (rng.choice([-3, -1, 1, 3, -32768, 32767]), rng.choice([-3, 3, -5, 5]))
+        samples[5] = (10000, 10000)
+        return samples
+
+    def with_event(events):
+        def shape(i):
+            samples = safe(i)
+            for channel, value in events.get(i, []):
+                samples[channel] = value
+            return samples, 0, 0
+        return shape
+
+    plan = [
+        # (decimation, events by beat index, beats after the dwell)
+        (1, {}, 6),                                        # boundary values, no saturation
+        (3, {4: [(1, (32767, 0))]}, 6),                    # only an untaken beat saturates
+        (1, {}, 0),                                        # a saturating beat outside any dwell
+        (1, {0: [(3, (0, -32768))]}, 3),                   # the start beat saturates
+        (2, {126: [(4, (20000, -20000))]}, 2),             # the last take saturates
+        (1, {30: [(5, (-20000, 20000)), (0, (5, 5))]}, 2),  # imaginary part only
+        (1, {10: [(1, (-32768, 0))]}, 2),                  # negative limit
+    ]
+    cycle = 30
+    stamp = 0
+    ident = 1200
+    for index, (decim, events, after) in enumerate(plan):
+        stim.push(5 + 3 * index, descriptor(stamp, decim=decim, ident=ident + index))
+        length = 63 * decim + 1
+        cycle = beats(stim, rng, cycle, length, shape=with_event(events))
+        stamp += length
+        if index == 2:
+            samples = safe(0)
+            samples[1] = (32767, 32767)
+            stim.beat(cycle, samples)
+            cycle += SPACING
+            stamp += 1
+        for _ in range(after):
+            stim.beat(cycle, safe(1))
+            cycle += SPACING
+            stamp += 1
+    stim.end(cycle + 60)
+
+
+def sc_cal_switch(stim, rng):
+    n = stim.n
+    sets = [random_set(rng, n) for _ in range(5)]
+    amplitude = 9000
+    write_set(stim, 1, sets[0])
+    stim.commit(4)
+    first = 40
+    stamp = 10
+    starts = []
+    plan = [(1, 64), (2, 64), (1, 70), (3, 64), (1, 64)]
+    for index, (decim, length) in enumerate(plan):
+        stim.push(6 + 3 * index, descriptor(stamp, snapshots=length, decim=decim,
+                                            ident=1300 + index))
+        starts.append(stamp)
+        stamp += (length - 1) * decim + 1
+    total = stamp + 10
+
+    def port_clock(beat_stamp):
+        return first + SPACING * beat_stamp
+
+    def decision(beat_stamp):
+        return port_clock(beat_stamp) + LATENCY
+
+    # set 1 committed in the middle of dwell 0: it must wait for dwell 1
+    write_set(stim, port_clock(starts[0] + 20), sets[1])
+    stim.commit(port_clock(starts[0] + 30) + 1)
+    # set 2 committed in the clock of dwell 2's start: it waits for dwell 3
+    write_set(stim, port_clock(starts[1] + 5), sets[2])
+    stim.commit(decision(starts[2]))
+    # set 3 replaces set 2 one clock before dwell 3 starts, and set 2 never applies
+    write_set(stim, port_clock(starts[2] + 40), sets[3])
+    stim.commit(decision(starts[3]) - 1)
+    # set 4 committed in the clock of the last take of dwell 3, applied at dwell 4
+    write_set(stim, port_clock(starts[3] + 10), sets[4])
+    stim.commit(decision(starts[4] - 1))
+    for index in range(total):
+        stim.beat(port_clock(index), scaled_samples(rng, n, amplitude))
+    stim.end(port_clock(total) + 60)
+
+
+def sc_cal_reset(stim, rng):
+    n = stim.n
+    write_set(stim, 1, random_set(rng, n))
+    stim.commit(3)
+    stim.push(5, descriptor(10, ident=1400))
+    stim.push(9, descriptor(90, ident=1401))
+    end = beats(stim, rng, 30, 120)
+    # a set pending at reset is dropped, and the dwell after it runs at unit gain
+    write_set(stim, end, random_set(rng, n))
+    stim.commit(end + 2)
+    stim.reset(end + 4, 5)
+    after = end + 9
+    stim.push(after, descriptor(0, ident=1402))
+    end = beats(stim, rng, after, 80)
+    # reset in the middle of a calibrated dwell, with beats inside the calibration
+    write_set(stim, end, random_set(rng, n))
+    stim.commit(end + 1)
+    stim.push(end + 2, descriptor(90, ident=1403))
+    end = beats(stim, rng, end + 4, 60)
+    stim.reset(end - SPACING + 7, 2)
+    after = end + 6
+    stim.push(after, descriptor(10, ident=1404))
+    end = beats(stim, rng, after + 1, 90)
+    stim.end(end + 60)
+
+
 SCENARIOS = {
     'exact_start': sc_exact_start,
     'decimation': sc_decimation,
@@ -691,6 +935,10 @@ SCENARIOS = {
     'flags': sc_flags,
     'reset': sc_reset,
     'random': sc_random,
+    'cal_random': sc_cal_random,
+    'cal_saturation': sc_cal_saturation,
+    'cal_switch': sc_cal_switch,
+    'cal_reset': sc_cal_reset,
 }
 
 
@@ -720,8 +968,9 @@ def main():
         raise SystemExit('no usable stimulus for %s' % name)
     stim.write(os.path.join(folder, 'stim.txt'))
     golden.write(folder)
-    print('%s: %d takes, %d dwells, %d late, %d pushes' % (
-        name, len(golden.takes), len(golden.closed), len(golden.late), len(golden.resp)))
+    print('%s: %d takes, %d dwells, %d late, %d pushes, %d of %d beats saturated' % (
+        name, len(golden.takes), len(golden.closed), len(golden.late), len(golden.resp),
+        golden.saturated, golden.calibrated))
 
 
 if __name__ == '__main__':

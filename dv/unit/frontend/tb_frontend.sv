@@ -7,6 +7,7 @@ module tb_frontend
 ) ();
 
   localparam int unsigned DRAIN_CLOCKS = 400;
+  localparam int unsigned CLOSE_LATENCY = INGEST_LATENCY + 8;  // last beat on s_axis to closed.valid
 
   // CLOCK AND RESET
   logic clk_i;
@@ -179,7 +180,7 @@ module tb_frontend
 
     fd = open_file("exp_resp.txt", "r");
     while ($fscanf(
-        fd, "%d %d", r.resp, r.seq
+      fd, "%d %d", r.resp, r.seq
     ) == 2) begin
       resp_exp.push_back(r);
     end
@@ -187,7 +188,7 @@ module tb_frontend
 
     fd = open_file("exp_take.txt", "r");
     while ($fscanf(
-        fd, "%d %d %d", first, last, bank
+      fd, "%d %d %d", first, last, bank
     ) == 3) begin
       t.first = first != 0;
       t.last  = last != 0;
@@ -201,22 +202,22 @@ module tb_frontend
 
     fd = open_file("exp_closed.txt", "r");
     while ($fscanf(
-        fd,
-        "%d %d %h %h %d %h %d %d %d %d %d %d %d %d",
-        c.seq,
-        c.dwell_id,
-        c.start_time,
-        c.end_time,
-        c.end_cycle,
-        c.flags,
-        c.snapshots,
-        c.decim,
-        c.profile,
-        c.az_count,
-        c.el_count,
-        c.fine_size,
-        c.dead_floor,
-        c.alpha0
+      fd,
+      "%d %d %h %h %d %h %d %d %d %d %d %d %d %d",
+      c.seq,
+      c.dwell_id,
+      c.start_time,
+      c.end_time,
+      c.end_cycle,
+      c.flags,
+      c.snapshots,
+      c.decim,
+      c.profile,
+      c.az_count,
+      c.el_count,
+      c.fine_size,
+      c.dead_floor,
+      c.alpha0
     ) == 14) begin
       closed_exp.push_back(c);
     end
@@ -224,7 +225,7 @@ module tb_frontend
 
     fd = open_file("exp_late.txt", "r");
     while ($fscanf(
-        fd, "%d %d %h %d", l.seq, l.dwell_id, l.start_time, l.snapshots
+      fd, "%d %d %h %d", l.seq, l.dwell_id, l.start_time, l.snapshots
     ) == 4) begin
       late_exp.push_back(l);
     end
@@ -241,11 +242,63 @@ module tb_frontend
   endtask
 
   // STIMULUS
+  typedef logic [N_MAX-1:0][1:0][COEF_W-1:0] cal_set_t;
+
+  localparam logic [COEF_W-1:0] CAL_UNITY = COEF_W'(1 << COEF_FRAC);
+
+  function automatic cal_set_t cal_reset_value();
+    cal_set_t set;
+    set = '0;
+    for (int n = 0; n < N; n++) begin
+      set[n][0] = CAL_UNITY;
+    end
+    return set;
+  endfunction
+
+  function automatic dwell_cfg_t set_reset_value();
+    dwell_cfg_t set;
+    set     = '0;
+    set.cal = cal_reset_value();
+    return set;
+  endfunction
+
   dwell_cfg_t next_set;
   int         reset_left = 0;
 
-  assign cfg.next_set       = next_set;
-  assign cfg.active_set     = next_set;
+  // Register block stand-in. Grid profiles, thresholds and pointing angles
+  // written by the stimulus count at once. The calibration follows the
+  // commit rule: a commit copies the working coefficients into the pending
+  // set, and the next dwell start applies it.
+  cal_set_t   cal_working;
+  cal_set_t   cal_pending;
+  logic       cal_armed;
+  logic       cal_commit;
+  dwell_cfg_t active_set_q;
+
+  always_comb begin
+    cfg.next_set     = next_set;
+    cfg.next_set.cal = cal_armed ? cal_pending : active_set_q.cal;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cal_pending  <= cal_reset_value();
+      cal_armed    <= 1'b0;
+      active_set_q <= set_reset_value();
+    end else begin
+      if (cal_commit) begin
+        cal_pending <= cal_working;
+        cal_armed   <= 1'b1;
+      end else if (cfg.apply) begin
+        cal_armed <= 1'b0;
+      end
+      if (cfg.apply) begin
+        active_set_q <= cfg.next_set;
+      end
+    end
+  end
+
+  assign cfg.active_set     = active_set_q;
   assign cfg.cycle          = 32'(cycle);
   assign cfg.ring_enable    = 1'b0;
   assign cfg.ring_base      = '0;
@@ -261,6 +314,7 @@ module tb_frontend
     time_port.arm    = 1'b0;
     time_port.disarm = 1'b0;
     push.valid       = 1'b0;
+    cal_commit       = 1'b0;
   endtask
 
   // Apply one stimulus line. Returns 0 at the end marker.
@@ -293,19 +347,19 @@ module tb_frontend
       "X":     time_port.disarm = 1'b1;
       "Q": begin
         code = $sscanf(
-            line,
-            "%s %d %h %d %d %d %d %d %d %d %d",
-            kind,
-            at,
-            wide,
-            values[0],
-            values[1],
-            values[2],
-            values[3],
-            values[4],
-            values[5],
-            values[6],
-            values[7]
+          line,
+          "%s %d %h %d %d %d %d %d %d %d %d",
+          kind,
+          at,
+          wide,
+          values[0],
+          values[1],
+          values[2],
+          values[3],
+          values[4],
+          values[5],
+          values[6],
+          values[7]
         );
         expected = 11;
         desc.start_time = wide;
@@ -322,22 +376,22 @@ module tb_frontend
       end
       "G": begin
         code = $sscanf(
-            line,
-            "%s %d %d %d %d %d %d %d %d %d %d %d %d %d",
-            kind,
-            at,
-            values[0],
-            values[1],
-            values[2],
-            values[3],
-            values[4],
-            values[5],
-            values[6],
-            values[7],
-            values[8],
-            values[9],
-            values[10],
-            values[11]
+          line,
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          kind,
+          at,
+          values[0],
+          values[1],
+          values[2],
+          values[3],
+          values[4],
+          values[5],
+          values[6],
+          values[7],
+          values[8],
+          values[9],
+          values[10],
+          values[11]
         );
         expected = 14;
         next_set.grid[values[0]].az_start = ANGLE_W'(values[1]);
@@ -354,16 +408,16 @@ module tb_frontend
       end
       "T": begin
         code = $sscanf(
-            line,
-            "%s %d %d %d %d %d %d %d",
-            kind,
-            at,
-            values[0],
-            values[1],
-            values[2],
-            values[3],
-            values[4],
-            values[5]
+          line,
+          "%s %d %d %d %d %d %d %d",
+          kind,
+          at,
+          values[0],
+          values[1],
+          values[2],
+          values[3],
+          values[4],
+          values[5]
         );
         expected = 8;
         next_set.thresh.auto_thresh = THRESH_W'(values[0]);
@@ -378,6 +432,13 @@ module tb_frontend
         expected = 4;
         next_set.alpha[values[0]] = ANGLE_W'(values[1]);
       end
+      "C": begin
+        code = $sscanf(line, "%s %d %d %d %d", kind, at, values[0], values[1], values[2]);
+        expected = 5;
+        cal_working[values[0]][0] = COEF_W'(values[1]);
+        cal_working[values[0]][1] = COEF_W'(values[2]);
+      end
+      "M":     cal_commit = 1'b1;
       "S": begin
         code = $sscanf(line, "%s %d %d", kind, at, values[0]);
         expected = 3;
@@ -418,6 +479,7 @@ module tb_frontend
     end
     load_expected();
     next_set          = '0;
+    cal_working       = cal_reset_value();
     time_port.pending = '0;
     stub_free_base    = SLOTS;
     push.desc         = '0;
@@ -450,7 +512,8 @@ module tb_frontend
         running   = apply_line(line, cycle);
       end
       if (reset_left > 0) begin
-        rst_ni = 1'b0;
+        rst_ni      = 1'b0;
+        cal_working = cal_reset_value();
         reset_left--;
       end else begin
         rst_ni = 1'b1;
@@ -537,6 +600,13 @@ module tb_frontend
           ctx_t x;
           c = closed_exp.pop_front();
           x = closed.ctx;
+          if (cycle - int'(x.end_cycle) != CLOSE_LATENCY) begin
+            fail($sformatf(
+                 "closed %0d clocks after the last beat, expected %0d",
+                 cycle - int'(x.end_cycle),
+                 CLOSE_LATENCY
+                 ));
+          end
           if (x.seq != c.seq || x.desc.dwell_id != c.dwell_id
               || x.desc.start_time != c.start_time || x.end_time != c.end_time
               || x.end_cycle != c.end_cycle || x.flags != c.flags
