@@ -175,7 +175,7 @@ only the changed fields and a push.
      - Jacobi sweeps
    * - dump
      - 0 or 1
-     - request the coarse-spectrum dump (not built yet, see the known issues)
+     - request the coarse-spectrum dump (see "Spectrum dump")
    * - dwell ID
      - 16 bits
      - software's tag, returned on ``res_dwell_id_o`` and in the record
@@ -245,6 +245,53 @@ A write response of SLVERR or DECERR still retires the record. The first such
 response while ``ERROR.BUS`` is clear captures its address and dwell ID in
 ``BUS_ERR_*``. Every one increments ``CNT_BUS_ERR`` and sets ``ERROR.BUS`` and
 ``IRQ_STATUS.BUS``.
+
+Spectrum dump
+~~~~~~~~~~~~~
+
+A descriptor with the dump bit set asks for the spectrum codes of its coarse
+pass. They are written to the dump slot that has the record's ring index, at
+
+``DUMP_BASE + (seq mod 2^RING_LOG2_SIZE) * DUMP_STRIDE``
+
+(modulo 2^40). The slot holds ``AZ_COUNT x EL_COUNT`` 32-bit codes in grid
+order, azimuth index major and elevation fast. The code of column ``i``
+(azimuth ``AZ_START + i * AZ_STEP``) and row ``j`` is at byte offset
+``4 (i * EL_COUNT + j)``. The wrap columns that the coarse pass of a full
+circle issues twice are written once. Four codes fill a 16-byte beat, the
+first in bits ``[31:0]``, and the unused codes of the last beat are zero.
+
+``DUMP_STRIDE`` must be a multiple of 4,096 of at least
+``4,096 * ceil(AZ_COUNT * EL_COUNT / 1,024)`` bytes for every grid that is
+dumped, and the dump slots must not overlap the ring. Other values give
+overlapping writes. Bits ``[11:0]`` of the stride and of ``DUMP_BASE`` are
+zero, so every slot starts on a 4 KB boundary. A slot is written by INCR
+bursts of up to 16 beats that each start on a 256-byte boundary, so no burst
+crosses 4 KB.
+
+The dump is written only when, as the dwell's coarse pass starts (one clock
+after its stage B start), ``CTRL.RING_EN`` is set, ``seq - RING_TAIL <
+2^RING_LOG2_SIZE`` and the last write response of every earlier dump came
+at least two clocks before. A ``RING_TAIL`` write in that clock is not yet
+seen. Otherwise nothing is written and the record gets the dump-cut flag. A
+dump therefore never overwrites a slot whose record software has not freed.
+
+The spectrum pipeline never waits for the bus. The codes are queued in a FIFO
+of 64 beats, and a beat that finds it full ends the dump. The beats queued
+before it are still written, so the slot holds the first whole beats of the
+grid and keeps its old contents beyond them, and the record gets the dump-cut
+flag. With one code per clock the FIFO covers a bus stall of about 256 clocks.
+
+Dump bursts share the write channels with records under the same rules:
+write data in address order and never before its address, at most four
+bursts outstanding, and responses in order. A dump burst has ``awlen`` 0 to 15
+and otherwise the attributes of a record burst. Dump bursts go first at the
+address channel. The record of a dwell is issued only after the last write
+response of its dump, so a record in the ring means that its dump is complete
+in memory. A SLVERR or DECERR on a dump burst is captured, counted and
+signalled like one on a record, with the burst's address and the dwell's ID.
+It retires nothing and sets no record flag. The dump never moves
+``res_strobe_o``. Only the record's write to memory waits for it.
 
 Register map
 ------------
@@ -822,6 +869,14 @@ entries are merged into one list of the lowest ``M_MAX`` by (code, az, el),
 with duplicate coordinates removed, so two emitters inside one coarse cell can
 both be reported.
 
+Every azimuth at elevation 9000 (zenith) is the same direction, so the zenith
+row of a grid is a plateau. The coarse rule leaves one valley on it, the point
+with the lowest key. In a fine window a point at elevation 9000 is compared
+only with its three neighbours in the row below, and only a point in the
+window's centre column can be a valley there. A zenith emitter therefore gives
+exactly one fine valley, reported at elevation 9000 and the azimuth of its
+window's centre column.
+
 In automatic mode ``M`` is the number of merged valleys whose code is below
 ``DEPTH_THRESH``, at most the limit of the source count. With a fixed count,
 ``M`` is the smaller of the limit and the number of merged valleys. A single
@@ -912,8 +967,9 @@ the only reset. An AXI4-Lite access may start in the first clock after
 Write master
 ------------
 
-Every burst is INCR with ``awsize = 4`` (16 bytes), ``awlen = B - 1``,
-``awcache = 0b0011`` and ``awprot = 0``, and writes all strobes. Ring slots are
-256-byte aligned, so no burst crosses a 4 KB boundary. Up to four bursts may be
-outstanding. Write data follows the address order, and a burst's data is never
-sent before its address is issued.
+Every burst is INCR with ``awsize = 4`` (16 bytes), ``awcache = 0b0011`` and
+``awprot = 0``, and writes all strobes. A record burst has ``awlen = B - 1``
+and a dump burst ``awlen`` 0 to 15. Ring slots are 256-byte aligned and dump
+bursts start on 256-byte boundaries, so no burst crosses a 4 KB boundary. Up to
+four bursts may be outstanding. Write data follows the address order, and a
+burst's data is never sent before its address is issued.

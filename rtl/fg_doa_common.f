@@ -19,6 +19,7 @@ if/fg_cfg_if.sv
 if/fg_stat_if.sv
 if/fg_axil_if.sv
 if/fg_axi_wr_if.sv
+if/fg_dump_if.sv
 common/fg_ram_1r1w.sv
 ingest/fg_ingest.sv
 dwell/fg_dwell_cal_lane.sv
@@ -47,6 +48,7 @@ spec/fg_spec.sv
 valley/fg_valley_list.sv
 valley/fg_valley_scan.sv
 valley/fg_valley.sv
+dma/fg_dma_dump.sv
 dma/fg_dma.sv
 csr/fg_csr.sv
 top/fg_doa.sv

@@ -5,9 +5,12 @@ Design
 ------
 
 The unit owns the record buffer, commits slots in sequence order and writes
-committed records to the ring with an AXI4 write master. Four sequence
-pointers, each a full 32-bit sequence number, describe every slot. A slot is
-the low five bits of its sequence number.
+committed records to the ring with an AXI4 write master. The same master
+writes the coarse spectrum of a dwell that asks for it, which the submodule
+``fg_dma_dump`` packs, queues and cuts into bursts.
+
+Four sequence pointers, each a full 32-bit sequence number, describe every
+slot. A slot is the low five bits of its sequence number.
 
 .. list-table::
    :header-rows: 1
@@ -58,26 +61,64 @@ Write master
 ------------
 
 A committed record is issued while ``cfg.ring_enable`` is set, fewer than four
-bursts are outstanding and ``(issue - RING_TAIL) >> RING_LOG2_SIZE`` is zero.
-The address is ``RING_BASE + ((issue mod 2^RING_LOG2_SIZE) << 8)``, formed by
-a 32-bit add on bits 39 to 8. ``awvalid`` and the address are registered and
-held until ``awready``. After a handshake the next address can follow two
-clocks later, which is more than enough because every burst takes at least
-``B`` data clocks.
+bursts are outstanding, ``(issue - RING_TAIL) >> RING_LOG2_SIZE`` is zero and
+its own dump is not being written. A dump burst that is ready goes first. The
+address is ``RING_BASE + ((issue mod 2^RING_LOG2_SIZE) << 8)``, formed by a
+32-bit add on bits 39 to 8. The index mask is decoded from ``RING_LOG2_SIZE``
+into a register, so a size write takes effect one clock later. ``awvalid``, the
+address, the length and the burst's kind are registered and held until
+``awready``. After a handshake the next address can follow two clocks later.
 
-Beats are read from the record buffer only for bursts whose address handshake
-is done, so write data never leads its address. A read returns one clock later
+Every address handshake pushes the burst into two queues of four entries. The
+data queue holds its kind and last beat, and the reader works through it in
+order, so write data never leads its address. Record beats are read from the
+record buffer and dump beats from the dump FIFO. A read returns one clock later
 into a two-entry FIFO that drives ``wvalid``, ``wdata`` and ``wlast``. A read
 is started when the FIFO, counting the read in flight and the beat leaving in
 that clock, has room, which gives one beat per clock with ``wready`` high and
-stable outputs under backpressure. ``bready`` is high out of reset. Each
-response advances head and frees a slot. SLVERR and DECERR still retire the
-record and pulse ``stat.bus_error`` one clock later with the response, the
-burst address (kept for the four outstanding bursts) and the dwell ID.
+stable outputs under backpressure. The response queue holds the kind, address
+and dwell ID. ``bready`` is high out of reset. A record response advances head
+and frees a slot, and a dump response counts down its dump's open bursts.
+SLVERR and DECERR still retire a record, and on either kind pulse
+``stat.bus_error`` one clock later with the response, the burst address and
+the dwell ID.
 
-The spectrum dump bursts are not built yet. They will be issued ahead of their
-record on the same channels, and the unit does not read ``cfg.dump_base`` or
-``cfg.dump_stride`` until then.
+Spectrum dump
+-------------
+
+``fg_valley`` sends ``dump.start`` one clock after the stage B start, with the
+dwell's sequence number, dwell ID and dump request, and then the coarse codes
+in grid order with ``dump.last`` on the final one. ``fg_dma_dump`` accepts a
+requested dump when ``cfg.ring_enable`` is set, ``(seq - RING_TAIL) >>
+RING_LOG2_SIZE`` is zero and the previous dump has ended. A dump that is
+requested and not accepted sets the cut flag at once.
+
+On acceptance a shift-add multiply forms the slot's page number
+``DUMP_BASE[39:12] + (seq mod 2^RING_LOG2_SIZE) * DUMP_STRIDE[31:12]`` in 17
+clocks. The 28-bit sum is kept as two 14-bit halves with a registered carry
+between them, so no adder is wider than 15 bits. Bursts wait for the address,
+which is ready long before the first code arrives from the pipeline.
+
+Codes are packed four to a beat, the first in the low lanes. The last beat of
+a grid is padded with zero codes. A beat is written into a FIFO of 64 beats,
+a ``fg_ram_1r1w`` of 64 x 128 bits. A beat that finds the FIFO full ends the
+stream for the dwell and sets the cut flag. The beats already queued are still
+written, so the slot holds a prefix of whole beats.
+
+A counter of queued beats not yet claimed by a burst offers a burst of 16
+beats as soon as it holds them, and the remainder, up to 16 beats, once the
+stream has ended. The burst is claimed in the clock its address is registered,
+which advances the block address by 256 bytes. Every burst but the last of a
+dump is 16 beats long, so each starts on a 256-byte boundary and none crosses
+a 4 KB boundary of the 4 KB aligned slot.
+
+The dump ends when the stream has ended, every queued beat is claimed and the
+last claimed burst has its response. Its sequence number is held against the
+issue pointer until then, so the dwell's record is issued only after its
+dump is complete in memory. The unit keeps the cut flag with the sequence
+number of the last dump start and sets ``FLAG_DUMP_CUT`` in the record of that
+dwell as the result completes. The stream of a dwell ends before its fine
+pass, so the flag is final by then.
 
 In reset ``awvalid``, ``wvalid``, ``bready`` and ``res_strobe_o`` are gated
 low by ``rst_ni`` itself, so no transfer can start in the clock that reset is
@@ -109,12 +150,35 @@ The unit adds a fixed delay to the record path that depends on nothing else.
 
 So the term of the block latency that belongs to this unit is
 ``T_dma = 1`` clock, from the clock in which the result completes to
-``res_strobe_o``, in both builds. The records written to memory follow
-whenever the ring has room and do not enter the latency.
+``res_strobe_o``, in both builds. The records and dumps written to memory
+follow whenever the ring and the bus allow and do not enter the latency.
 
-Synthesis of the large build at the slow ASAP7 corner meets the 1.667 ns
-clock with the record buffer built from registers. The widest paths are the
-32-bit issue check and the address add.
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - clocks
+   * - ``dump.start``
+     - slot address ready
+     - 19
+   * - 16th queued beat of a dump
+     - earliest ``awvalid`` of its burst
+     - 2
+   * - last dump response
+     - earliest ``awvalid`` of the dwell's record
+     - 3
+   * - last dump response
+     - earliest accepted start of the next dump
+     - 2
+
+Synthesis of the large build alone at the slow ASAP7 corner meets 1.667 ns
+with 7 ps of static timing slack, at 139,300 cells with the record buffer
+and the dump FIFO built from registers. The closest paths are the commit
+pointer increment and the port paths of the completion valids and the ring
+tail, which carry the 30% port budget of the constraints. The commit bypass
+is decided per completion port beside the arbiter, so the wide record select
+is off the commit path.
 
 Verification
 ------------
@@ -133,6 +197,25 @@ result strobe one clock after completion, the latency value, the address of
 every burst, that no ring index is written twice before software frees it,
 that no burst is issued beyond the ring size, the bus error report, and that
 every reserved slot is committed, written, retired and checked.
+
+The dump tests add a model of the search stage. It gives every result dwell
+a dump start in sequence order after the previous result, streams random
+codes of a random count at one code every ``dump_ii`` clocks, and only then
+lets the result complete. The testbench judges each start with the tail and
+enable it sees in that clock, maps every dump burst to its dwell by the slot
+address, and checks:
+
+* bursts fill the slot from its start, 16 beats each but the last, within
+  the grid, never for a dump that found its slot taken and never after the
+  dwell's record;
+* a record is not offered while its dump has a burst without a response;
+* the cut flag of the record is set exactly when fewer beats than the grid
+  holds were written;
+* the written beats in memory hold the packed codes, checked as software
+  frees the record;
+* with a free slot, a moving bus and each dump started after the previous one
+  ended, no dump is cut, and under a stalled bus every dump longer than the
+  FIFO is cut.
 
 .. list-table::
    :header-rows: 1
@@ -158,9 +241,35 @@ every reserved slot is committed, written, retired and checked.
      - ``CTRL.RING_EN`` toggled during traffic
    * - ``dma_small_reset``, ``dma_large_reset``
      - reset in mid-traffic, then a reservation in the first clock after reset
+   * - ``dma_small_dump``
+     - dumps of up to 300 codes at one code every two clocks
+   * - ``dma_large_dump_mix``
+     - dumps of 500 to 2,000 codes while slow late and overrun completions
+       commit records, so records go out between dump bursts
+   * - ``dma_large_dump_ring_full``
+     - ring of four with the tail frozen, so dumps find their slot taken
+   * - ``dma_small_dump_stall``, ``dma_large_dump_stall``
+     - bus stalled for 1,500 or 700 clocks from every dump start, so the FIFO
+       overflows and the dump is cut
+   * - ``dma_large_dump_hold``
+     - responses up to 300 clocks late, so records wait for their dump
+   * - ``dma_small_dump_error``
+     - 30% SLVERR or DECERR, on dump bursts as well
+   * - ``dma_large_dump_busy``
+     - dumps back to back on a slow bus, so a dump can find the previous one
+       still being written
+   * - ``dma_small_dump_ring_en``
+     - ``CTRL.RING_EN`` toggled while dumps start
+   * - ``dma_small_dump_reset``, ``dma_large_dump_reset``
+     - reset in mid-traffic with dumps
 
 The bound checker ``fg_dma_chk`` asserts the AXI4 rules (stable address and
 data under backpressure, the burst attributes, ``wlast`` on beat ``B - 1``, no
 data before its address, at most four outstanding bursts), no completion of a
 free or complete slot, no slot committed twice, the result commit in its own
-clock, the pointer order and the ring window at issue.
+clock, the pointer order and the ring window at issue. For the dump it
+asserts dump burst lengths, that no burst crosses 4 KB, ``wlast`` on the last
+beat of each burst's own length, no record issued while its dump is held, no
+dump start while a grid still streams, and the end of the stream after an
+overflow, with cover points on overflow, a held record and a record issued
+during a dump.

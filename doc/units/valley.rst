@@ -94,6 +94,14 @@ A fine-window centre on the first or last column is never tested. A centre on
 the lowest or highest row is tested only when that window edge is the range
 edge.
 
+Every azimuth of the zenith row (elevation 9000) is the same direction, so the
+row is a plateau. In the coarse pass the grid-index tie rule leaves one valley
+on it. In a fine window a centre at elevation 9000 is compared with its three
+neighbours in the row below only, and it is tested only in the window's centre
+column, so a zenith emitter gives exactly one fine valley. The scan marks such
+a triple when the row's elevation equals 9000 and masks the side and upper
+neighbours.
+
 After the last point of the coarse and fine passes the scan inserts virtual
 points. An open grid gets one column with no right neighbours, so that its
 last column is tested, and every pass gets one more point to test the top
@@ -105,6 +113,21 @@ drops a point whose coordinates are already listed. In automatic mode the
 reported count ``M`` is the number of fine entries below ``DEPTH_THRESH``,
 and with a fixed count it is the number of fine entries, both limited to
 ``sources_max``. Sources ``M`` and above are zero in the record.
+
+Spectrum dump stream
+--------------------
+
+The unit feeds the spectrum dump of ``fg_dma`` through ``fg_dump_if``. It
+pulses ``dump.start`` one clock after the clock of ``sub.start`` and holds
+``dump.request`` (the descriptor's dump bit), ``dump.seq`` and
+``dump.dwell_id`` until the next start. When the dump is requested, every
+returned coarse point of the grid is sent one clock after its ``pval.valid``
+as ``dump.valid`` with its code, so the codes leave in grid order at the
+point rate. The column of a returned point is counted from the tag, and a
+full circle drops its first issued column (the last grid column) and the
+repeated first column. ``dump.last`` marks column ``AZ_COUNT - 1`` and row
+``EL_COUNT - 1``. The stream has no backpressure and does not touch the
+schedule, so the stage duration is the same with or without a dump.
 
 Timing
 ------
@@ -156,10 +179,14 @@ A full circle of one or two columns is searched as well. Its wrap neighbours
 are then its own columns, so with one column a point meets itself and is
 never a valley.
 
-Synthesis of the unit alone at the slow ASAP7 corner meets 1.667 ns with a
-large margin (about 0.7 ns by the estimate of synthesis). The comparisons of
-the valley test, the list insertion and the middle minimum take one clock
-each. The line buffers are 4,096 register bits.
+Synthesis of the unit alone at the slow ASAP7 corner meets 1.667 ns with
+36 ps of static timing slack. The window span, the top row of the window,
+the step sizes and the last column and row of the running pass are
+registered off the pass select, and
+the first coarse column is formed during setup from the captured grid, so
+no path starts at the pass select or at the bank. The comparisons of the
+valley test, the list insertion and the middle minimum take one clock each.
+The line buffers are 4,096 register bits.
 
 Verification
 ------------
@@ -170,11 +197,18 @@ spectrum. The spectrum is the lowest of several bowls, one per emitter, whose
 azimuth width shrinks to zero at the zenith, plus an optional hashed ripple
 that makes many small valleys. The same function in Python drives an
 independent model of the search written from the rules above, which gives
-the expected record, the stage duration, the number of issued points and a
-checksum over the issue order. The testbench scrambles the bank while the
-stage runs, and the checker ``fg_valley_chk`` asserts the issue spacing, the
-pipeline latency, busy from start to completion, one completion per start
-and the duration formula.
+the expected record, the stage duration, the number of issued points, a
+checksum over the issue order, and the count and checksum of the dump codes.
+The testbench also compares every dump code with the test spectrum at the
+grid point its position names, and checks the start, the dwell fields and a
+single ``dump.last``. Dwells ask for the dump at random, and the small full
+circles of the random case always do.
+
+The testbench scrambles the bank while the stage runs, and the checker
+``fg_valley_chk`` asserts the issue spacing, the pipeline latency, busy from
+start to completion, one completion per start, the duration formula, the dump
+start one clock after the stage start, and dump codes only while busy and
+requested.
 
 .. list-table::
    :header-rows: 1
@@ -184,11 +218,12 @@ and the duration formula.
    * - ``valley_small_corners``, ``valley_large_corners``
      - valley across the 0/360 seam; a valley exactly at the depth
        threshold; windows smaller than a coarse cell, whose lowest points lie
-       on inner edges; valleys on the lowest and highest rows; two emitters in
+       on inner edges; valleys on the lowest and highest rows; a zenith emitter,
+       alone and with a middle pass and a second emitter; two emitters in
        one coarse cell; fewer coarse valleys than ``M_MAX``; all-zero
        spectra in automatic and fixed mode; the middle pass; an open grid with
-       valleys on its first column and in its last corner; the zenith plateau
-       and the target profile (large build)
+       valleys on its first column and in its last corner; the target profile
+       (large build)
    * - ``valley_small_random``, ``valley_large_random``
      - random emitters, ripple, grids, counts and thresholds; full circles
        of one and two columns and 3 x 3 fine windows; a merge whose top entries
@@ -196,9 +231,3 @@ and the duration formula.
    * - ``valley_small_reset``, ``valley_large_reset``
      - reset in mid-dwell, three clocks after start and one clock before
        completion, each followed by a normal dwell
-
-A point at the zenith is the same for every azimuth, so the top row of a
-full-circle grid is a plateau. The coarse pass gives it exactly one valley,
-but within a fine window every point of the flat row loses the tie to the
-point on its left, and the leftmost is an inner edge. An emitter at the
-zenith is therefore not reported.

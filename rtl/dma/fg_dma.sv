@@ -12,6 +12,7 @@ module fg_dma
          fg_cmpl_if.dst                         late,
          fg_cmpl_if.dst                         overrun_a,
          fg_cmpl_if.dst                         overrun_b,
+         fg_dump_if.dst                         dump,
          fg_cfg_if.reader                       cfg,
          fg_axi_wr_if.master                    axi,
          fg_stat_if.dma                         stat,
@@ -21,7 +22,9 @@ module fg_dma
 );
 
   localparam int unsigned BEATS = record_beats(N, M_MAX);
-  localparam int unsigned BEAT_W = $clog2(BEATS);
+  localparam int unsigned DUMP_FIFO_DEPTH = 64;  // beats, behind the RAM wrapper
+  localparam int unsigned DUMP_BURST = 16;  // beats
+  localparam int unsigned BEAT_W = $clog2(DUMP_BURST);  // beat within any burst
   localparam int unsigned SOURCE_BEAT = 2;
   localparam int unsigned EIG_BEAT = SOURCE_BEAT + (M_MAX + 1) / 2;
   localparam int unsigned SOURCE_BITS = 64;
@@ -30,6 +33,7 @@ module fg_dma
   localparam int unsigned OUTSTANDING_MAX = 4;
   localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING_MAX + 1);
   localparam int unsigned BURST_TAG_W = $clog2(OUTSTANDING_MAX);
+  localparam int unsigned BURST_COUNT_W = BURST_TAG_W + 1;
   localparam int unsigned WAIT_PORTS = 3;  // late, overrun_a, overrun_b
   localparam int unsigned PORT_W = $clog2(WAIT_PORTS);
   localparam int unsigned WFIFO_DEPTH = 2;
@@ -77,16 +81,17 @@ module fg_dma
   logic [SEQ_W-1:0] commit_ptr_q;
   logic [SEQ_W-1:0] issue_ptr_q;
   logic [SEQ_W-1:0] head_ptr_q;
-  logic [SEQ_W-1:0] wdata_ptr_q;  // burst whose beats are read next
+  logic [SEQ_W-1:0] wdata_ptr_q;  // record whose beats are read next
   logic [SLOT_W:0] free_count_q;
 
   logic commit_now;
   logic aw_handshake;
   logic b_handshake;
+  logic b_dump;  // the response belongs to a dump burst
 
   // SLOT RESERVATION
   logic retire;
-  assign retire = b_handshake;
+  assign retire = b_handshake && !b_dump;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -157,6 +162,9 @@ module fg_dma
   logic cmpl_overrun;
   slot_t cmpl_slot;
 
+  logic dump_cut;
+  logic [SEQ_W-1:0] dump_cut_seq;
+
   always_comb begin
     cmpl_take = 1'b1;
     cmpl_record = result.record;
@@ -164,6 +172,9 @@ module fg_dma
     cmpl_overrun = 1'b0;
     if (result.valid) begin
       cmpl_record = result.record;
+      if (dump_cut && result.record.seq == dump_cut_seq) begin
+        cmpl_record.flags[FLAG_DUMP_CUT] = 1'b1;
+      end
     end else if (wait_grant[0]) begin
       cmpl_record = late.record;
       cmpl_error  = 1'b1;
@@ -194,16 +205,16 @@ module fg_dma
 
   for (genvar beat = 0; beat < BEATS; beat++) begin : g_beat_ram
     fg_ram_1r1w #(
-        .DEPTH(SLOTS),
-        .WIDTH(AXI_DATA_W)
+      .DEPTH(SLOTS),
+      .WIDTH(AXI_DATA_W)
     ) u_ram (
-        .clk_i    (clk_i),
-        .wr_en_i  (cmpl_take),
-        .wr_addr_i(cmpl_slot),
-        .wr_data_i(ram_wr_data[beat]),
-        .rd_en_i  (ram_rd_en[beat]),
-        .rd_addr_i(ram_rd_slot),
-        .rd_data_o(ram_rd_data[beat])
+      .clk_i    (clk_i),
+      .wr_en_i  (cmpl_take),
+      .wr_addr_i(cmpl_slot),
+      .wr_data_i(ram_wr_data[beat]),
+      .rd_en_i  (ram_rd_en[beat]),
+      .rd_addr_i(ram_rd_slot),
+      .rd_data_o(ram_rd_data[beat])
     );
   end
 
@@ -227,11 +238,37 @@ module fg_dma
   logic commit_error;
   logic [ID_W-1:0] commit_id;
 
+  // The bypass is decided per port, beside the arbiter, so that the wide
+  // record select stays off the commit path.
+  logic result_match;
+  logic [WAIT_PORTS-1:0] wait_match;
+  logic [ID_W-1:0] bypass_id;
+
   assign commit_slot = commit_ptr_q[SLOT_W-1:0];
-  assign commit_bypass = cmpl_take && (cmpl_slot == commit_slot);
+  assign result_match = (result.record.seq[SLOT_W-1:0] == commit_slot);
+  assign wait_match = {
+    overrun_b.record.seq[SLOT_W-1:0] == commit_slot,
+    overrun_a.record.seq[SLOT_W-1:0] == commit_slot,
+    late.record.seq[SLOT_W-1:0] == commit_slot
+  };
+  assign commit_bypass = (result.valid && result_match) || |(wait_grant & wait_match);
+
+  always_comb begin
+    bypass_id = result.record.dwell_id;
+    if (wait_grant[0]) begin
+      bypass_id = late.record.dwell_id;
+    end
+    if (wait_grant[1]) begin
+      bypass_id = overrun_a.record.dwell_id;
+    end
+    if (wait_grant[2]) begin
+      bypass_id = overrun_b.record.dwell_id;
+    end
+  end
+
   assign commit_now = (commit_ptr_q != alloc_ptr_q) && (commit_bypass || complete_q[commit_slot]);
   assign commit_error = commit_bypass ? cmpl_error : error_q[commit_slot];
-  assign commit_id = commit_bypass ? cmpl_record.dwell_id : dwell_id_q[commit_slot];
+  assign commit_id = commit_bypass ? bypass_id : dwell_id_q[commit_slot];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -316,49 +353,121 @@ module fg_dma
 
   assign stat.overrun_event = overrun_event_q;
 
-  // ADDRESS ISSUE
-  logic [INDEX_W-1:0] ring_mask;
-  logic [SEQ_W-1:0] tail_distance;
-  logic ring_room;
-  logic [OUTSTANDING_W-1:0] outstanding_q;
-  logic aw_start;
-  logic awvalid_q;
-  logic [AXI_ADDR_W-1:0] awaddr_q;
-  logic [INDEX_W-1:0] ring_index;
-  logic [AXI_ADDR_W-SLOT_SHIFT-1:0] ring_row;
+  // RING MASK
+  // Registered, so the size decode stays off the address paths. A write of
+  // RING_LOG2_SIZE takes effect one clock later.
+  logic [INDEX_W-1:0] ring_mask_q;
 
-  always_comb begin
-    ring_mask = '0;
-    for (int bit_index = 0; bit_index < INDEX_W; bit_index++) begin
-      ring_mask[bit_index] = (5'(bit_index) < cfg.ring_log2_size);
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ring_mask_q <= '0;
+    end else begin
+      for (int bit_index = 0; bit_index < INDEX_W; bit_index++) begin
+        ring_mask_q[bit_index] <= (5'(bit_index) < cfg.ring_log2_size);
+      end
     end
   end
 
+  // SPECTRUM DUMP
+  logic                  dump_burst_valid;
+  logic [AXI_ADDR_W-1:0] dump_burst_addr;
+  logic [           7:0] dump_burst_len;
+  logic [      ID_W-1:0] dump_burst_id;
+  logic                  dump_take;
+  logic                  dump_read;
+  logic [AXI_DATA_W-1:0] dump_data;
+  logic                  dump_hold;
+  logic [     SEQ_W-1:0] dump_hold_seq;
+  // Checker taps
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  dump_streaming;
+  logic                  dump_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fg_dma_dump #(
+    .FIFO_DEPTH(DUMP_FIFO_DEPTH),
+    .BURST_MAX (DUMP_BURST)
+  ) u_dump (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .dump         (dump),
+    .ring_enable_i(cfg.ring_enable),
+    .ring_mask_i  (ring_mask_q),
+    .ring_tail_i  (cfg.ring_tail),
+    .dump_base_i  (cfg.dump_base),
+    .dump_stride_i(cfg.dump_stride),
+    .burst_valid_o(dump_burst_valid),
+    .burst_addr_o (dump_burst_addr),
+    .burst_len_o  (dump_burst_len),
+    .burst_id_o   (dump_burst_id),
+    .burst_take_i (dump_take),
+    .read_i       (dump_read),
+    .read_data_o  (dump_data),
+    .response_i   (b_handshake && b_dump),
+    .hold_o       (dump_hold),
+    .hold_seq_o   (dump_hold_seq),
+    .cut_o        (dump_cut),
+    .cut_seq_o    (dump_cut_seq),
+    .streaming_o  (dump_streaming),
+    .overflow_o   (dump_overflow)
+  );
+
+  // ADDRESS ISSUE
+  // Dump bursts go first, because their FIFO can overflow and a held record
+  // cannot. A record waits while its own dump is being written.
+  logic [SEQ_W-1:0] tail_distance;
+  logic ring_room;
+  logic [OUTSTANDING_W-1:0] outstanding_q;
+  logic record_ready;
+  logic aw_start;
+  logic awvalid_q;
+  logic aw_dump_q;
+  logic [AXI_ADDR_W-1:0] awaddr_q;
+  logic [7:0] awlen_q;
+  logic [ID_W-1:0] aw_id_q;
+  logic [INDEX_W-1:0] ring_index;
+  logic [AXI_ADDR_W-SLOT_SHIFT-1:0] ring_row;
+
   assign tail_distance = issue_ptr_q - cfg.ring_tail;
-  assign ring_room = ((tail_distance & ~ring_mask) == '0);
-  assign ring_index = issue_ptr_q & ring_mask;
+  assign ring_room = ((tail_distance & ~ring_mask_q) == '0);
+  assign ring_index = issue_ptr_q & ring_mask_q;
   assign ring_row = cfg.ring_base[AXI_ADDR_W-1:SLOT_SHIFT] + ring_index;
 
-  assign aw_start = !awvalid_q && cfg.ring_enable && ring_room
-                 && (issue_ptr_q != commit_ptr_q)
+  assign record_ready = cfg.ring_enable && ring_room
+                     && (issue_ptr_q != commit_ptr_q)
+                     && !(dump_hold && dump_hold_seq == issue_ptr_q);
+  assign aw_start = !awvalid_q && (record_ready || dump_burst_valid)
                  && (outstanding_q < OUTSTANDING_W'(OUTSTANDING_MAX));
+  assign dump_take = aw_start && dump_burst_valid;
   assign aw_handshake = axi.awvalid && axi.awready;
   assign b_handshake = axi.bvalid && axi.bready;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       awvalid_q     <= 1'b0;
+      aw_dump_q     <= 1'b0;
       awaddr_q      <= '0;
+      awlen_q       <= '0;
+      aw_id_q       <= '0;
       issue_ptr_q   <= '0;
       outstanding_q <= '0;
     end else begin
       if (aw_start) begin
         awvalid_q <= 1'b1;
-        awaddr_q  <= {ring_row, SLOT_SHIFT'(0)};
+        aw_dump_q <= dump_burst_valid;
+        if (dump_burst_valid) begin
+          awaddr_q <= dump_burst_addr;
+          awlen_q  <= dump_burst_len;
+          aw_id_q  <= dump_burst_id;
+        end else begin
+          awaddr_q <= {ring_row, SLOT_SHIFT'(0)};
+          awlen_q  <= AW_LEN;
+          aw_id_q  <= dwell_id_q[issue_ptr_q[SLOT_W-1:0]];
+        end
       end else if (aw_handshake) begin
         awvalid_q <= 1'b0;
       end
-      if (aw_handshake) begin
+      if (aw_handshake && !aw_dump_q) begin
         issue_ptr_q <= issue_ptr_q + 1'b1;
       end
       if (aw_handshake && !b_handshake) begin
@@ -371,29 +480,79 @@ module fg_dma
 
   assign axi.awvalid = awvalid_q && rst_ni;
   assign axi.awaddr  = awaddr_q;
-  assign axi.awlen   = AW_LEN;
+  assign axi.awlen   = awlen_q;
   assign axi.awsize  = AW_SIZE_16B;
   assign axi.awburst = AW_BURST_INCR;
   assign axi.awcache = AW_CACHE;
   assign axi.awprot  = AW_PROT;
 
-  // Address of each outstanding burst, for error capture
-  logic [OUTSTANDING_MAX-1:0][AXI_ADDR_W-1:0] burst_addr_q;
+  // BURST QUEUES
+  // Every issued burst enters two queues in address order: one for its data
+  // beats and one for its response, which carries the address and dwell ID
+  // for error capture. Both hold at most the outstanding bursts.
+  logic [OUTSTANDING_MAX-1:0] data_dump_q;
+  logic [OUTSTANDING_MAX-1:0][BEAT_W-1:0] data_last_q;
+  logic [BURST_TAG_W-1:0] data_wr_q;
+  logic [BURST_TAG_W-1:0] data_rd_q;
+  logic [BURST_COUNT_W-1:0] data_count_q;
+  logic data_pop;
+
+  logic [OUTSTANDING_MAX-1:0] resp_dump_q;
+  logic [OUTSTANDING_MAX-1:0][AXI_ADDR_W-1:0] resp_addr_q;
+  logic [OUTSTANDING_MAX-1:0][ID_W-1:0] resp_id_q;
+  logic [BURST_TAG_W-1:0] resp_wr_q;
+  logic [BURST_TAG_W-1:0] resp_rd_q;
 
   always_ff @(posedge clk_i) begin
-    if (aw_handshake) begin
-      burst_addr_q[issue_ptr_q[BURST_TAG_W-1:0]] <= awaddr_q;
+    if (!rst_ni) begin
+      data_wr_q    <= '0;
+      data_rd_q    <= '0;
+      data_count_q <= '0;
+      resp_wr_q    <= '0;
+      resp_rd_q    <= '0;
+    end else begin
+      if (aw_handshake) begin
+        data_wr_q <= data_wr_q + 1'b1;
+        resp_wr_q <= resp_wr_q + 1'b1;
+      end
+      if (data_pop) begin
+        data_rd_q <= data_rd_q + 1'b1;
+      end
+      if (aw_handshake && !data_pop) begin
+        data_count_q <= data_count_q + 1'b1;
+      end else if (data_pop && !aw_handshake) begin
+        data_count_q <= data_count_q - 1'b1;
+      end
+      if (b_handshake) begin
+        resp_rd_q <= resp_rd_q + 1'b1;
+      end
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (aw_handshake) begin
+      data_dump_q[data_wr_q] <= aw_dump_q;
+      data_last_q[data_wr_q] <= BEAT_W'(awlen_q);
+      resp_dump_q[resp_wr_q] <= aw_dump_q;
+      resp_addr_q[resp_wr_q] <= awaddr_q;
+      resp_id_q[resp_wr_q]   <= aw_id_q;
+    end
+  end
+
+  assign b_dump = resp_dump_q[resp_rd_q];
+
   // WRITE DATA
-  // Beats are read from the record buffer only after the burst's address
-  // handshake. A two-entry FIFO holds them stable under backpressure, and a
-  // read is started only when the FIFO has room for it.
+  // Beats are read only for bursts whose address handshake is done, from the
+  // record buffer or the dump FIFO. A two-entry FIFO holds them stable under
+  // backpressure, and a read is started only when the FIFO has room for it.
   logic [BEAT_W-1:0] read_beat_q;
   logic read_busy_q;  // a RAM read returns this clock
   logic [BEAT_W-1:0] returned_beat_q;
+  logic returned_dump_q;
+  logic returned_last_q;
   logic read_start;
+  logic read_dump;
+  logic read_last;
   logic w_pop;
   logic [WFIFO_W-1:0] wfifo_count_q;
   logic [WFIFO_DEPTH-1:0][AXI_DATA_W-1:0] wfifo_data_q;
@@ -403,16 +562,20 @@ module fg_dma
   logic [AXI_DATA_W-1:0] returned_data;
 
   assign w_pop = axi.wvalid && axi.wready;
-  assign read_start = (wdata_ptr_q != issue_ptr_q)
+  assign read_start = (data_count_q != '0)
                    && ((wfifo_count_q + WFIFO_W'(read_busy_q) - WFIFO_W'(w_pop))
                        < WFIFO_W'(WFIFO_DEPTH));
+  assign read_dump = data_dump_q[data_rd_q];
+  assign read_last = (read_beat_q == data_last_q[data_rd_q]);
+  assign data_pop = read_start && read_last;
+  assign dump_read = read_start && read_dump;
 
   always_comb begin
     ram_rd_en = '0;
-    returned_data = '0;
+    returned_data = dump_data;
     for (int beat = 0; beat < BEATS; beat++) begin
-      ram_rd_en[beat] = read_start && (read_beat_q == BEAT_W'(beat));
-      if (returned_beat_q == BEAT_W'(beat)) begin
+      ram_rd_en[beat] = read_start && !read_dump && (read_beat_q == BEAT_W'(beat));
+      if (!returned_dump_q && returned_beat_q == BEAT_W'(beat)) begin
         returned_data = ram_rd_data[beat];
       end
     end
@@ -425,14 +588,20 @@ module fg_dma
       read_beat_q     <= '0;
       read_busy_q     <= 1'b0;
       returned_beat_q <= '0;
+      returned_dump_q <= 1'b0;
+      returned_last_q <= 1'b0;
       wdata_ptr_q     <= '0;
     end else begin
       read_busy_q <= read_start;
       if (read_start) begin
         returned_beat_q <= read_beat_q;
-        if (read_beat_q == BEAT_W'(BEATS - 1)) begin
+        returned_dump_q <= read_dump;
+        returned_last_q <= read_last;
+        if (read_last) begin
           read_beat_q <= '0;
-          wdata_ptr_q <= wdata_ptr_q + 1'b1;
+          if (!read_dump) begin
+            wdata_ptr_q <= wdata_ptr_q + 1'b1;
+          end
         end else begin
           read_beat_q <= read_beat_q + 1'b1;
         end
@@ -463,7 +632,7 @@ module fg_dma
   always_ff @(posedge clk_i) begin
     if (read_busy_q) begin
       wfifo_data_q[wfifo_wr_ptr_q] <= returned_data;
-      wfifo_last_q[wfifo_wr_ptr_q] <= (returned_beat_q == BEAT_W'(BEATS - 1));
+      wfifo_last_q[wfifo_wr_ptr_q] <= returned_last_q;
     end
   end
 
@@ -472,13 +641,10 @@ module fg_dma
   assign axi.wlast  = wfifo_last_q[wfifo_rd_ptr_q];
   assign axi.wstrb  = '1;
 
-  // SPECTRUM DUMP
-  // The dump bursts are not built yet. They will share the address and data
-  // channels ahead of their record, so the dump settings are not read here.
-
   // RESPONSE AND RETIRE
   // An error response still retires its record, so a faulty slave never
-  // stalls the ring.
+  // stalls the ring. An error on a dump burst is reported the same way and
+  // retires nothing.
   logic bready_q;
   logic bus_error_q;
   logic [1:0] bus_resp_q;
@@ -496,13 +662,13 @@ module fg_dma
     end else begin
       bready_q    <= 1'b1;
       bus_error_q <= b_handshake && axi.bresp[1];
-      if (b_handshake) begin
+      if (retire) begin
         head_ptr_q <= head_ptr_q + 1'b1;
       end
       if (b_handshake && axi.bresp[1]) begin
         bus_resp_q <= axi.bresp;
-        bus_addr_q <= burst_addr_q[head_ptr_q[BURST_TAG_W-1:0]];
-        bus_id_q   <= dwell_id_q[head_ptr_q[SLOT_W-1:0]];
+        bus_addr_q <= resp_addr_q[resp_rd_q];
+        bus_id_q   <= resp_id_q[resp_rd_q];
       end
     end
   end

@@ -37,12 +37,25 @@ module fg_dma_chk
   input logic [     SEQ_W-1:0] issue_ptr,
   input logic [     SEQ_W-1:0] head_ptr,
   input logic                  aw_start,
+  input logic                  aw_dump,
+  input logic                  retire,
   input logic [     SEQ_W-1:0] ring_tail,
-  input logic [           4:0] ring_log2_size
+  input logic [           4:0] ring_log2_size,
+  // spectrum dump
+  input logic                  dump_start,
+  input logic                  dump_valid,
+  input logic                  dump_streaming,
+  input logic                  dump_overflow,
+  input logic                  dump_hold,
+  input logic [     SEQ_W-1:0] dump_hold_seq,
+  input logic                  dump_burst_valid,
+  input logic                  dump_take
 );
 
   localparam int unsigned BEATS = record_beats(N, M_MAX);
   localparam int unsigned OUTSTANDING_MAX = 4;
+  localparam int unsigned DUMP_BURST = 16;
+  localparam int unsigned LEN_QUEUE = 8;
 
   // PROTOCOL BOOKKEEPING
   logic [31:0] aw_count_q;
@@ -50,6 +63,9 @@ module fg_dma_chk
   logic [31:0] b_count_q;
   logic [7:0] w_beat_q;
   logic [SLOTS-1:0] committed_q;
+  logic [LEN_QUEUE-1:0][7:0] len_q;  // awlen of the bursts whose data is not sent
+  logic [2:0] len_wr_q;
+  logic [2:0] len_rd_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -58,18 +74,25 @@ module fg_dma_chk
       b_count_q       <= '0;
       w_beat_q        <= '0;
       committed_q     <= '0;
+      len_wr_q        <= '0;
+      len_rd_q        <= '0;
     end else begin
       if (awvalid && awready) begin
-        aw_count_q <= aw_count_q + 1'b1;
+        aw_count_q      <= aw_count_q + 1'b1;
+        len_q[len_wr_q] <= awlen;
+        len_wr_q        <= len_wr_q + 1'b1;
       end
       if (wvalid && wready) begin
         w_beat_q <= wlast ? '0 : w_beat_q + 1'b1;
         if (wlast) begin
           w_burst_count_q <= w_burst_count_q + 1'b1;
+          len_rd_q        <= len_rd_q + 1'b1;
         end
       end
       if (bvalid && bready) begin
         b_count_q <= b_count_q + 1'b1;
+      end
+      if (retire) begin
         committed_q[head_ptr[SLOT_W-1:0]] <= 1'b0;
       end
       if (commit_now) begin
@@ -81,27 +104,32 @@ module fg_dma_chk
   // ADDRESS CHANNEL
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     awvalid && !awready |=> awvalid && $stable(
-      {awaddr, awlen, awsize, awburst, awcache, awprot}
+    {awaddr, awlen, awsize, awburst, awcache, awprot}
   ))
   else $error("awvalid dropped or AW payload changed before awready");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    awvalid |-> awlen == 8'(BEATS - 1) && awsize == 3'd4 && awburst == 2'b01
-             && awcache == 4'b0011 && awprot == 3'b000 && awaddr[7:0] == '0)
-  else $error("AW attributes differ from the record burst");
+    awvalid |-> awsize == 3'd4 && awburst == 2'b01 && awcache == 4'b0011 && awprot == 3'b000
+             && awaddr[7:0] == '0
+             && (aw_dump ? awlen < 8'(DUMP_BURST) : awlen == 8'(BEATS - 1)))
+  else $error("AW attributes differ from the record or dump burst");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    awvalid |-> 9'(awaddr[11:4]) + 9'(awlen) < 9'd256)
+  else $error("burst crosses a 4 KB boundary");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_count_q - b_count_q <= OUTSTANDING_MAX)
   else $error("more than four bursts outstanding");
 
   // DATA CHANNEL
   assert property (@(posedge clk_i) disable iff (!rst_ni) wvalid && !wready |=> wvalid && $stable(
-      {wdata, wstrb, wlast}
+    {wdata, wstrb, wlast}
   ))
   else $error("wvalid dropped or W payload changed before wready");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wvalid |-> wstrb == '1 && wlast == (w_beat_q == 8'(BEATS - 1)))
-  else $error("wlast not on the last beat of the record, or a strobe is low");
+    wvalid |-> wstrb == '1 && wlast == (w_beat_q == len_q[len_rd_q]))
+  else $error("wlast not on the last beat of the burst, or a strobe is low");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) wvalid |-> aw_count_q > w_burst_count_q)
   else $error("write data before its address was issued");
@@ -134,45 +162,83 @@ module fg_dma_chk
   else $error("sequence pointers out of order");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    aw_start |-> ((issue_ptr - ring_tail) >> ring_log2_size) == 0)
+    aw_start && !dump_take |-> ((issue_ptr - ring_tail) >> ring_log2_size) == 0)
   else $error("record issued more than the ring size ahead of the tail");
+
+  // SPECTRUM DUMP
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_start && !dump_take |-> !(dump_hold && dump_hold_seq == issue_ptr))
+  else $error("record issued before the last response of its dump");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dump_take |-> dump_burst_valid && aw_start)
+  else $error("dump burst claimed without being offered");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dump_start |-> !dump_streaming)
+  else $error("dump start while the previous grid is still streaming");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dump_overflow |=> !dump_streaming)
+  else $error("dump kept streaming after an overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dump_streaming |-> dump_hold)
+  else $error("dump streaming without holding its record");
+
+  c_dump_overflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) dump_overflow);
+
+  c_dump_hold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    dump_hold && !dump_streaming && dump_hold_seq == issue_ptr && issue_ptr != commit_ptr);
+
+  c_dump_interleave :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_start && !dump_take && dump_hold && dump_valid);
 
 endmodule
 
 bind fg_dma fg_dma_chk #(
-    .N    (N),
-    .M_MAX(M_MAX)
+  .N    (N),
+  .M_MAX(M_MAX)
 ) u_fg_dma_chk (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .awvalid       (axi.awvalid),
-    .awready       (axi.awready),
-    .awaddr        (axi.awaddr),
-    .awlen         (axi.awlen),
-    .awsize        (axi.awsize),
-    .awburst       (axi.awburst),
-    .awcache       (axi.awcache),
-    .awprot        (axi.awprot),
-    .wvalid        (axi.wvalid),
-    .wready        (axi.wready),
-    .wdata         (axi.wdata),
-    .wstrb         (axi.wstrb),
-    .wlast         (axi.wlast),
-    .bvalid        (axi.bvalid),
-    .bready        (axi.bready),
-    .alloc         (slot.alloc),
-    .free_count    (free_count_q),
-    .result_valid  (result.valid),
-    .cmpl_take     (cmpl_take),
-    .cmpl_seq      (cmpl_record.seq),
-    .complete      (complete_q),
-    .commit_now    (commit_now),
-    .commit_bypass (commit_bypass),
-    .alloc_ptr     (alloc_ptr_q),
-    .commit_ptr    (commit_ptr_q),
-    .issue_ptr     (issue_ptr_q),
-    .head_ptr      (head_ptr_q),
-    .aw_start      (aw_start),
-    .ring_tail     (cfg.ring_tail),
-    .ring_log2_size(cfg.ring_log2_size)
+  .clk_i           (clk_i),
+  .rst_ni          (rst_ni),
+  .awvalid         (axi.awvalid),
+  .awready         (axi.awready),
+  .awaddr          (axi.awaddr),
+  .awlen           (axi.awlen),
+  .awsize          (axi.awsize),
+  .awburst         (axi.awburst),
+  .awcache         (axi.awcache),
+  .awprot          (axi.awprot),
+  .wvalid          (axi.wvalid),
+  .wready          (axi.wready),
+  .wdata           (axi.wdata),
+  .wstrb           (axi.wstrb),
+  .wlast           (axi.wlast),
+  .bvalid          (axi.bvalid),
+  .bready          (axi.bready),
+  .alloc           (slot.alloc),
+  .free_count      (free_count_q),
+  .result_valid    (result.valid),
+  .cmpl_take       (cmpl_take),
+  .cmpl_seq        (cmpl_record.seq),
+  .complete        (complete_q),
+  .commit_now      (commit_now),
+  .commit_bypass   (commit_bypass),
+  .alloc_ptr       (alloc_ptr_q),
+  .commit_ptr      (commit_ptr_q),
+  .issue_ptr       (issue_ptr_q),
+  .head_ptr        (head_ptr_q),
+  .aw_start        (aw_start),
+  .aw_dump         (aw_dump_q),
+  .retire          (retire),
+  .ring_tail       (cfg.ring_tail),
+  .ring_log2_size  (cfg.ring_log2_size),
+  .dump_start      (dump.start),
+  .dump_valid      (dump.valid),
+  .dump_streaming  (dump_streaming),
+  .dump_overflow   (dump_overflow),
+  .dump_hold       (dump_hold),
+  .dump_hold_seq   (dump_hold_seq),
+  .dump_burst_valid(dump_burst_valid),
+  .dump_take       (dump_take)
 );

@@ -73,6 +73,7 @@ module fg_doa
   fg_cmpl_if cmpl_late ();
   fg_cmpl_if cmpl_overrun_a ();
   fg_cmpl_if cmpl_overrun_b ();
+  fg_dump_if dump ();
   fg_slot_if slot ();
   fg_push_if push ();
   fg_time_if time_port ();
@@ -225,6 +226,7 @@ module fg_doa
     .point (point),
     .pval  (pval),
     .result(cmpl_result),
+    .dump  (dump),
     .stat  (stat)
   );
 
@@ -240,6 +242,7 @@ module fg_doa
     .late          (cmpl_late),
     .overrun_a     (cmpl_overrun_a),
     .overrun_b     (cmpl_overrun_b),
+    .dump          (dump),
     .cfg           (cfg),
     .axi           (axi),
     .stat          (stat),

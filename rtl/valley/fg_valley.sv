@@ -13,6 +13,7 @@ module fg_valley
         fg_point_if.src    point,
         fg_pval_if.dst     pval,
         fg_cmpl_if.src     result,
+        fg_dump_if.src     dump,
         fg_stat_if.stage_b stat
 );
 
@@ -25,6 +26,7 @@ module fg_valley
   localparam int unsigned EL_W = ANGLE_W + WIN_W + 3;  // signed elevation arithmetic
   localparam int unsigned AZ_W = ANGLE_W + 2;  // signed azimuth arithmetic
   localparam int unsigned PRODUCTS = 3;
+  localparam int unsigned PRODUCT_W = ANGLE_W + WIN_W;  // step times a window count
   localparam int unsigned WINDOW_W = (M_MAX > 1) ? $clog2(M_MAX) : 1;
   localparam int unsigned WINDOWS = 1 << WINDOW_W;  // window index range, padded
   localparam int unsigned II_W = (SPEC_II > 1) ? $clog2(SPEC_II) : 1;
@@ -77,6 +79,7 @@ module fg_valley
   logic   [ TIME_W-1:0]            end_time_q;
   logic   [       31:0]            end_cycle_q;
   logic   [      N-1:0][EIG_W-1:0] eig_q;
+  logic                            dump_request_q;
   logic                            launch;
 
   assign launch = sub.start && (state_q == ST_IDLE);
@@ -97,45 +100,51 @@ module fg_valley
       end_time_q     <= sub.ctx.end_time;
       end_cycle_q    <= sub.ctx.end_cycle;
       eig_q          <= sub.eig;
+      dump_request_q <= sub.ctx.desc.dump;
     end
   end
 
   // SETUP
   // Window spans and the top of the elevation range come from a shift-add
   // multiply over SETUP_STEPS clocks.
-  logic [PRODUCTS-1:0][ EL_W-1:0] mul_sum_q;
-  logic [PRODUCTS-1:0][ EL_W-1:0] mul_part_q;
-  logic [PRODUCTS-1:0][WIN_W-1:0] mul_bits_q;
-  logic [    EL_W-1:0]            el_first_q;  // lowest row of the range
-  logic [    EL_W-1:0]            el_last_q;  // highest row of the range
-  logic [    EL_W-1:0]            fine_half_q;
-  logic [    EL_W-1:0]            fine_top_q;  // lowest row of a window ending on el_last
-  logic [    EL_W-1:0]            mid_half_q;
-  logic [    EL_W-1:0]            mid_top_q;
-  logic [ ANGLE_W-1:0]            coarse_az_q;  // first issued coarse column
-  logic [AZ_COUNT_W:0]            coarse_cols_q;
-  logic [    AZ_W-1:0]            az_back;
+  logic [PRODUCTS-1:0][PRODUCT_W-1:0] mul_sum_q;
+  logic [PRODUCTS-1:0][PRODUCT_W-1:0] mul_part_q;
+  logic [PRODUCTS-1:0][    WIN_W-1:0] mul_bits_q;
+  logic [    EL_W-1:0]                el_first_q;  // lowest row of the range
+  logic [    EL_W-1:0]                el_last_q;  // highest row of the range
+  logic [    EL_W-1:0]                fine_half_q;
+  logic [    EL_W-1:0]                fine_top_q;  // lowest row of a window ending on el_last
+  logic [    EL_W-1:0]                mid_half_q;
+  logic [    EL_W-1:0]                mid_top_q;
+  logic [ ANGLE_W-1:0]                coarse_az_q;  // first issued coarse column
+  logic [AZ_COUNT_W:0]                coarse_cols_q;
+  logic [    AZ_W-1:0]                az_back;
 
-  assign az_back = AZ_W'(sub.ctx.grid.az_start) - AZ_W'(sub.ctx.grid.az_step);
+  assign az_back = AZ_W'(grid_q.az_start) - AZ_W'(grid_q.az_step);
 
   always_ff @(posedge clk_i) begin
     if (launch) begin
       mul_sum_q     <= '0;
-      mul_part_q[0] <= EL_W'(sub.ctx.grid.el_step);
-      mul_part_q[1] <= EL_W'(sub.ctx.grid.fine_step);
-      mul_part_q[2] <= EL_W'(sub.ctx.grid.mid_step);
+      mul_part_q[0] <= PRODUCT_W'(sub.ctx.grid.el_step);
+      mul_part_q[1] <= PRODUCT_W'(sub.ctx.grid.fine_step);
+      mul_part_q[2] <= PRODUCT_W'(sub.ctx.grid.mid_step);
       mul_bits_q[0] <= WIN_W'(sub.ctx.grid.el_count - 1'b1);
       mul_bits_q[1] <= sub.ctx.grid.fine_size >> 1;
       mul_bits_q[2] <= sub.ctx.grid.mid_size >> 1;
       el_first_q    <= EL_W'(sub.ctx.grid.el_start);
       if (sub.ctx.grid.full_circle) begin
-        coarse_az_q   <= ANGLE_W'(az_back[AZ_W-1] ? az_back + CIRCLE : az_back);
         coarse_cols_q <= {1'b0, sub.ctx.grid.az_count} + (AZ_COUNT_W + 1)'(2);
       end else begin
-        coarse_az_q   <= sub.ctx.grid.az_start;
         coarse_cols_q <= {1'b0, sub.ctx.grid.az_count};
       end
     end else if (state_q == ST_SETUP) begin
+      // first coarse column, from the captured grid
+      if (grid_q.full_circle) begin
+        coarse_az_q <= ANGLE_W'(az_back[AZ_W-1] ? az_back + CIRCLE : az_back);
+      end else begin
+        coarse_az_q <= grid_q.az_start;
+      end
+
       for (int i = 0; i < PRODUCTS; i++) begin
         if (mul_bits_q[i][0]) begin
           mul_sum_q[i] <= mul_sum_q[i] + mul_part_q[i];
@@ -144,9 +153,9 @@ module fg_valley
         mul_bits_q[i] <= mul_bits_q[i] >> 1;
       end
       if (count_q == 2) begin
-        el_last_q   <= el_first_q + mul_sum_q[0];
-        fine_half_q <= mul_sum_q[1];
-        mid_half_q  <= mul_sum_q[2];
+        el_last_q   <= el_first_q + EL_W'(mul_sum_q[0]);
+        fine_half_q <= EL_W'(mul_sum_q[1]);
+        mid_half_q  <= EL_W'(mul_sum_q[2]);
       end
       if (count_q == 1) begin
         fine_top_q <= el_last_q - (fine_half_q << 1);
@@ -184,8 +193,8 @@ module fg_valley
   logic [    EL_W-1:0]              low_el_q;
   logic [ ANGLE_W-1:0]              wrap_az_q;
   logic [    EL_W-1:0]              clamp_el_q;
-  logic [    EL_W-1:0]              half;
-  logic [    EL_W-1:0]              top;
+  logic [    EL_W-1:0]              half_q;
+  logic [    EL_W-1:0]              top_q;
 
   // Window arrays are read through copies padded to the index range.
   logic [ WINDOWS-1:0]              coarse_valid_all;
@@ -206,8 +215,6 @@ module fg_valley
 
   assign plan_next        = 3'(PLAN_CLOCKS - count_q);
   assign plan_index       = (32'(plan_next) < M_MAX) ? WINDOW_W'(plan_next) : '0;
-  assign half             = (pass_q == PASS_MID) ? mid_half_q : fine_half_q;
-  assign top              = (pass_q == PASS_MID) ? mid_top_q : fine_top_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -215,6 +222,13 @@ module fg_valley
     end else begin
       plan_valid_q <= {plan_valid_q[1:0], (state_q == ST_PLAN) && (32'(plan_next) < M_MAX)};
     end
+  end
+
+  // The span of the pass is registered off the pass select, which is set a
+  // clock before the first window needs it.
+  always_ff @(posedge clk_i) begin
+    half_q <= (pass_q == PASS_MID) ? mid_half_q : fine_half_q;
+    top_q  <= (pass_q == PASS_MID) ? mid_top_q : fine_top_q;
   end
 
   always_ff @(posedge clk_i) begin
@@ -233,23 +247,23 @@ module fg_valley
     end
 
     // lower corner
-    low_az_q   <= AZ_W'(centre_az_q) - AZ_W'(half);
-    low_el_q   <= EL_W'(centre_el_q) - half;
+    low_az_q   <= AZ_W'(centre_az_q) - AZ_W'(half_q);
+    low_el_q   <= EL_W'(centre_el_q) - half_q;
 
     // azimuth wrap, elevation shift
     wrap_az_q  <= ANGLE_W'(low_az_q[AZ_W-1] ? low_az_q + CIRCLE : low_az_q);
-    clamp_el_q <= ($signed(low_el_q) < $signed(top)) ? low_el_q : top;
+    clamp_el_q <= ($signed(low_el_q) < $signed(top_q)) ? low_el_q : top_q;
 
     if (plan_valid_q[2]) begin
       plan_az_q[WINDOW_W'(plan_window_q[2])] <= wrap_az_q;
       if ($signed(clamp_el_q) < $signed(el_first_q)) begin
         plan_el_q[WINDOW_W'(plan_window_q[2])]     <= el_first_q;
         bottom_edge_q[WINDOW_W'(plan_window_q[2])] <= 1'b1;
-        top_edge_q[WINDOW_W'(plan_window_q[2])]    <= (top == el_first_q);
+        top_edge_q[WINDOW_W'(plan_window_q[2])]    <= (top_q == el_first_q);
       end else begin
         plan_el_q[WINDOW_W'(plan_window_q[2])]     <= clamp_el_q;
         bottom_edge_q[WINDOW_W'(plan_window_q[2])] <= (clamp_el_q == el_first_q);
-        top_edge_q[WINDOW_W'(plan_window_q[2])]    <= (clamp_el_q == top);
+        top_edge_q[WINDOW_W'(plan_window_q[2])]    <= (clamp_el_q == top_q);
       end
     end
   end
@@ -265,10 +279,10 @@ module fg_valley
   logic                  issued_q;  // last point of the pass is out
 
   logic                  issue;
-  logic [  AZ_COUNT_W:0] columns;
-  logic [EL_COUNT_W-1:0] rows;
-  logic [   ANGLE_W-1:0] az_step;
-  logic [   ANGLE_W-1:0] el_step;
+  logic [  AZ_COUNT_W:0] column_last_q;
+  logic [EL_COUNT_W-1:0] row_last_q;
+  logic [   ANGLE_W-1:0] az_step_q;
+  logic [   ANGLE_W-1:0] el_step_q;
   logic                  last_row;
   logic                  last_column;
   logic                  last_window;
@@ -277,34 +291,36 @@ module fg_valley
   logic [           2:0] window_next;
   logic                  pass_done;  // ISSUE lasts exactly SPEC_II clocks a point
 
-  always_comb begin
+  // The shape of the pass is registered off the pass select, which is set at
+  // least four clocks before the first point of the pass.
+  always_ff @(posedge clk_i) begin
     case (pass_q)
       PASS_COARSE: begin
-        columns = coarse_cols_q;
-        rows    = grid_q.el_count;
-        az_step = grid_q.az_step;
-        el_step = grid_q.el_step;
+        column_last_q <= coarse_cols_q - 1'b1;
+        row_last_q    <= grid_q.el_count - 1'b1;
+        az_step_q     <= grid_q.az_step;
+        el_step_q     <= grid_q.el_step;
       end
       PASS_MID: begin
-        columns = (AZ_COUNT_W + 1)'(grid_q.mid_size);
-        rows    = grid_q.mid_size;
-        az_step = grid_q.mid_step;
-        el_step = grid_q.mid_step;
+        column_last_q <= (AZ_COUNT_W + 1)'(grid_q.mid_size - 1'b1);
+        row_last_q    <= grid_q.mid_size - 1'b1;
+        az_step_q     <= grid_q.mid_step;
+        el_step_q     <= grid_q.mid_step;
       end
       default: begin
-        columns = (AZ_COUNT_W + 1)'(grid_q.fine_size);
-        rows    = grid_q.fine_size;
-        az_step = grid_q.fine_step;
-        el_step = grid_q.fine_step;
+        column_last_q <= (AZ_COUNT_W + 1)'(grid_q.fine_size - 1'b1);
+        row_last_q    <= grid_q.fine_size - 1'b1;
+        az_step_q     <= grid_q.fine_step;
+        el_step_q     <= grid_q.fine_step;
       end
     endcase
   end
 
   assign issue = (state_q == ST_ISSUE) && (phase_q == '0) && !issued_q;
-  assign last_row = (row_q == rows - 1'b1);
-  assign last_column = (column_q == columns - 1'b1);
+  assign last_row = (row_q == row_last_q);
+  assign last_column = (column_q == column_last_q);
   assign last_window = (pass_q == PASS_COARSE) || (32'(window_q) == M_MAX - 1);
-  assign az_sum = AZ_W'(az_q) + AZ_W'(az_step);
+  assign az_sum = AZ_W'(az_q) + AZ_W'(az_step_q);
   assign az_next = ANGLE_W'((az_sum >= CIRCLE) ? az_sum - CIRCLE : az_sum);
   assign window_next = window_q + 1'b1;
   assign pass_done   = (32'(phase_q) == SPEC_II - 1) &&
@@ -342,7 +358,7 @@ module fg_valley
     end else if (issue) begin
       if (!last_row) begin
         row_q <= row_q + 1'b1;
-        el_q  <= el_q + el_step;
+        el_q  <= el_q + el_step_q;
       end else if (!last_column) begin
         row_q    <= '0;
         column_q <= column_q + 1'b1;
@@ -363,14 +379,14 @@ module fg_valley
   tag_t point_tag;
 
   assign point_tag = '{
-          pass: pass_q,
-          window: window_q,
-          win_first: (row_q == '0) && (column_q == '0),
-          col_first: (row_q == '0),
-          pass_last: last_row && last_column && last_window,
-          spare: 1'b0,
-          row: row_q
-      };
+      pass: pass_q,
+      window: window_q,
+      win_first: (row_q == '0) && (column_q == '0),
+      col_first: (row_q == '0),
+      pass_last: last_row && last_column && last_window,
+      spare: 1'b0,
+      row: row_q
+    };
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -432,6 +448,54 @@ module fg_valley
     .fine_az_o        (fine_az),
     .fine_el_o        (fine_el)
   );
+
+  // SPECTRUM DUMP
+  // Coarse codes leave in grid order. A full circle drops its first issued
+  // column, which is the last grid column, and the repeated first column.
+  logic [AZ_COUNT_W:0] dump_column_q;  // issued column of the returned point
+  logic [AZ_COUNT_W:0] dump_column;
+  logic [AZ_COUNT_W:0] dump_index;  // grid column
+  logic                dump_point;
+
+  always_comb begin
+    dump_column = dump_column_q;
+    if (pval_tag.win_first) begin
+      dump_column = '0;
+    end else if (pval_tag.col_first) begin
+      dump_column = dump_column_q + 1'b1;
+    end
+  end
+
+  assign dump_index = dump_column - (AZ_COUNT_W + 1)'(grid_q.full_circle);
+  assign dump_point = pval.valid && (state_q != ST_IDLE) && (pval_tag.pass == PASS_COARSE);
+
+  always_ff @(posedge clk_i) begin
+    if (dump_point) begin
+      dump_column_q <= dump_column;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dump.start <= 1'b0;
+      dump.valid <= 1'b0;
+    end else begin
+      dump.start <= launch;
+      dump.valid <= dump_point && dump_request_q && (dump_index < {1'b0, grid_q.az_count});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dump_point) begin
+      dump.code <= pval.pcode;
+      dump.last <= (dump_index == {1'b0, grid_q.az_count - 1'b1}) &&
+                   (pval_tag.row == grid_q.el_count - 1'b1);
+    end
+  end
+
+  assign dump.request  = dump_request_q;
+  assign dump.seq      = seq_q;
+  assign dump.dwell_id = dwell_id_q;
 
   // SEQUENCER
   always_ff @(posedge clk_i) begin

@@ -20,7 +20,11 @@ module fg_valley_chk
   input logic                        pval_valid,
   input logic                        result_valid,
   input cmpl_kind_e                  result_kind,
-  input logic       [     DIM_W-1:0] result_sources
+  input logic       [     DIM_W-1:0] result_sources,
+  input logic                        dump_start,
+  input logic                        dump_request,
+  input logic                        dump_valid,
+  input logic                        dump_last
 );
 
   localparam int unsigned SETUP = 10;  // start clock and setup
@@ -137,6 +141,22 @@ module fg_valley_chk
   assert property (@(posedge clk_i) disable iff (off)
     busy && elapsed_q == expected_q |-> result_valid);
 
+  // SPECTRUM DUMP
+  a_dump_start :
+  assert property (@(posedge clk_i) disable iff (off) start && !busy |=> dump_start);
+
+  a_dump_start_busy :
+  assert property (@(posedge clk_i) disable iff (off) dump_start |-> busy && $past(start));
+
+  a_dump_busy :
+  assert property (@(posedge clk_i) disable iff (off) dump_valid |-> busy && dump_request);
+
+  a_dump_last :
+  assert property (@(posedge clk_i) disable iff (off) dump_valid && dump_last |=> !dump_valid);
+
+  c_dump :
+  cover property (@(posedge clk_i) disable iff (off) dump_valid && dump_last);
+
   c_sources :
   cover property (@(posedge clk_i) disable iff (off) result_valid && result_sources != '0);
 
@@ -167,5 +187,9 @@ bind fg_valley fg_valley_chk #(
   .pval_valid    (pval.valid),
   .result_valid  (result.valid),
   .result_kind   (result.kind),
-  .result_sources(result.record.sources)
+  .result_sources(result.record.sources),
+  .dump_start    (dump.start),
+  .dump_request  (dump.request),
+  .dump_valid    (dump.valid),
+  .dump_last     (dump.last)
 );

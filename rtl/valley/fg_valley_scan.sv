@@ -50,6 +50,7 @@ module fg_valley_scan
   localparam int unsigned NEIGHBOURS = 8;
   localparam int unsigned WINDOW_W = (M_MAX > 1) ? $clog2(M_MAX) : 1;
   localparam int unsigned WINDOWS = 1 << WINDOW_W;  // window index range, padded
+  localparam logic [ANGLE_W-1:0] ZENITH = ANGLE_W'(9000);
 
   // Column triple of one row: the two buffered columns and the new point.
   typedef struct packed {
@@ -63,6 +64,7 @@ module fg_valley_scan
     logic                  centre_ok;  // middle point may be a valley
     logic                  left_ok;
     logic                  right_ok;
+    logic                  zenith;     // fine row at 9000, tested against the row below only
     logic                  seam_low;   // left neighbours lie across the seam
     logic                  seam_high;  // right neighbours lie across the seam
     logic [ANGLE_W-1:0]    az;         // middle column
@@ -218,19 +220,24 @@ module fg_valley_scan
   logic                  triple_valid_q;
   logic                  centre_ok;
   logic                  fine_ok;
+  logic                  zenith;
   logic    [  WIN_W-1:0] fine_last;
+  logic    [  POS_W-1:0] fine_centre;  // position of the point right of the centre column
 
   logic    [WINDOWS-1:0] bottom_edge;
   logic    [WINDOWS-1:0] top_edge;
 
   assign fine_last   = fine_size_i - 1'b1;
+  assign fine_centre = POS_W'(fine_size_i >> 1) + 1'b1;
+  assign zenith      = event_fine_q && (event_el_q == ZENITH);
   assign bottom_edge = WINDOWS'(bottom_edge_i);
   assign top_edge    = WINDOWS'(top_edge_i);
 
   always_comb begin
     fine_ok = (position >= 2) && (position <= POS_W'(fine_last)) &&
               (event_row_q != '0 || bottom_edge[WINDOW_W'(event_window_q)]) &&
-              (event_row_q != EL_COUNT_W'(fine_last) || top_edge[WINDOW_W'(event_window_q)]);
+              (event_row_q != EL_COUNT_W'(fine_last) || top_edge[WINDOW_W'(event_window_q)]) &&
+              (!zenith || position == fine_centre);
     if (event_final_q) begin
       centre_ok = 1'b0;
     end else if (event_coarse_q) begin
@@ -262,6 +269,7 @@ module fg_valley_scan
       triple_q.centre_ok <= centre_ok;
       triple_q.left_ok   <= (position >= 2);
       triple_q.right_ok  <= !event_virtual_q;
+      triple_q.zenith    <= zenith;
       triple_q.seam_low  <= event_coarse_q && full_circle_i && (index_mid == '0);
       triple_q.seam_high <= event_coarse_q && full_circle_i && (index_mid == last_index);
       triple_q.az        <= az_mid;
@@ -288,9 +296,14 @@ module fg_valley_scan
   logic    [NEIGHBOURS-1:0]              hood_strict_q;  // neighbour has the smaller key
   logic                                  row_low;
   logic                                  row_high;
+  logic                                  row_side;
 
+  // Every azimuth of the zenith row is one direction, so a zenith centre is
+  // compared with the row below only, and only the window's centre column
+  // may be a valley there.
   assign row_low  = (newer_q.row != '0);
-  assign row_high = (triple_q.row != '0);
+  assign row_high = (triple_q.row != '0) && !newer_q.zenith;
+  assign row_side = !newer_q.zenith;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
@@ -326,8 +339,8 @@ module fg_valley_scan
         row_high && newer_q.right_ok,
         row_high,
         row_high && newer_q.left_ok,
-        newer_q.right_ok,
-        newer_q.left_ok,
+        row_side && newer_q.right_ok,
+        row_side && newer_q.left_ok,
         row_low && newer_q.right_ok,
         row_low,
         row_low && newer_q.left_ok

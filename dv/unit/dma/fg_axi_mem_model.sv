@@ -24,7 +24,8 @@ module fg_axi_mem_model
   input  int                    aw_ready_pct,
   input  int                    w_ready_pct,
   input  int                    b_delay_max,
-  input  int                    error_pct
+  input  int                    error_pct,
+  input  logic                  stall          // no address or data accepted
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -75,7 +76,7 @@ module fg_axi_mem_model
         end
         bursts.push_back(burst);
       end
-      awready <= ($urandom_range(0, 99) < aw_ready_pct);
+      awready <= !stall && ($urandom_range(0, 99) < aw_ready_pct);
 
       // Data channel
       if (wvalid && wready) begin
@@ -100,7 +101,7 @@ module fg_axi_mem_model
           end
         end
       end
-      wready <= ($urandom_range(0, 99) < w_ready_pct);
+      wready <= !stall && ($urandom_range(0, 99) < w_ready_pct);
 
       // Response channel
       if (bvalid && bready) begin

@@ -4,7 +4,9 @@
 ../../../rtl/if/fg_cfg_if.sv
 ../../../rtl/if/fg_stat_if.sv
 ../../../rtl/if/fg_axi_wr_if.sv
+../../../rtl/if/fg_dump_if.sv
 ../../../rtl/common/fg_ram_1r1w.sv
+../../../rtl/dma/fg_dma_dump.sv
 ../../../rtl/dma/fg_dma.sv
 ../../../rtl/dma/fg_dma_chk.sv
 fg_axi_mem_model.sv

@@ -7,8 +7,8 @@
 module tb_fg_dma
   import fg_pkg::*;
 #(
-  parameter int unsigned N     = 16,
-  parameter int unsigned M_MAX = 6
+    parameter int unsigned N     = 16,
+    parameter int unsigned M_MAX = 6
 );
 
   localparam int unsigned BEATS = record_beats(N, M_MAX);
@@ -37,6 +37,20 @@ module tb_fg_dma
   int ring_toggle;
   int reset_mid;
   int failures;
+  // spectrum dump
+  int dump_pct;  // result dwells that request a dump, 0 leaves the dump port idle
+  int dump_codes_min;
+  int dump_codes_max;
+  int dump_ii;  // clocks per code
+  int dump_gap_max;  // clocks from a result to the next dump start
+  int dump_strict;  // a dump starts only after the previous one has ended
+  int stall_clocks;  // bus stalled from every dump start that finds its slot free
+  int min_skipped;  // directed tests name the outcomes they must reach
+  int min_overflow;
+  int min_complete;
+  int min_held;
+  int min_interleaved;
+  int min_dump_errors;
 
   initial begin
     records = 300;
@@ -53,6 +67,19 @@ module tb_fg_dma
     ring_toggle = 0;
     reset_mid = 0;
     failures = 0;
+    dump_pct = 0;
+    dump_codes_min = 1;
+    dump_codes_max = 300;
+    dump_ii = 1;
+    dump_gap_max = 200;
+    dump_strict = 1;
+    stall_clocks = 0;
+    min_skipped = 0;
+    min_overflow = 0;
+    min_complete = 0;
+    min_held = 0;
+    min_interleaved = 0;
+    min_dump_errors = 0;
     void'($value$plusargs("records=%d", records));
     void'($value$plusargs("ring_log2=%d", ring_log2));
     void'($value$plusargs("tail_delay_max=%d", tail_delay_max));
@@ -66,6 +93,19 @@ module tb_fg_dma
     void'($value$plusargs("error_pct=%d", error_pct));
     void'($value$plusargs("ring_toggle=%d", ring_toggle));
     void'($value$plusargs("reset_mid=%d", reset_mid));
+    void'($value$plusargs("dump_pct=%d", dump_pct));
+    void'($value$plusargs("dump_codes_min=%d", dump_codes_min));
+    void'($value$plusargs("dump_codes_max=%d", dump_codes_max));
+    void'($value$plusargs("dump_ii=%d", dump_ii));
+    void'($value$plusargs("dump_gap_max=%d", dump_gap_max));
+    void'($value$plusargs("dump_strict=%d", dump_strict));
+    void'($value$plusargs("stall_clocks=%d", stall_clocks));
+    void'($value$plusargs("min_skipped=%d", min_skipped));
+    void'($value$plusargs("min_overflow=%d", min_overflow));
+    void'($value$plusargs("min_complete=%d", min_complete));
+    void'($value$plusargs("min_held=%d", min_held));
+    void'($value$plusargs("min_interleaved=%d", min_interleaved));
+    void'($value$plusargs("min_dump_errors=%d", min_dump_errors));
   end
 
   // CLOCK AND RESET
@@ -83,11 +123,13 @@ module tb_fg_dma
   end
 
   // INTERFACES AND DUT
+  logic stall;  // memory accepts no address or data
   fg_slot_if slot ();
   fg_cmpl_if result ();
   fg_cmpl_if late ();
   fg_cmpl_if overrun_a ();
   fg_cmpl_if overrun_b ();
+  fg_dump_if dump ();
   fg_cfg_if cfg ();
   fg_axi_wr_if axi ();
   fg_stat_if stat ();
@@ -106,6 +148,7 @@ module tb_fg_dma
       .late          (late),
       .overrun_a     (overrun_a),
       .overrun_b     (overrun_b),
+      .dump          (dump),
       .cfg           (cfg),
       .axi           (axi),
       .stat          (stat),
@@ -131,21 +174,24 @@ module tb_fg_dma
       .aw_ready_pct(aw_ready_pct),
       .w_ready_pct (w_ready_pct),
       .b_delay_max (b_delay_max),
-      .error_pct   (error_pct)
+      .error_pct   (error_pct),
+      .stall       (stall)
   );
 
   // CONFIGURATION
   logic [AXI_ADDR_W-1:0] ring_base;
   logic ring_enable;
   logic [SEQ_W-1:0] tail;
+  localparam logic [AXI_ADDR_W-1:0] DUMP_BASE = 40'h40_0000_3000;
+  localparam logic [31:0] DUMP_STRIDE = 32'h0030_3000;  // 771 pages, so the index product carries
 
   assign cfg.cycle = cycle;
   assign cfg.ring_enable = ring_enable;
   assign cfg.ring_base = ring_base;
   assign cfg.ring_log2_size = 5'(ring_log2);
   assign cfg.ring_tail = tail;
-  assign cfg.dump_base = '0;
-  assign cfg.dump_stride = '0;
+  assign cfg.dump_base = DUMP_BASE;
+  assign cfg.dump_stride = DUMP_STRIDE;
   assign cfg.next_set = '0;
   assign cfg.active_set = '0;
   assign cfg.apply = 1'b0;
@@ -231,6 +277,41 @@ module tb_fg_dma
   logic [ID_W-1:0] expected_bus_id;
   bit ring_busy[int];  // ring index written and not yet freed
   int freed_count;
+  logic [31:0] commit_cycle_q[MAX_RECORDS];
+
+  // Dump state of each dwell
+  bit dump_started_q[MAX_RECORDS];
+  bit dump_request_q[MAX_RECORDS];
+  bit dump_free_q[MAX_RECORDS];  // ring enabled and slot free at the start
+  bit dump_streamed_q[MAX_RECORDS];  // last code sent, the result may complete
+  int dump_codes_q[MAX_RECORDS];
+  int dump_total_q[MAX_RECORDS];  // beats of the whole grid
+  int dump_aw_q[MAX_RECORDS];  // bursts issued
+  int dump_beats_q[MAX_RECORDS];  // beats claimed by those bursts
+  int dump_b_q[MAX_RECORDS];  // responses
+  logic [31:0] dump_last_b_q[MAX_RECORDS];
+  bit record_issued_q[MAX_RECORDS];
+  int dump_index_seq[int];  // dump slot index to the dwell that may write it
+
+  // Outcome counts
+  int dumps_requested;
+  int dumps_skipped;
+  int dumps_busy;
+  int dumps_overflow;
+  int dumps_complete;
+  int dumps_held;
+  int dumps_interleaved;
+  int dump_errors;
+
+  // Bursts in address order, for the response check
+  typedef struct {
+    bit                    dump;
+    int                    seq;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [ID_W-1:0]       dwell_id;
+  } burst_t;
+  burst_t bursts_q[$];
+  int dump_live;  // latest dump that found its slot free
 
   task automatic fail(input string message);
     $display("ERROR %0d: %s", cycle, message);
@@ -240,6 +321,44 @@ module tb_fg_dma
   function automatic int ring_index(input int seq);
     return seq & ((1 << ring_log2) - 1);
   endfunction
+
+  // DUMP IMAGE
+  function automatic logic [PCODE_W-1:0] dump_code(input int seq, input int index);
+    logic [31:0] h;
+    h = 32'(seq) * 32'h9E37_79B1 + 32'(index) * 32'h85EB_CA77 + 32'h1234_5678;
+    h = h ^ (h >> 15);
+    h = h * 32'h2C1B_3C6D;
+    h = h ^ (h >> 12);
+    return h;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] dump_beat(input int seq, input int beat);
+    logic [AXI_DATA_W-1:0] data;
+    data = '0;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (4 * beat + lane < dump_codes_q[seq]) begin
+        data[32*lane+:32] = dump_code(seq, 4 * beat + lane);
+      end
+    end
+    return data;
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] dump_slot_addr(input int seq);
+    return DUMP_BASE + AXI_ADDR_W'(ring_index(seq)) * AXI_ADDR_W'(DUMP_STRIDE);
+  endfunction
+
+  function automatic bit in_dump_area(input logic [AXI_ADDR_W-1:0] addr);
+    return addr >= DUMP_BASE
+        && addr < DUMP_BASE + (AXI_ADDR_W'(1) << ring_log2) * AXI_ADDR_W'(DUMP_STRIDE);
+  endfunction
+
+  // A sequence number indexes arrays of MAX_RECORDS entries, so its upper
+  // bits are unused here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit dump_cut(input int seq);
+    return dump_started_q[seq] && dump_request_q[seq] && dump_beats_q[seq] < dump_total_q[seq];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // DWELL MODEL: SLOT RESERVATION
   logic alloc;
@@ -255,8 +374,18 @@ module tb_fg_dma
         if (slot.next_seq != SEQ_W'(alloc_count)) begin
           fail($sformatf("next_seq %0d, expected %0d", slot.next_seq, alloc_count));
         end
-        records_q[alloc_count]   = random_record(SEQ_W'(alloc_count));
-        completed_q[alloc_count] = 1'b0;
+        records_q[alloc_count]       = random_record(SEQ_W'(alloc_count));
+        completed_q[alloc_count]     = 1'b0;
+        dump_started_q[alloc_count]  = 1'b0;
+        dump_request_q[alloc_count]  = 1'b0;
+        dump_free_q[alloc_count]     = 1'b0;
+        dump_streamed_q[alloc_count] = 1'b0;
+        dump_codes_q[alloc_count]    = 0;
+        dump_total_q[alloc_count]    = 0;
+        dump_aw_q[alloc_count]       = 0;
+        dump_beats_q[alloc_count]    = 0;
+        dump_b_q[alloc_count]        = 0;
+        record_issued_q[alloc_count] = 1'b0;
         if ($urandom_range(0, 99) < result_pct) begin
           kinds_q[alloc_count] = KIND_RESULT;
         end else begin
@@ -345,6 +474,7 @@ module tb_fg_dma
       // New completions
       result_valid <= 1'b0;
       if (oldest_open < alloc_count && kinds_q[oldest_open] == KIND_RESULT
+          && (dump_pct == 0 || dump_streamed_q[oldest_open])
           && commit_count == oldest_open && !result_valid
           && ($urandom_range(
               0, 99
@@ -427,14 +557,17 @@ module tb_fg_dma
             pending_latency  = 1;
           end
         end
+        commit_cycle_q[seq] = cycle;
         commit_count++;
       end
     end
   end
 
   // RING MONITOR
-  // Every address phase must hit the ring index of the next record, inside
-  // the window software has freed, and never an index still unread.
+  // Every record address phase must hit the ring index of the next record,
+  // inside the window software has freed, and never an index still unread.
+  // Dump bursts must fill their slot from the start in order, and a record
+  // is issued only after the last response of its own dump.
   always @(posedge clk) begin
     if (!rst_n) begin
       issue_count = 0;
@@ -444,6 +577,9 @@ module tb_fg_dma
       expect_bus_error = 1'b0;
       freed_count = 0;
       ring_busy.delete();
+      dump_index_seq.delete();
+      bursts_q.delete();
+      dump_live = -1;
     end else begin
       if (expect_bus_error) begin
         if (!stat.bus_error || stat.bus_resp != expected_bus_resp
@@ -466,36 +602,127 @@ module tb_fg_dma
         freed_count++;
       end
 
+      // A dump start, judged with the tail and enable the unit sees
+      if (dump.start) begin
+        int seq;
+        seq = int'(dump.seq);
+        dump_free_q[seq] = ring_enable && (dump.seq - tail) < (SEQ_W'(1) << ring_log2);
+        if (dump.request && dump_free_q[seq]) begin
+          dump_index_seq[ring_index(seq)] = seq;
+          dump_live = seq;
+        end
+      end
+
+      if (axi.awvalid && !in_dump_area(axi.awaddr) && issue_count < alloc_count) begin
+        int seq;
+        seq = issue_count;
+        if (dump_started_q[seq] && !dump_streamed_q[seq]) begin
+          fail($sformatf("record %0d offered while its dump streams", seq));
+        end else if (dump_b_q[seq] != dump_aw_q[seq]) begin
+          fail($sformatf("record %0d offered before the last response of its dump", seq));
+        end
+      end
+
       if (axi.awvalid && axi.awready) begin
-        int index;
-        logic [AXI_ADDR_W-1:0] expected_addr;
-        index = ring_index(issue_count);
-        expected_addr = ring_base + AXI_ADDR_W'(index) * RECORD_BYTES;
-        if (axi.awaddr != expected_addr) begin
-          fail($sformatf("record %0d at %h, expected %h", issue_count, axi.awaddr, expected_addr));
+        burst_t burst;
+        burst.addr = axi.awaddr;
+        if (in_dump_area(axi.awaddr)) begin
+          int index;
+          int seq;
+          logic [AXI_ADDR_W-1:0] expected_addr;
+          index = int'((axi.awaddr - DUMP_BASE) / AXI_ADDR_W'(DUMP_STRIDE));
+          if (!dump_index_seq.exists(index)) begin
+            fail($sformatf("dump burst at %h for no started dump", axi.awaddr));
+            seq = 0;
+          end else begin
+            seq = dump_index_seq[index];
+          end
+          expected_addr = dump_slot_addr(seq) + AXI_ADDR_W'(dump_beats_q[seq] * 16);
+          if (axi.awaddr != expected_addr) begin
+            fail($sformatf("dump %0d burst at %h, expected %h", seq, axi.awaddr, expected_addr));
+          end
+          if (dump_beats_q[seq] % 16 != 0 || int'(axi.awlen) > 15) begin
+            fail(
+                $sformatf(
+                "dump %0d burst of %0d beats after %0d beats", seq, axi.awlen + 1, dump_beats_q[seq]
+                ));
+          end
+          if (dump_beats_q[seq] + int'(axi.awlen) + 1 > dump_total_q[seq]) begin
+            fail($sformatf("dump %0d writes beyond its grid", seq));
+          end
+          if (record_issued_q[seq]) begin
+            fail($sformatf("dump %0d burst after its record", seq));
+          end
+          dump_aw_q[seq]++;
+          dump_beats_q[seq] += int'(axi.awlen) + 1;
+          burst.dump     = 1'b1;
+          burst.seq      = seq;
+          burst.dwell_id = records_q[seq].dwell_id;
+        end else begin
+          int index;
+          logic [AXI_ADDR_W-1:0] expected_addr;
+          index = ring_index(issue_count);
+          expected_addr = ring_base + AXI_ADDR_W'(index) * RECORD_BYTES;
+          if (axi.awaddr != expected_addr) begin
+            fail($sformatf("record %0d at %h, expected %h", issue_count, axi.awaddr, expected_addr
+                 ));
+          end
+          if (axi.awlen != 8'(BEATS - 1)) begin
+            fail($sformatf("record %0d burst of %0d beats", issue_count, axi.awlen + 1));
+          end
+          if (issue_count >= commit_count) begin
+            fail("record issued before it committed");
+          end
+          if (SEQ_W'(issue_count) - tail >= (SEQ_W'(1) << ring_log2)) begin
+            fail($sformatf("record %0d issued with tail %0d", issue_count, tail));
+          end
+          if (ring_busy.exists(index)) begin
+            fail($sformatf("ring index %0d written twice before it was freed", index));
+          end
+          if (dump_aw_q[issue_count] != 0 && commit_cycle_q[issue_count]
+              < dump_last_b_q[issue_count]) begin
+            dumps_held++;
+          end
+          if (dump_live >= 0 && dump_live != issue_count && dump_aw_q[dump_live] != 0
+              && !record_issued_q[dump_live]) begin
+            dumps_interleaved++;
+          end
+          ring_busy[index]             = 1'b1;
+          record_issued_q[issue_count] = 1'b1;
+          burst.dump                   = 1'b0;
+          burst.seq                    = issue_count;
+          burst.dwell_id               = records_q[issue_count].dwell_id;
+          issue_count++;
         end
-        if (issue_count >= commit_count) begin
-          fail("record issued before it committed");
-        end
-        if (SEQ_W'(issue_count) - tail >= (SEQ_W'(1) << ring_log2)) begin
-          fail($sformatf("record %0d issued with tail %0d", issue_count, tail));
-        end
-        if (ring_busy.exists(index)) begin
-          fail($sformatf("ring index %0d written twice before it was freed", index));
-        end
-        ring_busy[index] = 1'b1;
-        issue_count++;
+        bursts_q.push_back(burst);
       end
 
       if (axi.bvalid && axi.bready) begin
-        if (axi.bresp[1]) begin
-          expect_bus_error  = 1'b1;
-          expected_bus_resp = axi.bresp;
-          expected_bus_addr = ring_base + AXI_ADDR_W'(ring_index(retire_count)) * RECORD_BYTES;
-          expected_bus_id   = records_q[retire_count].dwell_id;
-          bus_errors_expected++;
+        burst_t burst;
+        if (bursts_q.size() == 0) begin
+          fail("write response with no burst");
+        end else begin
+          burst = bursts_q.pop_front();
+          if (axi.bresp[1]) begin
+            expect_bus_error  = 1'b1;
+            expected_bus_resp = axi.bresp;
+            expected_bus_addr = burst.addr;
+            expected_bus_id   = burst.dwell_id;
+            bus_errors_expected++;
+            if (burst.dump) begin
+              dump_errors++;
+            end
+          end
+          if (burst.dump) begin
+            dump_b_q[burst.seq]++;
+            dump_last_b_q[burst.seq] = cycle;
+          end else begin
+            if (burst.seq != retire_count) begin
+              fail("record responses out of order");
+            end
+            retire_count++;
+          end
         end
-        retire_count++;
       end
     end
   end
@@ -530,6 +757,171 @@ module tb_fg_dma
     end
   end
 
+  // DUMP CHECK
+  // A dump that found its slot free holds a prefix of whole beats in grid
+  // order, all of them unless it was cut. A skipped dump writes nothing.
+  task automatic check_dump(input int seq);
+    if (!dump_started_q[seq] || !dump_request_q[seq]) begin
+      if (dump_aw_q[seq] != 0) begin
+        fail($sformatf("dwell %0d wrote a dump it did not request", seq));
+      end
+      return;
+    end
+    dumps_requested++;
+    if (!dump_free_q[seq]) begin
+      dumps_skipped++;
+      if (dump_aw_q[seq] != 0) begin
+        fail($sformatf("dump %0d written although its ring slot was not free", seq));
+      end
+      return;
+    end
+    if (dump_cut(seq) && dump_beats_q[seq] == 0) begin
+      // the previous dump had not ended
+      dumps_busy++;
+      if (dump_strict != 0) begin
+        fail($sformatf("dump %0d skipped after the previous one had ended", seq));
+      end
+    end else if (dump_cut(seq)) begin
+      dumps_overflow++;
+      if (dump_strict != 0 && stall_clocks == 0) begin
+        fail($sformatf("dump %0d cut with a free slot and a moving bus", seq));
+      end
+    end else begin
+      dumps_complete++;
+      if (stall_clocks != 0 && dump_codes_q[seq] > 4 * (64 + 1)) begin
+        fail($sformatf("dump %0d of %0d codes not cut under a stalled bus", seq, dump_codes_q[seq]
+             ));
+      end
+    end
+    for (int beat = 0; beat < dump_beats_q[seq]; beat++) begin
+      longint key;
+      logic [AXI_DATA_W-1:0] seen;
+      key  = longint'({24'd0, dump_slot_addr(seq) >> 4}) + longint'(beat);
+      seen = u_mem.mem.exists(key) ? u_mem.mem[key] : 'x;
+      if (seen !== dump_beat(seq, beat)) begin
+        fail($sformatf("dump %0d beat %0d is %h, expected %h", seq, beat, seen, dump_beat(seq, beat)
+             ));
+        break;
+      end
+    end
+  endtask
+
+  // DUMP SOURCE
+  // Plays the search stage: one dump start per result dwell in sequence
+  // order, each after the previous result has completed, then the coarse
+  // codes, and only then may the result complete.
+  logic dump_start_d;
+  logic dump_request_d;
+  logic [SEQ_W-1:0] dump_seq_d;
+  logic [ID_W-1:0] dump_id_d;
+  logic dump_valid_d;
+  logic [PCODE_W-1:0] dump_code_d;
+  logic dump_last_d;
+  int dump_next;  // lowest sequence number not yet considered
+  int dump_prev;  // last dwell given a start
+  int dump_streaming;  // dwell whose codes are sent, or -1
+  int dump_sent;
+  int dump_delay;
+  int dump_wait;
+  int stall_left;
+
+  assign dump.start = dump_start_d;
+  assign dump.request = dump_request_d;
+  assign dump.seq = dump_seq_d;
+  assign dump.dwell_id = dump_id_d;
+  assign dump.valid = dump_valid_d;
+  assign dump.code = dump_code_d;
+  assign dump.last = dump_last_d;
+
+  function automatic bit previous_done();
+    if (dump_prev < 0 || !dump_request_q[dump_prev] || !dump_free_q[dump_prev]) begin
+      return 1'b1;
+    end
+    return record_issued_q[dump_prev] || (dump_beats_q[dump_prev] == dump_total_q[dump_prev]
+        && dump_b_q[dump_prev] == dump_aw_q[dump_prev]);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dump_start_d   <= 1'b0;
+      dump_valid_d   <= 1'b0;
+      dump_last_d    <= 1'b0;
+      dump_request_d <= 1'b0;
+      stall          <= 1'b0;
+      dump_next = 0;
+      dump_prev = -1;
+      dump_streaming = -1;
+      dump_wait = 0;
+      stall_left = 0;
+    end else begin
+      dump_start_d <= 1'b0;
+      dump_valid_d <= 1'b0;
+      dump_last_d  <= 1'b0;
+
+      // The stall begins with the start pulse that finds the slot free.
+      if (dump.start && dump.request && ring_enable
+          && (dump.seq - tail) < (SEQ_W'(1) << ring_log2) && stall_clocks > 0) begin
+        stall_left = stall_clocks;
+      end
+      if (stall_left > 0) begin
+        stall_left--;
+      end
+      stall <= (stall_left > 0);
+
+      if (dump_streaming >= 0) begin
+        if (dump_delay > 0) begin
+          dump_delay--;
+        end else begin
+          dump_valid_d <= 1'b1;
+          dump_code_d  <= dump_code(dump_streaming, dump_sent);
+          dump_last_d  <= (dump_sent == dump_codes_q[dump_streaming] - 1);
+          dump_sent++;
+          dump_delay = dump_ii - 1;
+          if (dump_sent == dump_codes_q[dump_streaming]) begin
+            dump_streamed_q[dump_streaming] = 1'b1;
+            dump_streaming = -1;
+          end
+        end
+      end else if (dump_pct > 0 && running) begin
+        while (dump_next < alloc_count && kinds_q[dump_next] != KIND_RESULT) begin
+          dump_next++;
+        end
+        // The unit ends a dump a few clocks after its last response.
+        if (dump_strict != 0 && !previous_done() && dump_wait < 4) begin
+          dump_wait = 4;
+        end
+        if (dump_next < alloc_count && (dump_prev < 0 || completed_q[dump_prev])
+            && (dump_strict == 0 || previous_done())) begin
+          if (dump_wait > 0) begin
+            dump_wait--;
+          end else begin
+            int seq;
+            seq = dump_next;
+            dump_started_q[seq] = 1'b1;
+            dump_request_q[seq] = ($urandom_range(0, 99) < dump_pct);
+            dump_codes_q[seq] = $urandom_range(dump_codes_min, dump_codes_max);
+            dump_total_q[seq] = (dump_codes_q[seq] + 3) / 4;
+            records_q[seq].flags[FLAG_DUMP_CUT] = 1'b0;
+            dump_start_d   <= 1'b1;
+            dump_request_d <= dump_request_q[seq];
+            dump_seq_d     <= SEQ_W'(seq);
+            dump_id_d      <= records_q[seq].dwell_id;
+            if (dump_request_q[seq]) begin
+              dump_streaming = seq;
+              dump_sent = 0;
+              dump_delay = $urandom_range(1, 70);
+            end else begin
+              dump_streamed_q[seq] = 1'b1;
+            end
+            dump_prev = seq;
+            dump_next++;
+            dump_wait = $urandom_range(0, dump_gap_max);
+          end
+        end
+      end
+    end
+  end
+
   // SOFTWARE MODEL
   // Reads each retired record from memory, checks it and frees it after a
   // random delay, or in batches once tail_hold records wait.
@@ -549,8 +941,14 @@ module tb_fg_dma
         image_t expected;
         image_t seen;
         int index;
-        index = ring_index(checked_count);
-        expected = expected_image(records_q[checked_count]);
+        record_t record;
+        index  = ring_index(checked_count);
+        record = records_q[checked_count];
+        if (dump_cut(checked_count)) begin
+          record.flags[FLAG_DUMP_CUT] = 1'b1;
+        end
+        expected = expected_image(record);
+        check_dump(checked_count);
         for (int beat = 0; beat < int'(BEATS); beat++) begin
           longint key;
           key = longint'({24'd0, (ring_base + AXI_ADDR_W'(index) * RECORD_BYTES) >> 4})
@@ -633,6 +1031,16 @@ module tb_fg_dma
     $display("dwells %0d, results with latency %0d, overruns %0d, bus errors %0d", records,
              latency_checks, overrun_events, bus_errors_seen);
     $display("first data beat at least %0d clocks after its address handshake", data_lead_min);
+    $display("dumps requested %0d: complete %0d, cut %0d, %s %0d, %s %0d", dumps_requested,
+             dumps_complete, dumps_overflow, "skipped for the ring", dumps_skipped,
+             "skipped behind the previous dump", dumps_busy);
+    $display("records held for their dump %0d, %s %0d, %s %0d", dumps_held,
+             "records between dump bursts", dumps_interleaved, "dump error responses", dump_errors);
+    if (dumps_skipped < min_skipped || dumps_overflow < min_overflow
+        || dumps_complete < min_complete || dumps_held < min_held
+        || dumps_interleaved < min_interleaved || dump_errors < min_dump_errors) begin
+      fail("a dump outcome this test must reach was not reached");
+    end
   endtask
 
   initial begin

@@ -3,6 +3,7 @@
 ../../../rtl/if/fg_point_if.sv
 ../../../rtl/if/fg_pval_if.sv
 ../../../rtl/if/fg_cmpl_if.sv
+../../../rtl/if/fg_dump_if.sv
 ../../../rtl/if/fg_stat_if.sv
 ../../../rtl/valley/fg_valley_list.sv
 ../../../rtl/valley/fg_valley_scan.sv

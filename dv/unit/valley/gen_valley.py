@@ -34,7 +34,7 @@ def spec(emitters=(), base=vm.PCODE_MAX, mask=0, seed=0):
 
 class Dwell:
     def __init__(self, build, grid, spectrum, rng, automatic=True, sources_max=None,
-                 depth_thresh=0x01000000, flags=0, reset_at=0, gap=3):
+                 depth_thresh=0x01000000, flags=0, reset_at=0, gap=3, dump=None):
         self.build = build
         self.grid = grid
         self.spec = spectrum
@@ -65,6 +65,10 @@ class Dwell:
         self.count = vm.report_count(merged, automatic, self.sources_max, depth_thresh)
         self.sources = [merged[i] if i < self.count else (0, 0, 0) for i in range(m_max)]
         self.record_flags = flags | (self.noise_form << 10)
+        self.dump = rng.randrange(2) if dump is None else dump
+        codes = vm.dump_codes(grid, self.spec) if self.dump else []
+        self.dump_count = len(codes)
+        self.dump_checksum = vm.code_checksum(codes)
 
     def lines(self):
         out = ['%d %d' % (self.reset_at, self.gap),
@@ -77,8 +81,9 @@ class Dwell:
                '%d %d %d %d' % (self.spec['base'], self.spec['mask'], self.spec['seed'],
                                 len(self.spec['emitters']))]
         out += [' '.join(str(v) for v in e) for e in self.spec['emitters']]
-        out.append('%d %d %d %d %d' % (self.duration, self.points, self.checksum,
-                                       self.count, self.record_flags))
+        out.append('%d %d %d %d %d %d %d %d' % (
+            self.duration, self.points, self.checksum, self.count, self.record_flags,
+            self.dump, self.dump_count, self.dump_checksum))
         out += ['%d %d %d' % (az, el, code) for code, az, el in self.sources]
         return out
 
@@ -164,11 +169,23 @@ def corner_cases(name, build, rng):
     assert d.count == 2, d.sources
     dwells.append(d)
 
+    # zenith emitter: the top row is flat, and the centre column of the fine
+    # window gives the one fine valley
+    zenith_grid = target_grid if large else (
+        lambda **extra: vm.Grid(0, 200, 180, 6000, 200, 16, 20, 21, **extra))
+    d = Dwell(build, zenith_grid(), spec([bowl(4000, 9000)]), rng)
+    assert d.stats['coarse'] == 1 and d.stats['fine'] == 1, d.stats
+    assert d.count == 1 and d.sources[0][2] == 9000, d.sources
+    dwells.append(d)
+
+    # zenith emitter with a middle pass and a second emitter, fixed count
+    d = Dwell(build, zenith_grid(mid_step=100, mid_size=5),
+              spec([bowl(17000, 9000, 0x40), bowl(30010, 7030, 0x200)]), rng,
+              automatic=False, sources_max=2)
+    assert d.count == 2 and d.sources[0][2] == 9000 and d.stats['fine'] == 2, (d.stats, d.sources)
+    dwells.append(d)
+
     if large:
-        # zenith plateau: the top row is flat, one coarse valley on it
-        d = Dwell(build, target_grid(), spec([bowl(4000, 9000)]), rng)
-        assert d.stats['coarse'] == 1, d.stats
-        dwells.append(d)
 
         # the target configuration with random emitters and the duration limit
         d = Dwell(build, target_grid(), random_spectrum(rng, target_grid(), 4, 0x3FF), rng,
@@ -203,7 +220,7 @@ def random_cases(name, build, rng):
                  vm.Grid(500, 18000, 2, 1000, 300, 5, 20, 3),
                  vm.Grid(100, 1000, 36, 0, 100, 4, 50, 3)):
         dwells.append(Dwell(build, grid, random_spectrum(rng, grid, 2, 0xFF), rng,
-                            automatic=False, sources_max=m_max, gap=0))
+                            automatic=False, sources_max=m_max, gap=0, dump=1))
     # overlapping windows on a fine coarse grid, so that a duplicate reaches
     # the top of the merge; the search starts at a seed known to give one
     grid = vm.Grid(0, 100, 360, 1000, 100, 10, 10, 41)

@@ -31,6 +31,7 @@ module tb_fg_valley
   fg_point_if point ();
   fg_pval_if pval ();
   fg_cmpl_if result ();
+  fg_dump_if dump ();
   fg_stat_if stat ();
 
   fg_valley #(
@@ -45,6 +46,7 @@ module tb_fg_valley
     .point (point),
     .pval  (pval),
     .result(result),
+    .dump  (dump),
     .stat  (stat)
   );
 
@@ -146,19 +148,75 @@ module tb_fg_valley
     end
   end
 
+  // DUMP MONITOR
+  // Codes must arrive in grid order: azimuth index major, elevation fast.
+  int               grid_field        [11];
+  int               dump_starts;
+  bit               dump_request_seen;
+  logic [SEQ_W-1:0] dump_seq_seen;
+  logic [ ID_W-1:0] dump_id_seen;
+  int               dump_codes;
+  int               dump_lasts;
+  int               dump_mismatches;
+  bit   [     31:0] dump_checksum;
+
+  function automatic logic [PCODE_W-1:0] grid_code(int index);
+    longint column;
+    longint row;
+    logic [ANGLE_W-1:0] az;
+    logic [ANGLE_W-1:0] el;
+    column = longint'(index) / longint'(grid_field[5]);
+    row    = longint'(index) % longint'(grid_field[5]);
+    az     = ANGLE_W'((longint'(grid_field[0]) + column * longint'(grid_field[1])) % CIRCLE);
+    el     = ANGLE_W'(longint'(grid_field[3]) + row * longint'(grid_field[4]));
+    return spectrum(az, el);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (sub.start) begin
+      dump_starts     <= 0;
+      dump_codes      <= 0;
+      dump_lasts      <= 0;
+      dump_mismatches <= 0;
+      dump_checksum   <= '0;
+    end else if (rst_n) begin
+      if (dump.start) begin
+        dump_starts       <= dump_starts + 1;
+        dump_request_seen <= dump.request;
+        dump_seq_seen     <= dump.seq;
+        dump_id_seen      <= dump.dwell_id;
+      end
+      if (dump.valid) begin
+        dump_codes    <= dump_codes + 1;
+        dump_checksum <= dump_checksum + dump.code * 32'(dump_codes + 1);
+        if (dump.code != grid_code(dump_codes)) begin
+          dump_mismatches <= dump_mismatches + 1;
+        end
+        if (dump.last) begin
+          dump_lasts <= dump_lasts + 1;
+          if (dump_codes + 1 != grid_field[2] * grid_field[5]) begin
+            dump_mismatches <= dump_mismatches + 1;
+          end
+        end
+      end
+    end
+  end
+
   // DWELL DRIVER
   int     fd;
   int     reset_at;
   int     gap;
-  int     grid_field      [   11];
-  longint dwell_field     [   13];
-  longint eig             [    N];
+  longint dwell_field          [   13];
+  longint eig                  [    N];
   int     expect_duration;
   int     expect_points;
   longint expect_checksum;
   int     expect_count;
   int     expect_flags;
-  longint expect_source   [M_MAX] [3];
+  int     expect_dump;
+  int     expect_dump_count;
+  longint expect_dump_checksum;
+  longint expect_source        [M_MAX] [3];
 
   function automatic int read_value(output longint value);
     return $fscanf(fd, "%d", value);
@@ -203,12 +261,17 @@ module tb_fg_valley
     expect_count = int'(value);
     got += read_value(value);
     expect_flags = int'(value);
+    got += read_value(value);
+    expect_dump = int'(value);
+    got += read_value(value);
+    expect_dump_count = int'(value);
+    got += read_value(expect_dump_checksum);
     for (int i = 0; i < int'(M_MAX); i++) begin
       for (int k = 0; k < 3; k++) begin
         got += read_value(expect_source[i][k]);
       end
     end
-    if (got != 2 + 11 + 13 + int'(N) + 4 + 5 * spec_emitters + 5 + 3 * int'(M_MAX)) begin
+    if (got != 2 + 11 + 13 + int'(N) + 4 + 5 * spec_emitters + 8 + 3 * int'(M_MAX)) begin
       $error("case file ends early");
       errors++;
     end
@@ -238,6 +301,7 @@ module tb_fg_valley
     ctx.desc.start_time     = TIME_W'(dwell_field[10]);
     ctx.end_time            = TIME_W'(dwell_field[11]);
     ctx.end_cycle           = 32'(dwell_field[12]);
+    ctx.desc.dump           = 1'(expect_dump);
     sub.ctx                 = ctx;
     sub.sources_max         = DIM_W'(dwell_field[1]);
     sub.dim                 = DIM_W'(dwell_field[3]);
@@ -330,8 +394,16 @@ module tb_fg_valley
     check("issue checksum", longint'(checksum), expect_checksum);
     check_record();
     check("busy after completion", longint'(sub.busy), 0);
-    $display("dwell %0d: %0d clocks, %0d points, %0d sources", index, result_clock - start_clock,
-             points, result.record.sources);
+    check("dump starts", longint'(dump_starts), 1);
+    check("dump request", longint'(dump_request_seen), longint'(expect_dump));
+    check("dump seq", longint'(dump_seq_seen), dwell_field[7]);
+    check("dump dwell_id", longint'(dump_id_seen), dwell_field[8]);
+    check("dump codes", longint'(dump_codes), longint'(expect_dump_count));
+    check("dump last flags", longint'(dump_lasts), longint'(expect_dump));
+    check("dump codes off the grid", longint'(dump_mismatches), 0);
+    check("dump checksum", longint'(dump_checksum), expect_dump_checksum);
+    $display("dwell %0d: %0d clocks, %0d points, %0d sources, %0d dump codes", index,
+             result_clock - start_clock, points, result.record.sources, dump_codes);
   endtask
 
   initial begin

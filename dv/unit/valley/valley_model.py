@@ -112,10 +112,14 @@ def window_valleys(points, code, bottom, top):
         for j in range(size):
             if (j == 0 and not bottom) or (j == size - 1 and not top):
                 continue
+            # the zenith row is one direction: centre column only, row below only
+            zenith = points[i][j][1] == ZENITH
+            if zenith and i != size // 2:
+                continue
             centre = (code[i][j], i, j)
             valley = True
             for di in (-1, 0, 1):
-                for dj in (-1, 0, 1):
+                for dj in ((-1,) if zenith else (-1, 0, 1)):
                     if di == 0 and dj == 0:
                         continue
                     ii, jj = i + di, j + dj
@@ -208,4 +212,17 @@ def issue_checksum(issued):
     total = 0
     for index, (az, el) in enumerate(issued):
         total = (total + ((az << 16) | el) * (index + 1)) & MASK32
+    return total
+
+
+def dump_codes(grid, spec):
+    """Coarse codes as the dump writes them: azimuth index major, elevation fast."""
+    return [spectrum(grid.az(i), grid.el(j), spec)
+            for i in range(grid.az_count) for j in range(grid.el_count)]
+
+
+def code_checksum(codes):
+    total = 0
+    for index, code in enumerate(codes):
+        total = (total + code * (index + 1)) & MASK32
     return total

@@ -1,0 +1,286 @@
+// Spectrum dump packing, beat FIFO and burst planning of the record writer.
+module fg_dma_dump
+  import fg_pkg::*;
+#(
+  parameter int unsigned FIFO_DEPTH = 64,  // beats
+  parameter int unsigned BURST_MAX  = 16   // beats, 256 bytes
+) (
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+         fg_dump_if.dst                  dump,
+  // ring and dump settings
+  input  logic                           ring_enable_i,
+  input  logic          [     SEQ_W-1:0] ring_mask_i,    // ring index bits
+  input  logic          [     SEQ_W-1:0] ring_tail_i,
+  input  logic          [AXI_ADDR_W-1:0] dump_base_i,
+  input  logic          [          31:0] dump_stride_i,
+  // burst offered to the address channel, claimed by burst_take_i
+  output logic                           burst_valid_o,
+  output logic          [AXI_ADDR_W-1:0] burst_addr_o,
+  output logic          [           7:0] burst_len_o,
+  output logic          [      ID_W-1:0] burst_id_o,
+  input  logic                           burst_take_i,
+  // beats in order, data one clock after the read
+  input  logic                           read_i,
+  output logic          [AXI_DATA_W-1:0] read_data_o,
+  // write response of a dump burst
+  input  logic                           response_i,
+  // the record of hold_seq_o waits for the dump
+  output logic                           hold_o,
+  output logic          [     SEQ_W-1:0] hold_seq_o,
+  // flag of the dwell whose dump started last
+  output logic                           cut_o,
+  output logic          [     SEQ_W-1:0] cut_seq_o,
+  // state for the checker
+  output logic                           streaming_o,
+  output logic                           overflow_o
+);
+
+  localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned COUNT_W = PTR_W + 1;
+  localparam int unsigned LANES = AXI_DATA_W / PCODE_W;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned PAGE_SHIFT = 12;  // dump slots are 4 KB aligned
+  localparam int unsigned PAGE_W = AXI_ADDR_W - PAGE_SHIFT;
+  localparam int unsigned BLOCK_SHIFT = $clog2(BURST_MAX * AXI_DATA_W / 8);
+  localparam int unsigned BLOCK_W = AXI_ADDR_W - BLOCK_SHIFT;
+  localparam int unsigned INDEX_W = 16;  // ring index, RING_LOG2_SIZE <= 16
+  localparam int unsigned STEP_W = $clog2(INDEX_W + 2);
+  localparam int unsigned HALF = PAGE_W / 2;
+  localparam int unsigned OPEN_W = 4;
+  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(FIFO_DEPTH);
+  localparam logic [COUNT_W-1:0] BURST = COUNT_W'(BURST_MAX);
+
+  // START
+  // A dump starts when its ring slot is free and the previous dump has
+  // received its last response. Otherwise it is skipped and flagged.
+  logic             slot_free;
+  logic             accept;
+  logic             busy_q;
+  logic             streaming_q;
+  logic [SEQ_W-1:0] seq_q;
+  logic [ ID_W-1:0] dwell_id_q;
+  logic             cut_q;
+  logic [SEQ_W-1:0] cut_seq_q;
+  logic             overflow;
+
+  assign slot_free = ring_enable_i && (((dump.seq - ring_tail_i) & ~ring_mask_i) == '0);
+  assign accept    = dump.start && dump.request && slot_free && !busy_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cut_q     <= 1'b0;
+      cut_seq_q <= '0;
+    end else if (dump.start) begin
+      cut_q     <= dump.request && !accept;
+      cut_seq_q <= dump.seq;
+    end else if (overflow) begin
+      cut_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      seq_q      <= dump.seq;
+      dwell_id_q <= dump.dwell_id;
+    end
+  end
+
+  // SLOT ADDRESS
+  // base + index * stride in 4 KB pages, modulo the address space, by a
+  // shift-add multiply over INDEX_W clocks. Bursts wait for it. The 28-bit
+  // sum is kept as two halves with the carry between them registered, and
+  // the extra last step, whose index bit is zero, folds in the final carry.
+  logic [     STEP_W-1:0] step_q;
+  logic [    INDEX_W-1:0] index_q;
+  logic [     PAGE_W-1:0] part_q;
+  logic [       HALF-1:0] page_low_q;
+  logic [PAGE_W-HALF-1:0] page_high_q;
+  logic                   carry_q;
+  logic [         HALF:0] low_sum;
+  logic [     PAGE_W-1:0] addend;
+  logic                   addr_ready_q;
+  logic [    BLOCK_W-1:0] block_q;
+
+  assign addend  = index_q[0] ? part_q : '0;
+  assign low_sum = {1'b0, page_low_q} + {1'b0, addend[HALF-1:0]};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      step_q       <= '0;
+      addr_ready_q <= 1'b0;
+    end else if (accept) begin
+      step_q       <= STEP_W'(INDEX_W + 1);
+      addr_ready_q <= 1'b0;
+    end else if (step_q != '0) begin
+      step_q <= step_q - 1'b1;
+    end else if (busy_q) begin
+      addr_ready_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      index_q     <= INDEX_W'(dump.seq & ring_mask_i);
+      part_q      <= PAGE_W'(dump_stride_i[31:PAGE_SHIFT]);
+      page_low_q  <= dump_base_i[PAGE_SHIFT+HALF-1:PAGE_SHIFT];
+      page_high_q <= dump_base_i[AXI_ADDR_W-1:PAGE_SHIFT+HALF];
+      carry_q     <= 1'b0;
+    end else if (step_q != '0) begin
+      page_low_q  <= low_sum[HALF-1:0];
+      page_high_q <= page_high_q + addend[PAGE_W-1:HALF] + (PAGE_W - HALF)'(carry_q);
+      carry_q     <= low_sum[HALF];
+      index_q     <= index_q >> 1;
+      part_q      <= part_q << 1;
+    end
+  end
+
+  // PACKING
+  // Four codes a beat, the first in the low lanes. The last beat of a grid is
+  // padded with zero codes.
+  logic [AXI_DATA_W-1:0] pack_q;
+  logic [    LANE_W-1:0] lane_q;
+  logic [AXI_DATA_W-1:0] beat_data;
+  logic                  code_in;
+  logic                  beat_done;
+  logic                  push;
+  logic [   COUNT_W-1:0] wr_ptr_q;
+  logic [   COUNT_W-1:0] rd_ptr_q;
+  logic                  fifo_room;
+
+  assign code_in   = dump.valid && streaming_q;
+  assign beat_done = code_in && (lane_q == LANE_W'(LANES - 1) || dump.last);
+  assign fifo_room = (wr_ptr_q - rd_ptr_q) != FULL;
+  assign push      = beat_done && fifo_room;
+  assign overflow  = beat_done && !fifo_room;
+
+  always_comb begin
+    beat_data = pack_q;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_q == LANE_W'(lane)) begin
+        beat_data[lane*PCODE_W+:PCODE_W] = dump.code;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || accept) begin
+      lane_q <= '0;
+    end else if (code_in) begin
+      lane_q <= lane_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept || beat_done) begin
+      pack_q <= '0;
+    end else if (code_in) begin
+      pack_q <= beat_data;
+    end
+  end
+
+  // A beat that finds the FIFO full ends the dump. The beats already queued
+  // are still written, so memory holds a prefix of the grid.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      streaming_q <= 1'b0;
+    end else if (accept) begin
+      streaming_q <= 1'b1;
+    end else if (overflow || (code_in && dump.last)) begin
+      streaming_q <= 1'b0;
+    end
+  end
+
+  // BEAT FIFO
+  fg_ram_1r1w #(
+    .DEPTH(FIFO_DEPTH),
+    .WIDTH(AXI_DATA_W)
+  ) u_fifo (
+    .clk_i    (clk_i),
+    .wr_en_i  (push),
+    .wr_addr_i(wr_ptr_q[PTR_W-1:0]),
+    .wr_data_i(beat_data),
+    .rd_en_i  (read_i),
+    .rd_addr_i(rd_ptr_q[PTR_W-1:0]),
+    .rd_data_o(read_data_o)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (read_i) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // BURSTS
+  // Queued beats not yet claimed by a burst. A full burst goes out as soon as
+  // its beats are queued, and the rest once the stream has ended, so every
+  // burst but the last starts on a 256-byte boundary and none crosses 4 KB.
+  logic [COUNT_W-1:0] ready_q;
+  logic [ OPEN_W-1:0] open_q;  // claimed bursts without a response
+  logic [COUNT_W-1:0] take_beats;
+
+  assign burst_valid_o = busy_q && addr_ready_q &&
+                         (ready_q >= BURST || (!streaming_q && ready_q != '0));
+  assign take_beats = (ready_q >= BURST) ? BURST : ready_q;
+  assign burst_len_o = 8'(take_beats - 1'b1);
+  assign burst_addr_o = {block_q, BLOCK_SHIFT'(0)};
+  assign burst_id_o = dwell_id_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || accept) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= ready_q + COUNT_W'(push) - (burst_take_i ? take_beats : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else if (burst_take_i && !response_i) begin
+      open_q <= open_q + 1'b1;
+    end else if (response_i && !burst_take_i) begin
+      open_q <= open_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_q == '0 && !addr_ready_q) begin
+      block_q <= {page_high_q, page_low_q, (PAGE_SHIFT - BLOCK_SHIFT)'(0)};
+    end else if (burst_take_i) begin
+      block_q <= block_q + 1'b1;
+    end
+  end
+
+  // The dump ends with the response to its last burst.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else if (accept) begin
+      busy_q <= 1'b1;
+    end else if (!streaming_q && ready_q == '0 && open_q == '0) begin
+      busy_q <= 1'b0;
+    end
+  end
+
+  // OUTPUTS
+  assign hold_o      = busy_q;
+  assign hold_seq_o  = seq_q;
+  assign cut_o       = cut_q;
+  assign cut_seq_o   = cut_seq_q;
+  assign streaming_o = streaming_q;
+  assign overflow_o  = overflow;
+
+  // The stride keeps its page bits only.
+  logic unused;
+  assign unused = ^{dump_stride_i[PAGE_SHIFT-1:0], dump_base_i[PAGE_SHIFT-1:0]};
+
+endmodule
