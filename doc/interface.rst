@@ -891,13 +891,10 @@ Latency
 -------
 
 The latency from the beat of a dwell's last snapshot on ``s_axis`` to
-``res_strobe_o`` of its result is
+``res_strobe_o`` of its result depends only on the build, the dwell's sweep
+count ``S`` and its grid profile:
 
-``T = T_front + T_A(N, sweeps) + T_B(profile)``
-
-with the terms given in the table below for each build. ``LATENCY`` reads ``T``
-for the most recent result. No stage ever waits: a handoff that finds the next
-stage busy ends the dwell with an overrun record.
+``T = T_front + T_A + T_B + 1``
 
 .. list-table::
    :header-rows: 1
@@ -906,14 +903,33 @@ stage busy ends the dwell with an overrun record.
      - span
      - clocks
    * - ``T_front``
-     - last beat to the covariance handoff
-     - see ``doc/units/cov.rst``
+     - last beat to the covariance handoff (ingest 4, dwell and calibration 8,
+       transform 2, covariance ``11 + ceil(log2 N)``)
+     - 29 in both builds
    * - ``T_A``
-     - handoff to stage B start
-     - see ``doc/units/jacobi.rst`` and ``doc/units/rank.rst``
+     - handoff to the start of stage B (Jacobi, then ranking)
+     - ``N(N+1)/2 + S (N-1)(N+97) + 1 + 72K + 78``
    * - ``T_B``
-     - stage B start to commit
-     - see ``doc/units/valley.rst``
+     - start of stage B to the completed result
+     - see below
+   * - 1
+     - completion to ``res_strobe_o``
+     - 1
+
+With ``PL = 54 + 4 (SPEC_II - 1) + ceil(log2 N) + ceil(log2 K)`` (61 in the large
+build, 65 in the small), ``f = 1`` for a full-circle grid and ``m = 1`` when the
+middle pass runs,
+
+``T_B = 2 PL + M_MAX + 30 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2)
++ (1 - f) EL_COUNT + m (PL + M_MAX + 10 + SPEC_II M_MAX MID_SIZE^2)``.
+
+In the large build's target configuration (six sweeps, azimuth 0 to 358 degrees
+and elevation 0 to 90 degrees at 2 degrees, six 41x41 fine windows, no middle
+pass) this gives ``T_front = 29``, ``T_A = 10,961`` and ``T_B = 18,616``, so
+``T = 29,607`` clocks. ``LATENCY`` reads ``T`` for the most recent result. No
+stage ever waits: a handoff that finds the next stage busy ends the dwell with
+an overrun record. Late and overrun records commit when they complete, which
+is not at a fixed latency.
 
 Events that meet
 ----------------
