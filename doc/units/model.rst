@@ -1,0 +1,358 @@
+Reference model
+===============
+
+The reference model (``dv/model/fg_model.py``) is a transaction-level Python
+model of the whole block, written from the interface specification. It turns a
+snapshot stream, a list of descriptors and a configuration set into the
+records the block must write, in sequence order. The top-level tests take
+their expected records from it.
+
+Design
+------
+
+The model follows the data path of the block, one function per stage:
+
+* ``run_ingest`` replays the stream clock by clock: the four-clock spacing rule,
+  the time counter, the PPS arm, disarm and load, and the stamp of every
+  accepted beat.
+* ``run_dwells`` queues the descriptors, compares every queued start time with
+  the time counter plus the beats still to come in the running dwell, rejects
+  late descriptors, starts dwells on the exact beat, applies the decimation,
+  calibrates the snapshots with the dwell's coefficients (``calibrate``) and
+  collects the dwell flags.
+* ``real_transform``, ``covariance`` and ``normalize`` give ``y``, the exact
+  50-bit covariance, the exponent, the 24-bit mantissas and the zero flag.
+* ``eigen``, ``rank`` and ``fold`` give the eigenvalue fields, the sorted order,
+  ``q``, the source limit, ``r``, the form, the folded 18-bit columns, the
+  pointing-angle terms and the reciprocal of ``det G0``.
+* ``spectrum``, ``run_search`` and ``process_result`` evaluate the spectrum,
+  run the coarse, middle and fine passes and build the expected record.
+
+A case has one configuration set, or one per descriptor in push order when a
+test changes the set between dwells.
+
+Everything up to and including the mantissas and the zero flag is integer
+arithmetic and bit-exact. The eigendecomposition is ``scipy.linalg.eigh`` of
+the mantissa matrix, and the search runs on a float64 spectrum, so the values
+after that point come with bounds.
+
+The spectrum has three modes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - columns
+     - ``c_n``, ``s_n``
+     - ``G``
+     - use
+   * - ``ref``
+     - folded, 17 fraction bits
+     - exact
+     - ``G0`` from the pointing terms
+     - expected records (the specification's ``P_ref``)
+   * - ``fixed``
+     - folded, 17 fraction bits
+     - rounded to 17 fraction bits
+     - per point from the rounded values
+     - stand-in for the block in the accuracy run
+   * - ``float``
+     - unrounded eigenvectors
+     - exact
+     - exact ``G0``
+     - the float64 model
+
+The ``ref`` and ``fixed`` modes use the spectrum code for the search, so ties
+are broken by key exactly as in the block. The ``float`` mode searches on ``P``
+itself.
+
+We also keep a float64 Jacobi solver (``jacobi_float``) that runs the round-robin
+schedule of the pair groups for a given sweep count. It is used to state which
+sweep counts meet the eigenvalue target and to widen the depth bounds of the
+expected records, and it never replaces ``eigh`` for the expected eigenvalues.
+
+Signal model
+~~~~~~~~~~~~
+
+``synthesize`` builds snapshots from emitters with azimuth, elevation,
+polarization ``(gamma, eta)`` and power. The response of element ``n`` is
+``exp(-j psi_n) b_n^T Xi h``, with ``Xi`` the polarization factor of the
+reference paper's equation 2 in the convention of the specification
+(``Xi = [[-sin az, sin el cos az], [cos az, sin el sin az]]``) and
+``h = [cos gamma, sin gamma e^(j eta)]``. Source symbols and noise are complex
+Gaussian, and the SNR is the emitter power over the noise power of one channel.
+Samples are rounded half up and saturated to signed 16 bits, and a saturated
+snapshot carries the overrange bit in ``tuser``.
+
+Bounds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - held to
+   * - timestamps, sequence numbers, flags, ``L``, exponent, ``M``, ``r``
+     - exact
+   * - eigenvalue fields
+     - ``2^-14`` of the largest, plus one LSB for the field rounding
+   * - azimuth and elevation of a source
+     - one fine step of the model's estimate (azimuth modulo 36000)
+   * - spectrum code of a source
+     - the range of the model's codes over the 3x3 fine neighbourhood of its
+       estimate, for both eigensolvers, widened by ``2^-20 + 2^-10 P``
+
+Sources are matched by their angles, not by their order, because two sources
+of almost equal depth may come out in either order.
+
+A count that sits close to its threshold would make a correct design disagree
+with the model. For every result the model therefore repeats the count with
+each eigenvalue field moved by the eigenvalue bound, checks the depth ranges
+against ``DEPTH_THRESH`` and checks that the last reported valley is separated
+from the next one. Given stage durations, it also checks that no overrun
+decision is close. Any such margin is listed in ``margins``, and the case
+generator fails on a case that has one.
+
+Files
+-----
+
+``dv/model/gen_cases.py`` writes every committed case into ``dv/tests/cases``
+from fixed seeds. ``fg_model.py CASE --out DIR`` writes one case, including the
+larger ones that are only generated at test time. Each case has these files,
+all in hexadecimal unless stated:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - one line per
+     - content
+   * - ``CASE.stream.txt``
+     - beat
+     - clocks since the previous line (decimal, at least 1), ``tuser``, ``tdata``
+       with channel ``N-1`` first
+   * - ``CASE.regs.txt``
+     - testbench command
+     - register writes of the configuration set and ``CFG_COMMIT``, the
+       descriptor pushes, the PPS arm and ``pps_beat LINE OFFSET``, for a case
+       whose descriptors are all pushed before the stream
+   * - ``CASE.expect.txt``
+     - record, in sequence order
+     - ``kind seq id flags flag_mask M r e L start end last_line group checks
+       angle_tol eig_tol``, then ``az el depth_low depth_high`` per source slot, then
+       ``N`` eigenvalue fields
+   * - ``CASE.cov.txt``
+     - covariance entry
+     - after a ``seq e zero`` line per result, the 50-bit entry and its 24-bit
+       mantissa in stream order
+   * - ``CASE.cfg.txt``
+     - field
+     - the configuration set by name
+   * - ``CASE.desc.txt``
+     - descriptor
+     - ``push_at id start L D rho profile sources sweeps dump``
+
+``last_line`` is the stream line of the dwell's last snapshot, for the latency.
+``group`` is equal for results of one profile and sweep count, whose latency
+must be equal. ``checks`` selects the header, counts, sources, eigenvalues,
+latency and zero fields (bits 0 to 5).
+
+``accuracy.py --write-eigen`` writes ``eigen_random_small.txt`` and
+``eigen_random_large.txt``, 200 normalized covariances each from random
+emitters, radii and SNRs. A line holds the mantissas in stream order, the
+expected eigenvalue fields in descending order and the tolerance.
+
+Cases
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - build
+     - content
+   * - ``paper_small``
+     - small
+     - the reference paper's scenario (section 4.1): 20 dB, 100 snapshots,
+       polarization (45, 15), 2 and 0.2 degree steps, elevation 0 to 30
+   * - ``two_emitters``, ``three_emitters``
+     - small
+     - automatic count, and a fixed count of 3
+   * - ``circular_linear``
+     - small
+     - a circular and a linear emitter with a fixed count of 2 (``r = 3``)
+   * - ``pair_minimum``
+     - small
+     - -32768 in I and Q of both elements of pair 0 in two snapshots
+   * - ``calibration``
+     - small
+     - channel gain and phase errors of up to 30 percent and 34 degrees, undone
+       by the programmed coefficients
+   * - ``all_zero``, ``dead_channel``
+     - small
+     - each with a fixed count and in automatic mode, no-source records
+   * - ``high_snr_auto``
+     - small
+     - 60 dB with automatic count, where the noise floor decides
+   * - ``seam_valley``, ``seam_last_column``
+     - small
+     - a coarse valley in the first azimuth column (fine valley at 359.6
+       degrees), and one in the last column (358 degrees)
+   * - ``el_edge_valley``
+     - small
+     - a valley at elevation 0
+   * - ``one_cell_pair``
+     - small
+     - two emitters inside one 2-degree cell, both reported
+   * - ``middle_pass``, ``sector_grid``
+     - small
+     - a 4-degree grid with a middle pass, and a grid that is not a full circle
+   * - ``sequencing``
+     - small
+     - decimation, a gap, a dropped beat, a descriptor that falls inside a
+       running dwell, back-to-back starts and a PPS load that makes a
+       descriptor late
+   * - ``overrun``
+     - small
+     - a dwell that ends while stage A is busy, one that ends while stage B is
+       busy, and a result after both
+   * - ``large_target``
+     - large
+     - the target configuration (180 x 46 coarse, six 41x41 windows, six
+       sweeps), four emitters
+   * - ``large_back_to_back``
+     - large
+     - 20 back-to-back dwells of 8,192 snapshots, generated at test time
+
+Dwells of one case that are not back to back are separated by idle clocks
+(20,000 in the small build, 40,000 in the large one), longer than either stage,
+and back-to-back dwells of ``sequencing`` last 3,000 snapshots. ``run_case``
+predicts overrun records when it is given the stage durations
+(``StageTiming``). For the small build with grid profile 0 and five sweeps we
+take stage B from the search unit's duration formula (8,650 clocks) and stage A
+as the rest of the latency (5,300 clocks), and every overrun decision of the
+``overrun`` case is at least 1,000 clocks clear of them (``gen_cases.TIMING``).
+
+Accuracy runs
+-------------
+
+``accuracy.py`` runs 100 fixed-seed trials of the reference paper's scenario
+with random bearings in the search range and compares the first source of a
+fixed-point estimate with the float64 model. With ``--records FILE`` the
+estimate comes from the records of a simulation instead (one record per line,
+either the ``B`` beats of the record in memory, beat 0 first, or a packed
+``record_t``), and ``--write-stimulus DIR`` writes the matching stream. Misses
+are printed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - fixed-point stand-in, ``G`` per point
+     - 100 of 100 within one fine step
+   * - the same with ``G`` held at ``G0`` (``--constant-g``)
+     - 92 of 100, all misses in elevation below 9 degrees
+
+``accuracy.py --eigen`` gives the worst eigenvalue error of the Jacobi
+schedule over 200 random covariances, as a fraction of the largest eigenvalue.
+Rotations are in float64, so these are the schedule's own limits, and a
+fixed-point datapath adds its rounding on top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sweeps
+     - small build
+     - large build
+   * - 3
+     - 2^-7.6
+     - 2^-7.3
+   * - 4
+     - 2^-14.8
+     - 2^-11.9
+   * - 5
+     - 2^-17.6
+     - 2^-15.1
+   * - 6
+     - 2^-17.6
+     - 2^-16.3
+
+Four sweeps in the small build and five in the large one are the fewest that
+meet ``2^-14``. The committed small-build cases use at least five sweeps,
+except the all-zero case.
+
+Self-tests
+----------
+
+``dv/model/test_model.py`` (pytest) covers:
+
+* the transform and covariance on hand cases, the full-scale pair, the exponent
+  at its boundaries, rounding half up of negative mantissas and the exact zero
+  product;
+* the calibration rounding and saturation, and a case that needs it;
+* the spacing rule, PPS loads with and without a beat, the armed state at the
+  clock of the pulse, and disarm;
+* decimation, back-to-back starts, late rejection (together, inside a running
+  dwell, after a backward load) and the dwell flags;
+* the pair schedule against the reference paper's Table 1, every pair once per
+  sweep, and six sweeps against ``eigh``;
+* the ranking order, the strict count threshold, the noise floor, the fixed
+  clamps, the noise form and ``COUNT_RULE``;
+* the fold rounding and scale, and the det G low flag;
+* the specification's spectrum against the reference paper's form with its
+  polarization factor, in the signal and noise forms, for elevations from 3 to
+  89 degrees;
+* the fixed-point spectrum within the spectrum bound of ``P_ref``;
+* the seam, the elevation edges, plateaus, sectors, window edges, duplicate
+  removal, the middle pass and two valleys in one coarse cell;
+* the record and file formats, a configuration set per descriptor, and both
+  accuracy runs;
+* that the committed stimulus is what the generator writes.
+
+The whole suite takes about 15 seconds.
+
+Limits
+------
+
+The accuracy target compares the block with the float64 model, not with the
+emitters. In 25 of the 100 trials of the paper's scenario the float64 model
+itself is more than one degree from the emitter. Every one of these emitters is
+below 13 degrees elevation, where a planar array determines elevation poorly,
+and most of the estimates sit on the upper elevation edge of the grid. The
+array of the cases (radius 0.75 wavelengths, dipoles 45 degrees from radial) is
+our choice, because the reference paper gives neither.
+
+The eigenvalue bound is ``2^-14`` of the largest field, and the largest field is
+between ``2^26`` and ``N 2^27`` after normalization, so a correct design may
+differ from the model by several thousand LSB in every noise eigenvalue. At
+high SNR the noise mean then decides nothing, and ``q`` is only reproducible
+when ``NOISE_FLOOR`` is well above the bound. The cases program ``2^16``. With
+the reset value of 1, counts at high SNR are left to the rounding of the
+eigensolver.
+
+For a simulation of the block, ``accuracy_case`` returns the stream of the 100
+trials and expected records whose source 0 is the float64 model's estimate,
+with any spectrum code allowed, so the testbench's record checker counts the
+misses directly.
+
+Interpretations
+---------------
+
+Where the specification leaves room, the model decides as follows:
+
+* The gap, overrange and dead-channel flags come from the beats a dwell takes,
+  and so does a calibration saturation. With decimation, a flagged beat that
+  the dwell skips does not flag it.
+* Inside a fine window the key that breaks ties in the valley rule is the window
+  coordinate, ``az_offset * SIZE + el_offset``, counted from the window's first
+  azimuth and lowest elevation.
+* A PPS load in the clock of the dwell's first beat does not set the time-load
+  flag. A load in the clock of any later beat up to the last does.
+* The pair schedule is the fixed position permutation. It reproduces Table 1 of
+  the reference paper except that step 5 lists pair (5, 4) where the
+  permutation gives (4, 5). The orientation matters only for the sign rule.
+* The pointing terms ``cos^2``, ``cos sin`` and ``sin^2`` are products of the
+  rounded 18-bit cosine and sine, rounded half up, and ``1/det G0`` is
+  ``floor(2^s / det G0)`` with its MSB set. Against the exact ``G0`` this
+  changes ``P`` by about ``2^-17`` of its value.

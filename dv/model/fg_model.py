@@ -1,0 +1,1470 @@
+#!/usr/bin/env python3
+import argparse
+import dataclasses
+import json
+import math
+import os
+import sys
+from dataclasses import dataclass, field
+from typing import List, Optional
+
+import numpy as np
+import scipy.linalg
+
+# BUILDS AND FORMATS
+SAMPLE_MAX = 32767
+SAMPLE_MIN = -32768
+ACC_W = 50
+MANT_W = 24
+MANT_LIMIT = (1 << (MANT_W - 1)) - 1
+JAC_FRAC = 4
+EIG_W = 32
+EVEC_W = 24
+EVEC_FRAC = 22
+VEC_W = 18
+VEC_FRAC = 17
+VEC_LIMIT = (1 << VEC_FRAC) - 1
+RECIP_W = 32
+PCODE_MAX = (1 << 32) - 1
+RHO_FRAC = 12
+COEF_W = 18
+COEF_FRAC = 16
+FULL_CIRCLE = 36000
+BEAT_SPACING = 4
+N_LIMIT = 16
+M_LIMIT = 6
+
+FLAG_LATE = 0
+FLAG_OVERRUN = 1
+FLAG_GAP = 2
+FLAG_OVERRANGE = 3
+FLAG_TIME_LOAD = 4
+FLAG_RATE = 5
+FLAG_DEAD = 6
+FLAG_ZERO = 7
+FLAG_DUMP_CUT = 8
+FLAG_DETG_LOW = 9
+FLAG_NOISE_FORM = 10
+
+CMPL_RESULT = 0
+CMPL_LATE = 1
+CMPL_OVERRUN = 2
+
+TUSER_GAP = 1
+TUSER_OVERRANGE = 2
+
+EVENT_ARM = 1
+EVENT_DISARM = 2
+EVENT_PPS = 3
+
+
+@dataclass(frozen=True)
+class Build:
+    name: str
+    n: int
+    m_max: int
+    cov_macs: int
+    spec_ii: int
+
+    @property
+    def k(self):
+        return self.n // 2
+
+    @property
+    def noise_count(self):
+        return self.n - 2 * self.m_max
+
+
+BUILDS = {
+    'small': Build('small', 10, 3, 14, 2),
+    'large': Build('large', 16, 6, 34, 1),
+}
+
+
+# CONFIGURATION
+@dataclass
+class Grid:
+    az_start: int = 0
+    az_step: int = 200
+    az_count: int = 180
+    el_start: int = 0
+    el_step: int = 200
+    el_count: int = 16
+    mid_step: int = 0
+    mid_size: int = 0
+    fine_step: int = 20
+    fine_size: int = 21
+
+    @property
+    def full_circle(self):
+        return self.az_step * self.az_count == FULL_CIRCLE
+
+    @property
+    def el_min(self):
+        return self.el_start
+
+    @property
+    def el_max(self):
+        return self.el_start + (self.el_count - 1) * self.el_step
+
+
+@dataclass
+class Thresh:
+    auto_thresh: int = 0x400  # unsigned Q8.8
+    noise_floor: int = 1  # eigenvalue field LSB
+    signal_floor: int = 1  # y^2 per snapshot
+    dead_floor: int = 0
+    depth_thresh: int = 1 << 24
+    count_rule: int = 0
+
+
+@dataclass
+class Config:
+    alpha: List[int]  # first K elements, 0.01 degree
+    thresh: Thresh = field(default_factory=Thresh)
+    grids: List[Grid] = field(default_factory=lambda: [Grid() for _ in range(4)])
+    cal: Optional[List[tuple]] = None  # (real, imaginary) per channel, 16 fraction bits
+
+
+@dataclass
+class Descriptor:
+    dwell_id: int
+    start_time: int
+    snapshots: int
+    decim: int = 1
+    rho: int = 3072  # Q4.12 wavelengths
+    profile: int = 0
+    sources: int = 0  # 0 is automatic
+    sweeps: int = 6
+    dump: int = 0
+    push_at: int = 0  # stream line before which the descriptor is queued
+
+
+@dataclass
+class Beat:
+    delay: int  # clocks since the previous line
+    tuser: int
+    re: np.ndarray
+    im: np.ndarray
+
+
+@dataclass
+class Event:
+    clock: int  # stream clock
+    kind: int
+    value: int = 0
+
+
+@dataclass
+class Emitter:
+    az: float  # degrees
+    el: float
+    gamma: float = 45.0
+    eta: float = 15.0
+    power_db: float = 0.0
+
+
+@dataclass
+class StageTiming:
+    handoff: int  # last snapshot on the port to bank handoff
+    stage_a: int  # handoff to stage B start request
+    stage_b: int  # stage B start to result
+    margin: int = 0  # closer decisions are reported as margins
+
+
+def check_descriptor(build, desc):
+    ok = (64 <= desc.snapshots <= 65536 and 1 <= desc.decim <= 256
+          and 2 <= desc.sweeps <= 8 and 0 <= desc.sources <= build.m_max
+          and 0 <= desc.profile < 4)
+    if not ok:
+        raise ValueError('descriptor %d out of range' % desc.dwell_id)
+
+
+# NUMBER HELPERS
+def round_shift(value, shift):
+    if shift == 0:
+        return value
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def saturate(value, limit):
+    return max(-limit, min(limit, value))
+
+
+def to_hex(value, bits):
+    return '%0*x' % ((bits + 3) // 4, value & ((1 << bits) - 1))
+
+
+def from_signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def quantize_trig(angle_rad):
+    # Round half up, then clip to the symmetric range of the 18-bit tables.
+    return saturate(int(math.floor(math.cos(angle_rad) * (1 << VEC_FRAC) + 0.5)), VEC_LIMIT), \
+        saturate(int(math.floor(math.sin(angle_rad) * (1 << VEC_FRAC) + 0.5)), VEC_LIMIT)
+
+
+def angle_rad(units):
+    return np.asarray(units, dtype=np.float64) * (math.pi / 18000.0)
+
+
+# SIGNAL MODEL
+def element_alpha(build, alpha):
+    half = np.asarray(alpha, dtype=np.float64)
+    return np.concatenate([half, half + 18000.0])
+
+
+def steering_response(build, rho_units, alpha, az_deg, el_deg, gamma_deg, eta_deg):
+    n = np.arange(build.n)
+    az = math.radians(az_deg)
+    el = math.radians(el_deg)
+    rho = rho_units / float(1 << RHO_FRAC)
+    psi = 2.0 * math.pi * rho * math.cos(el) * np.cos(az - 2.0 * math.pi * n / build.n)
+    pointing = angle_rad(element_alpha(build, alpha))
+    dipole = np.stack([np.cos(pointing), np.sin(pointing)], axis=1)
+    xi = np.array([[-math.sin(az), math.sin(el) * math.cos(az)],
+                   [math.cos(az), math.sin(el) * math.sin(az)]])
+    gamma = math.radians(gamma_deg)
+    eta = math.radians(eta_deg)
+    pol = np.array([math.cos(gamma), math.sin(gamma) * np.exp(1j * eta)])
+    return np.exp(-1j * psi) * (dipole @ xi @ pol)
+
+
+def synthesize(build, rho_units, alpha, emitters, count, snr_db, amplitude, rng):
+    noise_power = amplitude ** 2 / (10.0 ** (snr_db / 10.0))
+    x = np.zeros((count, build.n), dtype=np.complex128)
+    for emitter in emitters:
+        a = steering_response(build, rho_units, alpha, emitter.az, emitter.el,
+                              emitter.gamma, emitter.eta)
+        power = amplitude ** 2 * 10.0 ** (emitter.power_db / 10.0)
+        s = (rng.standard_normal(count) + 1j * rng.standard_normal(count)) * math.sqrt(power / 2)
+        x += np.outer(s, a)
+    x += (rng.standard_normal((count, build.n)) + 1j * rng.standard_normal((count, build.n))) \
+        * math.sqrt(noise_power / 2)
+    return x
+
+
+def quantize_samples(x):
+    re = np.floor(x.real + 0.5)
+    im = np.floor(x.imag + 0.5)
+    outside = (re > SAMPLE_MAX) | (re < SAMPLE_MIN) | (im > SAMPLE_MAX) | (im < SAMPLE_MIN)
+    over = outside.any(axis=1)
+    re = np.clip(re, SAMPLE_MIN, SAMPLE_MAX).astype(np.int64)
+    im = np.clip(im, SAMPLE_MIN, SAMPLE_MAX).astype(np.int64)
+    return re, im, over
+
+
+def beats_from_samples(re, im, over, spacing=BEAT_SPACING, first_delay=1, gaps=()):
+    beats = []
+    for index in range(re.shape[0]):
+        tuser = (TUSER_OVERRANGE if over[index] else 0) | (TUSER_GAP if index in gaps else 0)
+        delay = first_delay if index == 0 else spacing
+        beats.append(Beat(delay, tuser, re[index].copy(), im[index].copy()))
+    return beats
+
+
+# INGEST
+@dataclass
+class Accepted:
+    line: int
+    clock: int
+    stamp: int
+    tuser: int
+    re: np.ndarray
+    im: np.ndarray
+    counter: int  # time counter in the clock of the beat, before it steps
+
+
+@dataclass
+class IngestTrace:
+    accepted: List[Accepted]
+    drops: List[int]  # clocks of dropped beats
+    loads: List[tuple]  # (clock, counter after the load)
+    next_time: int  # time counter after the stream
+
+
+def line_clocks(beats):
+    clocks = []
+    clock = 0
+    for beat in beats:
+        clock += beat.delay
+        clocks.append(clock)
+    return clocks
+
+
+def pps_after_line(beats, line, offset=0):
+    return Event(line_clocks(beats)[line] + offset, EVENT_PPS)
+
+
+def run_ingest(beats, events=(), initial_time=0):
+    clocks = line_clocks(beats)
+    per_clock = {}
+    for event in events:
+        per_clock.setdefault(event.clock, []).append(event)
+    beat_at = {c: i for i, c in enumerate(clocks)}
+    if len(beat_at) != len(clocks):
+        raise ValueError('two beats in one clock')
+    now = initial_time
+    armed = False
+    pending = 0
+    last = None
+    accepted, drops, loads = [], [], []
+    for clock in sorted(set(clocks) | set(per_clock)):
+        arm = disarm = pps = False
+        written = pending
+        for event in per_clock.get(clock, []):
+            if event.kind == EVENT_ARM:
+                arm = True
+                written = event.value
+            elif event.kind == EVENT_DISARM:
+                disarm = True
+            elif event.kind == EVENT_PPS:
+                pps = True
+        load = pps and armed
+        take = False
+        if clock in beat_at:
+            take = last is None or clock - last >= BEAT_SPACING
+            if not take:
+                drops.append(clock)
+        if take:
+            line = beat_at[clock]
+            beat = beats[line]
+            stamp = pending if load else now
+            accepted.append(Accepted(line, clock, stamp, beat.tuser, beat.re, beat.im, now))
+            last = clock
+        if load:
+            now = pending + (1 if take else 0)
+            loads.append((clock, now))
+        elif take:
+            now += 1
+        armed = arm or (armed and not pps and not disarm)
+        pending = written
+    return IngestTrace(accepted, drops, loads, now)
+
+
+# CALIBRATION
+def calibrate(re, im, cal):
+    """Calibrated samples and, per beat, whether any part saturated."""
+    re = np.asarray(re, dtype=np.int64)
+    im = np.asarray(im, dtype=np.int64)
+    if cal is None:
+        return re, im, np.zeros(re.shape[0], dtype=bool)
+    coef_re = np.array([c[0] for c in cal], dtype=np.int64)
+    coef_im = np.array([c[1] for c in cal], dtype=np.int64)
+    half = 1 << (COEF_FRAC - 1)
+    out_re = (re * coef_re - im * coef_im + half) >> COEF_FRAC
+    out_im = (re * coef_im + im * coef_re + half) >> COEF_FRAC
+    low, high = SAMPLE_MIN, SAMPLE_MAX
+    saturated = ((out_re < low) | (out_re > high) | (out_im < low) | (out_im > high)).any(axis=1)
+    return np.clip(out_re, low, high), np.clip(out_im, low, high), saturated
+
+
+# DWELL SEQUENCER
+@dataclass
+class Dwell:
+    seq: int
+    desc: Descriptor
+    first_seq: int = 0
+    late: bool = False
+    takes: List[Accepted] = field(default_factory=list)
+    flags: int = 0
+    end_time: int = 0
+    end_clock: int = 0
+    end_line: int = 0
+    re: Optional[np.ndarray] = None  # calibrated takes
+    im: Optional[np.ndarray] = None
+
+
+def dwell_flags(takes, trace, thresh, n, saturated):
+    flags = 0
+    start_clock, end_clock = takes[0].clock, takes[-1].clock
+    for beat in takes:
+        if beat.tuser & TUSER_GAP:
+            flags |= 1 << FLAG_GAP
+        if beat.tuser & TUSER_OVERRANGE:
+            flags |= 1 << FLAG_OVERRANGE
+    if saturated.any():
+        flags |= 1 << FLAG_OVERRANGE
+    if any(start_clock <= c <= end_clock for c in trace.drops):
+        flags |= 1 << FLAG_RATE
+    if any(start_clock < c <= end_clock for c, _ in trace.loads):
+        flags |= 1 << FLAG_TIME_LOAD
+    re = np.array([b.re for b in takes])
+    im = np.array([b.im for b in takes])
+    peak = np.maximum(np.abs(re), np.abs(im)).max(axis=0)
+    if (peak[:n] <= thresh.dead_floor).any():
+        flags |= 1 << FLAG_DEAD
+    return flags
+
+
+def config_of(cfg, dwell):
+    """A case has one configuration set, or one per descriptor in push order."""
+    return cfg[dwell.seq - dwell.first_seq] if isinstance(cfg, (list, tuple)) else cfg
+
+
+def run_dwells(build, trace, descriptors, cfg, first_seq=0):
+    """Dwells and late rejections in sequence order. A descriptor is queued before the beat
+    of its push_at line. Every queued descriptor is compared with the time counter plus the
+    beats still to come in the running dwell."""
+    for desc in descriptors:
+        check_descriptor(build, desc)
+    dwells = [Dwell(first_seq + i, d, first_seq=first_seq) for i, d in enumerate(descriptors)]
+    waiting = sorted(dwells, key=lambda d: (d.desc.push_at, d.seq))
+    queue = []
+    done = []
+
+    def reject(counter):
+        while queue and queue[0].desc.start_time < counter:
+            late = queue.pop(0)
+            late.late = True
+            done.append(late)
+
+    def remaining():
+        if active is None:
+            return 0
+        return (active.desc.snapshots - 1) * active.desc.decim - position + 1
+
+    timeline = [(b.clock, 1, b) for b in trace.accepted] + \
+        [(clock, 0, value) for clock, value in trace.loads]
+    timeline.sort(key=lambda item: (item[0], item[1]))
+    active = None
+    position = 0
+    for clock, kind, item in timeline:
+        if kind == 0:
+            if not any(b.clock == clock for b in trace.accepted):
+                reject(item + remaining())
+            continue
+        beat = item
+        while waiting and waiting[0].desc.push_at <= beat.line:
+            queue.append(waiting.pop(0))
+        reject(beat.counter + remaining())
+        if active is None and queue and queue[0].desc.start_time == beat.stamp:
+            active = queue.pop(0)
+            position = 0
+        if active is not None:
+            if position % active.desc.decim == 0:
+                active.takes.append(beat)
+            position += 1
+            if len(active.takes) == active.desc.snapshots:
+                dwell_cfg = config_of(cfg, active)
+                active.re, active.im, saturated = calibrate(
+                    [b.re for b in active.takes], [b.im for b in active.takes], dwell_cfg.cal)
+                active.flags = dwell_flags(active.takes, trace, dwell_cfg.thresh, build.n,
+                                           saturated)
+                active.end_time = active.takes[-1].stamp
+                active.end_clock = active.takes[-1].clock
+                active.end_line = active.takes[-1].line
+                done.append(active)
+                active = None
+    queue.extend(waiting)
+    reject(trace.next_time + remaining())
+    return sorted(done, key=lambda d: d.seq)
+
+
+# TRANSFORM AND COVARIANCE
+def real_transform(build, re, im):
+    k = build.k
+    re = np.asarray(re, dtype=np.int64)
+    im = np.asarray(im, dtype=np.int64)
+    upper = re[..., :k] - re[..., k:]
+    lower = -(im[..., :k] + im[..., k:])
+    return np.concatenate([upper, lower], axis=-1)
+
+
+def covariance(build, y):
+    # Every |y| is at most 2^16 and L at most 2^16, so int64 sums stay exact.
+    y = np.asarray(y, dtype=np.int64)
+    assert y.shape[0] <= 65536 and np.abs(y).max(initial=0) <= 65536
+    r = (y.T @ y).tolist()
+    limit = 1 << (ACC_W - 1)
+    assert all(-limit <= v < limit for row in r for v in row)
+    return r
+
+
+def covariance_reference(build, y):
+    n = build.n
+    r = [[0] * n for _ in range(n)]
+    for row in y:
+        row = [int(v) for v in row]
+        for i in range(n):
+            for j in range(i, n):
+                r[i][j] += row[i] * row[j]
+    for i in range(n):
+        for j in range(i):
+            r[i][j] = r[j][i]
+    return r
+
+
+@dataclass
+class Normalized:
+    exponent: int
+    mant: List[List[int]]
+    zero: bool
+    peak: int
+
+
+def normalize(build, r, signal_floor, snapshots):
+    n = build.n
+    peak = max(r[i][i] for i in range(n))
+    exponent = 0
+    while round_shift(peak, exponent) > MANT_LIMIT:
+        exponent += 1
+    mant = [[round_shift(r[i][j], exponent) for j in range(n)] for i in range(n)]
+    assert all(-MANT_LIMIT - 1 <= v <= MANT_LIMIT for row in mant for v in row)
+    zero = peak < signal_floor * snapshots
+    return Normalized(exponent, mant, zero, peak)
+
+
+def upper_stream(build, mant):
+    return [(i, j, mant[i][j]) for i in range(build.n) for j in range(i, build.n)]
+
+
+# EIGENDECOMPOSITION
+def jacobi_pairs(n):
+    positions = list(range(n))
+    steps = []
+    for _ in range(n - 1):
+        steps.append([(positions[2 * k], positions[2 * k + 1]) for k in range(n // 2)])
+        moved = [0] * n
+        moved[0] = positions[0]
+        moved[1] = positions[3] if n > 2 else positions[1]
+        for index in range(2, n, 2):
+            moved[index] = positions[1] if index == 2 else positions[index - 2]
+        for index in range(3, n - 1, 2):
+            moved[index] = positions[index + 2]
+        moved[n - 1] = positions[n - 2] if n > 2 else positions[n - 1]
+        positions = moved
+    return steps, positions
+
+
+def jacobi_float(a, sweeps):
+    a = np.array(a, dtype=np.float64)
+    n = a.shape[0]
+    v = np.eye(n)
+    steps, _ = jacobi_pairs(n)
+    for _ in range(sweeps):
+        for pairs in steps:
+            rotation = np.eye(n)
+            for p, q in pairs:
+                if a[p, q] == 0.0:
+                    continue
+                diff = a[q, q] - a[p, p]
+                if diff == 0.0:
+                    theta = math.copysign(math.pi / 4, a[p, q])
+                else:
+                    theta = 0.5 * math.atan(2.0 * a[p, q] / diff)
+                c, s = math.cos(theta), math.sin(theta)
+                rotation[p, p] = c
+                rotation[p, q] = s
+                rotation[q, p] = -s
+                rotation[q, q] = c
+            a = rotation.T @ a @ rotation
+            v = v @ rotation
+    return np.diag(a).copy(), v
+
+
+@dataclass
+class Eigen:
+    values: np.ndarray  # original index order, mantissa units
+    vectors: np.ndarray  # columns
+    fields: List[int]  # 32-bit, JAC_FRAC fraction bits
+
+
+def eigen(mant, solver='eigh', sweeps=6):
+    a = np.array(mant, dtype=np.float64)
+    if solver == 'eigh':
+        values, vectors = scipy.linalg.eigh(a)
+    else:
+        values, vectors = jacobi_float(a * (1 << JAC_FRAC), sweeps)
+        values = values / (1 << JAC_FRAC)
+    fields = [int(math.floor(v * (1 << JAC_FRAC) + 0.5)) for v in values]
+    return Eigen(values, vectors, fields)
+
+
+def descending_order(fields):
+    n = len(fields)
+    rank = [sum(1 for j in range(n) if fields[j] > fields[i] or (fields[j] == fields[i] and j < i))
+            for i in range(n)]
+    order = [0] * n
+    for i, position in enumerate(rank):
+        order[position] = i
+    return order
+
+
+# RANKING AND SUBSPACE
+@dataclass
+class Ranked:
+    order: List[int]
+    eig_sorted: List[int]
+    q: int
+    q_count: int
+    sources_max: int
+    dim: int
+    noise_form: bool
+    flags: int
+    margins: List[str]
+
+
+def count_above(sorted_fields, smallest, auto_thresh, noise_floor, tolerance=0):
+    """Count of eigenvalues above the threshold, and its range when each field may be off by
+    tolerance."""
+    def count(offset_value, offset_sum):
+        total = sum(sorted_fields[-smallest:]) + smallest * offset_sum
+        floored = max(total, smallest * noise_floor)
+        return sum(1 for value in sorted_fields
+                   if (value + offset_value) * smallest * 256 > auto_thresh * floored)
+    return count(0, 0), count(-tolerance, tolerance), count(tolerance, -tolerance)
+
+
+def subspace_size(build, desc, q, q_count):
+    if desc.sources == 0:
+        return min(q_count, build.m_max), min(q, 2 * build.m_max)
+    return desc.sources, min(max(q, desc.sources), 2 * desc.sources)
+
+
+def rank(build, eig, desc, thresh, zero, dead):
+    order = descending_order(eig.fields)
+    eig_sorted = [eig.fields[i] for i in order]
+    tolerance = math.ldexp(max(abs(v) for v in eig_sorted), -14) + 1
+    q_all = count_above(eig_sorted, build.noise_count, thresh.auto_thresh, thresh.noise_floor,
+                        tolerance)
+    if thresh.count_rule:
+        count_all = count_above(eig_sorted, build.n - build.m_max, thresh.auto_thresh,
+                                thresh.noise_floor, tolerance)
+    else:
+        count_all = q_all
+    q, q_count = q_all[0], count_all[0]
+    sources_max, dim = subspace_size(build, desc, q, q_count)
+    outcomes = {subspace_size(build, desc, a, b) for a in range(q_all[1], q_all[2] + 1)
+                for b in range(count_all[1], count_all[2] + 1)}
+    margins = ['count threshold'] if len(outcomes) > 1 else []
+    # Columns on either side of the subspace boundary must not be able to swap.
+    if 0 < dim < build.n and eig_sorted[dim - 1] - eig_sorted[dim] <= 2 * tolerance:
+        margins.append('subspace boundary')
+    flags = 0
+    if zero or dead:
+        sources_max = 0
+        dim = 0
+        margins = []
+    if zero:
+        flags |= 1 << FLAG_ZERO
+    noise_form = dim > build.k
+    if noise_form:
+        flags |= 1 << FLAG_NOISE_FORM
+    return Ranked(order, eig_sorted, q, q_count, sources_max, dim, noise_form, flags, margins)
+
+
+@dataclass
+class Subspace:
+    columns: np.ndarray  # [K][N] eigenvectors as used, unfolded
+    col: np.ndarray  # [K][K][4] folded integers
+    gcoef: np.ndarray  # [K][3] integers
+    trig: np.ndarray  # [K][2] cos, sin of the pointing angles, integers
+    recip: int
+    recip_shift: int
+    det_g0: float
+    noise_form: bool
+    flags: int
+    alpha_units: np.ndarray
+
+
+def pointing_tables(alpha):
+    trig = np.array([quantize_trig(float(angle_rad(a))) for a in alpha], dtype=np.int64)
+    cos_q, sin_q = trig[:, 0], trig[:, 1]
+    half = 1 << (VEC_FRAC - 1)
+    gcoef = np.stack([(cos_q * cos_q + half) >> VEC_FRAC,
+                      (cos_q * sin_q + half) >> VEC_FRAC,
+                      (sin_q * sin_q + half) >> VEC_FRAC], axis=1)
+    gcoef = np.clip(gcoef, -VEC_LIMIT, VEC_LIMIT)
+    return trig, gcoef
+
+
+def reciprocal(gcoef):
+    g00 = int(gcoef[:, 0].sum())
+    g01 = int(gcoef[:, 1].sum())
+    g11 = int(gcoef[:, 2].sum())
+    det = g00 * g11 - g01 * g01  # 2^-34 units
+    if det <= 0:
+        return (1 << RECIP_W) - 1, 0, 0.0
+    # recip = floor(2^shift / det) with its MSB set
+    shift = 0
+    while (1 << (shift + 2 * VEC_FRAC)) // det < (1 << (RECIP_W - 1)):
+        shift += 1
+    recip = (1 << (shift + 2 * VEC_FRAC)) // det
+    assert (1 << (RECIP_W - 1)) <= recip < (1 << RECIP_W)
+    return recip, shift, math.ldexp(det, -2 * VEC_FRAC)
+
+
+def fold(build, eig, ranked, alpha, exact=False):
+    k = build.k
+    if ranked.noise_form:
+        ranks = list(range(ranked.dim, build.n))
+    else:
+        ranks = list(range(ranked.dim))
+    columns = np.zeros((k, build.n))
+    for slot, position in enumerate(ranks):
+        columns[slot] = eig.vectors[:, ranked.order[position]]
+    trig, gcoef = pointing_tables(alpha)
+    col = np.zeros((k, k, 4), dtype=np.int64)
+    if not exact:
+        limit = (1 << (EVEC_W - 1)) - 1
+        for slot in range(len(ranks)):
+            v = np.clip(np.floor(columns[slot] * (1 << EVEC_FRAC) + 0.5), -limit - 1, limit)
+            v = v.astype(np.int64)
+            v = v - (v >> 13)
+            half = 1 << (EVEC_FRAC - 1)
+            for n in range(k):
+                products = [v[n] * trig[n, 0], v[n] * trig[n, 1],
+                            v[k + n] * trig[n, 0], v[k + n] * trig[n, 1]]
+                col[slot, n] = [saturate((p + half) >> EVEC_FRAC, VEC_LIMIT) for p in products]
+    recip, shift, det = reciprocal(gcoef)
+    flags = 0
+    if det < 1.0 / 16:
+        flags |= 1 << FLAG_DETG_LOW
+    return Subspace(columns, col, gcoef, trig, recip, shift, det, ranked.noise_form, flags,
+                    np.asarray(alpha, dtype=np.float64))
+
+
+# SPECTRUM
+def phases(build, rho_units, az, el):
+    az = angle_rad(az)[..., None]
+    el = angle_rad(el)[..., None]
+    element = 2.0 * np.pi * np.arange(build.k) / build.n
+    rho = rho_units / float(1 << RHO_FRAC)
+    return rho * np.cos(el) * np.cos(az - element)  # turns
+
+
+def steering_trig(build, rho_units, az, el, rounded):
+    u = phases(build, rho_units, az, el)
+    c = np.cos(2.0 * np.pi * u)
+    s = np.sin(2.0 * np.pi * u)
+    if rounded:
+        c = np.clip(np.floor(c * (1 << VEC_FRAC) + 0.5), -VEC_LIMIT, VEC_LIMIT) / (1 << VEC_FRAC)
+        s = np.clip(np.floor(s * (1 << VEC_FRAC) + 0.5), -VEC_LIMIT, VEC_LIMIT) / (1 << VEC_FRAC)
+    return c, s
+
+
+def spectrum(build, sub, rho_units, az, el, mode='ref'):
+    """P at each (az, el). Modes: 'ref', 'fixed' (rounded c and s, G per point), 'fixed_g0'
+    (rounded c and s, constant G) and 'float'."""
+    az = np.atleast_1d(np.asarray(az, dtype=np.float64))
+    el = np.atleast_1d(np.asarray(el, dtype=np.float64))
+    c, s = steering_trig(build, rho_units, az, el, rounded=mode.startswith('fixed'))
+    k = build.k
+    if mode == 'float':
+        pointing = angle_rad(sub.alpha_units)
+        cos_a, sin_a = np.cos(pointing), np.sin(pointing)
+        cols = sub.columns
+        fold0 = cols[:, :k] * cos_a
+        fold1 = cols[:, :k] * sin_a
+        fold2 = cols[:, k:] * cos_a
+        fold3 = cols[:, k:] * sin_a
+        gco = np.stack([cos_a * cos_a, cos_a * sin_a, sin_a * sin_a], axis=1)
+        g0 = gco.sum(axis=0)
+        inverse = 1.0 / (g0[0] * g0[2] - g0[1] * g0[1])
+    else:
+        scale = float(1 << VEC_FRAC)
+        fold0 = sub.col[:, :, 0] / scale
+        fold1 = sub.col[:, :, 1] / scale
+        fold2 = sub.col[:, :, 2] / scale
+        fold3 = sub.col[:, :, 3] / scale
+        gco = sub.gcoef / scale
+        inverse = math.ldexp(sub.recip, -sub.recip_shift)
+    w0 = c @ fold0.T + s @ fold2.T  # [points][K]
+    w1 = c @ fold1.T + s @ fold3.T
+    h00 = (w0 * w0).sum(axis=1)
+    h01 = (w0 * w1).sum(axis=1)
+    h11 = (w1 * w1).sum(axis=1)
+    if mode == 'fixed':
+        weight = c * c + s * s
+        g00 = weight @ gco[:, 0]
+        g01 = weight @ gco[:, 1]
+        g11 = weight @ gco[:, 2]
+    else:
+        g00 = np.full_like(h00, gco[:, 0].sum())
+        g01 = np.full_like(h00, gco[:, 1].sum())
+        g11 = np.full_like(h00, gco[:, 2].sum())
+    if sub.noise_form:
+        num = h00 * h11 - h01 * h01
+    else:
+        num = (g00 - h00) * (g11 - h11) - (g01 - h01) ** 2
+    num = np.maximum(num, 0.0)
+    return num * inverse
+
+
+def pcode(p):
+    return np.minimum(np.floor(np.asarray(p) * 2.0 ** 32), float(PCODE_MAX)).astype(np.int64)
+
+
+def spectrum_bound(p_ref):
+    return 2.0 ** -20 + 2.0 ** -10 * p_ref
+
+
+def paper_spectrum(build, rho_units, alpha, columns, noise_form, az, el):
+    """The reference paper's form: D_R = U D with the polarization factor, ratio of determinants."""
+    n = build.n
+    k = build.k
+    index = np.arange(n)
+    pointing = angle_rad(element_alpha(build, alpha))
+    dipole = np.stack([np.cos(pointing), np.sin(pointing)], axis=1)
+    used = columns[[i for i in range(k) if np.any(columns[i])]].T if np.any(columns) else \
+        np.zeros((n, 0))
+    projector = used @ used.T
+    if not noise_form:
+        projector = np.eye(n) - projector
+    result = []
+    rho = rho_units / float(1 << RHO_FRAC)
+    for a_units, e_units in zip(np.atleast_1d(az), np.atleast_1d(el)):
+        a_rad = float(angle_rad(a_units))
+        e_rad = float(angle_rad(e_units))
+        psi = 2.0 * np.pi * rho * math.cos(e_rad) * np.cos(a_rad - 2.0 * np.pi * index / n)
+        xi = np.array([[-math.sin(a_rad), math.sin(e_rad) * math.cos(a_rad)],
+                       [math.cos(a_rad), math.sin(e_rad) * math.sin(a_rad)]])
+        d = np.exp(-1j * psi)[:, None] * (dipole @ xi)
+        d_real = np.concatenate([d[:k].real - d[k:].real, -(d[:k].imag + d[k:].imag)])
+        top = np.linalg.det(d_real.T @ projector @ d_real)
+        result.append(top / np.linalg.det(d_real.T @ d_real))
+    return np.array(result)
+
+
+# SEARCH
+@dataclass
+class Valley:
+    az: int
+    el: int
+    value: float  # pcode, or P in float mode
+    key: int = 0
+
+
+def window_el_start(grid, centre, size, step):
+    low = centre - (size // 2) * step
+    low = min(low, grid.el_max - (size - 1) * step)
+    return max(low, grid.el_min)
+
+
+def grid_valleys(values, keys, wrap, az_edges, el_low_edge, el_high_edge):
+    columns, rows = values.shape
+    valley = np.ones_like(values, dtype=bool)
+    for shift_az in (-1, 0, 1):
+        for shift_el in (-1, 0, 1):
+            if shift_az == 0 and shift_el == 0:
+                continue
+            other_v = np.full_like(values, np.inf, dtype=np.float64)
+            other_k = np.full_like(keys, -1)
+            present = np.zeros_like(values, dtype=bool)
+            for i in range(columns):
+                ni = i + shift_az
+                if wrap:
+                    ni %= columns
+                elif ni < 0 or ni >= columns:
+                    continue
+                for j in range(rows):
+                    nj = j + shift_el
+                    if nj < 0 or nj >= rows:
+                        continue
+                    other_v[i, j] = values[ni, nj]
+                    other_k[i, j] = keys[ni, nj]
+                    present[i, j] = True
+            smaller = (values < other_v) | ((values == other_v) & (keys < other_k))
+            valley &= ~present | smaller
+    if az_edges:
+        valley[0, :] = False
+        valley[-1, :] = False
+    if not el_low_edge:
+        valley[:, 0] = False
+    if not el_high_edge:
+        valley[:, -1] = False
+    return valley
+
+
+@dataclass
+class Search:
+    coarse: List[Valley]
+    centres: List[Valley]
+    fine: List[Valley]
+    coarse_values: np.ndarray
+
+
+def evaluate(value_fn, az, el):
+    return value_fn(np.asarray(az, dtype=np.float64), np.asarray(el, dtype=np.float64))
+
+
+def run_search(build, grid, value_fn):
+    az_index = np.arange(grid.az_count)
+    el_index = np.arange(grid.el_count)
+    az = (grid.az_start + az_index * grid.az_step) % FULL_CIRCLE
+    el = grid.el_start + el_index * grid.el_step
+    az_grid, el_grid = np.meshgrid(az, el, indexing='ij')
+    values = evaluate(value_fn, az_grid.ravel(), el_grid.ravel()).reshape(az_grid.shape)
+    keys = az_index[:, None] * grid.el_count + el_index[None, :]
+    valley = grid_valleys(values, keys, grid.full_circle, False, True, True)
+    coarse = sorted([Valley(int(az[i]), int(el[j]), values[i, j], int(keys[i, j]))
+                     for i, j in zip(*np.nonzero(valley))], key=lambda v: (v.value, v.key))
+    coarse = coarse[:build.m_max]
+    centres = []
+    for entry in coarse:
+        if grid.mid_size > 0:
+            wa, we, wv = window(grid, value_fn, entry, grid.mid_size, grid.mid_step)
+            best = min(zip(wv.ravel(), wa.ravel(), we.ravel()))
+            centres.append(Valley(int(best[1]), int(best[2]), best[0]))
+        else:
+            centres.append(entry)
+    found = {}
+    for centre in centres:
+        wa, we, wv = window(grid, value_fn, centre, grid.fine_size, grid.fine_step)
+        size = grid.fine_size
+        wkeys = np.arange(size)[:, None] * size + np.arange(size)[None, :]
+        low_edge = we[0, 0] == grid.el_min
+        high_edge = we[0, -1] == grid.el_max
+        mask = grid_valleys(wv, wkeys, False, True, low_edge, high_edge)
+        for i, j in zip(*np.nonzero(mask)):
+            found[(int(wa[i, j]), int(we[i, j]))] = wv[i, j]
+    fine = sorted([Valley(a, e, v) for (a, e), v in found.items()],
+                  key=lambda v: (v.value, v.az, v.el))[:build.m_max]
+    return Search(coarse, centres, fine, values)
+
+
+def window(grid, value_fn, centre, size, step):
+    half = size // 2
+    offsets = (np.arange(size) - half) * step
+    az = (centre.az + offsets) % FULL_CIRCLE
+    el = window_el_start(grid, centre.el, size, step) + np.arange(size) * step
+    wa, we = np.meshgrid(az, el, indexing='ij')
+    wv = evaluate(value_fn, wa.ravel(), we.ravel()).reshape(wa.shape)
+    return wa, we, wv
+
+
+def report_count(desc, ranked, fine, depth_thresh):
+    if desc.sources == 0:
+        below = sum(1 for v in fine if v.value < depth_thresh)
+        return min(below, ranked.sources_max)
+    return min(ranked.sources_max, len(fine))
+
+
+# DWELL PROCESSING
+@dataclass
+class Expected:
+    kind: int
+    seq: int
+    dwell_id: int
+    flags: int
+    sources: int = 0
+    dim: int = 0
+    exponent: int = 0
+    snapshots: int = 0
+    start_time: int = 0
+    end_time: int = 0
+    end_clock: int = 0
+    end_line: int = 0
+    group: int = 0
+    az: List[int] = field(default_factory=list)
+    el: List[int] = field(default_factory=list)
+    depth: List[int] = field(default_factory=list)
+    depth_low: List[int] = field(default_factory=list)
+    depth_high: List[int] = field(default_factory=list)
+    eig: List[int] = field(default_factory=list)
+    angle_tol: int = 0
+    eig_tol: int = 0
+    margins: List[str] = field(default_factory=list)
+
+
+@dataclass
+class StageA:
+    y: np.ndarray
+    r: list
+    norm: Normalized
+    eig: Eigen
+    ranked: Ranked
+    sub: Subspace
+
+
+def stage_a(build, dwell, cfg, solver='eigh'):
+    y = real_transform(build, dwell.re, dwell.im)
+    r = covariance(build, y)
+    norm = normalize(build, r, cfg.thresh.signal_floor, dwell.desc.snapshots)
+    eig = eigen(norm.mant, solver, dwell.desc.sweeps)
+    dead = bool(dwell.flags & (1 << FLAG_DEAD))
+    ranked = rank(build, eig, dwell.desc, cfg.thresh, norm.zero, dead)
+    sub = fold(build, eig, ranked, cfg.alpha)
+    return StageA(y, r, norm, eig, ranked, sub)
+
+
+def neighbourhood_range(build, subs, rho, grid, az, el, mode):
+    offsets = np.array([-1, 0, 1]) * grid.fine_step
+    points_az, points_el = np.meshgrid((az + offsets) % FULL_CIRCLE, el + offsets, indexing='ij')
+    points_az = points_az.ravel()
+    points_el = points_el.ravel()
+    keep = (points_el >= grid.el_min) & (points_el <= grid.el_max)
+    values = []
+    for sub in subs:
+        p = spectrum(build, sub, rho, points_az[keep], points_el[keep], mode)
+        values.append(p)
+    values = np.concatenate(values)
+    low = max(0.0, values.min() - spectrum_bound(values.min()))
+    high = values.max() + spectrum_bound(values.max())
+    return int(pcode(low)), int(pcode(high))
+
+
+def process_result(build, dwell, cfg, mode='ref'):
+    desc = dwell.desc
+    grid = cfg.grids[desc.profile]
+    a = stage_a(build, dwell, cfg)
+    sub = a.sub
+    search = run_search(build, grid,
+                        lambda az, el: pcode(spectrum(build, sub, desc.rho, az, el, mode)))
+    count = report_count(desc, a.ranked, search.fine, cfg.thresh.depth_thresh)
+    margins = list(a.ranked.margins)
+    expected = Expected(CMPL_RESULT, dwell.seq, desc.dwell_id,
+                        dwell.flags | a.ranked.flags | sub.flags)
+    expected.sources = count
+    expected.dim = a.ranked.dim
+    expected.exponent = a.norm.exponent
+    expected.snapshots = desc.snapshots
+    expected.start_time = desc.start_time
+    expected.end_time = dwell.end_time
+    expected.end_clock = dwell.end_clock
+    expected.end_line = dwell.end_line
+    expected.group = desc.profile * 16 + desc.sweeps
+    expected.eig = a.ranked.eig_sorted
+    expected.angle_tol = grid.fine_step
+    expected.eig_tol = int(math.ceil(math.ldexp(max(abs(v) for v in expected.eig), -14))) + 1
+    # Depth ranges also cover an eigensolver of the specified sweep count.
+    jac = stage_a(build, dwell, cfg, solver='jacobi')
+    ranges = []
+    for valley in search.fine:
+        ranges.append(neighbourhood_range(build, [sub, jac.sub], desc.rho, grid, valley.az,
+                                          valley.el, mode))
+    for index in range(count):
+        valley = search.fine[index]
+        expected.az.append(valley.az)
+        expected.el.append(valley.el)
+        expected.depth.append(int(valley.value))
+        expected.depth_low.append(ranges[index][0])
+        expected.depth_high.append(ranges[index][1])
+    if desc.sources == 0:
+        for index in range(min(len(ranges), a.ranked.sources_max)):
+            if ranges[index][0] < cfg.thresh.depth_thresh <= ranges[index][1]:
+                margins.append('depth threshold')
+    if 0 < count < len(ranges) and ranges[count][0] <= ranges[count - 1][1]:
+        margins.append('last reported valley')
+    expected.margins = margins
+    return expected, a, search
+
+
+def error_expected(dwell, kind, flag):
+    desc = dwell.desc
+    return Expected(kind, dwell.seq, desc.dwell_id, dwell.flags | (1 << flag),
+                    snapshots=desc.snapshots, start_time=desc.start_time,
+                    end_time=dwell.end_time if kind == CMPL_OVERRUN else 0,
+                    end_clock=dwell.end_clock, end_line=dwell.end_line)
+
+
+def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref'):
+    """Expected records of a case. Overruns are predicted only when timing is given, as a
+    StageTiming or a function of the dwell that returns one."""
+    trace = run_ingest(beats, events)
+    dwells = run_dwells(build, trace, descriptors, cfg)
+    records, details = [], {}
+    stage_a_free = stage_b_free = None
+    for dwell in dwells:
+        if dwell.late:
+            records.append(error_expected(dwell, CMPL_LATE, FLAG_LATE))
+            continue
+        close = False
+        if timing is not None:
+            stages = timing(dwell) if callable(timing) else timing
+            handoff = dwell.end_clock + stages.handoff
+            if stage_a_free is not None:
+                close |= abs(handoff - stage_a_free) <= stages.margin
+                if handoff < stage_a_free:
+                    records.append(error_expected(dwell, CMPL_OVERRUN, FLAG_OVERRUN))
+                    records[-1].margins = ['stage timing'] if close else []
+                    continue
+            request = handoff + stages.stage_a
+            stage_a_free = request
+            if stage_b_free is not None:
+                close |= abs(request - stage_b_free) <= stages.margin
+                if request < stage_b_free:
+                    records.append(error_expected(dwell, CMPL_OVERRUN, FLAG_OVERRUN))
+                    records[-1].margins = ['stage timing'] if close else []
+                    continue
+            stage_b_free = request + stages.stage_b
+        expected, a, search = process_result(build, dwell, config_of(cfg, dwell), mode)
+        if close:
+            expected.margins.append('stage timing')
+        records.append(expected)
+        details[dwell.seq] = (dwell, a, search)
+    return records, details, trace
+
+
+# FILES
+DESC_FIELDS = ['push_at', 'dwell_id', 'start_time', 'snapshots', 'decim', 'rho', 'profile',
+               'sources', 'sweeps', 'dump']
+GRID_FIELDS = ['az_start', 'az_step', 'az_count', 'el_start', 'el_step', 'el_count',
+               'mid_step', 'mid_size', 'fine_step', 'fine_size']
+THRESH_FIELDS = ['auto_thresh', 'noise_floor', 'signal_floor', 'dead_floor', 'depth_thresh',
+                 'count_rule']
+
+# Register offsets of the interface specification
+REG_DESC_START_LO = 0x020
+REG_DESC_START_HI = 0x024
+REG_DESC_SNAPSHOTS = 0x028
+REG_DESC_DECIM = 0x02C
+REG_DESC_RHO = 0x030
+REG_DESC_MODE = 0x034
+REG_DESC_ID = 0x038
+REG_DESC_PUSH = 0x03C
+REG_PPS_TIME_LO = 0x058
+REG_PPS_TIME_HI = 0x05C
+REG_PPS_ARM = 0x060
+REG_THRESH = {'auto_thresh': 0x070, 'noise_floor': 0x074, 'signal_floor': 0x078,
+              'dead_floor': 0x07C, 'depth_thresh': 0x080, 'count_rule': 0x084}
+REG_CFG_COMMIT = 0x088
+REG_GRID = 0x100
+REG_GRID_PITCH = 0x20
+REG_ALPHA = 0x200
+REG_CAL = 0x300
+REG_CAL_PITCH = 8
+
+# Checks selected in an expected record
+CHECK_HEADER = 0
+CHECK_COUNTS = 1
+CHECK_SOURCES = 2
+CHECK_EIG = 3
+CHECK_LATENCY = 4
+CHECK_ZERO = 5
+CHECKS_RESULT = 0x3F
+CHECKS_ERROR = (1 << CHECK_HEADER) | (1 << CHECK_COUNTS) | (1 << CHECK_ZERO)
+
+
+def beat_line(build, beat):
+    words = []
+    for n in reversed(range(build.n)):
+        words.append(to_hex(int(beat.im[n]), 16) + to_hex(int(beat.re[n]), 16))
+    return '%d %x %s' % (beat.delay, beat.tuser, ''.join(words))
+
+
+def parse_beat_line(build, line):
+    delay, tuser, data = line.split()
+    value = int(data, 16)
+    re = np.zeros(build.n, dtype=np.int64)
+    im = np.zeros(build.n, dtype=np.int64)
+    for n in range(build.n):
+        word = (value >> (32 * n)) & 0xffffffff
+        re[n] = from_signed(word, 16)
+        im[n] = from_signed(word >> 16, 16)
+    return Beat(int(delay), int(tuser, 16), re, im)
+
+
+def register_writes(build, cfg):
+    writes = []
+    for index, value in enumerate(cfg.alpha):
+        writes.append((REG_ALPHA + 4 * index, value))
+    for name in THRESH_FIELDS:
+        writes.append((REG_THRESH[name], getattr(cfg.thresh, name)))
+    for profile, grid in enumerate(cfg.grids):
+        base = REG_GRID + REG_GRID_PITCH * profile
+        values = [grid.az_start, grid.az_step, grid.az_count, grid.el_start, grid.el_step,
+                  grid.el_count, grid.fine_step | (grid.fine_size << 16),
+                  grid.mid_step | (grid.mid_size << 16)]
+        writes += [(base + 4 * i, v) for i, v in enumerate(values)]
+    for channel, (real, imaginary) in enumerate(cfg.cal or []):
+        writes.append((REG_CAL + REG_CAL_PITCH * channel, real & ((1 << COEF_W) - 1)))
+        writes.append((REG_CAL + REG_CAL_PITCH * channel + 4, imaginary & ((1 << COEF_W) - 1)))
+    writes.append((REG_CFG_COMMIT, 1))
+    return writes
+
+
+def descriptor_writes(desc):
+    mode = desc.profile | (desc.sources << 4) | (desc.sweeps << 8) | (desc.dump << 16)
+    return [(REG_DESC_START_LO, desc.start_time & 0xffffffff),
+            (REG_DESC_START_HI, desc.start_time >> 32),
+            (REG_DESC_SNAPSHOTS, desc.snapshots), (REG_DESC_DECIM, desc.decim),
+            (REG_DESC_RHO, desc.rho), (REG_DESC_MODE, mode), (REG_DESC_ID, desc.dwell_id),
+            (REG_DESC_PUSH, 1)]
+
+
+def script_lines(build, beats, descriptors, cfg, events):
+    """Testbench commands that program the case, before its stream starts."""
+    lines = ['wr %03x %x' % item for item in register_writes(build, cfg)]
+    for desc in descriptors:
+        if desc.push_at != 0:
+            raise ValueError('a case for the testbench pushes every descriptor first')
+        lines += ['wr %03x %x' % item for item in descriptor_writes(desc)]
+    clocks = line_clocks(beats)
+    for event in events:
+        if event.kind == EVENT_ARM:
+            if event.clock > 0:
+                raise ValueError('arm the pending time before the stream')
+            lines += ['wr %03x %x' % (REG_PPS_TIME_LO, event.value & 0xffffffff),
+                      'wr %03x %x' % (REG_PPS_TIME_HI, event.value >> 32),
+                      'wr %03x 1' % REG_PPS_ARM]
+        elif event.kind == EVENT_PPS:
+            line = max(i for i, c in enumerate(clocks) if c <= event.clock)
+            lines.append('pps_beat %d %d' % (line, event.clock - clocks[line]))
+        else:
+            raise ValueError('no testbench command for event %d' % event.kind)
+    return lines
+
+
+def write_case(path_base, build, beats, descriptors, cfg, records, events=(), details=None):
+    with open(path_base + '.stream.txt', 'w') as handle:
+        for beat in beats:
+            handle.write(beat_line(build, beat) + '\n')
+    with open(path_base + '.desc.txt', 'w') as handle:
+        for desc in descriptors:
+            handle.write(' '.join('%x' % getattr(desc, name) for name in DESC_FIELDS) + '\n')
+    with open(path_base + '.cfg.txt', 'w') as handle:
+        handle.write('n %x\nm_max %x\n' % (build.n, build.m_max))
+        for index, value in enumerate(cfg.alpha):
+            handle.write('alpha%d %x\n' % (index, value))
+        for name in THRESH_FIELDS:
+            handle.write('%s %x\n' % (name, getattr(cfg.thresh, name)))
+        for profile, grid in enumerate(cfg.grids):
+            for name in GRID_FIELDS:
+                handle.write('grid%d.%s %x\n' % (profile, name, getattr(grid, name)))
+            handle.write('grid%d.full_circle %x\n' % (profile, int(grid.full_circle)))
+        for channel, (real, imaginary) in enumerate(cfg.cal or []):
+            handle.write('cal%d %s %s\n' % (channel, to_hex(real, COEF_W),
+                                             to_hex(imaginary, COEF_W)))
+    # Descriptors pushed during the stream have no place in a command list ahead of it.
+    if all(desc.push_at == 0 for desc in descriptors):
+        with open(path_base + '.regs.txt', 'w') as handle:
+            for line in script_lines(build, beats, descriptors, cfg, events):
+                handle.write(line + '\n')
+    with open(path_base + '.expect.txt', 'w') as handle:
+        for record in records:
+            handle.write(expected_line(build, record) + '\n')
+    if details is not None:
+        with open(path_base + '.cov.txt', 'w') as handle:
+            for seq in sorted(details):
+                _, a, _ = details[seq]
+                handle.write('%x %x %x\n' % (seq, a.norm.exponent, int(a.norm.zero)))
+                for i, j, value in upper_stream(build, a.norm.mant):
+                    handle.write('%s %s\n' % (to_hex(a.r[i][j], ACC_W), to_hex(value, MANT_W)))
+
+
+def expected_line(build, record):
+    checks = CHECKS_RESULT if record.kind == CMPL_RESULT else CHECKS_ERROR
+    head = [record.kind, record.seq, record.dwell_id, record.flags, 0xffff, record.sources,
+            record.dim, record.exponent, record.snapshots, record.start_time, record.end_time,
+            record.end_line, record.group, checks, record.angle_tol, record.eig_tol]
+    words = ['%x' % v for v in head]
+    for m in range(build.m_max):
+        if m < record.sources:
+            words += ['%x' % record.az[m], '%x' % record.el[m], '%x' % record.depth_low[m],
+                      '%x' % record.depth_high[m]]
+        else:
+            words += ['0', '0', '0', '0']
+    eig = record.eig if record.eig else [0] * build.n
+    words += [to_hex(v, EIG_W) for v in eig]
+    return ' '.join(words)
+
+
+def parse_expected_line(build, line):
+    values = [int(w, 16) for w in line.split()]
+    record = Expected(*values[:3], flags=values[3])
+    (record.sources, record.dim, record.exponent, record.snapshots, record.start_time,
+     record.end_time, record.end_line, record.group, _, record.angle_tol,
+     record.eig_tol) = values[5:16]
+    position = 16
+    for m in range(build.m_max):
+        az, el, low, high = values[position:position + 4]
+        position += 4
+        if m < record.sources:
+            record.az.append(az)
+            record.el.append(el)
+            record.depth.append((low + high) // 2)
+            record.depth_low.append(low)
+            record.depth_high.append(high)
+    record.eig = [from_signed(v, EIG_W) for v in values[position:position + build.n]]
+    return record
+
+
+# RECORDS READ BACK FROM A SIMULATION
+# A line holds either one fg_pkg::record_t as packed hex, or the B beats of a record in memory
+# as 32-digit hex words, beat 0 first.
+RECORD_LAYOUT = [
+    ('end_cycle', 32, 1), ('eig', 32, N_LIMIT), ('depth', 32, M_LIMIT), ('el', 16, M_LIMIT),
+    ('az', 16, M_LIMIT), ('end_time', 64, 1), ('start_time', 64, 1), ('snapshots', 17, 1),
+    ('exponent', 6, 1), ('dim', 4, 1), ('sources', 4, 1), ('flags', 16, 1), ('dwell_id', 16, 1),
+    ('seq', 32, 1)]
+RECORD_BITS = sum(width * count for _, width, count in RECORD_LAYOUT)
+
+
+def record_beats(build):
+    return 2 + (build.m_max + 1) // 2 + (build.n + 3) // 4
+
+
+def decode_packed(text):
+    value = int(text, 16)
+    fields = {}
+    position = RECORD_BITS
+    for name, width, count in RECORD_LAYOUT:
+        items = []
+        for index in range(count):
+            position -= width
+            items.append((value >> position) & ((1 << width) - 1))
+        items.reverse()  # element 0 is the least significant
+        fields[name] = items if count > 1 else items[0]
+    fields['eig'] = [from_signed(v, EIG_W) for v in fields['eig']]
+    return fields
+
+
+def encode_packed(fields):
+    value = 0
+    for name, width, count in RECORD_LAYOUT:
+        items = fields.get(name, [0] * count if count > 1 else 0)
+        if count == 1:
+            items = [items]
+        items = list(items) + [0] * (count - len(items))
+        for index in reversed(range(count)):
+            value = (value << width) | (items[index] & ((1 << width) - 1))
+    return to_hex(value, RECORD_BITS)
+
+
+def decode_memory(build, words):
+    beats = [int(w, 16) for w in words]
+    value = sum(b << (128 * i) for i, b in enumerate(beats))
+
+    def bits(low, width):
+        return (value >> low) & ((1 << width) - 1)
+    fields = dict(seq=bits(0, 32), dwell_id=bits(32, 16), flags=bits(48, 16),
+                  sources=bits(64, 4), dim=bits(68, 4), exponent=bits(72, 6),
+                  snapshots=bits(80, 17), start_time=bits(128, 64), end_time=bits(192, 64))
+    fields['az'], fields['el'], fields['depth'] = [], [], []
+    for j in range(build.m_max):
+        low = 256 + 64 * j
+        fields['az'].append(bits(low, 16))
+        fields['el'].append(bits(low + 16, 16))
+        fields['depth'].append(bits(low + 32, 32))
+    eig_low = 128 * (2 + (build.m_max + 1) // 2)
+    fields['eig'] = [from_signed(bits(eig_low + 32 * k, 32), EIG_W) for k in range(build.n)]
+    return fields
+
+
+def encode_memory(build, fields):
+    value = fields['seq'] | fields['dwell_id'] << 32 | fields['flags'] << 48 | \
+        fields['sources'] << 64 | fields['dim'] << 68 | fields['exponent'] << 72 | \
+        fields['snapshots'] << 80 | fields['start_time'] << 128 | fields['end_time'] << 192
+    for j in range(build.m_max):
+        low = 256 + 64 * j
+        value |= fields['az'][j] << low | fields['el'][j] << (low + 16) | \
+            fields['depth'][j] << (low + 32)
+    eig_low = 128 * (2 + (build.m_max + 1) // 2)
+    for k in range(build.n):
+        value |= (fields['eig'][k] & 0xffffffff) << (eig_low + 32 * k)
+    return ' '.join('%032x' % ((value >> (128 * i)) & ((1 << 128) - 1))
+                    for i in range(record_beats(build)))
+
+
+def decode_record(build, line):
+    words = line.split()
+    if len(words) == record_beats(build):
+        return decode_memory(build, words)
+    return decode_packed(words[0])
+
+
+def expected_fields(build, record):
+    fields = dict(seq=record.seq, dwell_id=record.dwell_id, flags=record.flags,
+                  sources=record.sources, dim=record.dim, exponent=record.exponent,
+                  snapshots=record.snapshots, start_time=record.start_time,
+                  end_time=record.end_time)
+    pad = build.m_max - record.sources
+    fields['az'] = list(record.az) + [0] * pad
+    fields['el'] = list(record.el) + [0] * pad
+    fields['depth'] = list(record.depth) + [0] * pad
+    fields['eig'] = list(record.eig) if record.eig else [0] * build.n
+    return fields
+
+
+def compare_record(build, expected, actual):
+    """Problems of a decoded record against an expected one, as strings."""
+    problems = []
+    exact = [('seq', expected.seq), ('dwell_id', expected.dwell_id), ('flags', expected.flags),
+             ('sources', expected.sources), ('dim', expected.dim),
+             ('exponent', expected.exponent), ('snapshots', expected.snapshots),
+             ('start_time', expected.start_time), ('end_time', expected.end_time)]
+    for name, value in exact:
+        if actual[name] != value:
+            problems.append('%s %d, expected %d' % (name, actual[name], value))
+    if expected.kind != CMPL_RESULT:
+        return problems
+    for index, value in enumerate(expected.eig):
+        if abs(actual['eig'][index] - value) > expected.eig_tol:
+            problems.append('eig[%d] %d, expected %d' % (index, actual['eig'][index], value))
+    unmatched = list(range(expected.sources))
+    for m in range(min(actual['sources'], build.m_max)):
+        hit = None
+        for index in unmatched:
+            if angle_distance(actual['az'][m], expected.az[index]) <= expected.angle_tol and \
+                    abs(actual['el'][m] - expected.el[index]) <= expected.angle_tol and \
+                    expected.depth_low[index] <= actual['depth'][m] <= expected.depth_high[index]:
+                hit = index
+                break
+        if hit is None:
+            problems.append('source %d (%d, %d, %d) matches no expected source'
+                            % (m, actual['az'][m], actual['el'][m], actual['depth'][m]))
+        else:
+            unmatched.remove(hit)
+    return problems
+
+
+def angle_distance(a, b):
+    d = abs(int(a) - int(b)) % FULL_CIRCLE
+    return min(d, FULL_CIRCLE - d)
+
+
+def record_json(record):
+    return dataclasses.asdict(record)
+
+
+# COMMAND LINE
+def main(argv=None):
+    parser = argparse.ArgumentParser(
+        description='Write the stimulus and expected records of a case.')
+    parser.add_argument('case', nargs='?', help='case name, see --list')
+    parser.add_argument('--out', default='.', help='output folder')
+    parser.add_argument('--list', action='store_true')
+    parser.add_argument('--json', action='store_true', help='also write the records as JSON')
+    parser.add_argument('--check', metavar='RECORDS',
+                        help='compare a file of record_t hex lines with the case')
+    args = parser.parse_args(argv)
+    sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+    import gen_cases
+    if args.list or not args.case:
+        for name in gen_cases.CASES:
+            print(name)
+        return 0
+    case = gen_cases.build_case(args.case)
+    os.makedirs(args.out, exist_ok=True)
+    base = os.path.join(args.out, args.case)
+    gen_cases.write(case, base)
+    if args.json:
+        with open(base + '.expect.json', 'w') as handle:
+            json.dump([record_json(r) for r in case.records], handle, indent=1, default=int)
+    if args.check:
+        return check_file(case.build, case.records, args.check)
+    return 0
+
+
+def check_file(build, records, path):
+    with open(path) as handle:
+        lines = [line.strip() for line in handle if line.strip()]
+    failures = 0
+    if len(lines) != len(records):
+        print('%d records, expected %d' % (len(lines), len(records)))
+        failures += 1
+    for expected, line in zip(records, lines):
+        problems = compare_record(build, expected, decode_record(build, line))
+        for problem in problems:
+            print('seq %d: %s' % (expected.seq, problem))
+        failures += bool(problems)
+    print('%d records checked, %d failed' % (len(records), failures))
+    return 1 if failures else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())

@@ -1,0 +1,575 @@
+import math
+import os
+import sys
+
+import numpy as np
+import pytest
+import scipy.linalg
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import fg_model as fm  # noqa: E402
+import gen_cases  # noqa: E402
+
+SMALL = fm.BUILDS['small']
+LARGE = fm.BUILDS['large']
+
+
+def beats_at(clocks, n=10, tuser=0):
+    beats = []
+    previous = 0
+    for index, clock in enumerate(clocks):
+        re = np.full(n, index, dtype=np.int64)
+        beats.append(fm.Beat(clock - previous, tuser, re, -re))
+        previous = clock
+    return beats
+
+
+# TRANSFORM AND COVARIANCE
+def test_transform_of_full_scale_pair():
+    re = np.zeros(10, dtype=np.int64)
+    im = np.zeros(10, dtype=np.int64)
+    re[0], re[5], im[0], im[5] = -32768, 32767, -32768, -32768
+    y = fm.real_transform(SMALL, re, im)
+    assert y[0] == -65535
+    assert y[5] == 65536
+    r = fm.covariance(SMALL, [y])
+    assert r[5][5] == 1 << 32
+    assert r[0][5] == -65535 * 65536
+
+
+def test_covariance_matches_python_integers():
+    rng = np.random.default_rng(3)
+    y = rng.integers(-65536, 65537, size=(300, 16))
+    assert fm.covariance(LARGE, y) == fm.covariance_reference(LARGE, y)
+
+
+@pytest.mark.parametrize('peak, exponent', [
+    (0, 0), (1, 0), ((1 << 23) - 1, 0), (1 << 23, 1), ((1 << 24) - 2, 1), ((1 << 24) - 1, 2),
+    ((1 << 24) + 1, 2), (1 << 48, 26)])
+def test_exponent_boundaries(peak, exponent):
+    r = [[0] * 10 for _ in range(10)]
+    r[3][3] = peak
+    assert fm.normalize(SMALL, r, 0, 64).exponent == exponent
+
+
+def test_mantissa_rounds_half_up():
+    r = [[0] * 10 for _ in range(10)]
+    r[0][0] = 1 << 24
+    r[0][1] = r[1][0] = -6  # -6 / 4 = -1.5 rounds to -1
+    r[1][1] = 10  # 2.5 rounds to 3
+    norm = fm.normalize(SMALL, r, 0, 64)
+    assert norm.exponent == 2
+    assert norm.mant[0][1] == -1
+    assert norm.mant[1][1] == 3
+    assert norm.mant[0][0] == 1 << 22
+
+
+def test_zero_flag_uses_exact_product():
+    r = [[0] * 10 for _ in range(10)]
+    r[2][2] = 16 * 100 - 1
+    assert fm.normalize(SMALL, r, 16, 100).zero
+    r[2][2] = 16 * 100
+    assert not fm.normalize(SMALL, r, 16, 100).zero
+
+
+def test_no_mantissa_overflows_at_full_scale():
+    y = np.full((64, 10), -65536, dtype=np.int64)
+    y[:, 5:] = 65536
+    norm = fm.normalize(SMALL, fm.covariance(SMALL, y), 1, 64)
+    assert max(abs(v) for row in norm.mant for v in row) <= fm.MANT_LIMIT
+
+
+# INGEST
+def test_spacing_drops_close_beats():
+    trace = fm.run_ingest(beats_at([1, 5, 8, 9, 13, 16, 17]))
+    assert [b.clock for b in trace.accepted] == [1, 5, 9, 13, 17]
+    assert [b.stamp for b in trace.accepted] == [0, 1, 2, 3, 4]
+    assert trace.drops == [8, 16]
+    assert trace.next_time == 5
+
+
+def test_pps_load_with_and_without_beat():
+    beats = beats_at([4, 8, 12, 16])
+    events = [fm.Event(0, fm.EVENT_ARM, 100), fm.Event(8, fm.EVENT_PPS)]
+    trace = fm.run_ingest(beats, events)
+    assert [b.stamp for b in trace.accepted] == [0, 100, 101, 102]
+    events = [fm.Event(0, fm.EVENT_ARM, 100), fm.Event(10, fm.EVENT_PPS)]
+    trace = fm.run_ingest(beats, events)
+    assert [b.stamp for b in trace.accepted] == [0, 1, 100, 101]
+    assert trace.loads == [(10, 100)]
+
+
+def test_pps_needs_armed_state_before_the_clock():
+    beats = beats_at([4, 8, 12])
+    trace = fm.run_ingest(beats, [fm.Event(6, fm.EVENT_ARM, 50), fm.Event(6, fm.EVENT_PPS)])
+    assert [b.stamp for b in trace.accepted] == [0, 1, 2]
+    trace = fm.run_ingest(beats, [fm.Event(1, fm.EVENT_ARM, 50), fm.Event(2, fm.EVENT_DISARM),
+                                  fm.Event(6, fm.EVENT_PPS)])
+    assert [b.stamp for b in trace.accepted] == [0, 1, 2]
+    trace = fm.run_ingest(beats, [fm.Event(1, fm.EVENT_ARM, 50), fm.Event(6, fm.EVENT_PPS),
+                                  fm.Event(10, fm.EVENT_PPS)])
+    assert [b.stamp for b in trace.accepted] == [0, 50, 51]
+
+
+# DWELL SEQUENCER
+def dwell_config():
+    return gen_cases.config(SMALL)
+
+
+def test_decimation_and_back_to_back_start():
+    beats = beats_at([4 * (i + 1) for i in range(300)])
+    trace = fm.run_ingest(beats)
+    descs = [fm.Descriptor(1, 5, 64, decim=3), fm.Descriptor(2, 195, 64)]
+    dwells = fm.run_dwells(SMALL, trace, descs, dwell_config())
+    assert [b.stamp for b in dwells[0].takes] == list(range(5, 5 + 3 * 64, 3))
+    assert dwells[0].end_time == 194
+    assert dwells[1].takes[0].stamp == 195
+    assert not any(d.late for d in dwells)
+
+
+def test_late_descriptors_are_rejected_together():
+    beats = beats_at([4 * (i + 1) for i in range(300)])
+    trace = fm.run_ingest(beats)
+    descs = [fm.Descriptor(1, 0, 64), fm.Descriptor(2, 10, 64), fm.Descriptor(3, 20, 64),
+             fm.Descriptor(4, 64, 64), fm.Descriptor(5, 50, 64, push_at=200)]
+    dwells = fm.run_dwells(SMALL, trace, descs, dwell_config())
+    assert [d.late for d in dwells] == [False, True, True, False, True]
+    assert dwells[3].takes[0].stamp == 64
+    assert [d.seq for d in dwells] == [0, 1, 2, 3, 4]
+
+
+def test_descriptor_past_the_end_of_the_stream():
+    trace = fm.run_ingest(beats_at([4 * (i + 1) for i in range(70)]))
+    descs = [fm.Descriptor(1, 0, 64), fm.Descriptor(2, 3, 64), fm.Descriptor(3, 100, 64)]
+    dwells = fm.run_dwells(SMALL, trace, descs, dwell_config())
+    assert [d.seq for d in dwells] == [0, 1]
+    assert dwells[1].late
+
+
+def test_backward_load_rejects_before_the_load():
+    beats = beats_at([4 * (i + 1) for i in range(200)])
+    events = [fm.Event(0, fm.EVENT_ARM, 3), fm.Event(4 * 11, fm.EVENT_PPS)]
+    trace = fm.run_ingest(beats, events)
+    descs = [fm.Descriptor(1, 5, 64)]
+    dwells = fm.run_dwells(SMALL, trace, descs, dwell_config())
+    assert dwells[0].takes[0].line == 0 + 5
+    assert dwells[0].flags & (1 << fm.FLAG_TIME_LOAD)
+    assert dwells[0].end_time == 3 + (68 - 10)
+
+
+def test_dwell_flags():
+    beats = beats_at([4 * (i + 1) for i in range(80)])
+    beats[10].tuser = fm.TUSER_GAP
+    beats[20].tuser = fm.TUSER_OVERRANGE
+    for beat in beats:
+        beat.re[2] = 0
+        beat.im[2] = 3
+    cfg = dwell_config()
+    cfg.thresh.dead_floor = 3
+    dwells = fm.run_dwells(SMALL, fm.run_ingest(beats), [fm.Descriptor(1, 0, 64)], cfg)
+    flags = dwells[0].flags
+    assert flags == (1 << fm.FLAG_GAP) | (1 << fm.FLAG_OVERRANGE) | (1 << fm.FLAG_DEAD)
+
+
+# EIGENDECOMPOSITION
+PAPER_TABLE_1 = [
+    [(1, 2), (3, 4), (5, 6), (7, 8), (9, 10)],
+    [(1, 4), (2, 6), (3, 8), (5, 10), (7, 9)],
+    [(1, 6), (4, 8), (2, 10), (3, 9), (5, 7)],
+    [(1, 8), (6, 10), (4, 9), (2, 7), (3, 5)],
+    [(1, 10), (8, 9), (6, 7), (5, 4), (2, 3)],
+    [(1, 9), (10, 7), (8, 5), (6, 3), (4, 2)],
+    [(1, 7), (9, 5), (10, 3), (8, 2), (6, 4)],
+    [(1, 5), (7, 3), (9, 2), (10, 4), (8, 6)],
+    [(1, 3), (5, 2), (7, 4), (9, 6), (10, 8)]]
+
+
+def test_pair_schedule_reproduces_table_1():
+    steps, final = fm.jacobi_pairs(10)
+    for ours, paper in zip(steps, PAPER_TABLE_1):
+        assert [tuple(sorted((p + 1, q + 1))) for p, q in ours] == \
+            [tuple(sorted(pair)) for pair in paper]
+    assert final == list(range(10))
+
+
+@pytest.mark.parametrize('n', [10, 16])
+def test_pair_schedule_covers_every_pair_once(n):
+    steps, final = fm.jacobi_pairs(n)
+    pairs = [tuple(sorted(pair)) for step in steps for pair in step]
+    assert len(pairs) == len(set(pairs)) == n * (n - 1) // 2
+    assert final == list(range(n))
+
+
+def random_mantissas(build, rng, rank=None):
+    count = 256
+    y = rng.integers(-30000, 30001, size=(count, build.n))
+    if rank is not None:
+        mix = rng.standard_normal((rank, build.n))
+        y = np.rint(rng.standard_normal((count, rank)) @ mix * 3000
+                    + rng.standard_normal((count, build.n)) * 30)
+        y = np.clip(y, -65536, 65536).astype(np.int64)
+    return fm.normalize(build, fm.covariance(build, y), 0, count).mant
+
+
+@pytest.mark.parametrize('build', [SMALL, LARGE], ids=['small', 'large'])
+def test_jacobi_schedule_meets_eigen_target_in_six_sweeps(build):
+    rng = np.random.default_rng(11)
+    for trial in range(20):
+        mant = random_mantissas(build, rng, rank=None if trial % 2 else 2)
+        reference = scipy.linalg.eigh(np.array(mant, dtype=float), eigvals_only=True)
+        values, vectors = fm.jacobi_float(np.array(mant) * 16.0, 6)
+        error = np.abs(np.sort(values / 16) - reference).max()
+        assert error <= math.ldexp(np.abs(reference).max(), -14)
+        assert np.abs(vectors.T @ vectors - np.eye(build.n)).max() < 1e-9
+
+
+def test_rotation_zeroes_the_pair():
+    a = np.array([[5.0, 2.0], [2.0, 1.0]])
+    values, _ = fm.jacobi_float(a, 1)
+    assert sorted(values) == pytest.approx(sorted(np.linalg.eigvalsh(a)))
+    values, vectors = fm.jacobi_float(np.array([[3.0, -1.0], [-1.0, 3.0]]), 1)
+    assert sorted(values) == pytest.approx([2.0, 4.0])
+
+
+def test_eigen_fields_have_four_fraction_bits():
+    eig = fm.eigen([[3, 0], [0, -1]])
+    assert sorted(eig.fields) == [-16, 48]
+
+
+# RANKING
+def test_descending_order_ties_to_lower_index():
+    assert fm.descending_order([5, 7, 5, 9, 7]) == [3, 1, 4, 0, 2]
+
+
+def ranked_for(fields, sources=0, **thresh):
+    eig = fm.Eigen(np.array(fields, dtype=float) / 16, np.eye(len(fields)), list(fields))
+    values = dict(auto_thresh=768, noise_floor=0, count_rule=0)
+    values.update(thresh)
+    return fm.rank(SMALL, eig, fm.Descriptor(1, 0, 64, sources=sources), fm.Thresh(**values),
+                   False, False)
+
+
+def test_count_threshold_is_strict():
+    # Noise mean of the four smallest is 100, so the threshold is 300 exactly.
+    fields = [1000, 300, 301, 250, 120, 110, 100, 100, 100, 100]
+    ranked = ranked_for(fields)
+    assert ranked.q == 2
+    assert ranked.sources_max == 2 and ranked.dim == 2
+    assert ranked.eig_sorted == sorted(fields, reverse=True)
+
+
+def test_noise_floor_and_fixed_clamps():
+    fields = [1000, 300, 301, 250, 120, 110, 100, 100, 100, 100]
+    assert ranked_for(fields, noise_floor=200).q == 1
+    assert ranked_for(fields, sources=1).dim == 2
+    assert ranked_for(fields, sources=3).dim == 3
+    assert ranked_for([10 ** 6] * 6 + [100] * 4, sources=2).dim == 4
+    ranked = ranked_for([10 ** 6] * 6 + [100] * 4)
+    assert ranked.dim == 6 and ranked.noise_form and ranked.sources_max == 3
+
+
+def test_count_rule_uses_the_wider_mean():
+    fields = [10000, 9000, 8000, 100, 100, 100, 100, 100, 100, 100]
+    assert ranked_for(fields, count_rule=1).q_count == 3
+    fields = [10000, 9000, 3000, 1000, 1000, 1000, 100, 100, 100, 100]
+    ranked = ranked_for(fields, count_rule=1)
+    assert ranked.q == 6 and ranked.q_count == 3 and ranked.sources_max == 3
+    assert ranked.dim == 6 and ranked.noise_form
+
+
+def test_zero_and_dead_clear_the_subspace():
+    eig = fm.Eigen(np.ones(10), np.eye(10), [16] * 10)
+    desc = fm.Descriptor(1, 0, 64, sources=2)
+    ranked = fm.rank(SMALL, eig, desc, fm.Thresh(), True, False)
+    assert (ranked.sources_max, ranked.dim, ranked.flags) == (0, 0, 1 << fm.FLAG_ZERO)
+    ranked = fm.rank(SMALL, eig, desc, fm.Thresh(), False, True)
+    assert (ranked.sources_max, ranked.dim, ranked.flags) == (0, 0, 0)
+
+
+# FOLD
+def test_fold_scales_and_rounds():
+    alpha = [0, 9000, 4500, 13500, 3000]
+    vectors = np.eye(10)
+    vectors[:, 0] = 0
+    vectors[0, 0] = 0.5
+    vectors[5, 0] = -0.25
+    eig = fm.Eigen(np.arange(10.0)[::-1], vectors, list(range(10))[::-1])
+    ranked = fm.Ranked(list(range(10)), eig.fields, 1, 1, 1, 1, False, 0, [])
+    sub = fm.fold(SMALL, eig, ranked, alpha)
+    v = (1 << 21) - ((1 << 21) >> 13)
+    assert sub.col[0, 0, 0] == (v * (1 << 17) - v + (1 << 21)) >> 22  # cos 0 saturates
+    assert sub.col[0, 0, 1] == 0
+    assert sub.col[0, 0, 2] == ((-(1 << 20) + 128) * ((1 << 17) - 1) + (1 << 21)) >> 22
+    assert (sub.col[1:] == 0).all()
+    assert sub.trig[1].tolist() == [0, (1 << 17) - 1]
+    assert sub.det_g0 == pytest.approx(6.0, rel=1e-4)
+    assert sub.recip * 2.0 ** -sub.recip_shift == pytest.approx(1 / sub.det_g0, rel=1e-9)
+    assert not sub.flags
+
+
+def test_det_g_low_flag():
+    eig = fm.Eigen(np.ones(10), np.eye(10), [16] * 10)
+    ranked = fm.Ranked(list(range(10)), eig.fields, 0, 0, 0, 0, False, 0, [])
+    sub = fm.fold(SMALL, eig, ranked, [0, 0, 0, 0, 200])
+    assert sub.flags == 1 << fm.FLAG_DETG_LOW
+
+
+# SPECTRUM
+def subspace_of(build, emitters, snr_db=30.0, count=2000, rho=3072, sources=0, seed=5):
+    cfg = gen_cases.config(build)
+    rng = np.random.default_rng(seed)
+    x = fm.synthesize(build, rho, cfg.alpha, emitters, count, snr_db, 3000.0, rng)
+    re, im, over = fm.quantize_samples(x)
+    y = fm.real_transform(build, re, im)
+    norm = fm.normalize(build, fm.covariance(build, y), 1, count)
+    eig = fm.eigen(norm.mant)
+    ranked = fm.rank(build, eig, fm.Descriptor(1, 0, 64, sources=sources), cfg.thresh,
+                     norm.zero, False)
+    return fm.fold(build, eig, ranked, cfg.alpha), ranked, cfg
+
+
+@pytest.mark.parametrize('build', [SMALL, LARGE], ids=['small', 'large'])
+def test_paper_form_gives_the_same_spectrum(build):
+    emitters = [fm.Emitter(50.0, 20.0, 30.0, 40.0), fm.Emitter(200.0, 45.0, 60.0, 0.0)]
+    rng = np.random.default_rng(2)
+    for sources in (0, 2, 3):
+        sub, ranked, cfg = subspace_of(build, emitters, sources=sources)
+        az = rng.uniform(0, 36000, 200)
+        el = rng.uniform(300, 8900, 200)
+        ours = fm.spectrum(build, sub, 3072, az, el, 'float')
+        paper = fm.paper_spectrum(build, 3072, cfg.alpha, sub.columns, sub.noise_form, az, el)
+        assert ours == pytest.approx(paper, rel=1e-8, abs=1e-12)
+
+
+def test_noise_form_covers_large_dimension():
+    emitters = [fm.Emitter(40.0 + 60 * i, 10.0 + 5 * i, 45.0, 60.0) for i in range(3)]
+    sub, ranked, cfg = subspace_of(SMALL, emitters, snr_db=40.0)
+    assert ranked.dim == 6 and sub.noise_form
+    az = np.array([4000.0, 10000.0])
+    el = np.array([1000.0, 3000.0])
+    ours = fm.spectrum(SMALL, sub, 3072, az, el, 'float')
+    paper = fm.paper_spectrum(SMALL, 3072, cfg.alpha, sub.columns, True, az, el)
+    assert ours == pytest.approx(paper, rel=1e-8)
+
+
+def test_spectrum_vanishes_at_the_emitter():
+    sub, ranked, cfg = subspace_of(SMALL, [fm.Emitter(123.0, 17.0, 45.0, 15.0)], snr_db=60.0,
+                                   count=4000, sources=1)
+    at = fm.spectrum(SMALL, sub, 3072, [12300], [1700], 'float')[0]
+    away = fm.spectrum(SMALL, sub, 3072, [20000], [1700], 'float')[0]
+    assert at < 1e-4 < away
+
+
+def test_fixed_point_spectrum_meets_the_bound():
+    sub, ranked, cfg = subspace_of(SMALL, [fm.Emitter(123.0, 17.0, 45.0, 15.0)], sources=1)
+    az, el = np.meshgrid(np.arange(0, 36000, 250.0), np.arange(0, 9001, 250.0))
+    az, el = az.ravel(), el.ravel()
+    reference = fm.spectrum(SMALL, sub, 3072, az, el, 'ref')
+    fixed = fm.spectrum(SMALL, sub, 3072, az, el, 'fixed')
+    assert (np.abs(fixed - reference) <= fm.spectrum_bound(reference)).all()
+
+
+def test_pcode_saturates():
+    assert fm.pcode([0.0, 0.5, 1.0, 2.0]).tolist() == [0, 1 << 31, fm.PCODE_MAX, fm.PCODE_MAX]
+
+
+# SEARCH
+def bowl(centres, floor=0.0):
+    def value(az, el):
+        total = np.ones_like(az)
+        for c_az, c_el in centres:
+            d_az = (az - c_az + 18000) % 36000 - 18000
+            total = np.minimum(total, floor + ((d_az / 3000.0) ** 2 + ((el - c_el) / 3000.0) ** 2))
+        return fm.pcode(np.minimum(total, 0.99))
+    return value
+
+
+def small_grid(**changes):
+    grid = fm.Grid()
+    for name, value in changes.items():
+        setattr(grid, name, value)
+    return grid
+
+
+def test_seam_valley_is_found():
+    search = fm.run_search(SMALL, small_grid(), bowl([(35930, 1530)]))
+    assert (search.coarse[0].az, search.coarse[0].el) == (0, 1600)
+    # Equal codes on both sides of the centre go to the lower window coordinate.
+    assert (search.fine[0].az, search.fine[0].el) == (35920, 1520)
+
+
+def test_elevation_edge_valley():
+    search = fm.run_search(SMALL, small_grid(), bowl([(9000, -500)]))
+    assert (search.fine[0].az, search.fine[0].el) == (9000, 0)
+    search = fm.run_search(SMALL, small_grid(), bowl([(9000, 3600)]))
+    assert (search.fine[0].az, search.fine[0].el) == (9000, 3000)
+
+
+def test_plateau_gives_one_valley():
+    search = fm.run_search(SMALL, small_grid(), lambda az, el: np.full(az.shape, 7))
+    assert [(v.az, v.el) for v in search.coarse] == [(0, 0)]
+    assert search.fine == []
+
+
+def test_sector_edges_are_one_sided():
+    grid = small_grid(az_start=1000, az_count=30)
+    search = fm.run_search(SMALL, grid, bowl([(500, 1500)]))
+    assert (search.coarse[0].az, search.coarse[0].el) == (1000, 1400)
+    assert not grid.full_circle
+
+
+def test_two_valleys_inside_one_coarse_cell():
+    def value(az, el):
+        first = ((az - 10040) / 100.0) ** 2 + ((el - 1240) / 100.0) ** 2
+        second = ((az - 10160) / 100.0) ** 2 + ((el - 1360) / 100.0) ** 2
+        return fm.pcode(np.minimum(0.001 * np.minimum(first, second + 0.5), 0.99))
+    search = fm.run_search(SMALL, small_grid(), value)
+    assert (search.coarse[0].az, search.coarse[0].el) == (10000, 1200)
+    assert (search.coarse[1].az, search.coarse[1].el) == (0, 0)  # plateau of the cap
+    assert [(v.az, v.el) for v in search.fine] == [(10040, 1240), (10160, 1360)]
+
+
+def test_fine_windows_merge_duplicates():
+    def value(az, el):
+        first = ((az - 10000) / 150.0) ** 2 + ((el - 1000) / 150.0) ** 2
+        second = ((az - 10400) / 150.0) ** 2 + ((el - 1000) / 150.0) ** 2
+        return fm.pcode(np.minimum(np.minimum(first, second + 0.01), 0.99))
+    # Both windows hold both minima.
+    search = fm.run_search(SMALL, small_grid(fine_size=41), value)
+    assert [(v.az, v.el) for v in search.coarse[:2]] == [(10000, 1000), (10400, 1000)]
+    assert [(v.az, v.el) for v in search.fine] == [(10000, 1000), (10400, 1000)]
+
+
+def test_window_edge_is_never_a_valley():
+    grid = small_grid(fine_size=5)
+    search = fm.run_search(SMALL, grid, bowl([(10090, 1501)]))
+    for valley in search.fine:
+        assert valley.el not in (1460, 1540) or valley.el in (grid.el_min, grid.el_max)
+
+
+def test_middle_pass_recentres():
+    grid = small_grid(az_step=400, az_count=90, el_step=400, el_count=8, mid_step=100,
+                      mid_size=9, fine_size=11)
+    search = fm.run_search(SMALL, grid, bowl([(10335, 1273)]))
+    assert (search.coarse[0].az, search.coarse[0].el) == (10400, 1200)
+    assert (search.centres[0].az, search.centres[0].el) == (10300, 1300)
+    assert (search.fine[0].az, search.fine[0].el) == (10340, 1280)
+
+
+# RECORDS AND FILES
+def test_committed_cases_reproduce():
+    case = gen_cases.build_case('sequencing')
+    assert [r.kind for r in case.records] == [0, 1, 0, 0, 1, 0]
+    assert case.records[0].flags == (1 << fm.FLAG_GAP) | (1 << fm.FLAG_RATE)
+    assert case.records[5].start_time == 9001
+    for record in case.records:
+        assert not record.margins
+
+
+def test_record_round_trips():
+    case = gen_cases.build_case('paper_small')
+    record = case.records[0]
+    fields = fm.expected_fields(SMALL, record)
+    assert fm.decode_memory(SMALL, fm.encode_memory(SMALL, fields).split()) == fields
+    packed = fm.decode_packed(fm.encode_packed(fields))
+    assert packed['eig'][:10] == fields['eig']
+    line = fm.expected_line(SMALL, record)
+    again = fm.parse_expected_line(SMALL, line)
+    assert (again.az, again.el, again.eig) == (record.az, record.el, record.eig)
+    memory = fm.decode_record(SMALL, fm.encode_memory(SMALL, fields))
+    assert fm.compare_record(SMALL, record, memory) == []
+    fields['az'][0] = (fields['az'][0] + 2 * record.angle_tol) % 36000
+    assert fm.compare_record(SMALL, record, fields)
+
+
+def test_stream_lines_round_trip():
+    case = gen_cases.build_case('pair_minimum')
+    for beat in case.beats[:60]:
+        again = fm.parse_beat_line(SMALL, fm.beat_line(SMALL, beat))
+        assert again.delay == beat.delay and again.tuser == beat.tuser
+        assert (again.re == beat.re).all() and (again.im == beat.im).all()
+
+
+def test_overrun_prediction():
+    case = gen_cases.build_case('all_zero')
+    timing = fm.StageTiming(handoff=30, stage_a=5000, stage_b=30000)
+    records, _, _ = fm.run_case(SMALL, case.beats, case.descriptors, case.cfg, timing=timing)
+    assert [r.kind for r in records] == [fm.CMPL_RESULT, fm.CMPL_OVERRUN]
+    assert records[1].end_time == case.records[1].end_time
+
+
+# ACCURACY RUNS
+def test_small_build_accuracy_target():
+    import accuracy
+    assert accuracy.run_trials()
+
+
+def test_six_sweeps_meet_the_eigenvalue_target():
+    import accuracy
+    assert accuracy.eigen_run()
+
+
+# COMMITTED STIMULUS
+@pytest.mark.parametrize('name', [n for n in gen_cases.CASES if n not in gen_cases.TEST_TIME])
+def test_committed_case_is_current(name, tmp_path):
+    case = gen_cases.build_case(name)
+    gen_cases.write(case, str(tmp_path / name))
+    for suffix in ('.stream.txt', '.desc.txt', '.regs.txt', '.cfg.txt', '.cov.txt'):
+        with open(os.path.join(gen_cases.CASE_DIR, name + suffix)) as handle:
+            committed = handle.read()
+        assert committed == (tmp_path / (name + suffix)).read_text(), suffix
+    with open(os.path.join(gen_cases.CASE_DIR, name + '.expect.txt')) as handle:
+        committed = [fm.parse_expected_line(case.build, line) for line in handle]
+    for old, new in zip(committed, case.records):
+        assert (old.seq, old.flags, old.sources, old.dim, old.exponent, old.end_time) == \
+            (new.seq, new.flags, new.sources, new.dim, new.exponent, new.end_time)
+        assert (old.az, old.el) == (new.az, new.el)
+        assert all(abs(a - b) <= 1 for a, b in zip(old.eig, new.eig))
+    assert len(committed) == len(case.records)
+
+
+def test_configuration_per_descriptor():
+    case = gen_cases.build_case('all_zero')
+    other = gen_cases.config(SMALL, dead_floor=0)
+    other.thresh.signal_floor = 0
+    records, _, _ = fm.run_case(SMALL, case.beats, case.descriptors, [case.cfg, other])
+    assert records[0].flags & (1 << fm.FLAG_ZERO)
+    assert not records[1].flags & (1 << fm.FLAG_ZERO)
+
+
+def test_start_inside_running_dwell_is_late_at_once():
+    # A backward load shortens the time the running dwell covers, but a start that fell
+    # inside it when queued is still late.
+    beats = beats_at([4 * (i + 1) for i in range(400)])
+    events = [fm.Event(0, fm.EVENT_ARM, 0), fm.Event(4 * 21, fm.EVENT_PPS)]
+    trace = fm.run_ingest(beats, events)
+    descs = [fm.Descriptor(1, 0, 101), fm.Descriptor(2, 90, 64, push_at=10)]
+    dwells = fm.run_dwells(SMALL, trace, descs, dwell_config())
+    assert dwells[0].end_time == 80
+    assert dwells[1].late
+
+
+# CALIBRATION
+def test_calibration_rounds_half_up_and_saturates():
+    cal = [(1 << 15, 0), (0, 1 << 16), (1 << 17, 0)] + [(1 << 16, 0)] * 7
+    re = np.array([[-3, 5, 20000] + [7] * 7])
+    im = np.array([[1, -2, 0] + [-7] * 7])
+    out_re, out_im, saturated = fm.calibrate(re, im, cal)
+    assert out_re[0, :3].tolist() == [-1, 2, 32767]  # -1.5 becomes -1
+    assert out_im[0, :3].tolist() == [1, 5, 0]  # 0.5 becomes 1
+    assert out_re[0, 3] == 7 and out_im[0, 3] == -7
+    assert saturated.tolist() == [True]
+
+
+def test_calibration_case_finds_the_emitter():
+    case = gen_cases.build_case('calibration')
+    record = case.records[0]
+    assert abs(record.az[0] - 14000) <= 100 and abs(record.el[0] - 1800) <= 100
+    uncalibrated = gen_cases.build_case('calibration')
+    uncalibrated.cfg.cal = None
+    records, _, _ = fm.run_case(SMALL, case.beats, case.descriptors, uncalibrated.cfg)
+    assert records[0].eig != record.eig
+
+
+if __name__ == '__main__':
+    sys.exit(pytest.main(['-q', '-p', 'no:cacheprovider', os.path.abspath(__file__)]))
