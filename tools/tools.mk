@@ -3,6 +3,9 @@
 
 SIM_SEED ?= 1
 SIM = poppy sim --seed $(SIM_SEED) -F {filelist} --top {top}
+# registers of the design start from random two-state values
+SIM_RANDOM_INIT = poppy sim --seed $(SIM_SEED) --two-state=random:$(SIM_SEED) \
+	--two-state-module fg_doa -F {filelist} --top {top}
 
 # elab_run TOP FILELIST: whole-design read that refuses latches,
 # combinational loops, undriven and multiply driven nets
