@@ -1,0 +1,298 @@
+Top-level testbench
+===================
+
+Design
+------
+
+The top-level testbench drives the block only through its ports, the way
+software and the surrounding system see it. It is module-based SystemVerilog
+with bus-functional models and runs in the simulator and in Verilator
+(``--timing``). Two tops choose the build: ``fg_tb_small`` and
+``fg_tb_large`` each instantiate ``fg_tb`` with the build's ``N`` and
+``M_MAX``, and ``fg_tb`` instantiates the matching wrapper. The file list is
+``dv/tb/fg_tb.f``. It also brings in ``fg_doa_chk``, which is bound to
+``fg_doa`` and checks the port protocols.
+
+A test is a command file, ``script.txt``, that a Python generator writes into
+the test's work folder together with the snapshot stimulus and the expected
+records. The testbench reads the folder from ``+work=``. The generators call
+the reference model in ``dv/model`` for every expected record, so no expected
+value comes from the design. ``gen_registers.py``, ``gen_dwells.py`` and
+``gen_long.py`` in ``dv/top`` choose what to write by the name of the work
+folder, which the test runner sets to the test name.
+
+Components
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - module
+     - job
+   * - ``fg_tb.sv``
+     - ``fg_tb``
+     - clock, reset, the block, the ring reader, the command interpreter and the watchdog
+   * - ``fg_tb_axil.sv``
+     - ``fg_tb_axil``
+     - AXI4-Lite master: ``write``, ``read``, ``read_check``, random delays, a bus lock
+   * - ``fg_tb_axi_mem.sv``
+     - ``fg_tb_axi_mem``
+     - AXI4 write-only memory with random ready and response delays, error responses by burst, and the ring monitor
+   * - ``fg_tb_snap.sv``
+     - ``fg_tb_snap``
+     - snapshot source replaying a stimulus file, and the PPS driver
+   * - ``fg_tb_records.sv``
+     - ``fg_tb_records``
+     - record checker, result strobe checker and latency monitor
+   * - ``fg_doa_chk.sv``
+     - ``fg_doa_chk``
+     - concurrent assertions at the ports, bound to ``fg_doa``
+
+Reset lasts a random 5 to 24 clocks at the start. With ``+scramble_reset``
+every input toggles randomly while reset is low. Drivers change their outputs
+after a rising edge and the monitors sample at the rising edge, so every model
+sees the values that the block samples.
+
+Stimulus and commands
+---------------------
+
+A stimulus file has one beat a line: the clocks since the previous beat (at
+least 1, decimal), then ``tuser`` and ``tdata`` in hex. The first line of a file counts
+from the clock in which the ``stream`` command runs. Gaps, overrange flags and
+beats closer than four clocks are written into the file by the generator. The
+source counts every beat it drives, from zero after each reset, and records
+the clock of each one. A PPS pulse is scheduled by beat number and offset, so
+it can fall in the clock of a beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - arguments
+     - action
+   * - ``wr``, ``wrx``
+     - address, data [, strobes, response]
+     - register write, the response is checked (OKAY for ``wr``)
+   * - ``rd``, ``rdx``
+     - address, value, mask [, response]
+     - register read, compared under the mask
+   * - ``rdp``
+     - address
+     - register read, printed
+   * - ``ring``
+     - base, log2 of the size, tail
+     - ring registers, and the same ring for the memory monitor and the reader
+   * - ``dump``
+     - base, stride
+     - dump registers, and the same dump area for the memory monitor
+   * - ``check_dump``
+     - seq, file
+     - compare the dump slot of a record with a file of code ranges
+   * - ``reader``
+     - on, delay, poll
+     - ring reader on or off, clocks per record before it is freed, clocks between head polls
+   * - ``stream``
+     - file
+     - start a stimulus file in the background
+   * - ``wait_stream``, ``wait``
+     - [clocks]
+     - wait for the stimulus to end, or for a number of clocks
+   * - ``wait_strobes``, ``wait_records``
+     - count
+     - wait for that many result strobes, or records checked in memory
+   * - ``pps_beat``, ``pps``
+     - [beat, offset]
+     - PPS pulse at a clock after a beat, or at once
+   * - ``reset``
+     - clocks, scramble
+     - reset in mid-traffic; the next command starts in the first clock after it
+   * - ``bp``
+     - AW, W, B
+     - percentages of clocks with ready low, and of responses delayed
+   * - ``err``
+     - burst, response
+     - SLVERR or DECERR on the burst with that number
+   * - ``expect``
+     - file
+     - expected records, in sequence order
+   * - ``irq``, ``latency``
+     - [level]
+     - check ``irq_o``, or check ``LATENCY`` against the last measured latency
+   * - ``limit``, ``misses``
+     - clocks, count
+     - watchdog limit, and the number of sources allowed outside the angle tolerance
+
+The software model is split between the generator and the testbench. The
+generator writes the register sequences (grid profiles, pointing angles,
+thresholds, ``CFG_COMMIT``, descriptor pushes with their response and
+``PUSH_SEQ``). The ring reader in ``fg_tb`` polls ``RING_HEAD``, reads each new
+record from the memory model, hands it to the checker, waits its delay, frees
+the slot in the memory monitor and then writes ``RING_TAIL``. A descriptor
+whose ``push_at`` line lies inside the stimulus splits the stimulus there. The
+testbench plays the first part, pushes, and plays the rest, and the first beat
+after a split comes at least four clocks after the pause, so the pause does not
+change which beats are accepted.
+
+Checks
+------
+
+The record checker compares every record read from the ring with the next
+expected record, exactly once and in order:
+
+* sequence number, dwell ID, flags, ``L``, start and end time and the exponent
+  exactly;
+* ``M`` and ``r`` exactly;
+* each expected source matched to a reported one within the angle tolerance
+  (one fine step, azimuth modulo 36000), with its spectrum code inside the
+  model's range, which covers the specification's spectrum bound;
+* every eigenvalue field within the model's tolerance, ``2^-14`` of the largest
+  eigenvalue plus one;
+* every bit that no field covers is zero.
+
+``res_strobe_o`` is compared with the same list. Every clock with the strobe
+high is one commit, so commits in consecutive clocks count separately. Each
+must carry the next record's dwell ID, and ``res_error_o`` must be set exactly
+for late and overrun records. For a result, the latency is the clock of its
+strobe minus the clock of the beat of its last snapshot (the model gives the
+beat). All results of one configuration (sweep count and grid profile values)
+must have the same latency, and the ``latency`` command compares ``LATENCY``
+with the latency of the last result.
+
+The memory model refuses a burst outside the ring, off a slot boundary, or to a
+slot that software has not freed since it was last written, and checks the
+burst attributes, full strobes and ``wlast``. A slot is freed before the
+``RING_TAIL`` write that frees it is issued, so the check never runs ahead of
+what the block can know. The model holds its readies and ``bvalid`` low in
+every clock of a reset. A dump burst must lie in the dump slot of a record
+whose ring slot is free, have at most 16 beats and start on a 256-byte
+boundary, and a record must not be issued while a dump burst of its slot
+waits for its response. The expected dump is a range for every code, the
+specification's spectrum bound around the model's spectrum from both of its
+eigensolvers, and the unused codes of the last beat must be zero.
+
+Some expectations need care:
+
+* Where the model finds a count or a reported valley too close to its
+  threshold to call, the record's ``M``, ``r`` and sources are not checked, and
+  the generator says so. The default tests use seeds that have no such record.
+* Below six sweeps the specification does not bound the eigenvalue error, so
+  for such a dwell the expected eigenvalues come from the model's Jacobi solver
+  run with the dwell's own sweep count, under the same tolerance.
+* Stage durations are not taken from the design. A test whose outcome depends
+  on them (an overrun) uses rough durations from the unit notes and keeps a
+  margin of about 2,000 clocks on either side of every decision.
+* The testbench cannot set the block's registers, so a random start state is
+  an option of the simulator. ``+scramble_reset`` drives random inputs during
+  the first reset instead.
+
+``fg_doa_chk`` holds the port assertions:
+
+* AXI4-Lite and AXI4: valid and payload stable until ready, responses only for
+  accepted requests, known responses;
+* record bursts: ``awlen = B - 1`` (a dump burst up to 15, on a 256-byte
+  boundary), ``awsize = 4``, INCR, ``awcache = 0b0011``,
+  ``awprot = 0``, 16-byte alignment, no 4 KB crossing, full strobes, ``wlast``
+  on the last beat of each burst, data never ahead of its address, at most four
+  bursts outstanding;
+* reset: no handshake on any channel while ``rst_ni`` is low, every ready and
+  valid output, ``irq_o`` and ``res_strobe_o`` low from the second clock of
+  reset, control outputs known once reset has been seen;
+* ``res_dwell_id_o`` and ``res_error_o`` known with the strobe.
+
+Every antecedent that sits behind ``disable iff (!rst_ni)`` also holds the
+sampled ``rst_ni``. The disable condition sees the reset after the edge that
+releases it, so without the sampled term a request pending in the last clock
+of reset would be checked in the first clock after it.
+
+With ``+trace`` the interpreter prints every command with its clock.
+
+A watchdog ends a test that runs past its clock limit, which the generator
+sets from the stimulus length and a budget of 60,000 clocks for each small
+result (90,000 large). Every wait command also gives up after two million
+clocks. A test passes when it prints ``TEST PASSED``, with no ``TB_ERROR``
+line and no failed assertion.
+
+Tests
+-----
+
+Run one test with ``python3 dv/run_tests.py --only NAME`` and ``SIM`` set as
+in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - ``top_reg_access``, ``top_reg_access_large``
+     - reset value of every register, read-write fields with unlisted bits read as zero, byte strobes, writes to read-only registers, RC and W1C, a refused push, ``irq_o``, PPS arm, ``CFG_COMMIT`` pending
+   * - ``top_reg_unmapped``, ``top_reg_unmapped_large``
+     - SLVERR on every unmapped word address, read and write, with random bus delays, and no register changed by them
+   * - ``top_reg_first_access``
+     - a read and a write in the first clock after reset, reset values after a reset that follows writes, random inputs during reset
+   * - ``top_late_records``, ``top_late_records_large``
+     - 16 late descriptors of varied fields, ring of four, slow tail, backpressure, in the record layout of each build
+   * - ``top_paper``
+     - the reference paper's scenario (section 4) on three dwells
+   * - ``top_two_emitters``, ``top_three_emitters``
+     - two emitters in automatic mode, three with a fixed count
+   * - ``top_circular_linear``
+     - a circular and a linear emitter with a fixed count of 2
+   * - ``top_pair_minimum``
+     - -32768 in I and Q of both elements of a pair, seen through the exponent and the eigenvalues
+   * - ``top_all_zero``, ``top_dead_channel``
+     - no-source records in fixed and automatic mode, at the latency of a normal dwell of the same configuration
+   * - ``top_back_to_back``
+     - three dwells of 4,096 snapshots, each starting on the beat after the previous one's last
+   * - ``top_late_one``
+     - a descriptor that is late when pushed, between two on-time dwells
+   * - ``top_late_four``
+     - four late descriptors ahead of an on-time one that starts back to back; their strobes follow the first result in consecutive clocks
+   * - ``top_pps_late``
+     - a PPS load in the clock of a beat makes 16 queued descriptors late while one dwell accumulates and one is in the eigen or search stage
+   * - ``top_overrun``
+     - a dwell whose handoff finds the search stage busy and one that finds the eigen stage busy, between two results that must stay exact
+   * - ``top_sequencing``
+     - decimation, a late push, a dropped beat and a gap flagged in their dwell, a PPS load, and overruns of dwells ending close together
+   * - ``top_high_snr``
+     - automatic count at 60 dB, with the noise floor holding the noise mean
+   * - ``top_seam``, ``top_el_edge``
+     - a valley across the 0/360 degree seam, and one on the elevation edge
+   * - ``top_one_cell``
+     - two emitters inside one coarse cell
+   * - ``top_middle_pass``, ``top_sector``
+     - the middle pass, and a grid that is not a full circle
+   * - ``top_push_refused``
+     - pushes refused for no free slot (32 records held behind a full ring) and for a full queue, then a PPS load that makes 16 queued descriptors late
+   * - ``top_config_sets``
+     - a set committed while a dwell runs takes effect at the next start, and working-set writes without a commit reach no dwell (each dwell is checked against the model run with its own set, and the latency tells the grids apart)
+   * - ``top_dump``
+     - coarse spectrum dumps of a full-circle grid and of one whose last beat is part full, beside a dwell without a dump
+   * - ``top_count_rule``
+     - the automatic count limited against the mean of the ``N - M_MAX`` smallest eigenvalues
+   * - ``top_calibration``
+     - a complex gain and phase on every channel and one beat that saturates in calibration; the model gets beats calibrated by the generator from the specification's rounding rule
+   * - ``top_ring_slow``
+     - ring of four, slow tail and random backpressure on AW, W and B
+   * - ``top_ring_full``
+     - 16 records with the reader stopped: four written, the rest held, then all read in order
+   * - ``top_bus_error``
+     - SLVERR and DECERR responses, the captured address and ID, the counter, ``ERROR.BUS`` and ``irq_o``
+   * - ``top_reset_traffic``
+     - random inputs during the first reset, a reset in the middle of a dwell, an access in the first clock after it, then a clean dwell
+   * - ``top_large_target``
+     - the large build in the target configuration, one dwell, latency printed
+
+The long measurements are in ``dv/top/tests_long.txt`` (``make test-long``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - measures
+   * - ``long_large_latency``
+     - 200 dwells of random content in the target configuration, one latency for all
+   * - ``long_large_back_to_back``
+     - 20 back-to-back dwells of 8,192 snapshots, no lost snapshot or record
+   * - ``long_paper_accuracy``
+     - 100 trials of the paper's scenario, at most two sources outside one fine step, misses printed

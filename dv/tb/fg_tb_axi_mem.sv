@@ -1,0 +1,270 @@
+// AXI4 write-only memory with random backpressure, error injection and a
+// monitor of the record ring.
+module fg_tb_axi_mem
+  import fg_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic                  awvalid_i,
+  output logic                  awready_o,
+  input  logic [AXI_ADDR_W-1:0] awaddr_i,
+  input  logic [           7:0] awlen_i,
+  input  logic [           2:0] awsize_i,
+  input  logic [           1:0] awburst_i,
+  input  logic [           3:0] awcache_i,
+  input  logic [           2:0] awprot_i,
+  input  logic                  wvalid_i,
+  output logic                  wready_o,
+  input  logic [AXI_DATA_W-1:0] wdata_i,
+  input  logic [AXI_STRB_W-1:0] wstrb_i,
+  input  logic                  wlast_i,
+  output logic                  bvalid_o,
+  input  logic                  bready_i,
+  output logic [           1:0] bresp_o
+);
+
+  localparam int unsigned RESP_DELAY_MAX = 12;
+
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    int unsigned           beats;
+    int unsigned           ordinal;
+    int                    dump_slot;  // -1 for a record burst
+  } burst_t;
+
+  typedef struct {
+    logic [1:0]      resp;
+    longint unsigned due;        // cycle from which the response may be sent
+    int              dump_slot;
+  } response_t;
+
+  // PORTS
+  // The channel state is registered, and reset holds every ready and valid
+  // low at once, so no transfer can complete in any clock of a reset.
+  logic awready_q;
+  logic wready_q;
+  logic bvalid_q;
+
+  assign awready_o = awready_q && rst_ni;
+  assign wready_o  = wready_q && rst_ni;
+  assign bvalid_o  = bvalid_q && rst_ni;
+
+  // BEHAVIOUR KNOBS
+  int unsigned aw_stall;  // percent of clocks with ready low
+  int unsigned w_stall;
+  int unsigned b_stall;  // percent chance of an extra response delay
+  logic [1:0] error_of[int unsigned];  // response by burst ordinal
+
+  // RING UNDER WATCH
+  bit ring_enabled;
+  logic [AXI_ADDR_W-1:0] ring_base;
+  int unsigned ring_log2;
+  bit slot_written[int unsigned];  // written and not yet freed by the reader
+
+  // SPECTRUM DUMP UNDER WATCH
+  bit dump_enabled;
+  logic [AXI_ADDR_W-1:0] dump_base;
+  longint unsigned dump_stride;
+  int unsigned dump_open[int unsigned];  // dump bursts of a slot without a response
+
+  // STORAGE AND COUNTS
+  logic [AXI_DATA_W-1:0] mem[longint unsigned];
+  burst_t address_queue[$];
+  response_t response_queue[$];
+  int unsigned bursts_accepted;
+  int unsigned bursts_done;
+  int unsigned beat_in_burst;
+  int unsigned errors;
+  int unsigned max_outstanding;
+  longint unsigned cycle;
+
+  initial begin
+    aw_stall        = 0;
+    w_stall         = 0;
+    b_stall         = 0;
+    ring_enabled    = 1'b0;
+    dump_enabled    = 1'b0;
+    dump_base       = '0;
+    dump_stride     = 0;
+    ring_base       = '0;
+    ring_log2       = 0;
+    bursts_accepted = 0;
+    bursts_done     = 0;
+    beat_in_burst   = 0;
+    errors          = 0;
+    max_outstanding = 0;
+    cycle           = 0;
+    awready_q       = 1'b0;
+    wready_q        = 1'b0;
+    bvalid_q        = 1'b0;
+    bresp_o         = 2'b00;
+  end
+
+  function automatic bit draw_ready(input int unsigned stall);
+    return ($urandom % 100) >= stall;
+  endfunction
+
+  // Beat of 16 bytes at a beat address (byte address / 16).
+  function automatic logic [AXI_DATA_W-1:0] read_beat(input longint unsigned key);
+    if (mem.exists(key)) return mem[key];
+    return '0;
+  endfunction
+
+  // Ring slot of an address, or -1 outside the ring.
+  function automatic int ring_slot(input logic [AXI_ADDR_W-1:0] addr);
+    logic [AXI_ADDR_W-1:0] offset;
+    if (addr < ring_base) return -1;
+    offset = addr - ring_base;
+    if ((offset >> 8) >= (1 << ring_log2)) return -1;
+    return int'(offset >> 8);
+  endfunction
+
+  function automatic void set_ring(input logic [AXI_ADDR_W-1:0] base, input int unsigned log2);
+    ring_enabled = 1'b1;
+    ring_base    = base;
+    ring_log2    = log2;
+    slot_written.delete();
+  endfunction
+
+  function automatic void set_dump(input logic [AXI_ADDR_W-1:0] base,
+                                   input longint unsigned stride);
+    dump_enabled = 1'b1;
+    dump_base    = base;
+    dump_stride  = stride;
+    dump_open.delete();
+  endfunction
+
+  // Dump slot of an address, or -1 outside the dump area.
+  function automatic int dump_slot_of(input logic [AXI_ADDR_W-1:0] addr);
+    longint unsigned offset;
+    if (!dump_enabled || dump_stride == 0 || addr < dump_base) return -1;
+    offset = 64'(addr - dump_base);
+    if (offset / dump_stride >= 64'(1 << ring_log2)) return -1;
+    return int'(offset / dump_stride);
+  endfunction
+
+  // Address checks of a burst. Returns its dump slot, or -1 for a record.
+  function automatic int check_address(input logic [AXI_ADDR_W-1:0] addr, input logic [7:0] len);
+    int slot;
+    int dump;
+    slot = ring_slot(addr);
+    dump = dump_slot_of(addr);
+    if (!ring_enabled) return -1;
+    if (dump >= 0) begin
+      if (len > 8'd15 || addr[7:0] != 8'h00)
+        fail($sformatf("dump burst at 0x%010h with awlen %0d", addr, len));
+      if (slot_written.exists(dump) && slot_written[dump])
+        fail($sformatf("dump slot %0d written while its record is unread", dump));
+      dump_open[dump] = dump_open.exists(dump) ? dump_open[dump] + 1 : 1;
+      return dump;
+    end
+    if (slot < 0) fail($sformatf("burst at 0x%010h outside the ring", addr));
+    else if (addr[7:0] != 8'h00) fail($sformatf("burst at 0x%010h off a slot boundary", addr));
+    else if (slot_written.exists(slot) && slot_written[slot])
+      fail($sformatf("ring slot %0d written again before software freed it", slot));
+    else if (dump_open.exists(slot) && dump_open[slot] != 0)
+      fail($sformatf("record of ring slot %0d ahead of its dump's responses", slot));
+    if (slot >= 0) slot_written[slot] = 1'b1;
+    return -1;
+  endfunction
+
+  function automatic void fail(input string text);
+    $display("TB_ERROR memory: %s", text);
+    errors++;
+  endfunction
+
+  function automatic void free_slot(input int unsigned slot);
+    slot_written[slot] = 1'b0;
+  endfunction
+
+  function automatic void clear();
+    address_queue.delete();
+    response_queue.delete();
+    slot_written.delete();
+    dump_open.delete();
+    beat_in_burst = 0;
+  endfunction
+
+  // CHANNELS
+  // The model keeps its state in blocking assignments and drives the port
+  // with nonblocking ones, like the snapshot source.
+  initial
+    forever begin
+      burst_t      burst;
+      response_t   response;
+      int unsigned delay;
+      @(posedge clk_i);
+      cycle = cycle + 1;
+      if (!rst_ni) begin
+        awready_q <= 1'b0;
+        wready_q  <= 1'b0;
+        bvalid_q  <= 1'b0;
+        clear();
+      end else begin
+        // address
+        if (awvalid_i && awready_q) begin
+          burst.addr    = awaddr_i;
+          burst.beats   = int'(awlen_i) + 1;
+          burst.ordinal = bursts_accepted;
+          bursts_accepted++;
+          if (awsize_i != 3'd4 || awburst_i != 2'b01 || awcache_i != 4'b0011 || awprot_i != 3'd0)
+        begin
+            $display("TB_ERROR memory: burst at 0x%010h with size %0d burst %0d cache %0d prot %0d",
+                     awaddr_i, awsize_i, awburst_i, awcache_i, awprot_i);
+            errors++;
+          end
+          burst.dump_slot = check_address(awaddr_i, awlen_i);
+          address_queue.push_back(burst);
+        end
+
+        // data
+        if (wvalid_i && wready_q) begin
+          if (address_queue.size() == 0) begin
+            $display("TB_ERROR memory: write data before its address");
+            errors++;
+          end else begin
+            burst = address_queue[0];
+            mem[64'(burst.addr[AXI_ADDR_W-1:4])+64'(beat_in_burst)] = wdata_i;
+            if (wstrb_i !== '1) begin
+              $display("TB_ERROR memory: partial strobes 0x%04h", wstrb_i);
+              errors++;
+            end
+            beat_in_burst++;
+            if (wlast_i !== (beat_in_burst == burst.beats)) begin
+              $display("TB_ERROR memory: wlast %0b on beat %0d of %0d", wlast_i, beat_in_burst,
+                       burst.beats);
+              errors++;
+            end
+            if (beat_in_burst == burst.beats) begin
+              void'(address_queue.pop_front());
+              beat_in_burst = 0;
+              response.resp = error_of.exists(burst.ordinal) ? error_of[burst.ordinal] : 2'b00;
+              delay = ($urandom % 100) < b_stall ? $urandom % RESP_DELAY_MAX : 0;
+              response.due = cycle + 1 + 64'(delay);
+              response.dump_slot = burst.dump_slot;
+              response_queue.push_back(response);
+            end
+          end
+        end
+
+        // response
+        if (bvalid_q && bready_i) begin
+          if (response_queue[0].dump_slot >= 0) dump_open[response_queue[0].dump_slot]--;
+          void'(response_queue.pop_front());
+          bursts_done++;
+        end
+        if (response_queue.size() > 0 && response_queue[0].due <= cycle) begin
+          bvalid_q <= 1'b1;
+          bresp_o  <= response_queue[0].resp;
+        end else begin
+          bvalid_q <= 1'b0;
+        end
+
+        if (bursts_accepted - bursts_done > max_outstanding)
+          max_outstanding = bursts_accepted - bursts_done;
+        awready_q <= draw_ready(aw_stall);
+        wready_q  <= draw_ready(w_stall);
+      end
+    end
+
+endmodule

@@ -1,0 +1,309 @@
+// Record checker: expected records in sequence order, compared once each in
+// memory and on the result strobe.
+module fg_tb_records
+  import fg_pkg::*;
+#(
+  parameter int unsigned N     = 10,
+  parameter int unsigned M_MAX = 3
+) ();
+
+  localparam int unsigned B = record_beats(N, M_MAX);
+  localparam int unsigned EIG_BEAT = 2 + (M_MAX + 1) / 2;
+
+  // CHECK SELECTION
+  localparam int unsigned CHECK_HEADER = 0;  // seq, ID, flags, L, times, exponent
+  localparam int unsigned CHECK_COUNTS = 1;  // M and r
+  localparam int unsigned CHECK_SOURCES = 2;  // angles and spectrum codes
+  localparam int unsigned CHECK_EIG = 3;
+  localparam int unsigned CHECK_LATENCY = 4;
+  localparam int unsigned CHECK_ZERO = 5;  // every field not checked above is zero
+
+  typedef struct {
+    int unsigned     kind;                 // completion kind
+    logic [31:0]     seq;
+    logic [15:0]     dwell_id;
+    logic [15:0]     flags;
+    logic [15:0]     flag_mask;
+    int unsigned     sources;
+    int unsigned     dim;
+    int unsigned     exponent;
+    int unsigned     snapshots;
+    logic [63:0]     start_time;
+    logic [63:0]     end_time;
+    int unsigned     last_beat;
+    int unsigned     group;
+    int unsigned     checks;
+    int unsigned     angle_tol;
+    longint unsigned eig_tol;
+    logic [15:0]     az[M_LIMIT];
+    logic [15:0]     el[M_LIMIT];
+    logic [31:0]     depth_low[M_LIMIT];   // spectrum code range of the source
+    logic [31:0]     depth_high[M_LIMIT];
+    logic [31:0]     eig[N_MAX];
+  } expected_t;
+
+  expected_t expected[$];
+  int unsigned next_record = 0;  // next expected record to be read from memory
+  int unsigned next_strobe = 0;  // next expected record to commit
+  int unsigned records_checked = 0;
+  int unsigned strobes_seen = 0;
+  int unsigned errors = 0;
+  int unsigned group_latency[int unsigned];
+  int unsigned last_latency = 0;
+  bit have_latency = 1'b0;
+  int miss_limit = -1;  // sources allowed off by more than the angle tolerance, -1 for none
+  int unsigned misses = 0;
+
+  // LOADING
+  task automatic load(input string path);
+    int        handle;
+    expected_t record;
+    int        count;
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      $display("TB_ERROR records: cannot open %s", path);
+      errors++;
+      return;
+    end
+    forever begin
+      count = $fscanf(
+          handle,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+          record.kind,
+          record.seq,
+          record.dwell_id,
+          record.flags,
+          record.flag_mask,
+          record.sources,
+          record.dim,
+          record.exponent,
+          record.snapshots,
+          record.start_time,
+          record.end_time,
+          record.last_beat,
+          record.group,
+          record.checks,
+          record.angle_tol,
+          record.eig_tol
+      );
+      if (count != 16) break;
+      for (int unsigned j = 0; j < M_MAX; j++)
+      void'($fscanf(
+          handle,
+          "%h %h %h %h",
+          record.az[j],
+          record.el[j],
+          record.depth_low[j],
+          record.depth_high[j]
+      ));
+      for (int unsigned k = 0; k < N; k++) void'($fscanf(handle, "%h", record.eig[k]));
+      expected.push_back(record);
+    end
+    $fclose(handle);
+    $display("TB_INFO %0d expected records from %s", expected.size(), path);
+  endtask
+
+  // Drop what has not been seen, for a reset in mid-traffic.
+  function automatic void restart();
+    expected.delete();
+    next_record = 0;
+    next_strobe = 0;
+    records_checked = 0;
+    strobes_seen = 0;
+    group_latency.delete();
+    have_latency = 1'b0;
+  endfunction
+
+  function automatic void fail(input string text);
+    $display("TB_ERROR %s", text);
+    errors++;
+  endfunction
+
+  function automatic int unsigned angle_distance(input int unsigned a, input int unsigned b,
+                                                 input bit wrap);
+    int unsigned d;
+    d = a > b ? a - b : b - a;
+    if (wrap && d > FULL_CIRCLE / 2) d = FULL_CIRCLE - d;
+    return d;
+  endfunction
+
+  function automatic void same(input string where, input string what, input logic [63:0] seen,
+                               input logic [63:0] reference);
+    if (seen !== reference)
+      fail($sformatf("%s: %s 0x%0h, expected 0x%0h", where, what, seen, reference));
+  endfunction
+
+  // MEMORY RECORD
+  function automatic void check_memory(input logic [31:0] seq,
+                                       input logic [AXI_DATA_W-1:0] beat[B]);
+    expected_t                    want;
+    logic        [AXI_DATA_W-1:0] zero_mask     [      B];
+    logic        [          31:0] value;
+    string                        where;
+    string                        text;
+    bit                           matched       [M_LIMIT];
+    longint                       difference;
+    int unsigned                  errors_before;
+    int unsigned                  misses_before;
+    errors_before = errors;
+    misses_before = misses;
+    if (next_record >= expected.size()) begin
+      fail($sformatf("record seq %0d read from memory, none expected", seq));
+      return;
+    end
+    want = expected[next_record];
+    next_record++;
+    records_checked++;
+    where = $sformatf("record seq %0d (ID %0d)", want.seq, want.dwell_id);
+    // every bit outside the record's fields must be zero
+    for (int unsigned i = 0; i < B; i++) zero_mask[i] = '1;
+    zero_mask[0][77:0] = '0;
+    zero_mask[0][96:80] = '0;
+    zero_mask[1] = '0;
+    for (int unsigned j = 0; j < M_MAX; j++) zero_mask[2+j/2][64*(j%2)+:64] = '0;
+    for (int unsigned k = 0; k < N; k++) zero_mask[EIG_BEAT+k/4][32*(k%4)+:32] = '0;
+
+    // header
+    same(where, "seq", 64'(beat[0][31:0]), 64'(want.seq));
+    if (want.checks[CHECK_HEADER]) begin
+      same(where, "dwell ID", 64'(beat[0][47:32]), 64'(want.dwell_id));
+      same(where, "flags", 64'(beat[0][63:48] & want.flag_mask), 64'(want.flags & want.flag_mask));
+      same(where, "snapshots", 64'(beat[0][96:80]), 64'(want.snapshots));
+      same(where, "start time", 64'(beat[1][63:0]), 64'(want.start_time));
+      same(where, "end time", 64'(beat[1][127:64]), 64'(want.end_time));
+      same(where, "exponent", 64'(beat[0][77:72]), 64'(want.exponent));
+    end
+
+    // counts
+    if (want.checks[CHECK_COUNTS]) begin
+      same(where, "source count", 64'(beat[0][67:64]), 64'(want.sources));
+      same(where, "subspace dimension", 64'(beat[0][71:68]), 64'(want.dim));
+    end
+
+    // sources, matched by position within the angle tolerance
+    if (want.checks[CHECK_SOURCES]) begin
+      for (int unsigned j = 0; j < M_MAX; j++) matched[j] = 1'b0;
+      for (int unsigned j = 0; j < M_MAX; j++) begin
+        bit found;
+        found = 1'b0;
+        if (j >= want.sources) begin
+          if (beat[2+j/2][64*(j%2)+:64] !== 64'h0) fail($sformatf("%s: source %0d", where, j));
+          continue;
+        end
+        for (int unsigned h = 0; h < want.sources && !found; h++) begin
+          logic [63:0] field;
+          int unsigned az_error;
+          int unsigned el_error;
+          field = beat[2+h/2][64*(h%2)+:64];
+          az_error = angle_distance(int'(field[15:0]), int'(want.az[j]), 1'b1);
+          el_error = angle_distance(int'(field[31:16]), int'(want.el[j]), 1'b0);
+          if (matched[h] || az_error > want.angle_tol || el_error > want.angle_tol) continue;
+          found      = 1'b1;
+          matched[h] = 1'b1;
+          if (field[63:32] < want.depth_low[j] || field[63:32] > want.depth_high[j]) begin
+            text = $sformatf("%s: code 0x%08h at (%0d, %0d)", where, field[63:32], field[15:0],
+                             field[31:16]);
+            text = $sformatf("%s, expected 0x%08h", text, want.depth_low[j]);
+            fail($sformatf("%s to 0x%08h", text, want.depth_high[j]));
+          end
+          if (h != j) $display("TB_INFO %s: source %0d found in position %0d", where, j, h);
+        end
+        text = $sformatf("%s: no source within %0d of (%0d, %0d)", where, want.angle_tol,
+                         want.az[j], want.el[j]);
+        if (!found && miss_limit >= 0) begin
+          misses++;
+          $display("TB_MISS %s", text);
+        end else if (!found) begin
+          fail(text);
+        end
+      end
+      if (errors != errors_before || misses != misses_before) begin
+        for (int unsigned h = 0; h < M_MAX; h++) begin
+          logic [63:0] field;
+          field = beat[2+h/2][64*(h%2)+:64];
+          $display("TB_INFO %s: source %0d in memory (%0d, %0d) code 0x%08h", where, h,
+                   field[15:0], field[31:16], field[63:32]);
+        end
+      end
+    end
+
+    // eigenvalues
+    if (want.checks[CHECK_EIG]) begin
+      for (int unsigned k = 0; k < N; k++) begin
+        value = beat[EIG_BEAT+k/4][32*(k%4)+:32];
+        difference = longint'($signed(value)) - longint'($signed(want.eig[k]));
+        if (difference < 0) difference = -difference;
+        if (difference > longint'(want.eig_tol)) begin
+          text = $sformatf("%s: eigenvalue %0d is %0d", where, k, $signed(value));
+          fail($sformatf("%s, expected %0d +- %0d", text, $signed(want.eig[k]), want.eig_tol));
+        end
+      end
+    end
+
+    // fields that must be zero
+    if (want.checks[CHECK_ZERO]) begin
+      for (int unsigned i = 0; i < B; i++) begin
+        if ((beat[i] & zero_mask[i]) !== '0) begin
+          text = $sformatf("%s: beat %0d has 0x%032h", where, i, beat[i] & zero_mask[i]);
+          fail($sformatf("%s in unused bits", text));
+        end
+      end
+    end
+  endfunction
+
+  // RESULT STROBE
+  function automatic void check_strobe(input logic [15:0] dwell_id, input logic error,
+                                       input bit timed, input int unsigned latency);
+    expected_t want;
+    bit        want_error;
+    string     text;
+    strobes_seen++;
+    if (next_strobe >= expected.size()) begin
+      fail($sformatf("result strobe for ID %0d, none expected", dwell_id));
+      return;
+    end
+    want = expected[next_strobe];
+    next_strobe++;
+    want_error = want.kind != int'(CMPL_RESULT);
+    if (dwell_id !== want.dwell_id || error !== want_error) begin
+      text = $sformatf("strobe %0d: ID %0d error %0b", next_strobe - 1, dwell_id, error);
+      fail($sformatf("%s, expected ID %0d error %0b", text, want.dwell_id, want_error));
+    end
+    if (want_error || !want.checks[CHECK_LATENCY]) return;
+    if (!timed) begin
+      fail($sformatf("strobe of ID %0d: last beat %0d never seen", dwell_id, want.last_beat));
+      return;
+    end
+    $display("TB_INFO latency of ID %0d (seq %0d): %0d clocks", dwell_id, want.seq, latency);
+    if (!group_latency.exists(want.group)) group_latency[want.group] = latency;
+    if (group_latency[want.group] != latency) begin
+      text = $sformatf("latency of ID %0d is %0d", dwell_id, latency);
+      fail($sformatf("%s, before %0d", text, group_latency[want.group]));
+    end
+    last_latency = latency;
+    have_latency = 1'b1;
+  endfunction
+
+  function automatic int unsigned expected_last_beat(input int unsigned index);
+    return expected[index].last_beat;
+  endfunction
+
+  function automatic bit all_seen();
+    return next_record == expected.size() && next_strobe == expected.size();
+  endfunction
+
+  function automatic void report();
+    foreach (group_latency[group])
+    $display("TB_INFO latency of configuration %0d: %0d clocks", group, group_latency[group]);
+    if (miss_limit >= 0) begin
+      $display("TB_INFO %0d of %0d records missed a source, %0d allowed", misses, records_checked,
+               miss_limit);
+      if (misses > miss_limit) fail("too many sources off by more than the angle tolerance");
+    end
+    if (next_record != expected.size())
+      fail($sformatf("%0d of %0d expected records read from memory", next_record, expected.size()));
+    if (next_strobe != expected.size())
+      fail($sformatf("%0d of %0d expected records committed", next_strobe, expected.size()));
+  endfunction
+
+endmodule

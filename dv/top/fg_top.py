@@ -1,0 +1,348 @@
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, '..', 'model'))
+
+import fg_model as fm  # noqa: E402
+import gen_cases as gc  # noqa: E402
+
+# REGISTER MAP
+REG = dict(
+    BUILD=0x000, CTRL=0x004, STATUS=0x008, ERROR=0x00C, IRQ_STATUS=0x010, IRQ_ENABLE=0x014,
+    LATENCY=0x018, DESC_START_LO=0x020, DESC_START_HI=0x024, DESC_SNAPSHOTS=0x028,
+    DESC_DECIM=0x02C, DESC_RHO=0x030, DESC_MODE=0x034, DESC_ID=0x038, DESC_PUSH=0x03C,
+    PUSH_SEQ=0x040, LEVELS=0x044, TIME_LO=0x050, TIME_HI=0x054, PPS_TIME_LO=0x058,
+    PPS_TIME_HI=0x05C, PPS_ARM=0x060, AUTO_THRESH=0x070, NOISE_FLOOR=0x074,
+    SIGNAL_FLOOR=0x078, DEAD_FLOOR=0x07C, DEPTH_THRESH=0x080, COUNT_RULE=0x084,
+    CFG_COMMIT=0x088, RING_BASE_LO=0x090, RING_BASE_HI=0x094, RING_LOG2_SIZE=0x098,
+    RING_HEAD=0x09C, RING_TAIL=0x0A0, RING_ISSUE=0x0A4, DUMP_BASE_LO=0x0A8,
+    DUMP_BASE_HI=0x0AC, DUMP_STRIDE=0x0B0, BUS_ERR_ADDR_LO=0x0C0, BUS_ERR_ADDR_HI=0x0C4,
+    BUS_ERR_INFO=0x0C8, CNT_PUSH_REFUSED=0x0D0, CNT_LATE=0x0D4, CNT_OVERRUN=0x0D8,
+    CNT_RATE_DROP=0x0DC, CNT_RECORDS=0x0E0, CNT_BUS_ERR=0x0E4)
+GRID_BASE = 0x100
+GRID_PITCH = 0x20
+GRID_REGS = ['AZ_START', 'AZ_STEP', 'AZ_COUNT', 'EL_START', 'EL_STEP', 'EL_COUNT', 'FINE',
+             'MID']
+ALPHA_BASE = 0x200
+CAL_BASE = 0x300
+
+ERROR_BITS = dict(PUSH_FULL=0, PUSH_NO_SLOT=1, PUSH_RANGE=2, LATE=3, OVERRUN=4, BUS=5, RATE=6)
+IRQ_BITS = dict(RECORD=0, LATE=1, OVERRUN=2, BUS=3, PUSH=4, RATE=5)
+PUSH_OK, PUSH_FULL, PUSH_NO_SLOT, PUSH_RANGE = 0, 1, 2, 3
+PUSH_DONE = 1 << 8
+
+RESP_OKAY, RESP_SLVERR, RESP_DECERR = 0, 2, 3
+
+# CHECKS OF THE RECORD CHECKER
+CHECK_HEADER = 1 << 0
+CHECK_COUNTS = 1 << 1
+CHECK_SOURCES = 1 << 2
+CHECK_EIG = 1 << 3
+CHECK_LATENCY = 1 << 4
+CHECK_ZERO = 1 << 5
+CHECK_ALL = 0x3F
+
+# Clock budget of one result, generous, for the watchdog.
+RESULT_CLOCKS = {'small': 60000, 'large': 90000}
+
+RING_BASE = 0x12_3456_0000
+DUMP_BASE = 0x12_4000_0000
+
+# Sweeps from which the eigenvalues meet the specification's bound.
+CONVERGED_SWEEPS = 6
+
+
+def build_of(work):
+    """Build of a test, from the name of its work folder."""
+    return fm.BUILDS['large' if 'large' in os.path.basename(os.path.normpath(work)) else 'small']
+
+
+def test_name(work):
+    return os.path.basename(os.path.normpath(work))
+
+
+def beat_line(build, beat):
+    """Stimulus line: clocks since the previous beat (decimal), tuser and tdata (hex)."""
+    word = 0
+    for n in reversed(range(build.n)):
+        word = (word << 32) | ((int(beat.im[n]) & 0xFFFF) << 16) | (int(beat.re[n]) & 0xFFFF)
+    return '%d %x %0*x' % (beat.delay, beat.tuser, 8 * build.n, word)
+
+
+def grid_words(grid):
+    return [grid.az_start, grid.az_step, grid.az_count, grid.el_start, grid.el_step,
+            grid.el_count, grid.fine_step | (grid.fine_size << 16),
+            grid.mid_step | (grid.mid_size << 16)]
+
+
+def mode_word(desc):
+    return desc.profile | (desc.sources << 4) | (desc.sweeps << 8) | (desc.dump << 16)
+
+
+class Script:
+    """Command file of the testbench interpreter."""
+
+    def __init__(self):
+        self.lines = []
+
+    def add(self, *words):
+        self.lines.append(' '.join(str(w) for w in words))
+
+    def wr(self, addr, data):
+        self.add('wr', '%03x' % addr, '%x' % (data & 0xFFFFFFFF))
+
+    def wrx(self, addr, data, strobes, resp):
+        self.add('wrx', '%03x' % addr, '%x' % (data & 0xFFFFFFFF), '%x' % strobes, '%x' % resp)
+
+    def rd(self, addr, expected, mask=0xFFFFFFFF):
+        self.add('rd', '%03x' % addr, '%x' % (expected & 0xFFFFFFFF), '%x' % mask)
+
+    def rdx(self, addr, expected, mask, resp):
+        self.add('rdx', '%03x' % addr, '%x' % (expected & 0xFFFFFFFF), '%x' % mask, '%x' % resp)
+
+    def rdp(self, addr):
+        self.add('rdp', '%03x' % addr)
+
+    def note(self, text):
+        self.add('note', text.replace(' ', '_'))
+
+    def save(self, work):
+        with open(os.path.join(work, 'script.txt'), 'w') as handle:
+            handle.write('\n'.join(self.lines + ['end']) + '\n')
+
+
+class TopTest:
+    """One top-level test: software's register sequence, stimulus and expected records."""
+
+    def __init__(self, work, build=None):
+        self.work = work
+        self.build = build or build_of(work)
+        self.script = Script()
+        self.beats = []  # every line streamed, in order
+        self.records = []
+        self.line_of = {}  # seq -> stream line of the dwell's last snapshot
+        self.segments = 0
+        self.clock_budget = 100000
+        self.pushed = 0
+        self.groups = {}
+        self.expect_at = 0  # script line where the expected records are loaded
+        self.drops = 0  # beats dropped for spacing
+        self.checks = CHECK_ALL  # checks of every record that follows
+
+    def reset(self, clocks, scramble=False):
+        """Reset in mid-traffic: what was expected before it is dropped."""
+        self.script.add('reset', clocks, int(scramble))
+        self.beats = []
+        self.records = []
+        self.line_of = {}
+        self.pushed = 0
+        self.drops = 0
+        self.expect_at = len(self.script.lines)
+
+    # SOFTWARE MODEL
+    def program(self, cfg, commit=True):
+        s = self.script
+        for profile, grid in enumerate(cfg.grids):
+            for index, value in enumerate(grid_words(grid)):
+                s.wr(GRID_BASE + GRID_PITCH * profile + 4 * index, value)
+        for k, value in enumerate(cfg.alpha):
+            s.wr(ALPHA_BASE + 4 * k, value)
+        t = cfg.thresh
+        s.wr(REG['AUTO_THRESH'], t.auto_thresh)
+        s.wr(REG['NOISE_FLOOR'], t.noise_floor)
+        s.wr(REG['SIGNAL_FLOOR'], t.signal_floor)
+        s.wr(REG['DEAD_FLOOR'], t.dead_floor)
+        s.wr(REG['DEPTH_THRESH'], t.depth_thresh)
+        s.wr(REG['COUNT_RULE'], t.count_rule)
+        if commit:
+            s.wr(REG['CFG_COMMIT'], 1)
+
+    def ring(self, log2, base=RING_BASE, tail=0, enable=True):
+        self.script.add('ring', '%x' % base, log2, '%x' % tail)
+        if enable:
+            self.script.wr(REG['CTRL'], 1)
+
+    def dump(self, stride, base=DUMP_BASE):
+        self.script.add('dump', '%x' % base, '%x' % stride)
+
+    def reader(self, on=True, delay=0, poll=50):
+        self.script.add('reader', int(on), delay, poll)
+
+    def push(self, desc, resp=PUSH_OK, check=True):
+        s = self.script
+        s.wr(REG['DESC_START_LO'], desc.start_time & 0xFFFFFFFF)
+        s.wr(REG['DESC_START_HI'], desc.start_time >> 32)
+        s.wr(REG['DESC_SNAPSHOTS'], desc.snapshots)
+        s.wr(REG['DESC_DECIM'], desc.decim)
+        s.wr(REG['DESC_RHO'], desc.rho)
+        s.wr(REG['DESC_MODE'], mode_word(desc))
+        s.wr(REG['DESC_ID'], desc.dwell_id)
+        s.wr(REG['DESC_PUSH'], 1)
+        if check:
+            s.rd(REG['DESC_PUSH'], PUSH_DONE | resp, 0x107)
+            if resp == PUSH_OK:
+                s.rd(REG['PUSH_SEQ'], self.pushed)
+        if resp == PUSH_OK:
+            self.pushed += 1
+
+    def arm_pps(self, pending):
+        self.script.wr(REG['PPS_TIME_LO'], pending & 0xFFFFFFFF)
+        self.script.wr(REG['PPS_TIME_HI'], pending >> 32)
+        self.script.wr(REG['PPS_ARM'], 1)
+        self.script.rd(REG['PPS_ARM'], 1)
+
+    # STIMULUS
+    def stream(self, beats, wait=True):
+        """Append lines to the stimulus and play them."""
+        name = 'beats%d.hex' % self.segments
+        self.segments += 1
+        if beats and self.beats and beats[0].delay < fm.BEAT_SPACING:
+            raise ValueError('a segment after a pause must start at least four clocks late')
+        with open(os.path.join(self.work, name), 'w') as handle:
+            for beat in beats:
+                handle.write(beat_line(self.build, beat) + '\n')
+        self.beats += beats
+        self.clock_budget += sum(b.delay for b in beats)
+        self.script.add('stream', name)
+        if wait:
+            self.script.add('wait_stream')
+
+    def pps_at(self, clock):
+        """PPS pulse at a clock of the model's stream, given as line and offset."""
+        clocks = fm.line_clocks(self.beats_all)
+        line = max(i for i, c in enumerate(clocks) if c <= clock)
+        self.script.add('pps_beat', line, clock - clocks[line])
+
+    # WHOLE CASE
+    def run_case(self, beats, descriptors, cfg, events=(), timing=None, pushes=True):
+        """Stream a case, pushing each descriptor before its push_at line."""
+        self.beats_all = beats
+        # The testbench arms the PPS before the stream, so an arm is moved to
+        # clock 0 when no pulse comes ahead of it.
+        events = list(events)
+        for index, event in enumerate(events):
+            if event.kind == fm.EVENT_ARM:
+                if any(e.kind == fm.EVENT_PPS and e.clock <= event.clock for e in events):
+                    raise ValueError('a PPS pulse ahead of the arm')
+                events[index] = fm.Event(0, fm.EVENT_ARM, event.value)
+                self.arm_pps(event.value)
+        for event in events:
+            if event.kind == fm.EVENT_PPS:
+                self.pps_at(event.clock)
+        splits = sorted({d.push_at for d in descriptors} | {0})
+        for index, line in enumerate(splits):
+            if pushes:
+                for desc in descriptors:
+                    if desc.push_at == line:
+                        self.push(desc)
+            end = splits[index + 1] if index + 1 < len(splits) else len(beats)
+            if end > line:
+                self.stream(beats[line:end], wait=index + 1 < len(splits))
+        records, details, trace = fm.run_case(self.build, beats, descriptors, cfg, events,
+                                              timing)
+        self.expect(records, details, cfg=cfg)
+        self.drops += len(trace.drops)
+        return records, details, trace
+
+    # EXPECTED RECORDS
+    def group_of(self, desc, cfg=None):
+        grid = tuple(grid_words(cfg.grids[desc.profile])) if cfg is not None else ()
+        key = (desc.sweeps, desc.profile, grid)
+        return self.groups.setdefault(key, len(self.groups))
+
+    def expect(self, records, details, checks=None, cfg=None):
+        checks = self.checks if checks is None else checks
+        for record in records:
+            if record.kind == fm.CMPL_RESULT:
+                dwell = details[record.seq][0]
+                if dwell.desc.sweeps < CONVERGED_SWEEPS and cfg is not None:
+                    # Below six sweeps the specification's eigenvalue bound does
+                    # not hold, so the eigenvalues are taken from the model's
+                    # Jacobi solver with the dwell's own sweep count.
+                    jacobi = fm.stage_a(self.build, dwell, cfg, solver='jacobi')
+                    record.eig = list(jacobi.ranked.eig_sorted)
+                self.line_of[record.seq] = dwell.end_line
+                own = checks
+                if record.margins:
+                    # The model finds a count or a reported valley too close to
+                    # its threshold to call, so counts and sources go unchecked.
+                    own &= ~(CHECK_COUNTS | CHECK_SOURCES)
+                    print('seq %d: decision near its threshold (%s), counts and sources not checked'
+                          % (record.seq, ', '.join(sorted(set(record.margins)))))
+                self.records.append((record, self.group_of(dwell.desc, cfg), own))
+                self.clock_budget += RESULT_CLOCKS[self.build.name]
+            else:
+                self.records.append((record, 0, checks & ~CHECK_LATENCY))
+
+    def expected_line(self, record, group, checks):
+        last = self.line_of.get(record.seq, 0xFFFFFFFF)
+        words = [record.kind, record.seq, record.dwell_id, record.flags, 0xFFFF,
+                 record.sources, record.dim, record.exponent, record.snapshots,
+                 record.start_time, record.end_time, last, group, checks, record.angle_tol,
+                 record.eig_tol]
+        words = ['%x' % w for w in words]
+        for m in range(self.build.m_max):
+            if m < record.sources:
+                words += ['%x' % record.az[m], '%x' % record.el[m],
+                          '%x' % record.depth_low[m], '%x' % record.depth_high[m]]
+            else:
+                words += ['0', '0', '0', '0']
+        eig = record.eig if record.eig else [0] * self.build.n
+        words += [fm.to_hex(v, fm.EIG_W) for v in eig]
+        return ' '.join(words)
+
+    def wait_all(self):
+        count = len(self.records)
+        self.script.add('wait_strobes', count)
+        self.script.add('wait_records', count)
+
+    def final_checks(self, counters=True):
+        s = self.script
+        lates = sum(1 for r, _, _ in self.records if r.kind == fm.CMPL_LATE)
+        overruns = sum(1 for r, _, _ in self.records if r.kind == fm.CMPL_OVERRUN)
+        results = len(self.records) - lates - overruns
+        if results:
+            s.add('latency')
+        if counters:
+            s.rd(REG['CNT_LATE'], lates)
+            s.rd(REG['CNT_OVERRUN'], overruns)
+            s.rd(REG['CNT_RECORDS'], len(self.records))
+            s.rd(REG['CNT_RATE_DROP'], self.drops)
+            error = ((1 << ERROR_BITS['LATE'] if lates else 0)
+                     | (1 << ERROR_BITS['OVERRUN'] if overruns else 0)
+                     | (1 << ERROR_BITS['RATE'] if self.drops else 0))
+            mask = (1 << ERROR_BITS['LATE']) | (1 << ERROR_BITS['OVERRUN']) \
+                | (1 << ERROR_BITS['RATE'])
+            s.rd(REG['ERROR'], error, mask)
+            irq = ((1 << IRQ_BITS['RECORD'] if self.records else 0)
+                   | (1 << IRQ_BITS['LATE'] if lates else 0)
+                   | (1 << IRQ_BITS['OVERRUN'] if overruns else 0)
+                   | (1 << IRQ_BITS['RATE'] if self.drops else 0))
+            mask = (1 << IRQ_BITS['RECORD']) | (1 << IRQ_BITS['LATE']) \
+                | (1 << IRQ_BITS['OVERRUN']) | (1 << IRQ_BITS['RATE'])
+            s.rd(REG['IRQ_STATUS'], irq, mask)
+            s.rd(REG['RING_HEAD'], len(self.records))
+            s.rd(REG['RING_ISSUE'], len(self.records))
+            s.rd(REG['LEVELS'], 32 << 16)
+
+    def save_expected(self, name):
+        with open(os.path.join(self.work, name), 'w') as handle:
+            for record, group, checks in self.records:
+                handle.write(self.expected_line(record, group, checks) + '\n')
+        self.script.lines.insert(self.expect_at, 'expect ' + name)
+
+    def save(self):
+        self.save_expected('expected.txt')
+        self.script.lines.insert(0, 'limit %d' % self.clock_budget)
+        self.script.save(self.work)
+        print('%s: %d lines, %d records, clock budget %d'
+              % (test_name(self.work), len(self.beats), len(self.records), self.clock_budget))
+
+
+def emitter_samples(build, cfg, emitters, count, snr_db, seed, amplitude=3000.0, rho=3072):
+    return gc.emitter_samples(build, rho, cfg.alpha, emitters, count, snr_db, seed, amplitude)
+
+
+def config(build, **thresh):
+    return gc.config(build, **thresh)

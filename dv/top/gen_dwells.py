@@ -1,0 +1,582 @@
+#!/usr/bin/env python3
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import fg_top as ft  # noqa: E402
+from fg_top import fm, gc, REG  # noqa: E402
+
+# Idle clocks ahead of a dwell, longer than either stage of the build.
+SPACING = {'small': 20000, 'large': 40000}
+
+
+def samples(build, cfg, count, seed, emitters=None, snr_db=20.0, amplitude=3000.0):
+    if emitters is None:
+        emitters = [fm.Emitter(az=250.0, el=12.0)]
+    return ft.emitter_samples(build, cfg, emitters, count, snr_db, seed, amplitude)
+
+
+def lines(build, cfg, count, seed, first_delay=1, **kwargs):
+    re, im, over = samples(build, cfg, count, seed, **kwargs)
+    return fm.beats_from_samples(re, im, over, first_delay=first_delay)
+
+
+def standard(test, cfg, ring_log2=4):
+    test.script.add('jitter', 20)
+    test.script.add('bp', 20, 20, 20)
+    test.program(cfg)
+    test.ring(ring_log2)
+    test.reader(True)
+
+
+def finish(test):
+    test.wait_all()
+    test.final_checks()
+    test.save()
+
+
+# MODEL CASES
+def model_case(work, name, extra=None):
+    test = ft.TopTest(work)
+    stream, cfg, events = gc.CASES[name](name)
+    if extra is not None:
+        extra(stream, cfg)
+    standard(test, cfg)
+    test.run_case(stream.beats, stream.descriptors, cfg, events)
+    finish(test)
+
+
+def paper(work):
+    """The reference paper's scenario on three dwells with random bearings."""
+    build = fm.BUILDS['small']
+    cfg = ft.config(build)
+    stream = gc.Stream(build)
+    rng = np.random.default_rng(21)
+    for index in range(3):
+        emitter = fm.Emitter(az=float(rng.uniform(0, 360)), el=float(rng.uniform(1, 29)),
+                             gamma=45.0, eta=15.0)
+        re, im, over = samples(build, cfg, 100, 30 + index, [emitter])
+        stream.dwell(re, im, over, dict(sources=1, sweeps=5),
+                     delay=1 if index == 0 else SPACING['small'])
+    test = ft.TopTest(work, build)
+    standard(test, cfg)
+    test.run_case(stream.beats, stream.descriptors, cfg)
+    finish(test)
+
+
+def sequencing(work):
+    """Decimation, a late descriptor, a dropped beat, a gap, a PPS load and
+    three dwells that end while the eigen stage is busy."""
+    test = ft.TopTest(work)
+    stream, cfg, events = gc.CASES['sequencing']('sequencing')
+    standard(test, cfg)
+    # Four sweeps keep the eigen stage busy for about 4,000 clocks, and every
+    # overrun here comes at least 2,000 clocks inside that.
+    timing = fm.StageTiming(handoff=20, stage_a=4000, stage_b=8700)
+    test.run_case(stream.beats, stream.descriptors, cfg, events, timing=timing)
+    finish(test)
+
+
+def count_rule(stream, cfg):
+    cfg.thresh.count_rule = 1
+
+
+def zero_with_reference(stream, cfg):
+    """A normal dwell of the same configuration, for the latency comparison."""
+    build = stream.build
+    first = stream.descriptors[0]
+    re, im, over = samples(build, cfg, 64, 77)
+    stream.dwell(re, im, over, dict(sources=2, sweeps=first.sweeps, profile=first.profile),
+                 delay=SPACING[build.name])
+
+
+# SEQUENCING
+def back_to_back(work):
+    """Three dwells, each starting on the beat after the previous one's last."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    beats = lines(build, cfg, 3 * 4096, 5, emitters=[fm.Emitter(az=80.0, el=20.0)])
+    descriptors = [fm.Descriptor(dwell_id=0x100 + i, start_time=4096 * i, snapshots=4096,
+                                 sources=1, sweeps=5) for i in range(3)]
+    standard(test, cfg)
+    test.run_case(beats, descriptors, cfg)
+    finish(test)
+
+
+def late_one(work):
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    beats = lines(build, cfg, 64, 6) + lines(build, cfg, 200, 7, SPACING[build.name])
+    descriptors = [
+        fm.Descriptor(dwell_id=1, start_time=0, snapshots=64, sources=1, sweeps=4),
+        fm.Descriptor(dwell_id=2, start_time=100, snapshots=64, sources=1, sweeps=4,
+                      push_at=150),
+        fm.Descriptor(dwell_id=3, start_time=180, snapshots=64, sources=1, sweeps=4,
+                      push_at=150),
+    ]
+    standard(test, cfg)
+    test.run_case(beats, descriptors, cfg)
+    finish(test)
+
+
+def late_four(work):
+    """Four late descriptors ahead of an on-time one that starts back to back."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    beats = lines(build, cfg, 64 + 4096, 8)
+    descriptors = [fm.Descriptor(dwell_id=10, start_time=0, snapshots=64, sources=1,
+                                 sweeps=4)]
+    descriptors += [fm.Descriptor(dwell_id=11 + i, start_time=10 * (i + 1), snapshots=64,
+                                  sources=1, sweeps=4) for i in range(4)]
+    descriptors.append(fm.Descriptor(dwell_id=15, start_time=64, snapshots=4096, sources=1,
+                                     sweeps=4))
+    standard(test, cfg)
+    test.run_case(beats, descriptors, cfg)
+    finish(test)
+
+
+def pps_late(work):
+    """A PPS load makes 16 queued descriptors late while two dwells are in flight."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    beats = lines(build, cfg, 2 * 4096 + 64, 9)
+    descriptors = [fm.Descriptor(dwell_id=0x200 + i, start_time=4096 * i, snapshots=4096,
+                                 sources=1, sweeps=4) for i in range(2)]
+    push_line = 4096 + 100
+    descriptors += [fm.Descriptor(dwell_id=0x300 + i, start_time=100000 + 100 * i,
+                                  snapshots=64, sources=1, sweeps=4, push_at=push_line)
+                    for i in range(16)]
+    # The pending time lies above 2^32, so the stamps after the load use both
+    # halves of the counter.
+    pending = (1 << 32) + 1_000_000
+    clock = fm.line_clocks(beats)[4096 + 2000]
+    events = [fm.Event(0, fm.EVENT_ARM, pending), fm.Event(clock, fm.EVENT_PPS)]
+    standard(test, cfg)
+    _, _, trace = test.run_case(beats, descriptors, cfg, events)
+    test.wait_all()
+    test.script.rd(REG['PPS_ARM'], 0)
+    test.script.rd(REG['TIME_LO'], trace.next_time & 0xFFFFFFFF)
+    test.script.rd(REG['TIME_HI'], trace.next_time >> 32)
+    test.final_checks()
+    test.save()
+
+
+def overrun(work):
+    """Handoffs that find the eigen stage or the search stage busy."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    beats = lines(build, cfg, 64 + 1250 + 64, 22) + lines(build, cfg, 256, 21,
+                                                           SPACING[build.name])
+    descriptors = [
+        # result, its search runs while the next two dwells end
+        fm.Descriptor(dwell_id=0x60, start_time=0, snapshots=64, sources=1, sweeps=2),
+        # ends about 5,000 clocks later: the eigen stage is free, the search is not
+        fm.Descriptor(dwell_id=0x61, start_time=64, snapshots=1250, sources=1, sweeps=2),
+        # ends 256 clocks after that one, while its eigen stage runs
+        fm.Descriptor(dwell_id=0x62, start_time=1314, snapshots=64, sources=1, sweeps=2),
+        fm.Descriptor(dwell_id=0x63, start_time=1378, snapshots=256, sources=1, sweeps=2),
+    ]
+    # Rough stage durations of the small build. Both overruns keep a margin of
+    # about 2,000 clocks against them, so exact values are not needed.
+    timing = fm.StageTiming(handoff=20, stage_a=2300, stage_b=8700)
+    standard(test, cfg)
+    test.run_case(beats, descriptors, cfg, timing=timing)
+    finish(test)
+
+
+# RECORD RING
+def late_batch(build, cfg, lates, seed):
+    """A result dwell, a batch of late descriptors and a second result dwell."""
+    beats = lines(build, cfg, 256, seed) + lines(build, cfg, 256, seed + 1, SPACING[build.name])
+    descriptors = [fm.Descriptor(dwell_id=0x40, start_time=0, snapshots=256, sources=1,
+                                 sweeps=4)]
+    descriptors += [fm.Descriptor(dwell_id=0x41 + i, start_time=10 + i, snapshots=64,
+                                  sources=1, sweeps=4, push_at=200) for i in range(lates)]
+    descriptors.append(fm.Descriptor(dwell_id=0x41 + lates, start_time=256, snapshots=256,
+                                     sources=1, sweeps=4, push_at=200))
+    return beats, descriptors
+
+
+def late_records(work):
+    """Only late records: the record path without the eigen and search stages."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    beats = lines(build, cfg, 300, 19)
+    descriptors = [fm.Descriptor(dwell_id=0x500 + i, start_time=7 * i, snapshots=64 + i,
+                                 sources=i % (build.m_max + 1), sweeps=2 + i % 7,
+                                 push_at=200 + 50 * (i // 8)) for i in range(16)]
+    test.program(cfg)
+    test.script.add('bp', 30, 30, 30)
+    test.ring(2)
+    test.reader(True, delay=100, poll=10)
+    test.run_case(beats, descriptors, cfg)
+    finish(test)
+
+
+def push_refused(work):
+    """Pushes refused for no free slot and for a full queue."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    s = test.script
+    beats = lines(build, cfg, 300, 23)
+    test.program(cfg)
+    test.ring(2)
+    test.stream(beats)
+    end = len(beats)
+    # 36 late records: four reach the ring, the other 32 hold every slot
+    late = [fm.Descriptor(dwell_id=0x700 + i, start_time=i, snapshots=64, sources=1, sweeps=4,
+                          push_at=end) for i in range(36)]
+    for desc in late:
+        test.push(desc)
+    s.add('wait', 500)
+    s.rd(REG['LEVELS'], 0)
+    refused = fm.Descriptor(dwell_id=0x7FF, start_time=5, snapshots=64, sources=1, sweeps=4)
+    test.push(refused, resp=ft.PUSH_NO_SLOT)
+    s.rd(REG['ERROR'], 1 << ft.ERROR_BITS['PUSH_NO_SLOT'], 1 << ft.ERROR_BITS['PUSH_NO_SLOT'])
+    test.reader(True)
+    s.add('wait_records', 36)
+    # 16 queued descriptors fill the queue and the 17th is refused
+    future = [fm.Descriptor(dwell_id=0x740 + i, start_time=1_000_000 + 64 * i, snapshots=64,
+                            sources=1, sweeps=4, push_at=end) for i in range(16)]
+    for desc in future:
+        test.push(desc)
+    s.rd(REG['LEVELS'], 16 | ((32 - 16) << 16))
+    test.push(refused, resp=ft.PUSH_FULL)
+    s.rd(REG['ERROR'], 1 << ft.ERROR_BITS['PUSH_FULL'], 1 << ft.ERROR_BITS['PUSH_FULL'])
+    s.rd(REG['CNT_PUSH_REFUSED'], 2)
+    # a PPS load past all of them makes the whole queue late at once
+    test.arm_pps(2_000_000)
+    s.add('pps')
+    clock = fm.line_clocks(beats)[-1] + 1000
+    events = [fm.Event(0, fm.EVENT_ARM, 2_000_000), fm.Event(clock, fm.EVENT_PPS)]
+    records, details, _ = fm.run_case(build, beats, late + future, cfg, events)
+    test.expect(records, details, cfg=cfg)
+    test.wait_all()
+    test.final_checks()
+    test.save()
+
+
+def calibrate(beats, cal):
+    """Calibrated copy of the beats, from the specification's rounding and saturation."""
+    out = []
+    for beat in beats:
+        re = np.zeros_like(beat.re)
+        im = np.zeros_like(beat.im)
+        over = False
+        for n, (cr, ci) in enumerate(cal):
+            i, q = int(beat.re[n]), int(beat.im[n])
+            values = []
+            for value in ((i * cr - q * ci + (1 << 15)) >> 16, (i * ci + q * cr + (1 << 15)) >> 16):
+                over |= not -32768 <= value <= 32767
+                values.append(min(32767, max(-32768, value)))
+            re[n], im[n] = values
+        tuser = beat.tuser | (fm.TUSER_OVERRANGE if over else 0)
+        out.append(fm.Beat(beat.delay, tuser, re, im))
+    return out
+
+
+def calibration(work):
+    """Complex gain and phase per channel, one beat saturating."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    rng = np.random.default_rng(31)
+    cal = []
+    for n in range(build.n):
+        gain = rng.uniform(0.8, 1.25)
+        phase = np.radians(rng.uniform(-30, 30))
+        cal.append((int(round(65536 * gain * np.cos(phase))),
+                    int(round(65536 * gain * np.sin(phase)))))
+    beats = lines(build, cfg, 512, 24)
+    # full scale on the channel with the largest gain saturates in calibration
+    loud = max(range(build.n), key=lambda n: abs(complex(*cal[n])))
+    beats[300].re[loud] = 32767
+    beats[300].im[loud] = 32767
+    beats[256].delay = SPACING[build.name]
+    descriptors = [fm.Descriptor(dwell_id=0x90, start_time=0, snapshots=256, sources=1,
+                                 sweeps=6),
+                   fm.Descriptor(dwell_id=0x91, start_time=256, snapshots=256, sources=1,
+                                 sweeps=6)]
+    s = test.script
+    s.add('jitter', 20)
+    for n, (cr, ci) in enumerate(cal):
+        s.wr(ft.CAL_BASE + 8 * n, cr & 0x3FFFF)
+        s.wr(ft.CAL_BASE + 8 * n + 4, ci & 0x3FFFF)
+        s.rd(ft.CAL_BASE + 8 * n, cr & 0x3FFFF)
+    test.program(cfg)
+    test.ring(4)
+    test.reader(True)
+    # The testbench plays the received beats, the model gets the calibrated ones.
+    model_beats = calibrate(beats, cal)
+    for desc in descriptors:
+        test.push(desc)
+    test.stream(beats, wait=False)
+    records, details, trace = fm.run_case(build, model_beats, descriptors, cfg)
+    test.expect(records, details, cfg=cfg)
+    finish(test)
+
+
+def config_sets(work):
+    """Configuration sets: a commit during a dwell applies at the next start, and
+    working-set writes without a commit change nothing."""
+    build = ft.build_of(work)
+    first = ft.config(build)
+    second = ft.config(build, auto_thresh=640)
+    second.alpha = [(a + 1500) % fm.FULL_CIRCLE for a in first.alpha]
+    second.grids[0] = second.grids[2]
+    test = ft.TopTest(work, build)
+    s = test.script
+    s.add('jitter', 20)
+    test.program(first)
+    test.ring(4)
+    test.reader(True)
+    spacing = SPACING[build.name]
+    emitters = [fm.Emitter(az=320.0, el=18.0)]
+    beats = lines(build, first, 256, 25, emitters=emitters) \
+        + lines(build, first, 256, 26, spacing, emitters=emitters) \
+        + lines(build, first, 256, 27, spacing, emitters=emitters)
+    descriptors = [fm.Descriptor(dwell_id=0xA0 + i, start_time=256 * i, snapshots=256,
+                                 sources=1, sweeps=6) for i in range(3)]
+    for desc in descriptors:
+        test.push(desc)
+    s.rd(REG['CFG_COMMIT'], 1)
+    # the first dwell takes the committed set
+    test.stream(beats[:100])
+    s.rd(REG['CFG_COMMIT'], 0)
+    # a new set, committed while the first dwell runs
+    test.program(second)
+    s.rd(REG['CFG_COMMIT'], 1)
+    test.stream(beats[100:300])
+    s.rd(REG['CFG_COMMIT'], 0)
+    # working-set writes alone reach no dwell
+    test.program(first, commit=False)
+    s.rd(ft.ALPHA_BASE, first.alpha[0])
+    test.stream(beats[300:])
+    for cfg, seqs in ((first, {0}), (second, {1, 2})):
+        records, details, _ = fm.run_case(build, beats, descriptors, cfg)
+        test.expect([r for r in records if r.seq in seqs], details, cfg=cfg)
+    finish(test)
+
+
+def dump_ranges(build, cfg, dwell, stage_a):
+    """Range of every coarse code: the specification's bound around the model's
+    spectrum from both of its eigensolvers, in grid order."""
+    desc = dwell.desc
+    grid = cfg.grids[desc.profile]
+    az = (grid.az_start + np.arange(grid.az_count) * grid.az_step) % fm.FULL_CIRCLE
+    el = grid.el_start + np.arange(grid.el_count) * grid.el_step
+    az_grid, el_grid = np.meshgrid(az, el, indexing='ij')
+    jacobi = fm.stage_a(build, dwell, cfg, solver='jacobi')
+    values = [fm.spectrum(build, sub, desc.rho, az_grid.ravel(), el_grid.ravel())
+              for sub in (stage_a.sub, jacobi.sub)]
+    low = np.minimum(*values)
+    high = np.maximum(*values)
+    low = fm.pcode(np.maximum(0.0, low - fm.spectrum_bound(low)))
+    high = fm.pcode(high + fm.spectrum_bound(high))
+    return list(zip(low.tolist(), high.tolist()))
+
+
+def dump(work):
+    """Coarse spectrum dumps of a full-circle grid and of a grid whose last beat
+    is part full, beside a dwell that asks for none."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    emitters = [fm.Emitter(az=60.0, el=12.0)]
+    spacing = SPACING[build.name]
+    beats = lines(build, cfg, 256, 28, emitters=emitters) \
+        + lines(build, cfg, 256, 29, spacing, emitters=emitters) \
+        + lines(build, cfg, 256, 30, spacing, emitters=emitters)
+    descriptors = [
+        fm.Descriptor(dwell_id=0xD0, start_time=0, snapshots=256, sources=1, sweeps=6, dump=1),
+        fm.Descriptor(dwell_id=0xD1, start_time=256, snapshots=256, sources=1, sweeps=6),
+        fm.Descriptor(dwell_id=0xD2, start_time=512, snapshots=256, sources=1, sweeps=6,
+                      profile=1, dump=1),
+    ]
+    points = max(g.az_count * g.el_count for g in cfg.grids)
+    stride = 4096 * -(-points // 1024)
+    standard(test, cfg)
+    test.dump(stride)
+    records, details, _ = test.run_case(beats, descriptors, cfg)
+    test.wait_all()
+    for record in records:
+        desc = descriptors[record.seq]
+        if not desc.dump:
+            continue
+        dwell, stage_a, _ = details[record.seq]
+        ranges = dump_ranges(build, cfg, dwell, stage_a)
+        name = 'dump%d.txt' % record.seq
+        with open(os.path.join(work, name), 'w') as handle:
+            handle.write('%d\n' % len(ranges))
+            handle.writelines('%x %x\n' % pair for pair in ranges)
+        test.script.add('check_dump', '%x' % record.seq, name)
+    test.final_checks()
+    test.save()
+
+
+def ring_slow(work):
+    """Ring of four, slow tail, random backpressure on every write channel."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    beats, descriptors = late_batch(build, cfg, 10, 11)
+    test.program(cfg)
+    test.script.add('bp', 40, 40, 40)
+    test.ring(2)
+    test.reader(True, delay=300, poll=20)
+    test.run_case(beats, descriptors, cfg)
+    finish(test)
+
+
+def ring_full(work):
+    """Records held while the ring is full and software reads nothing."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    beats, descriptors = late_batch(build, cfg, 14, 13)
+    count = len(descriptors)
+    test.program(cfg)
+    test.ring(2)
+    test.run_case(beats, descriptors, cfg)
+    s = test.script
+    s.add('wait_strobes', count)
+    s.add('wait', 2000)
+    s.rd(REG['RING_HEAD'], 4)
+    s.rd(REG['RING_ISSUE'], 4)
+    s.rd(REG['LEVELS'], (32 - count + 4) << 16)
+    test.reader(True, delay=50)
+    finish(test)
+
+
+def bus_error(work):
+    """SLVERR and DECERR on chosen bursts: the records still retire."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    beats, descriptors = late_batch(build, cfg, 3, 15)
+    s = test.script
+    test.program(cfg)
+    s.wr(REG['IRQ_ENABLE'], 1 << ft.IRQ_BITS['BUS'])
+    s.add('err', 1, ft.RESP_SLVERR)
+    s.add('err', 3, ft.RESP_DECERR)
+    test.ring(4)
+    test.reader(True)
+    test.run_case(beats, descriptors, cfg)
+    test.wait_all()
+    test.final_checks()
+    # the first error is captured, burst 1 carries seq 1
+    first = next(r for r, _, _ in test.records if r.seq == 1)
+    address = ft.RING_BASE + 1 * 256
+    s.rd(REG['CNT_BUS_ERR'], 2)
+    s.rd(REG['BUS_ERR_ADDR_LO'], address & 0xFFFFFFFF)
+    s.rd(REG['BUS_ERR_ADDR_HI'], address >> 32)
+    s.rd(REG['BUS_ERR_INFO'], first.dwell_id | (ft.RESP_SLVERR << 16))
+    s.rd(REG['ERROR'], 1 << ft.ERROR_BITS['BUS'], 1 << ft.ERROR_BITS['BUS'])
+    s.rd(REG['IRQ_STATUS'], 1 << ft.IRQ_BITS['BUS'], 1 << ft.IRQ_BITS['BUS'])
+    s.add('irq', 1)
+    s.wr(REG['IRQ_STATUS'], 1 << ft.IRQ_BITS['BUS'])
+    s.add('irq', 0)
+    test.save()
+
+
+def reset_traffic(work):
+    """Resets with record bursts outstanding and in the middle of a dwell, each
+    followed by an access in its first clock, then a clean dwell."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    # late records whose bursts crawl under heavy backpressure
+    first = ft.TopTest(work, build)
+    first.program(cfg)
+    first.script.add('bp', 95, 95, 95)
+    first.ring(2)
+    beats = lines(build, cfg, 300, 16)
+    late = [fm.Descriptor(dwell_id=0x7A0 + i, start_time=i, snapshots=64, sources=1, sweeps=4,
+                          push_at=300) for i in range(12)]
+    first.run_case(beats, late, cfg)
+    first.script.add('wait_strobes', len(late))
+    first.script.add('wait', 40)
+    first.save_expected('expected0.txt')
+
+    test = ft.TopTest(work, build)
+    s = test.script
+    s.lines = first.script.lines
+    test.clock_budget = first.clock_budget
+    test.reset(3)
+    s.rd(REG['RING_HEAD'], 0)
+    s.rd(REG['RING_ISSUE'], 0)
+    s.rd(REG['LEVELS'], 32 << 16)
+    s.rd(REG['CNT_LATE'], 0)
+    # a reset while a dwell accumulates, with random inputs while it lasts
+    standard(test, cfg)
+    test.push(fm.Descriptor(dwell_id=0x77, start_time=0, snapshots=1024, sources=1, sweeps=4))
+    test.stream(lines(build, cfg, 1024, 17), wait=False)
+    s.add('wait', 1500)
+    test.reset(10, scramble=True)
+    s.rd(REG['TIME_LO'], 0)
+    s.rd(REG['LEVELS'], 32 << 16)
+    s.rd(REG['RING_HEAD'], 0)
+    beats = lines(build, cfg, 128, 18, first_delay=4)
+    descriptors = [fm.Descriptor(dwell_id=0x78, start_time=0, snapshots=128, sources=1,
+                                 sweeps=4)]
+    standard(test, cfg)
+    test.run_case(beats, descriptors, cfg)
+    finish(test)
+
+
+def large_target(work):
+    model_case(work, 'large_target')
+
+
+TESTS = {
+    'top_paper': paper,
+    'top_two_emitters': lambda w: model_case(w, 'two_emitters'),
+    'top_three_emitters': lambda w: model_case(w, 'three_emitters'),
+    'top_circular_linear': lambda w: model_case(w, 'circular_linear'),
+    'top_pair_minimum': lambda w: model_case(w, 'pair_minimum'),
+    'top_all_zero': lambda w: model_case(w, 'all_zero', zero_with_reference),
+    'top_dead_channel': lambda w: model_case(w, 'dead_channel', zero_with_reference),
+    'top_back_to_back': back_to_back,
+    'top_late_one': late_one,
+    'top_late_four': late_four,
+    'top_pps_late': pps_late,
+    'top_late_records': late_records,
+    'top_late_records_large': late_records,
+    'top_overrun': overrun,
+    'top_sequencing': sequencing,
+    'top_high_snr': lambda w: model_case(w, 'high_snr_auto'),
+    'top_seam': lambda w: model_case(w, 'seam_valley'),
+    'top_el_edge': lambda w: model_case(w, 'el_edge_valley'),
+    'top_one_cell': lambda w: model_case(w, 'one_cell_pair'),
+    'top_middle_pass': lambda w: model_case(w, 'middle_pass'),
+    'top_sector': lambda w: model_case(w, 'sector_grid'),
+    'top_calibration': calibration,
+    'top_config_sets': config_sets,
+    'top_dump': dump,
+    'top_count_rule': lambda w: model_case(w, 'two_emitters', count_rule),
+    'top_push_refused': push_refused,
+    'top_ring_slow': ring_slow,
+    'top_ring_full': ring_full,
+    'top_bus_error': bus_error,
+    'top_reset_traffic': reset_traffic,
+    'top_large_target': large_target,
+    'top_random_init': paper,
+}
+
+
+def main(work):
+    name = ft.test_name(work)
+    TESTS[name](work)
+    return 0
+
+
+if __name__ == '__main__':
+    sys.exit(main(sys.argv[1]))

@@ -1,0 +1,105 @@
+#!/usr/bin/env python3
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import fg_top as ft  # noqa: E402
+from fg_top import fm, gc  # noqa: E402
+
+SPACING = {'small': 20000, 'large': 40000}
+
+
+def random_emitters(rng, build, grid):
+    count = int(rng.integers(1, build.m_max + 1))
+    el_top = grid.el_max / 100.0
+    emitters = []
+    for _ in range(count):
+        emitters.append(fm.Emitter(az=float(rng.uniform(0, 360)),
+                                   el=float(rng.uniform(0.5, el_top - 0.5)),
+                                   gamma=float(rng.uniform(10, 80)),
+                                   eta=float(rng.choice([0.0, 15.0, 90.0])),
+                                   power_db=float(rng.uniform(-3, 3))))
+    return emitters
+
+
+def large_latency(work, dwells=200):
+    """Dwells of one configuration with random content: one latency for all."""
+    build = fm.BUILDS['large']
+    cfg = ft.config(build)
+    rng = np.random.default_rng(200)
+    stream = gc.Stream(build)
+    for index in range(dwells):
+        emitters = random_emitters(rng, build, cfg.grids[0])
+        re, im, over = ft.emitter_samples(build, cfg, emitters, 1024,
+                                          float(rng.uniform(0, 30)), 1000 + index,
+                                          amplitude=1500.0)
+        stream.dwell(re, im, over, dict(sources=int(rng.integers(0, build.m_max + 1)),
+                                        sweeps=6),
+                     delay=1 if index == 0 else SPACING['large'])
+    # Random scenes at low SNR give flat spectra in which the model and the
+    # design may pick different valleys of nearly equal code, so this test
+    # checks everything but the counts and the sources.
+    run(work, build, cfg, stream, checks=ft.CHECK_ALL & ~(ft.CHECK_COUNTS | ft.CHECK_SOURCES))
+
+
+def large_back_to_back(work):
+    stream, cfg, events = gc.CASES['large_back_to_back']('large_back_to_back')
+    run(work, stream.build, cfg, stream, events)
+
+
+def paper_accuracy(work, trials=100):
+    """The reference paper's scenario: 100 trials, at most two misses."""
+    build = fm.BUILDS['small']
+    cfg = ft.config(build)
+    rng = np.random.default_rng(100)
+    stream = gc.Stream(build)
+    for index in range(trials):
+        emitter = fm.Emitter(az=float(rng.uniform(0, 360)), el=float(rng.uniform(0.5, 29.5)),
+                             gamma=45.0, eta=15.0)
+        re, im, over = ft.emitter_samples(build, cfg, [emitter], 100, 20.0, 5000 + index)
+        stream.dwell(re, im, over, dict(sources=1, sweeps=5),
+                     delay=1 if index == 0 else SPACING['small'])
+    test = run(work, build, cfg, stream, save=False)
+    test.script.lines.insert(0, 'misses 2')
+    test.save()
+
+
+def pace(beats, descriptors, ahead=8):
+    """Push each descriptor once the one `ahead` places before it has started,
+    so the queue and the record slots never fill."""
+    line_of = {a.stamp: a.line for a in fm.run_ingest(beats).accepted}
+    for index in range(ahead, len(descriptors)):
+        descriptors[index].push_at = line_of[descriptors[index - ahead].start_time] + 1
+
+
+def run(work, build, cfg, stream, events=(), save=True, checks=ft.CHECK_ALL):
+    pace(stream.beats, stream.descriptors)
+    test = ft.TopTest(work, build)
+    test.checks = checks
+    test.program(cfg)
+    test.ring(6)
+    test.reader(True)
+    test.run_case(stream.beats, stream.descriptors, cfg, events)
+    test.wait_all()
+    test.final_checks()
+    if save:
+        test.save()
+    return test
+
+
+TESTS = {
+    'long_large_latency': large_latency,
+    'long_large_back_to_back': large_back_to_back,
+    'long_paper_accuracy': paper_accuracy,
+}
+
+
+def main(work):
+    TESTS[ft.test_name(work)](work)
+    return 0
+
+
+if __name__ == '__main__':
+    sys.exit(main(sys.argv[1]))
