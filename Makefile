@@ -27,7 +27,7 @@ elab:
 	done
 
 test:
-	SIM='$(SIM)' $(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test
+	SIM='$(SIM)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' $(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test
 
 test-long:
 	SIM='$(SIM)' $(PYTHON) dv/run_tests.py --manifests 'dv/**/tests_long.txt' --build $(BUILD_DIR)/test-long

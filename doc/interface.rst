@@ -92,7 +92,7 @@ Ports
    * - ``res_strobe_o``
      - out
      - 1
-     - one-clock pulse when a record commits
+     - high for one clock per committed record, so commits in consecutive clocks give consecutive high clocks
    * - ``res_dwell_id_o``
      - out
      - 16
@@ -971,7 +971,8 @@ Events that meet
 Reset
 -----
 
-While ``rst_ni`` is low no port accepts a transfer: ``awready``, ``wready`` and
+From the first clock edge at which ``rst_ni`` is low, and for as long as it
+stays low, no port accepts a transfer: ``awready``, ``wready`` and
 ``arready`` are low, ``bvalid`` and ``rvalid`` are low, snapshot beats and
 ``pps_i`` are ignored, ``m_axi_awvalid`` and ``m_axi_wvalid`` are low,
 ``irq_o`` and ``res_strobe_o`` are low. Reset returns every queue, counter,

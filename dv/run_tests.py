@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run the testbench manifests and print one closing count."""
 import argparse
+import concurrent.futures
 import glob
 import os
 import re
@@ -25,14 +26,17 @@ def read_manifests(pattern, root=ROOT):
                 fields = shlex.split(line)
                 name, top, filelist = fields[:3]
                 gen = None
+                init = None
                 plusargs = []
                 for word in fields[3:]:
                     if word.startswith('gen='):
                         gen = os.path.join(base, word[4:])
+                    elif word.startswith('init='):
+                        init = word[5:]
                     else:
                         plusargs.append(word)
                 tests.append(dict(name=name, top=top, filelist=os.path.join(base, filelist),
-                                  gen=gen, plusargs=plusargs))
+                                  gen=gen, init=init, plusargs=plusargs))
     return tests
 
 
@@ -61,9 +65,11 @@ def run_one(test, sim, build_root, timeout):
         if test['top'] == 'py':
             cmd = [sys.executable, test['filelist'], work] + test['plusargs']
         else:
+            if test.get('init') == 'random':
+                sim = os.environ.get('SIM_RANDOM_INIT', '')
+                if not sim:
+                    return False, 'SIM_RANDOM_INIT is not set', log_path
             words = shlex.split(sim)
-            if '{filelist}' not in sim:
-                words += ['-F', '{filelist}', '--top', '{top}']  # TEMPORARY_COMPAT
             cmd = [word.format(filelist=test['filelist'], top=test['top'], work=work)
                    for word in words] + ['+work=' + work] + test['plusargs']
         try:
@@ -92,6 +98,7 @@ def main():
     parser.add_argument('--build', default=os.path.join(ROOT, 'build', 'test'))
     parser.add_argument('--timeout', type=int, default=1800)
     parser.add_argument('--only', default='')
+    parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     sim = os.environ.get('SIM')
     if not sim:
@@ -103,21 +110,26 @@ def main():
         tests = [t for t in tests if args.only in t['name']]
     known = read_known(args.known)
     passed = failed = expected = 0
-    for test in tests:
+
+    def timed(test):
         start = time.time()
-        ok, why, log_path = run_one(test, sim, args.build, args.timeout)
-        took = time.time() - start
-        rel = os.path.relpath(log_path, ROOT)
-        if ok:
-            passed += 1
-            note = ' (listed as known failure, now passes)' if test['name'] in known else ''
-            print('PASS  %-40s %6.1fs%s' % (test['name'], took, note))
-        elif test['name'] in known:
-            expected += 1
-            print('KNOWN %-40s %6.1fs %s: %s (%s)' % (test['name'], took, why, known[test['name']], rel))
-        else:
-            failed += 1
-            print('FAIL  %-40s %6.1fs %s (%s)' % (test['name'], took, why, rel))
+        return run_one(test, sim, args.build, args.timeout) + (time.time() - start,)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        outcomes = pool.map(timed, tests)
+        for test, (ok, why, log_path, took) in zip(tests, outcomes):
+            rel = os.path.relpath(log_path, ROOT)
+            if ok:
+                passed += 1
+                note = ' (listed as known failure, now passes)' if test['name'] in known else ''
+                print('PASS  %-40s %6.1fs%s' % (test['name'], took, note), flush=True)
+            elif test['name'] in known:
+                expected += 1
+                print('KNOWN %-40s %6.1fs %s: %s (%s)' % (test['name'], took, why,
+                                                         known[test['name']], rel), flush=True)
+            else:
+                failed += 1
+                print('FAIL  %-40s %6.1fs %s (%s)' % (test['name'], took, why, rel), flush=True)
     if not tests:
         failed += 1
         print('no tests found')
