@@ -22,6 +22,24 @@ module tb_fg_cov
     forever #5 clk = ~clk;
   end
 
+  // CYCLE WATCHDOG
+  // A hang is a failure. The limit is far above the longest case.
+  longint unsigned watchdog_clocks = 0;
+  longint unsigned watchdog_limit = 64'd40_000_000;
+
+  initial begin
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+  end
+
+  always @(posedge clk) begin
+    watchdog_clocks <= watchdog_clocks + 1;
+    if (watchdog_clocks > watchdog_limit) begin
+      $error("watchdog: no end after %0d clocks", watchdog_clocks);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
   end

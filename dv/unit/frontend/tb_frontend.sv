@@ -19,6 +19,24 @@ module tb_frontend
     forever #5 clk_i = ~clk_i;
   end
 
+  // CYCLE WATCHDOG
+  // A hang is a failure. The limit is far above the longest case.
+  longint unsigned watchdog_clocks = 0;
+  longint unsigned watchdog_limit = 64'd40_000_000;
+
+  initial begin
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+  end
+
+  always @(posedge clk_i) begin
+    watchdog_clocks <= watchdog_clocks + 1;
+    if (watchdog_clocks > watchdog_limit) begin
+      $error("watchdog: no end after %0d clocks", watchdog_clocks);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
   // PORTS AND STUBS
   logic             s_axis_tvalid;
   logic [ N*32-1:0] s_axis_tdata;

@@ -30,6 +30,18 @@ module tb_fg_jacobi
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // CYCLE WATCHDOG
+  // A dwell never takes more than the longest schedule; a hang is a failure.
+  longint unsigned watchdog_limit = 64'hFFFF_FFFF;
+
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) begin
+      $error("watchdog: no progress after %0d clocks", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
   // DEVICE UNDER TEST
   fg_mat_if #(.N(N)) mat ();
   fg_eig_if #(.N(N)) eigen ();
@@ -361,6 +373,7 @@ module tb_fg_jacobi
     if (!$value$plusargs("work=%s", work)) work = ".";
     if (!$value$plusargs("count=%d", count)) count = 200;
     if (!$value$plusargs("sweeps=%d", sweeps)) sweeps = 6;
+    watchdog_limit = longint'(count + 8) * longint'(ENTRIES + 8 * (N - 1) * 200 + 1000);
     path = {work, "/", CASES};
     fd   = $fopen(path, "r");
     if (fd == 0) begin
