@@ -166,7 +166,7 @@ only the changed fields and a push.
      - array radius in wavelengths
    * - profile
      - 0 to 3
-     - grid profile; it must be defined (``AZ_COUNT >= 1``, ``1 <= EL_COUNT <= 64``, ``FINE_SIZE`` odd and at least 3)
+     - grid profile; it must be defined (``AZ_COUNT >= 1``, ``1 <= EL_COUNT <= 64``, ``FINE_SIZE`` odd from 3 to 63, ``MID_SIZE`` 0 or odd from 3 to 63)
    * - sources
      - 0 to ``M_MAX``
      - 0 is automatic, otherwise the fixed source count

@@ -88,6 +88,7 @@ module fg_dwell
   logic       [AZ_COUNT_W-1:0] push_az_count;
   logic       [EL_COUNT_W-1:0] push_el_count;
   logic       [     WIN_W-1:0] push_fine_size;
+  logic       [     WIN_W-1:0] push_mid_size;
   logic                        push_range_ok;
   logic                        push_full;
   logic                        push_slot_ok;
@@ -102,6 +103,7 @@ module fg_dwell
   assign push_az_count  = cfg.next_set.grid[push.desc.profile].az_count;
   assign push_el_count  = cfg.next_set.grid[push.desc.profile].el_count;
   assign push_fine_size = cfg.next_set.grid[push.desc.profile].fine_size;
+  assign push_mid_size  = cfg.next_set.grid[push.desc.profile].mid_size;
 
   always_comb begin
     push_range_ok = 1'b1;
@@ -124,7 +126,13 @@ module fg_dwell
     if (push_el_count == '0 || push_el_count > EL_COUNT_W'(EL_ROWS_MAX)) begin
       push_range_ok = 1'b0;
     end
-    if (!push_fine_size[0] || push_fine_size < WIN_W'(MIN_FINE)) begin
+    if (!push_fine_size[0] || push_fine_size < WIN_W'(MIN_FINE)
+        || push_fine_size >= WIN_W'(EL_ROWS_MAX)) begin
+      push_range_ok = 1'b0;
+    end
+    // Windows share the line buffers of the coarse pass.
+    if (push_mid_size != '0 && (!push_mid_size[0] || push_mid_size < WIN_W'(MIN_FINE)
+        || push_mid_size >= WIN_W'(EL_ROWS_MAX))) begin
       push_range_ok = 1'b0;
     end
   end

@@ -202,7 +202,9 @@ class Golden:
         return (64 <= d['snapshots'] <= 65536 and 1 <= d['decim'] <= 256
                 and 2 <= d['sweeps'] <= 8 and 0 <= d['sources'] <= self.m_max
                 and g['az_count'] >= 1 and 1 <= g['el_count'] <= EL_ROWS_MAX
-                and g['fine_size'] % 2 == 1 and g['fine_size'] >= 3)
+                and g['fine_size'] % 2 == 1 and 3 <= g['fine_size'] < EL_ROWS_MAX
+                and (g.get('mid_size', 0) == 0
+                     or (g['mid_size'] % 2 == 1 and 3 <= g['mid_size'] < EL_ROWS_MAX)))
 
     def push(self, cycle, d):
         recent = [c for c in self.removed_at if cycle - c < 300]
@@ -601,7 +603,10 @@ def sc_push_refusals(stim, rng):
     for fields in (dict(az_count=4, el_count=4, fine_size=4), dict(az_count=4, el_count=65,
                                                                     fine_size=5),
                    dict(az_count=4, el_count=4, fine_size=1), dict(az_count=0, el_count=4,
-                                                                   fine_size=5)):
+                                                                   fine_size=5),
+                   dict(az_count=4, el_count=4, fine_size=65),
+                   dict(az_count=4, el_count=4, fine_size=5, mid_size=4),
+                   dict(az_count=4, el_count=4, fine_size=5, mid_size=65)):
         g = dict(az_start=0, az_step=1, mid_step=0, mid_size=0, fine_step=1, full_circle=0,
                  el_start=0, el_step=1)
         g.update(fields)
