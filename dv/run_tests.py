@@ -8,6 +8,7 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -52,16 +53,56 @@ def read_known(path):
     return known
 
 
+LOG_LIMIT = 20 * 1024 * 1024  # bytes of simulator output kept per test
+
+
+def run_logged(cmd, work, log, timeout):
+    """Run cmd, keep the first LOG_LIMIT bytes of its output, and scan all of it."""
+    seen = dict(passed=False, failed=False, build_error=False, timed=False)
+    kept = 0
+    with subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=work,
+                          text=True, errors='replace') as proc:
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            proc.kill()
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        for line in proc.stdout:
+            if 'TEST PASSED' in line:
+                seen['passed'] = True
+            if 'TEST FAILED' in line:
+                seen['failed'] = True
+            if BUILD_ERROR.match(line):
+                seen['build_error'] = True
+            if 'Time:' in line:
+                seen['timed'] = True
+            if kept < LOG_LIMIT:
+                log.write(line)
+                kept += len(line)
+        proc.wait()
+        timer.cancel()
+        if expired.is_set():
+            return None, seen
+    return proc.returncode, seen
+
+
 def run_one(test, sim, build_root, timeout):
     work = os.path.abspath(os.path.join(build_root, test['name']))
     os.makedirs(work, exist_ok=True)
     log_path = os.path.join(work, 'sim.log')
     with open(log_path, 'w') as log:
         if test['gen']:
-            gen = subprocess.run([sys.executable, test['gen'], work], stdout=log,
-                                 stderr=subprocess.STDOUT, cwd=work, timeout=timeout)
+            try:
+                gen = subprocess.run([sys.executable, test['gen'], work], stdout=log,
+                                     stderr=subprocess.STDOUT, cwd=work, timeout=timeout)
+            except subprocess.TimeoutExpired:
+                return False, 'stimulus generator failed', log_path
             if gen.returncode != 0:
                 return False, 'stimulus generator failed', log_path
+            log.flush()
         if test['top'] == 'py':
             cmd = [sys.executable, test['filelist'], work] + test['plusargs']
         else:
@@ -72,21 +113,18 @@ def run_one(test, sim, build_root, timeout):
             words = shlex.split(sim)
             cmd = [word.format(filelist=test['filelist'], top=test['top'], work=work)
                    for word in words] + ['+work=' + work] + test['plusargs']
-        try:
-            proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                  cwd=work, timeout=timeout, text=True)
-        except subprocess.TimeoutExpired:
-            return False, 'wall-clock time-out', log_path
-        log.write(proc.stdout)
-    if proc.returncode != 0:
-        if BUILD_ERROR.search(proc.stdout) and 'Time:' not in proc.stdout:
+        returncode, seen = run_logged(cmd, work, log, timeout)
+    if returncode is None:
+        return False, 'wall-clock time-out', log_path
+    if returncode != 0:
+        if seen['build_error'] and not seen['timed']:
             return False, 'build error', log_path
-        return False, 'simulator exit %d' % proc.returncode, log_path
+        return False, 'simulator exit %d' % returncode, log_path
     if test['top'] == 'py':
         return True, '', log_path
-    if 'TEST PASSED' not in proc.stdout:
+    if not seen['passed']:
         return False, 'no pass line', log_path
-    if 'TEST FAILED' in proc.stdout:
+    if seen['failed']:
         return False, 'fail line', log_path
     return True, '', log_path
 
