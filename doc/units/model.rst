@@ -331,6 +331,18 @@ when ``NOISE_FLOOR`` is well above the bound. The cases program ``2^16``. With
 the reset value of 1, counts at high SNR are left to the rounding of the
 eigensolver.
 
+The spectrum code has a step of ``2^-32``. In the signal form the scale of
+``1 - 2^-13`` keeps ``G - H`` away from zero, and valleys stay near code 250 or
+above. The noise form has no such floor. With several circular emitters at 25
+dB or more, ``P`` at a valley falls below one step, a patch of points around
+each emitter codes as 0, and the valley rule breaks the ties by key. The
+reported point is then the corner of the patch with the lowest key, up to 0.8
+degree from the float64 model, and where a patch gives two valleys of code 0
+the top-``M_MAX`` list can hold one emitter twice and drop another. The
+specification model shows both (six circular emitters, large build, 25 dB: five
+distinct of six, one twice). ``top_six_circular_strong_large`` and
+``top_three_circular_strong`` keep these scenes in the suite.
+
 For a simulation of the block, ``accuracy_case`` returns the stream of the 100
 trials and expected records whose source 0 is the float64 model's estimate,
 with any spectrum code allowed, so the testbench's record checker counts the

@@ -17,9 +17,9 @@ A test is a command file, ``script.txt``, that a Python generator writes into
 the test's work folder together with the snapshot stimulus and the expected
 records. The testbench reads the folder from ``+work=``. The generators call
 the reference model in ``dv/model`` for every expected record, so no expected
-value comes from the design. ``gen_registers.py``, ``gen_dwells.py`` and
-``gen_long.py`` in ``dv/top`` choose what to write by the name of the work
-folder, which the test runner sets to the test name.
+value comes from the design. ``gen_registers.py``, ``gen_dwells.py``,
+``gen_emitters.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
+the name of the work folder, which the test runner sets to the test name.
 
 Components
 ----------
@@ -179,6 +179,16 @@ Some expectations need care:
 * Below six sweeps the specification does not bound the eigenvalue error, so
   for such a dwell the expected eigenvalues come from the model's Jacobi solver
   run with the dwell's own sweep count, under the same tolerance.
+* The emitter scenes of ``gen_emitters.py`` expect the float64 model's
+  estimate for every source (the accuracy run's float64 model), with the code
+  range of the specification's spectrum around that point. ``M`` and ``r``
+  still come from the specification model, and the generator stops on a
+  record that has a margin. ``top_five_circular_large`` counts valleys of
+  the float64 model closer than one degree to a deeper one as the same
+  emitter, and expects one source per emitter. In ``top_skewed_valley`` the dwell without a
+  middle pass misses the emitter, and the float64 model run on the same
+  profile misses it in the same way, so that record is compared with the
+  specification model.
 * Stage durations are not taken from the design. A test whose outcome depends
   on them (an overrun) uses rough durations from the unit notes and keeps a
   margin of about 2,000 clocks on either side of every decision.
@@ -250,6 +260,8 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
      - four late descriptors ahead of an on-time one that starts back to back; their strobes follow the first result in consecutive clocks
    * - ``top_pps_late``
      - a PPS load in the clock of a beat makes 16 queued descriptors late while one dwell accumulates and one is in the eigen or search stage
+   * - ``top_pps_late_three``
+     - a PPS load makes 16 queued descriptors late while three dwells are in flight, one in the search stage, one in the eigen stage and one accumulating (stage durations from the specification's latency formula, every decision at least 2,000 clocks clear)
    * - ``top_overrun``
      - a dwell whose handoff finds the search stage busy and one that finds the eigen stage busy, between two results that must stay exact
    * - ``top_sequencing``
@@ -266,6 +278,8 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
      - pushes refused for no free slot (32 records held behind a full ring) and for a full queue, then a PPS load that makes 16 queued descriptors late
    * - ``top_config_sets``
      - a set committed while a dwell runs takes effect at the next start, and working-set writes without a commit reach no dwell (each dwell is checked against the model run with its own set, and the latency tells the grids apart)
+   * - ``top_config_back_to_back``
+     - five back-to-back dwells while the calibration of every channel and grid profile 0 are rewritten twice, each time across a dwell boundary with the commit in the later dwell, so every dwell must use one whole set (a single channel taken from the wrong set moves the eigenvalues by a thousand times their tolerance)
    * - ``top_dump``
      - coarse spectrum dumps of a full-circle grid and of one whose last beat is part full, beside a dwell without a dump
    * - ``top_count_rule``
@@ -282,6 +296,18 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
      - random inputs during the first reset, a reset in the middle of a dwell, an access in the first clock after it, then a clean dwell
    * - ``top_large_target``
      - the large build in the target configuration, one dwell, latency printed
+   * - ``top_six_circular_large``, ``top_three_circular``
+     - six circular emitters in the large build and three in the small one, automatic and with a fixed count of ``M_MAX``, counted against the mean of the ``N - 2 M_MAX`` smallest eigenvalues (``r`` is 11 and 6, noise form); every source within one fine step of the float64 model
+   * - ``top_six_circular_strong_large``, ``top_three_circular_strong``
+     - the same scenes at 25 and 30 dB, where the noise-form valleys fall below one step of the spectrum code
+   * - ``top_one_circular``, ``top_three_circular_auto_large``
+     - automatic count with one circular emitter at 40 dB (one source, although ``q = 2``) and with three circular emitters in the large build (three sources)
+   * - ``top_five_circular_large``
+     - five circular emitters in the large build in automatic mode, where two emitters each give two fine valleys less than half a degree apart: five sources expected, one per emitter at the float64 model's deepest valley
+   * - ``top_skewed_valley``
+     - a linear emitter polarized at 45 degrees, at azimuth 91 and elevation 9 degrees, on radial dipoles, with 41x41 fine windows at 0.1 degree: found with a 21x21 middle pass at 0.5 degree, and missed without one, as by the float64 model
+   * - ``top_horizon_horizontal``
+     - a horizontally polarized emitter at elevation 5 degrees on radial dipoles, ``rho = 0.5``, 8,192 snapshots at 30 dB, fixed count 1, 0.2 degree fine step
 
 The long measurements are in ``dv/top/tests_long.txt`` (``make test-long``):
 

@@ -167,6 +167,63 @@ def pps_late(work):
     test.save()
 
 
+def stage_timing(build, grid, margin):
+    """Stage durations of a dwell from the specification's latency formula."""
+    full = int(grid.full_circle)
+    middle = int(grid.mid_size > 0)
+    pipeline = (54 + 4 * (build.spec_ii - 1) + (build.n - 1).bit_length()
+                + (build.k - 1).bit_length())
+    stage_b = (2 * pipeline + build.m_max + 30
+               + build.spec_ii * ((grid.az_count + 2 * full) * grid.el_count
+                                  + build.m_max * grid.fine_size ** 2)
+               + (1 - full) * grid.el_count
+               + middle * (pipeline + build.m_max + 10
+                           + build.spec_ii * build.m_max * grid.mid_size ** 2))
+
+    def timing(dwell):
+        sweeps = dwell.desc.sweeps
+        stage_a = (build.n * (build.n + 1) // 2 + sweeps * (build.n - 1) * (build.n + 97) + 1
+                   + 72 * build.k + 78)
+        return fm.StageTiming(handoff=29, stage_a=stage_a, stage_b=stage_b, margin=margin)
+    return timing
+
+
+def pps_late_three(work):
+    """A PPS load makes 16 queued descriptors late while three dwells are in flight: one
+    in the search stage, one in the eigen stage and one accumulating."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    # With eight sweeps the first dwell is searched from clock 8,480 to 17,113 and the
+    # second, ending at clock 11,001, is in the eigen stage until 19,228. The load at
+    # clock 14,001 falls inside both, and the third dwell accumulates across it.
+    first, second, third = 64, 2687, 4096
+    beats = lines(build, cfg, first + second + third, 9)
+    descriptors = [
+        fm.Descriptor(dwell_id=0x210, start_time=0, snapshots=first, sources=1, sweeps=8),
+        fm.Descriptor(dwell_id=0x211, start_time=first, snapshots=second, sources=1, sweeps=8),
+        fm.Descriptor(dwell_id=0x212, start_time=first + second, snapshots=third, sources=1,
+                      sweeps=4),
+    ]
+    descriptors += [fm.Descriptor(dwell_id=0x310 + i, start_time=100000 + 100 * i,
+                                  snapshots=64, sources=1, sweeps=4, push_at=3000)
+                    for i in range(16)]
+    pending = (1 << 32) + 2_000_000
+    clock = fm.line_clocks(beats)[3500]
+    events = [fm.Event(0, fm.EVENT_ARM, pending), fm.Event(clock, fm.EVENT_PPS)]
+    timing = stage_timing(build, cfg.grids[0], 2000)
+    standard(test, cfg)
+    records, _, trace = test.run_case(beats, descriptors, cfg, events, timing=timing)
+    if any(r.margins for r in records) or any(r.kind == fm.CMPL_OVERRUN for r in records):
+        raise SystemExit('a stage handoff lies close to its decision')
+    test.wait_all()
+    test.script.rd(REG['PPS_ARM'], 0)
+    test.script.rd(REG['TIME_LO'], trace.next_time & 0xFFFFFFFF)
+    test.script.rd(REG['TIME_HI'], trace.next_time >> 32)
+    test.final_checks()
+    test.save()
+
+
 def overrun(work):
     """Handoffs that find the eigen stage or the search stage busy."""
     build = ft.build_of(work)
@@ -367,6 +424,106 @@ def config_sets(work):
     finish(test)
 
 
+def channel_errors(build, seed):
+    """Gain and phase error per channel, and the coefficients that undo it."""
+    rng = np.random.default_rng(seed)
+    errors = rng.uniform(0.75, 1.3, build.n) * np.exp(1j * rng.uniform(-0.6, 0.6, build.n))
+    cal = [(int(round(c.real * 65536)), int(round(c.imag * 65536))) for c in 1.0 / errors]
+    return errors, cal
+
+
+def write_cal(script, cal, channels):
+    for n in channels:
+        script.wr(ft.CAL_BASE + 8 * n, cal[n][0] & 0x3FFFF)
+        script.wr(ft.CAL_BASE + 8 * n + 4, cal[n][1] & 0x3FFFF)
+
+
+def write_grid(script, profile, grid):
+    for index, value in enumerate(ft.grid_words(grid)):
+        script.wr(ft.GRID_BASE + ft.GRID_PITCH * profile + 4 * index, value)
+
+
+def config_back_to_back(work):
+    """Back-to-back dwells while software rewrites the calibration of every channel and grid
+    profile 0. Each rewrite starts in one dwell and ends in the next, and its commit lands in
+    the later dwell, so that dwell keeps the old set in full and the one after it takes the
+    new set in full."""
+    build = ft.build_of(work)
+    identity = [(1 << 16, 0)] * build.n
+    first = ft.config(build)
+    first.cal = identity
+    second = ft.config(build)
+    errors_second, second.cal = channel_errors(build, 41)
+    second.grids[0] = fm.Grid(az_start=100, az_step=200, az_count=180, el_start=0,
+                              el_step=200, el_count=21, fine_step=20, fine_size=15)
+    third = ft.config(build)
+    errors_third, third.cal = channel_errors(build, 42)
+    third.grids[0] = fm.Grid(az_start=0, az_step=300, az_count=120, el_start=200,
+                             el_step=300, el_count=9, fine_step=20, fine_size=25)
+    sets = [first, first, second, second, third]
+    errors = [None, None, errors_second, errors_second, errors_third]
+
+    # Each dwell takes 256 snapshots with a pause in its middle, so it lasts longer than
+    # either stage and no handoff overruns, while its first and last beats stay 4 clocks
+    # from the neighbouring dwell's.
+    snapshots = 256
+    pause = 14000
+    emitter = [fm.Emitter(az=320.0, el=18.0, gamma=45.0, eta=0.0)]
+    beats = []
+    for index, error in enumerate(errors):
+        x = fm.synthesize(build, 3072, first.alpha, emitter, snapshots, 25.0, 2500.0,
+                          np.random.default_rng(80 + index))
+        if error is not None:
+            x = x * error
+        re, im, over = fm.quantize_samples(x)
+        part = fm.beats_from_samples(re, im, over, first_delay=1 if index == 0 else 4)
+        part[snapshots // 2].delay = pause
+        beats += part
+    descriptors = [fm.Descriptor(dwell_id=0xB0 + i, start_time=snapshots * i,
+                                 snapshots=snapshots, sources=1, sweeps=6)
+                   for i in range(len(sets))]
+
+    test = ft.TopTest(work, build)
+    s = test.script
+    s.add('jitter', 20)
+    test.program(first, commit=False)
+    write_cal(s, first.cal, range(build.n))
+    s.wr(ft.REG['CFG_COMMIT'], 1)
+    test.ring(4)
+    test.reader(True)
+    for desc in descriptors:
+        test.push(desc)
+    channels = list(range(build.n))
+    half = build.n // 2
+    boundary = [snapshots * i for i in range(len(sets))]
+    for update, target in ((second, 1), (third, 3)):
+        # the first half of the rewrite in the dwell before the boundary
+        test.stream(beats[len(test.beats):boundary[target] - 4])
+        write_cal(s, update.cal, channels[:half])
+        # the boundary passes while the rest is written
+        test.stream(beats[boundary[target] - 4:boundary[target] + 60], wait=False)
+        write_cal(s, update.cal, channels[half:])
+        write_grid(s, 0, update.grids[0])
+        s.add('wait_stream')
+        s.rd(ft.REG['CFG_COMMIT'], 0)
+        s.wr(ft.REG['CFG_COMMIT'], 1)
+        s.rd(ft.REG['CFG_COMMIT'], 1)
+    test.stream(beats[len(test.beats):])
+    s.rd(ft.REG['CFG_COMMIT'], 0)
+    # working values read back after the last commit
+    s.rd(ft.CAL_BASE + 8 * (build.n - 1), third.cal[-1][0] & 0x3FFFF)
+    for index, cfg in enumerate(sets):
+        if index and cfg is sets[index - 1]:
+            continue
+        seqs = {i for i, c in enumerate(sets) if c is cfg}
+        records, details, _ = fm.run_case(build, beats, descriptors, cfg)
+        for record in records:
+            if record.seq in seqs and record.kind != fm.CMPL_RESULT:
+                raise SystemExit('seq %d is not a result' % record.seq)
+        test.expect([r for r in records if r.seq in seqs], details, cfg=cfg)
+    finish(test)
+
+
 def dump_ranges(build, cfg, dwell, stage_a):
     """Range of every coarse code: the specification's bound around the model's
     spectrum from both of its eigensolvers, in grid order."""
@@ -548,6 +705,7 @@ TESTS = {
     'top_late_one': late_one,
     'top_late_four': late_four,
     'top_pps_late': pps_late,
+    'top_pps_late_three': pps_late_three,
     'top_late_records': late_records,
     'top_late_records_large': late_records,
     'top_overrun': overrun,
@@ -560,6 +718,7 @@ TESTS = {
     'top_sector': lambda w: model_case(w, 'sector_grid'),
     'top_calibration': calibration,
     'top_config_sets': config_sets,
+    'top_config_back_to_back': config_back_to_back,
     'top_dump': dump,
     'top_count_rule': lambda w: model_case(w, 'two_emitters', count_rule),
     'top_push_refused': push_refused,
