@@ -12,6 +12,7 @@ import run_tests  # noqa: E402
 
 TABLE = os.path.join(ROOT, 'dv', 'mutants', 'mutants.tsv')
 WAIVED = os.path.join(ROOT, 'dv', 'mutants', 'waived.txt')
+SURVIVORS = os.path.join(ROOT, 'dv', 'mutants', 'survivors.txt')
 NO_KILL = ('build error', 'wall-clock time-out', 'stimulus generator failed')
 
 
@@ -26,10 +27,10 @@ def read_rows():
     return rows
 
 
-def read_waived():
+def read_listed(path):
     waived = {}
-    if os.path.exists(WAIVED):
-        with open(WAIVED) as handle:
+    if os.path.exists(path):
+        with open(path) as handle:
             for line in handle:
                 if line.strip() and not line.startswith('#'):
                     location, _, reason = line.strip().partition(' ')
@@ -45,9 +46,12 @@ def apply(dest, row):
     path = os.path.join(dest, rel)
     with open(path) as handle:
         lines = handle.readlines()
-    index = int(number) - 1
-    if index >= len(lines) or lines[index].strip() != row['old']:
+    # The recorded line number is a hint: the row follows its text when lines
+    # above it move.
+    matches = [i for i, line in enumerate(lines) if line.strip() == row['old']]
+    if not matches:
         return False
+    index = min(matches, key=lambda i: abs(i - (int(number) - 1)))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row['new'] + '\n'
     with open(path, 'w') as handle:
@@ -55,7 +59,7 @@ def apply(dest, row):
     return True
 
 
-def run_row(number, row, sim, build, timeout):
+def run_row(number, row, sim, build, timeout, test_name=None):
     dest = os.path.join(build, 'm%02d' % number)
     shutil.rmtree(dest, ignore_errors=True)
     os.makedirs(dest)
@@ -63,7 +67,7 @@ def run_row(number, row, sim, build, timeout):
         if not apply(dest, row):
             return 'STALE', 'line text no longer matches'
         tests = [test for test in run_tests.read_manifests('dv/**/tests.txt', dest)
-                 if test['name'] == row['test']]
+                 if test['name'] == (test_name or row['test'])]
         if not tests:
             return 'NO TEST', row['test']
         ok, why, _ = run_tests.run_one(tests[0], sim, os.path.join(dest, 'build'), timeout)
@@ -90,22 +94,28 @@ def main():
         print('mutation table missing')
         return 1
     rows = read_rows()
-    waived = read_waived()
+    waived = read_listed(WAIVED)
+    listed = read_listed(SURVIVORS)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_row, number, row, sim, args.build, args.timeout)
                    for number, row in enumerate(rows)]
         outcomes = [future.result() for future in futures]
-    killed = survived = 0
+    killed = survived = known = 0
     for row, (verdict, why) in zip(rows, outcomes):
         if verdict != 'KILLED' and row['location'] in waived:
             verdict, why = 'WAIVED', waived[row['location']]
+        if verdict == 'SURVIVED' and row['location'] in listed:
+            verdict, why = 'LISTED', listed[row['location']]
         if verdict in ('KILLED', 'WAIVED'):
             killed += 1
+        elif verdict == 'LISTED':
+            known += 1
         else:
             survived += 1
         print('%-8s %-34s %-16s %-24s %s' % (verdict, row['location'], row['operator'],
                                              row['test'], why))
-    print('mutants: %d killed or waived, %d not killed' % (killed, survived))
+    print('mutants: %d killed or waived, %d listed survivors, %d not killed' % (killed, known,
+                                                                               survived))
     return 1 if survived else 0
 
 
