@@ -1,0 +1,54 @@
+# ARGUMENTS
+lassign $argv top file_list sdc_file out_dir threads effort
+set libraries [lrange $argv 6 end]
+
+# LIBRARY
+set_thread_count $threads
+read_liberty $libraries
+set_dont_use -quiet {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# DESIGN
+set sources {}
+set list_channel [open $file_list]
+foreach line [split [read $list_channel] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "#*" $line]} {
+    lappend sources $line
+  }
+}
+close $list_channel
+
+set_reset_inputs rst_ni
+# Arrays over 4,096 bits become RAM macros in layout. They are cut to one
+# word here, so a unit's figures hold its logic and registers only.
+set_memory_limit -mock 4096
+# Registers that feed wide datapaths (steering terms, Jacobi angles) are
+# copied so that no copy drives more than 24 pins.
+set_register_copies -max_fanout 24
+set_design_rules -same_polarity
+read_rtl -top $top {*}$sources
+read_sdc $sdc_file
+
+# BUILD
+synthesize -effort $effort
+
+# REPORTS
+report_results > $out_dir/results.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+report_checks -path_count 10 > $out_dir/paths.txt
+report_checks -path_count 200 -format end > $out_dir/endpoints.txt
+report_cell_usage > $out_dir/cells.txt
+report_check_types > $out_dir/design_rules.txt
+report_memories > $out_dir/memories.txt
+
+set cells [get_cells *]
+set area 0.0
+foreach cell $cells {
+  set area [expr {$area + [get_property $cell area]}]
+}
+set slack [worst_slack -max]
+set summary [open $out_dir/summary.txt w]
+puts $summary [format "%s %d %.1f %.1f" $top [llength $cells] $area $slack]
+close $summary
+
+write_netlist $out_dir/netlist.v
