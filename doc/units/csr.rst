@@ -11,6 +11,13 @@ error and interrupt status, the counters and the free-running cycle count
 ``cfg.cycle``. Registers are word-addressed, and the two low address bits are
 ignored.
 
+The unit is split over three files. ``fg_csr`` holds the bus channels, the
+registers outside the configuration sets, the status, the counters and the
+read multiplexer. ``fg_csr_sets`` holds the working, pending and active sets
+and takes the same one-clock register write as the rest of the unit. The
+package ``fg_csr_pkg`` holds the address map and the byte-lane functions that
+both modules use.
+
 Bus timing
 ----------
 
@@ -119,7 +126,8 @@ reset, so the cycle numbers of the other units and the latency register share
 one time base.
 
 Synthesis of the large build at the slow ASAP7 corner meets the 1.667 ns
-clock. The widest paths are the full-circle product and the read multiplexer.
+clock (see the synthesis note). The latest paths are the full-circle products
+and the 32-bit increments of the event counters behind their status inputs.
 
 Verification
 ------------

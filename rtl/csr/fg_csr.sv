@@ -1,6 +1,7 @@
 // AXI4-Lite register block, configuration sets, status and interrupts.
 module fg_csr
   import fg_pkg::*;
+  import fg_csr_pkg::*;
 #(
   parameter int unsigned N     = 16,
   parameter int unsigned M_MAX = 6
@@ -16,73 +17,12 @@ module fg_csr
 );
 
   localparam int unsigned K = N / 2;
-  localparam int unsigned WORD_W = AXIL_DATA_W;
   localparam int unsigned ERROR_W = 7;
   localparam int unsigned IRQ_W = 6;
   localparam int unsigned COUNTERS = 6;
   localparam logic [15:0] BUILD_MAGIC = 16'h4647;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-
-  typedef logic [AXIL_ADDR_W-1:0] addr_t;
-  typedef logic [WORD_W-1:0] word_t;
-
-  // ADDRESS MAP
-  localparam addr_t REG_BUILD = 12'h000;
-  localparam addr_t REG_CTRL = 12'h004;
-  localparam addr_t REG_STATUS = 12'h008;
-  localparam addr_t REG_ERROR = 12'h00C;
-  localparam addr_t REG_IRQ_STATUS = 12'h010;
-  localparam addr_t REG_IRQ_ENABLE = 12'h014;
-  localparam addr_t REG_LATENCY = 12'h018;
-  localparam addr_t REG_DESC_START_LO = 12'h020;
-  localparam addr_t REG_DESC_START_HI = 12'h024;
-  localparam addr_t REG_DESC_SNAPSHOTS = 12'h028;
-  localparam addr_t REG_DESC_DECIM = 12'h02C;
-  localparam addr_t REG_DESC_RHO = 12'h030;
-  localparam addr_t REG_DESC_MODE = 12'h034;
-  localparam addr_t REG_DESC_ID = 12'h038;
-  localparam addr_t REG_DESC_PUSH = 12'h03C;
-  localparam addr_t REG_PUSH_SEQ = 12'h040;
-  localparam addr_t REG_LEVELS = 12'h044;
-  localparam addr_t REG_TIME_LO = 12'h050;
-  localparam addr_t REG_TIME_HI = 12'h054;
-  localparam addr_t REG_PPS_TIME_LO = 12'h058;
-  localparam addr_t REG_PPS_TIME_HI = 12'h05C;
-  localparam addr_t REG_PPS_ARM = 12'h060;
-  localparam addr_t REG_AUTO_THRESH = 12'h070;
-  localparam addr_t REG_NOISE_FLOOR = 12'h074;
-  localparam addr_t REG_SIGNAL_FLOOR = 12'h078;
-  localparam addr_t REG_DEAD_FLOOR = 12'h07C;
-  localparam addr_t REG_DEPTH_THRESH = 12'h080;
-  localparam addr_t REG_COUNT_RULE = 12'h084;
-  localparam addr_t REG_CFG_COMMIT = 12'h088;
-  localparam addr_t REG_RING_BASE_LO = 12'h090;
-  localparam addr_t REG_RING_BASE_HI = 12'h094;
-  localparam addr_t REG_RING_LOG2_SIZE = 12'h098;
-  localparam addr_t REG_RING_HEAD = 12'h09C;
-  localparam addr_t REG_RING_TAIL = 12'h0A0;
-  localparam addr_t REG_RING_ISSUE = 12'h0A4;
-  localparam addr_t REG_DUMP_BASE_LO = 12'h0A8;
-  localparam addr_t REG_DUMP_BASE_HI = 12'h0AC;
-  localparam addr_t REG_DUMP_STRIDE = 12'h0B0;
-  localparam addr_t REG_BUS_ERR_ADDR_LO = 12'h0C0;
-  localparam addr_t REG_BUS_ERR_ADDR_HI = 12'h0C4;
-  localparam addr_t REG_BUS_ERR_INFO = 12'h0C8;
-  localparam addr_t REG_CNT_FIRST = 12'h0D0;  // six counters, 4 bytes apart
-
-  // Arrays: grid profiles at 0x100 + 0x20p, ALPHA at 0x200 + 4k, CAL at 0x300 + 8n
-  localparam logic [4:0] GRID_PAGE = 5'b00010;
-  localparam logic [3:0] ALPHA_PAGE = 4'h2;
-  localparam logic [3:0] CAL_PAGE = 4'h3;
-  localparam logic [2:0] GRID_AZ_START = 3'd0;
-  localparam logic [2:0] GRID_AZ_STEP = 3'd1;
-  localparam logic [2:0] GRID_AZ_COUNT = 3'd2;
-  localparam logic [2:0] GRID_EL_START = 3'd3;
-  localparam logic [2:0] GRID_EL_STEP = 3'd4;
-  localparam logic [2:0] GRID_EL_COUNT = 3'd5;
-  localparam logic [2:0] GRID_FINE = 3'd6;
-  localparam logic [2:0] GRID_MID = 3'd7;
 
   // ERROR and IRQ_STATUS bits
   localparam int unsigned ERR_PUSH_FULL = 0;
@@ -106,22 +46,6 @@ module fg_csr
   localparam int unsigned CNT_RATE_DROP = 3;
   localparam int unsigned CNT_RECORDS = 4;
   localparam int unsigned CNT_BUS_ERR = 5;
-
-  // Reset values of the configuration set
-  localparam logic [THRESH_W-1:0] AUTO_THRESH_RESET = 16'h0400;
-  localparam logic [FLOOR_W-1:0] NOISE_FLOOR_RESET = 32'd1;
-  localparam logic [FLOOR_W-1:0] SIGNAL_FLOOR_RESET = 32'd1;
-  localparam logic [FLOOR_W-1:0] DEPTH_THRESH_RESET = 32'h0100_0000;
-  localparam logic [COEF_W-1:0] CAL_UNITY = COEF_W'(1 << COEF_FRAC);
-
-  // Byte-lane merge
-  function automatic word_t merge(input word_t old, input word_t data, input logic [3:0] strb);
-    word_t merged;
-    for (int lane = 0; lane < 4; lane++) begin
-      merged[8*lane+:8] = strb[lane] ? data[8*lane+:8] : old[8*lane+:8];
-    end
-    return merged;
-  endfunction
 
   // Mapped registers
   function automatic logic reg_mapped(input logic [AXIL_ADDR_W-1:2] word);
@@ -151,41 +75,6 @@ module fg_csr
       endcase
     end
     return mapped;
-  endfunction
-
-  function automatic word_t lane_mask(input logic [3:0] strb);
-    word_t mask;
-    for (int lane = 0; lane < 4; lane++) begin
-      mask[8*lane+:8] = {8{strb[lane]}};
-    end
-    return mask;
-  endfunction
-
-  // Entries beyond the build's elements are forced to zero, so that their
-  // registers reduce to constants.
-  function automatic dwell_cfg_t trim_set(input dwell_cfg_t set);
-    dwell_cfg_t trimmed;
-    trimmed = set;
-    for (int n = N; n < N_MAX; n++) begin
-      trimmed.cal[n] = '0;
-    end
-    for (int k = K; k < K_MAX; k++) begin
-      trimmed.alpha[k] = '0;
-    end
-    return trimmed;
-  endfunction
-
-  function automatic dwell_cfg_t set_reset_value();
-    dwell_cfg_t set;
-    set = '0;
-    set.thresh.auto_thresh = AUTO_THRESH_RESET;
-    set.thresh.noise_floor = NOISE_FLOOR_RESET;
-    set.thresh.signal_floor = SIGNAL_FLOOR_RESET;
-    set.thresh.depth_thresh = DEPTH_THRESH_RESET;
-    for (int n = 0; n < N; n++) begin
-      set.cal[n][0] = CAL_UNITY;
-    end
-    return set;
   endfunction
 
   // WRITE CHANNEL
@@ -273,10 +162,6 @@ module fg_csr
   assign axil.wready  = wready_q && rst_ni;
   assign axil.bvalid  = bvalid_q && rst_ni;
   assign axil.bresp   = bresp_q;
-
-  function automatic logic word_match(input addr_t addr, input addr_t reg_addr);
-    return ((addr ^ reg_addr) & ~addr_t'(3)) == '0;  // byte offset ignored
-  endfunction
 
   // READ CHANNEL
   logic arready_q;
@@ -402,11 +287,9 @@ module fg_csr
   logic push_refused;
   logic [2:0] push_refused_kind;  // full, no slot, range
 
-  // Reserved bits of the merged words are dropped.
+  // Reserved bits of the merged word are dropped.
   // verilator lint_off UNUSEDSIGNAL
   word_t mode;
-  word_t fine_word;
-  word_t mid_word;
   // verilator lint_on UNUSEDSIGNAL
 
   assign mode = merge(
@@ -512,180 +395,31 @@ module fg_csr
   assign time_port.disarm = disarm_q;
 
   // CONFIGURATION SETS
-  dwell_cfg_t working_q;
-  dwell_cfg_t working_d;
-  dwell_cfg_t working_set;
-  dwell_cfg_t pending_q;
-  dwell_cfg_t active_q;
-  logic pending_armed_q;
-  logic commit_write;
-  logic [PROFILES-1:0] full_circle_q;
-  logic grid_write;
-  logic [PROFILE_W-1:0] grid_profile;
-  logic [2:0] grid_field;
-  logic alpha_write;
-  logic cal_write;
-  logic [$clog2(K_MAX)-1:0] alpha_index;
-  logic [$clog2(N_MAX)-1:0] cal_index;
-  logic cal_imag;
-  grid_t grid;  // profile being written
+  dwell_cfg_t working;
+  dwell_cfg_t pending;
+  dwell_cfg_t active;
+  logic pending_armed;
 
-  assign grid_profile = wr_addr_q[6:5];
-  assign grid_field = wr_addr_q[4:2];
-  assign alpha_index = wr_addr_q[4:2];
-  assign cal_index = wr_addr_q[6:3];
-  assign cal_imag = wr_addr_q[2];
-  assign grid_write = write_exec && (wr_addr_q[11:7] == GRID_PAGE);
-  assign alpha_write = write_exec && write_hit && (wr_addr_q[11:8] == ALPHA_PAGE);
-  assign cal_write = write_exec && write_hit && (wr_addr_q[11:8] == CAL_PAGE);
-
-  assign fine_word = merge(
-      {
-        9'd0, working_q.grid[grid_profile].fine_size, working_q.grid[grid_profile].fine_step
-      },
-      wr_data_q,
-      wr_strb_q
-  );
-  assign mid_word = merge(
-      {
-        9'd0, working_q.grid[grid_profile].mid_size, working_q.grid[grid_profile].mid_step
-      },
-      wr_data_q,
-      wr_strb_q
+  fg_csr_sets #(
+    .N(N)
+  ) u_sets (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .write_i        (write_exec),
+    .write_hit_i    (write_hit),
+    .write_addr_i   (wr_addr_q),
+    .write_data_i   (wr_data_q),
+    .write_strb_i   (wr_strb_q),
+    .apply_i        (cfg.apply),
+    .next_set_i     (cfg.next_set),
+    .working_o      (working),
+    .pending_o      (pending),
+    .pending_armed_o(pending_armed),
+    .active_o       (active)
   );
 
-  always_comb begin
-    working_d = working_q;
-    grid = working_q.grid[grid_profile];
-
-    // Thresholds and floors
-    if (write_exec && word_match(wr_addr_q, REG_AUTO_THRESH)) begin
-      working_d.thresh.auto_thresh =
-          THRESH_W'(merge(word_t'(working_q.thresh.auto_thresh), wr_data_q, wr_strb_q));
-    end
-    if (write_exec && word_match(wr_addr_q, REG_NOISE_FLOOR)) begin
-      working_d.thresh.noise_floor = merge(working_q.thresh.noise_floor, wr_data_q, wr_strb_q);
-    end
-    if (write_exec && word_match(wr_addr_q, REG_SIGNAL_FLOOR)) begin
-      working_d.thresh.signal_floor = merge(working_q.thresh.signal_floor, wr_data_q, wr_strb_q);
-    end
-    if (write_exec && word_match(wr_addr_q, REG_DEAD_FLOOR)) begin
-      working_d.thresh.dead_floor =
-          DEAD_W'(merge(word_t'(working_q.thresh.dead_floor), wr_data_q, wr_strb_q));
-    end
-    if (write_exec && word_match(wr_addr_q, REG_DEPTH_THRESH)) begin
-      working_d.thresh.depth_thresh = merge(working_q.thresh.depth_thresh, wr_data_q, wr_strb_q);
-    end
-    if (write_exec && word_match(wr_addr_q, REG_COUNT_RULE)) begin
-      working_d.thresh.count_rule =
-          merge(word_t'(working_q.thresh.count_rule), wr_data_q, wr_strb_q) [0];
-    end
-
-    // Grid profiles
-    if (grid_write) begin
-      grid = working_q.grid[grid_profile];
-      unique case (grid_field)
-        GRID_AZ_START: begin
-          grid.az_start = ANGLE_W'(merge(word_t'(grid.az_start), wr_data_q, wr_strb_q));
-        end
-        GRID_AZ_STEP: begin
-          grid.az_step = ANGLE_W'(merge(word_t'(grid.az_step), wr_data_q, wr_strb_q));
-        end
-        GRID_AZ_COUNT: begin
-          grid.az_count = AZ_COUNT_W'(merge(word_t'(grid.az_count), wr_data_q, wr_strb_q));
-        end
-        GRID_EL_START: begin
-          grid.el_start = ANGLE_W'(merge(word_t'(grid.el_start), wr_data_q, wr_strb_q));
-        end
-        GRID_EL_STEP: begin
-          grid.el_step = ANGLE_W'(merge(word_t'(grid.el_step), wr_data_q, wr_strb_q));
-        end
-        GRID_EL_COUNT: begin
-          grid.el_count = EL_COUNT_W'(merge(word_t'(grid.el_count), wr_data_q, wr_strb_q));
-        end
-        GRID_FINE: begin
-          grid.fine_step = fine_word[15:0];
-          grid.fine_size = fine_word[22:16];
-        end
-        GRID_MID: begin
-          grid.mid_step = mid_word[15:0];
-          grid.mid_size = mid_word[22:16];
-        end
-      endcase
-      working_d.grid[grid_profile] = grid;
-    end
-
-    // Pointing angles and calibration
-    if (alpha_write) begin
-      working_d.alpha[alpha_index] =
-          ANGLE_W'(merge(word_t'(working_q.alpha[alpha_index]), wr_data_q, wr_strb_q));
-    end
-    if (cal_write) begin
-      working_d.cal[cal_index][cal_imag] =
-          COEF_W'(merge(word_t'(working_q.cal[cal_index][cal_imag]), wr_data_q, wr_strb_q));
-    end
-
-    working_d = trim_set(working_d);
-    for (int p = 0; p < PROFILES; p++) begin
-      working_d.grid[p].full_circle = 1'b0;
-    end
-  end
-
-  // Full-circle flag of each profile. The flag settles two clocks after a
-  // grid write, and writes are at least three clocks apart, so CFG_COMMIT
-  // always copies a settled flag.
-  logic [PROFILES-1:0][ANGLE_W+4:0] circle_low_q;  // step times count[4:0]
-  logic [PROFILES-1:0][ANGLE_W+4:0] circle_high_q;  // step times count[9:5]
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      circle_low_q  <= '0;
-      circle_high_q <= '0;
-      full_circle_q <= '0;
-    end else begin
-      for (int p = 0; p < PROFILES; p++) begin
-        circle_low_q[p] <= working_q.grid[p].az_step * working_q.grid[p].az_count[4:0];
-        circle_high_q[p] <= working_q.grid[p].az_step * working_q.grid[p].az_count[9:5];
-        full_circle_q[p] <= ((AZ_COUNT_W + ANGLE_W)'(circle_low_q[p])
-                           + ((AZ_COUNT_W + ANGLE_W)'(circle_high_q[p]) << 5))
-                         == (AZ_COUNT_W + ANGLE_W)'(FULL_CIRCLE);
-      end
-    end
-  end
-
-  always_comb begin
-    working_set = working_q;
-    for (int p = 0; p < PROFILES; p++) begin
-      working_set.grid[p].full_circle = full_circle_q[p];
-    end
-  end
-
-  assign commit_write = write_exec && word_match(
-      wr_addr_q, REG_CFG_COMMIT
-  ) && wr_strb_q[0] && wr_data_q[0];
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      working_q       <= set_reset_value();
-      pending_q       <= set_reset_value();
-      active_q        <= set_reset_value();
-      pending_armed_q <= 1'b0;
-    end else begin
-      working_q <= working_d;
-      if (commit_write) begin
-        pending_q       <= trim_set(working_set);
-        pending_armed_q <= 1'b1;
-      end else if (cfg.apply) begin
-        pending_armed_q <= 1'b0;
-      end
-      if (cfg.apply) begin
-        active_q <= trim_set(cfg.next_set);
-      end
-    end
-  end
-
-  assign cfg.next_set   = pending_armed_q ? pending_q : active_q;
-  assign cfg.active_set = active_q;
+  assign cfg.next_set   = pending_armed ? pending : active;
+  assign cfg.active_set = active;
 
   // ERROR AND INTERRUPT STATUS
   // A hardware set in the clock of a write-one-to-clear keeps the bit set.
@@ -804,7 +538,7 @@ module fg_csr
   grid_t read_grid;  // the derived full-circle flag is not readable
   // verilator lint_on UNUSEDSIGNAL
 
-  assign read_grid = working_q.grid[rd_addr_q[6:5]];
+  assign read_grid = working.grid[rd_addr_q[6:5]];
 
   always_comb begin
     read_data = '0;
@@ -820,9 +554,9 @@ module fg_csr
         GRID_MID: read_data = {9'd0, read_grid.mid_size, read_grid.mid_step};
       endcase
     end else if (rd_addr_q[11:8] == ALPHA_PAGE) begin
-      read_data = word_t'(working_q.alpha[rd_addr_q[4:2]]);
+      read_data = word_t'(working.alpha[rd_addr_q[4:2]]);
     end else if (rd_addr_q[11:8] == CAL_PAGE) begin
-      read_data = word_t'(working_q.cal[rd_addr_q[6:3]][rd_addr_q[2]]);
+      read_data = word_t'(working.cal[rd_addr_q[6:3]][rd_addr_q[2]]);
     end else begin
       unique case ({
         rd_addr_q[AXIL_ADDR_W-1:2], 2'b00
@@ -831,11 +565,7 @@ module fg_csr
         REG_CTRL: read_data = word_t'(ring_enable_q);
         REG_STATUS: begin
           read_data = word_t'({
-            pending_armed_q,
-            time_port.armed,
-            stat.stage_b_busy,
-            stat.stage_a_busy,
-            stat.dwell_active
+            pending_armed, time_port.armed, stat.stage_b_busy, stat.stage_a_busy, stat.dwell_active
           });
         end
         REG_ERROR: read_data = word_t'(error_q);
@@ -861,13 +591,13 @@ module fg_csr
         REG_PPS_TIME_LO: read_data = pps_time_q[31:0];
         REG_PPS_TIME_HI: read_data = pps_time_q[63:32];
         REG_PPS_ARM: read_data = word_t'(time_port.armed);
-        REG_AUTO_THRESH: read_data = word_t'(working_q.thresh.auto_thresh);
-        REG_NOISE_FLOOR: read_data = working_q.thresh.noise_floor;
-        REG_SIGNAL_FLOOR: read_data = working_q.thresh.signal_floor;
-        REG_DEAD_FLOOR: read_data = word_t'(working_q.thresh.dead_floor);
-        REG_DEPTH_THRESH: read_data = working_q.thresh.depth_thresh;
-        REG_COUNT_RULE: read_data = word_t'(working_q.thresh.count_rule);
-        REG_CFG_COMMIT: read_data = word_t'(pending_armed_q);
+        REG_AUTO_THRESH: read_data = word_t'(working.thresh.auto_thresh);
+        REG_NOISE_FLOOR: read_data = working.thresh.noise_floor;
+        REG_SIGNAL_FLOOR: read_data = working.thresh.signal_floor;
+        REG_DEAD_FLOOR: read_data = word_t'(working.thresh.dead_floor);
+        REG_DEPTH_THRESH: read_data = working.thresh.depth_thresh;
+        REG_COUNT_RULE: read_data = word_t'(working.thresh.count_rule);
+        REG_CFG_COMMIT: read_data = word_t'(pending_armed);
         REG_RING_BASE_LO: read_data = {ring_base_q[31:8], 8'h00};
         REG_RING_BASE_HI: read_data = word_t'(ring_base_q[39:32]);
         REG_RING_LOG2_SIZE: read_data = word_t'(ring_log2_size_q);

@@ -4,6 +4,8 @@
 ../../../rtl/if/fg_time_if.sv
 ../../../rtl/if/fg_cfg_if.sv
 ../../../rtl/if/fg_stat_if.sv
+../../../rtl/csr/fg_csr_pkg.sv
+../../../rtl/csr/fg_csr_sets.sv
 ../../../rtl/csr/fg_csr.sv
 ../../../rtl/csr/fg_csr_chk.sv
 fg_axil_master.sv

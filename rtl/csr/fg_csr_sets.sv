@@ -1,0 +1,249 @@
+// Working, pending and active configuration sets of the register block.
+module fg_csr_sets
+  import fg_pkg::*;
+  import fg_csr_pkg::*;
+#(
+  parameter int unsigned N = 16
+) (
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  // register write, one clock
+  input  logic             write_i,
+  input  logic             write_hit_i,      // address is mapped
+  input  addr_t            write_addr_i,
+  input  word_t            write_data_i,
+  input  logic       [3:0] write_strb_i,
+  // sets
+  input  logic             apply_i,          // dwell start
+  input  dwell_cfg_t       next_set_i,       // set that the starting dwell captures
+  output dwell_cfg_t       working_o,
+  output dwell_cfg_t       pending_o,
+  output logic             pending_armed_o,
+  output dwell_cfg_t       active_o
+);
+
+  localparam int unsigned K = N / 2;
+
+  // Reset values of the configuration set
+  localparam logic [THRESH_W-1:0] AUTO_THRESH_RESET = 16'h0400;
+  localparam logic [FLOOR_W-1:0] NOISE_FLOOR_RESET = 32'd1;
+  localparam logic [FLOOR_W-1:0] SIGNAL_FLOOR_RESET = 32'd1;
+  localparam logic [FLOOR_W-1:0] DEPTH_THRESH_RESET = 32'h0100_0000;
+  localparam logic [COEF_W-1:0] CAL_UNITY = COEF_W'(1 << COEF_FRAC);
+
+  // Entries beyond the build's elements are forced to zero, so that their
+  // registers reduce to constants.
+  function automatic dwell_cfg_t trim_set(input dwell_cfg_t set);
+    dwell_cfg_t trimmed;
+    trimmed = set;
+    for (int n = N; n < N_MAX; n++) begin
+      trimmed.cal[n] = '0;
+    end
+    for (int k = K; k < K_MAX; k++) begin
+      trimmed.alpha[k] = '0;
+    end
+    return trimmed;
+  endfunction
+
+  function automatic dwell_cfg_t set_reset_value();
+    dwell_cfg_t set;
+    set = '0;
+    set.thresh.auto_thresh = AUTO_THRESH_RESET;
+    set.thresh.noise_floor = NOISE_FLOOR_RESET;
+    set.thresh.signal_floor = SIGNAL_FLOOR_RESET;
+    set.thresh.depth_thresh = DEPTH_THRESH_RESET;
+    for (int n = 0; n < N; n++) begin
+      set.cal[n][0] = CAL_UNITY;
+    end
+    return set;
+  endfunction
+
+  // WORKING SET WRITES
+  dwell_cfg_t working_q;
+  dwell_cfg_t working_d;
+  dwell_cfg_t working_set;
+  dwell_cfg_t pending_q;
+  dwell_cfg_t active_q;
+  logic pending_armed_q;
+  logic commit_write;
+  logic [PROFILES-1:0] full_circle_q;
+  logic grid_write;
+  logic [PROFILE_W-1:0] grid_profile;
+  logic [2:0] grid_field;
+  logic alpha_write;
+  logic cal_write;
+  logic [$clog2(K_MAX)-1:0] alpha_index;
+  logic [$clog2(N_MAX)-1:0] cal_index;
+  logic cal_imag;
+  grid_t grid;  // profile being written
+
+  // Reserved bits of the merged words are dropped.
+  // verilator lint_off UNUSEDSIGNAL
+  word_t fine_word;
+  word_t mid_word;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign grid_profile = write_addr_i[6:5];
+  assign grid_field = write_addr_i[4:2];
+  assign alpha_index = write_addr_i[4:2];
+  assign cal_index = write_addr_i[6:3];
+  assign cal_imag = write_addr_i[2];
+  assign grid_write = write_i && (write_addr_i[11:7] == GRID_PAGE);
+  assign alpha_write = write_i && write_hit_i && (write_addr_i[11:8] == ALPHA_PAGE);
+  assign cal_write = write_i && write_hit_i && (write_addr_i[11:8] == CAL_PAGE);
+
+  assign fine_word = merge(
+      {
+        9'd0, working_q.grid[grid_profile].fine_size, working_q.grid[grid_profile].fine_step
+      },
+      write_data_i,
+      write_strb_i
+  );
+  assign mid_word = merge(
+      {
+        9'd0, working_q.grid[grid_profile].mid_size, working_q.grid[grid_profile].mid_step
+      },
+      write_data_i,
+      write_strb_i
+  );
+
+  always_comb begin
+    working_d = working_q;
+    grid = working_q.grid[grid_profile];
+
+    // Thresholds and floors
+    if (write_i && word_match(write_addr_i, REG_AUTO_THRESH)) begin
+      working_d.thresh.auto_thresh =
+          THRESH_W'(merge(word_t'(working_q.thresh.auto_thresh), write_data_i, write_strb_i));
+    end
+    if (write_i && word_match(write_addr_i, REG_NOISE_FLOOR)) begin
+      working_d.thresh.noise_floor =
+          merge(working_q.thresh.noise_floor, write_data_i, write_strb_i);
+    end
+    if (write_i && word_match(write_addr_i, REG_SIGNAL_FLOOR)) begin
+      working_d.thresh.signal_floor =
+          merge(working_q.thresh.signal_floor, write_data_i, write_strb_i);
+    end
+    if (write_i && word_match(write_addr_i, REG_DEAD_FLOOR)) begin
+      working_d.thresh.dead_floor =
+          DEAD_W'(merge(word_t'(working_q.thresh.dead_floor), write_data_i, write_strb_i));
+    end
+    if (write_i && word_match(write_addr_i, REG_DEPTH_THRESH)) begin
+      working_d.thresh.depth_thresh =
+          merge(working_q.thresh.depth_thresh, write_data_i, write_strb_i);
+    end
+    if (write_i && word_match(write_addr_i, REG_COUNT_RULE)) begin
+      working_d.thresh.count_rule =
+          merge(word_t'(working_q.thresh.count_rule), write_data_i, write_strb_i) [0];
+    end
+
+    // Grid profiles
+    if (grid_write) begin
+      grid = working_q.grid[grid_profile];
+      unique case (grid_field)
+        GRID_AZ_START: begin
+          grid.az_start = ANGLE_W'(merge(word_t'(grid.az_start), write_data_i, write_strb_i));
+        end
+        GRID_AZ_STEP: begin
+          grid.az_step = ANGLE_W'(merge(word_t'(grid.az_step), write_data_i, write_strb_i));
+        end
+        GRID_AZ_COUNT: begin
+          grid.az_count = AZ_COUNT_W'(merge(word_t'(grid.az_count), write_data_i, write_strb_i));
+        end
+        GRID_EL_START: begin
+          grid.el_start = ANGLE_W'(merge(word_t'(grid.el_start), write_data_i, write_strb_i));
+        end
+        GRID_EL_STEP: begin
+          grid.el_step = ANGLE_W'(merge(word_t'(grid.el_step), write_data_i, write_strb_i));
+        end
+        GRID_EL_COUNT: begin
+          grid.el_count = EL_COUNT_W'(merge(word_t'(grid.el_count), write_data_i, write_strb_i));
+        end
+        GRID_FINE: begin
+          grid.fine_step = fine_word[15:0];
+          grid.fine_size = fine_word[22:16];
+        end
+        GRID_MID: begin
+          grid.mid_step = mid_word[15:0];
+          grid.mid_size = mid_word[22:16];
+        end
+      endcase
+      working_d.grid[grid_profile] = grid;
+    end
+
+    // Pointing angles and calibration
+    if (alpha_write) begin
+      working_d.alpha[alpha_index] =
+          ANGLE_W'(merge(word_t'(working_q.alpha[alpha_index]), write_data_i, write_strb_i));
+    end
+    if (cal_write) begin
+      working_d.cal[cal_index][cal_imag] =
+          COEF_W'(merge(word_t'(working_q.cal[cal_index][cal_imag]), write_data_i, write_strb_i));
+    end
+
+    working_d = trim_set(working_d);
+    for (int p = 0; p < PROFILES; p++) begin
+      working_d.grid[p].full_circle = 1'b0;
+    end
+  end
+
+  // FULL-CIRCLE FLAGS
+  // The flag settles two clocks after a grid write, and writes are at least
+  // three clocks apart, so CFG_COMMIT always copies a settled flag.
+  logic [PROFILES-1:0][ANGLE_W+4:0] circle_low_q;  // step times count[4:0]
+  logic [PROFILES-1:0][ANGLE_W+4:0] circle_high_q;  // step times count[9:5]
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      circle_low_q  <= '0;
+      circle_high_q <= '0;
+      full_circle_q <= '0;
+    end else begin
+      for (int p = 0; p < PROFILES; p++) begin
+        circle_low_q[p] <= working_q.grid[p].az_step * working_q.grid[p].az_count[4:0];
+        circle_high_q[p] <= working_q.grid[p].az_step * working_q.grid[p].az_count[9:5];
+        full_circle_q[p] <= ((AZ_COUNT_W + ANGLE_W)'(circle_low_q[p])
+                           + ((AZ_COUNT_W + ANGLE_W)'(circle_high_q[p]) << 5))
+                         == (AZ_COUNT_W + ANGLE_W)'(FULL_CIRCLE);
+      end
+    end
+  end
+
+  always_comb begin
+    working_set = working_q;
+    for (int p = 0; p < PROFILES; p++) begin
+      working_set.grid[p].full_circle = full_circle_q[p];
+    end
+  end
+
+  // COMMIT AND APPLY
+  assign commit_write = write_i && word_match(
+      write_addr_i, REG_CFG_COMMIT
+  ) && write_strb_i[0] && write_data_i[0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      working_q       <= set_reset_value();
+      pending_q       <= set_reset_value();
+      active_q        <= set_reset_value();
+      pending_armed_q <= 1'b0;
+    end else begin
+      working_q <= working_d;
+      if (commit_write) begin
+        pending_q       <= trim_set(working_set);
+        pending_armed_q <= 1'b1;
+      end else if (apply_i) begin
+        pending_armed_q <= 1'b0;
+      end
+      if (apply_i) begin
+        active_q <= trim_set(next_set_i);
+      end
+    end
+  end
+
+  assign working_o       = working_q;
+  assign pending_o       = pending_q;
+  assign pending_armed_o = pending_armed_q;
+  assign active_o        = active_q;
+
+endmodule
