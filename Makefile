@@ -3,6 +3,7 @@ BUILD_DIR := build
 PYTHON ?= python3
 
 include tools/tools.mk
+include tools/synth.mk
 
 VERILATOR_LINT = verilator --lint-only -Wall --top-module fg_doa_$(1) \
 	rtl/lint/waivers.vlt -F rtl/fg_doa_$(1).f
@@ -27,7 +28,8 @@ elab:
 	done
 
 test:
-	SIM='$(SIM)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' $(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test
+	SIM='$(SIM)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' $(PYTHON) dv/run_tests.py \
+	  --manifests 'dv/**/tests*.txt' --build $(BUILD_DIR)/test
 
 test-long:
 	SIM='$(SIM)' $(PYTHON) dv/run_tests.py --manifests 'dv/**/tests_long.txt' --build $(BUILD_DIR)/test-long

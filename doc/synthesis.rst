@@ -1,0 +1,255 @@
+Synthesis
+=========
+
+Flow
+----
+
+We synthesize every unit alone at the parameters of the large build, and the
+large build as a whole, against the slow corner of the ASAP7 platform library:
+the RVT cells at SS, 0.63 V and 100 C, from the NLDM tables. The cells that the
+platform bars (the smallest drive strengths, scan flip-flops and clock gates)
+are not used.
+
+A unit whose ports are interfaces cannot be a synthesis top. Each unit
+therefore has a wrapper in ``syn/wrap`` that instantiates its interfaces and
+brings every signal of the unit's modport out as a plain port, named
+``<interface>_<signal>_i`` or ``_o``. The wrapper passes the unit the
+parameters that ``fg_doa_large`` gives it. A unit reads the shared package,
+the interfaces and the RAM wrapper, its own folder, and the folders of units
+whose modules it instantiates (``fg_steer`` uses the multipliers of
+``fg_spec``). The wrappers must follow the modports when an interface changes.
+
+The following settings hold for every run:
+
+* Arrays over 4,096 bits will be RAM macros in the layout, so synthesis cuts
+  them to one word. A unit's figures cover its logic and registers only.
+  In the large build this is only the dump FIFO of ``fg_dma`` (64 x 128
+  bits). The nine beat memories of the record buffer (32 x 128 bits each)
+  sit exactly at the limit and are built from 36,864 registers, which is
+  most of the area of ``fg_dma``.
+* A register that more than 24 cell pins read is copied, where it has a
+  reset. A register without a reset is never copied, because a copy could
+  power up with another value. The write data and the armed flag of the
+  pending set in ``fg_csr`` and the earliest start time in ``fg_dwell`` get
+  copies, and the steering terms of ``fg_spec`` do not.
+* Registers keep the polarity of the RTL, which the equivalence check needs.
+* Synthesis runs at high effort.
+
+``make synth`` synthesizes every unit and ``make synth-cov`` one of them.
+``make synth-top`` synthesizes ``fg_doa_large`` from ``rtl/fg_doa_large.f``.
+Each run writes ``build/syn/<unit>`` (``build/syn/top`` for the whole build)
+with the netlist, the path and area reports and a one-line summary, and
+``make synth`` collects the summaries in ``build/syn/summary.txt``.
+``SYNTH_THREADS`` and ``SYNTH_EFFORT`` change the thread count and the effort.
+A unit that does not build gets a line marked failed and its first errors in
+``failure.txt``, and the other units still run. The commands are in
+``tools/synth.mk`` and ``tools/synth.tcl``.
+
+Constraints
+-----------
+
+``syn/fg_doa.sdc`` serves the whole build and every wrapper, because it names
+only ``clk_i``, ``rst_ni`` and the lists of all inputs and outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - clock ``clk`` on ``clk_i``
+     - 1,667 ps (600 MHz)
+   * - setup uncertainty
+     - 50 ps
+   * - input delay, maximum and minimum
+     - 500 ps and 50 ps, on the virtual clock ``clk_io``
+   * - output delay, maximum and minimum
+     - 500 ps and 0 ps, on ``clk_io``
+   * - input drive
+     - ``BUFx2_ASAP7_75t_R``
+   * - output load
+     - 4 fF
+   * - ``rst_ni``
+     - ideal net until placement
+
+The uncertainty covers clock jitter and the difference between the estimate
+of synthesis and the routed design.
+
+Every port of the block, and every port of a unit wrapper, meets a register
+of a neighbouring block or unit on the same clock tree. The budget therefore
+counts from the clock edge at the registers, which is what port delays on a
+virtual clock of the same period mean. On the real clock they would count
+from the clock port and credit every input with the insertion delay of the
+tree, 120 to 250 ps at the size of a unit.
+
+We give the outside 30% of the period on each side: the clock-to-output of
+the launching register, a route across part of the die and one repeater. The
+unit keeps 1,117 ps after the uncertainty for the logic behind an input and
+before an output, and a path from an input straight to an output gets 617 ps.
+Between units this is pessimistic, because most unit outputs come straight
+from a register. The minimum input delay of 50 ps is the clock-to-output of
+the library's flip-flop at the fast corner (34 to 45 ps) and a short wire.
+The minimum output delay of 0 ps asks that an output hold until a neighbour
+register with no hold time has captured it. Synthesis times setup only, so
+the minimum delays serve the router and sign-off timing.
+
+After clock tree synthesis the layout flow gives ``clk_io`` the insertion
+delay of the tree as its latency, so the budget keeps counting from the
+registers.
+
+Reset
+~~~~~
+
+``rst_ni`` is synchronous and reaches only data pins, through the reset terms
+in front of the registers. Before placement its net has no buffer tree and a
+fan-out of tens of thousands, which would swamp the timing of every register.
+The constraints therefore mark it ideal, and only the logic between the net
+and the data pins is timed. From placement on the router has built the tree,
+and the layout flow sets the environment variable ``FG_RESET_TIMED=1``, so
+that the reset is timed like any other input.
+
+Reading the results
+-------------------
+
+Synthesis gives two slacks. We quote its estimate of the layout, with wires
+from a rough placement, a clock tree and buffers at the ports, because that
+is the figure synthesis builds for. The second is static timing of the mapped
+netlist with ideal clocks and wire loads by fan-out alone. It reads lower
+wherever synthesis has left a wide net to placement to buffer, and we use it
+only to find paths of great logic depth.
+
+Synthesis trades spare time for area. A unit that meets the clock therefore
+shows only a few picoseconds of slack, and that is not a lack of margin. A
+unit that misses the clock by far relaxes its whole build, so the first path
+to mend is the one named as latest, not the many paths behind it.
+
+Results
+-------
+
+Each unit alone at the large build, slow corner, 1,667 ps. Area is cell area
+in square micrometres without the RAM macros. The run time is in seconds on
+three threads, with other jobs sharing the machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area
+     - slack, estimate (ps)
+     - slack, netlist (ps)
+     - run time
+   * - ``fg_ingest``
+     - 7,535
+     - 1,130
+     - +5
+     - -17
+     - 5
+   * - ``fg_dwell``
+     - 46,809
+     - 6,726
+     - +0
+     - -134
+     - 57
+   * - ``fg_rvt``
+     - 2,390
+     - 339
+     - +78
+     - +92
+     - 1
+   * - ``fg_cov``
+     - 110,464
+     - 15,657
+     - +2
+     - -214
+     - 79
+   * - ``fg_jacobi``
+     - 216,682
+     - 32,393
+     - +1
+     - -348
+     - 256
+   * - ``fg_rank``
+     - 85,922
+     - 12,307
+     - +4
+     - -152
+     - 86
+   * - ``fg_steer``
+     - 71,787
+     - 10,912
+     - -2
+     - -185
+     - 83
+   * - ``fg_spec``
+     - 403,251
+     - 60,786
+     - +10
+     - -222
+     - 342
+   * - ``fg_valley``
+     - 32,776
+     - 4,879
+     - +11
+     - +42
+     - 22
+   * - ``fg_dma``
+     - 139,347
+     - 20,689
+     - +3
+     - +14
+     - 246
+   * - ``fg_csr``
+     - 20,294
+     - 2,937
+     - +8
+     - -171
+     - 20
+
+The whole large build (``make synth-top``) has 1,128,807 cells, 223,979 of
+them registers, and 169,059 square micrometres of cell area. It meets the
+clock with 12 ps by the estimate, and the netlist timing reads -361 ps. The
+run took 21 minutes on six threads and 7.5 GB of memory.
+
+Paths near the limit
+--------------------
+
+These are the latest paths by the estimate, with what the unit's designer can
+do where the margin is short. A miss of a few picoseconds lies well inside the
+3% by which layouts differ from the estimate, but more effort in synthesis no
+longer helps there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - path
+     - remedy
+   * - ``fg_steer``
+     - second stage of ``fg_spec_mul_wide``: the three digit products
+       (``top_q``, ``middle_q``, ``bottom_q``, 74 bits) are added in one
+       stage, 33 cells deep, and miss by 2 ps
+     - compress the three words to two before the register and add them
+       after it, or add the halves in two stages with a registered carry
+   * - ``fg_spec``
+     - first stage of ``fg_spec_mul`` (18-bit operand times a 6-bit digit)
+       in the W bank, behind ``sub.col`` at the port budget, 24 cells deep.
+       At medium effort the same stage misses by 86 ps behind the steering
+       terms ``c_q`` and ``s_q``, which some 400 pins read each.
+     - register ``sub.col`` inside the unit, since the columns hold still
+       through stage B, and give ``c_q`` and ``s_q`` a reset so that
+       synthesis can copy them, or copy them per column group in the RTL
+   * - ``fg_jacobi``
+     - first stage of the rotation product (``u_rot.y_q`` to ``pp_lh_q``),
+       32 cells deep, with 1 ps to spare. At medium effort the vectoring
+       subtraction ``u_vect.diff_q = a_qq - a_pp`` (33 bits, from the
+       broadcast ``a_q`` registers) misses by 42 ps.
+     - register the two diagonal entries in the vectoring unit before the
+       subtraction
+   * - ``fg_dwell``
+     - calibration lane, ``product_q`` to ``real_q``, 34 cells deep, with
+       0 ps to spare
+     - none needed now
+   * - ``fg_cov``
+     - first multiplier stage of a MAC behind its operand select
+       (``phase_q`` to ``part_lo_q``), with 2 ps to spare
+     - none needed now
