@@ -21,10 +21,12 @@ module tb_frontend
 
   // CYCLE WATCHDOG
   // A hang is a failure. The limit is far above the longest case.
-  longint unsigned watchdog_clocks = 0;
-  longint unsigned watchdog_limit = 64'd40_000_000;
+  longint unsigned watchdog_clocks;
+  longint unsigned watchdog_limit;
 
   initial begin
+    watchdog_clocks = 0;
+    watchdog_limit  = 64'd40_000_000;
     void'($value$plusargs("watchdog=%d", watchdog_limit));
   end
 

@@ -32,7 +32,9 @@ module tb_fg_jacobi
 
   // CYCLE WATCHDOG
   // A dwell never takes more than the longest schedule; a hang is a failure.
-  longint unsigned watchdog_limit = 64'hFFFF_FFFF;
+  longint unsigned watchdog_limit;
+
+  initial watchdog_limit = 64'hFFFF_FFFF;
 
   always @(posedge clk) begin
     if (cycle > watchdog_limit) begin
