@@ -1,0 +1,158 @@
+Design review
+=============
+
+The plan was reviewed twice before design work, by reviewers who had only the
+requirements and the plan. Each row gives a failing case they showed, its
+severity, what we changed, and the test or run that covers it. The last column
+says plainly where that test does not pass yet; those tests are also in the
+known-issues list.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Record slots allocated at dwell start. With three dwells in flight and 16
+       queued descriptors made late by a PPS load, the 17th and later accepted
+       descriptors found no slot and vanished without a record.
+     - high
+     - A push reserves the record slot and sequence number. The record buffer
+       has 32 slots. A push with no free slot is refused and counted.
+     - ``top_pps_late_three`` (three dwells in flight), ``top_pps_late``;
+       ``frontend_late_pps_small``; ``dma_large_ring_hold``
+   * - R2
+     - Ring-full checked at retire. Ring of four, several bursts outstanding:
+       records 4 and 5 overwrote unread records 0 and 1.
+     - high
+     - A separate issue pointer. A record's address phase is issued only while
+       its sequence number minus the tail is below the ring size.
+     - ``dma_large_ring4``, ``dma_small_ring1`` (memory check of every slot);
+       ``top_ring_slow``
+   * - R3
+     - One subspace bank, written by stage A while stage B still searched the
+       previous dwell, which then used the newer subspace without a flag.
+     - high
+     - Two subspace banks with their configuration. They swap only on a
+       successful handoff, and an overrun never touches the active bank.
+     - ``top_overrun``; ``rank_small_overrun``, ``rank_large_overrun``
+   * - R4
+     - ``y(K+n) = +65,536`` for two inputs of -32,768 wrapped in 17 bits and
+       flipped the sign of a covariance row.
+     - medium
+     - ``y`` is signed 18-bit.
+     - ``frontend_rvt_min_small``, ``frontend_rvt_min_large``,
+       ``cov_small_extreme``, ``cov_large_extreme``; ``top_pair_minimum``
+   * - R5
+     - Late descriptors rejected one per clock. Four late ones ahead of an
+       on-time back-to-back descriptor made it late too.
+     - medium
+     - Every queued start is compared with the time counter in parallel, and
+       all late entries ahead of the first on-time one leave together.
+     - ``frontend_late_four_small``, ``frontend_late_four_large``;
+       ``top_late_four``
+   * - R6
+     - An elliptical emitter spans two real dimensions. With one circular and
+       one linear emitter and a fixed count of 2, the second was missed.
+     - high
+     - The subspace dimension ``r`` is separate from the source count, clamped
+       to ``[M, 2M]`` with a fixed count, with the noise form above ``K``.
+     - ``rank_small_counts``, ``rank_large_counts``; ``top_circular_linear``
+   * - R7
+     - ``G`` taken as a per-dwell constant while ``c`` and ``s`` were rounded:
+       7 to 17 of 100 small-build estimates missed by more than a fine step.
+     - high
+     - ``G`` is formed at every grid point from the same rounded ``c`` and
+       ``s``. ``1/det G0`` only scales ``P``.
+     - ``spec_small``, ``spec_large``; ``long_paper_accuracy`` (100 trials,
+       ``make test-long``)
+   * - R8
+     - Jacobi storage at 24 bits reached only 2^-11.8 of the largest
+       eigenvalue.
+     - high
+     - Jacobi storage of 32 bits with four guard bits, a CORDIC gain constant
+       of at least 26 bits, and the exponent from the largest diagonal.
+     - ``jacobi_large_6``, ``jacobi_small_*`` (200 covariances, worst error
+       printed)
+   * - R9
+     - At 60 dB the mean of the smallest eigenvalues rounded below zero and
+       the automatic count returned ``M_MAX``.
+     - medium
+     - The noise mean is floored at ``NOISE_FLOOR``. The specification states
+       the 24-bit dynamic range.
+     - ``rank_small_counts``, ``rank_large_counts``; ``top_high_snr``
+   * - R10
+     - All-zero input with a fixed count of 2 reported two sources, and the
+       exponent of a zero trace was undefined.
+     - medium
+     - A largest diagonal below the signal floor, or a dead channel, gives
+       ``M = 0`` and a flag in fixed time. An all-zero matrix has exponent 0.
+     - ``cov_small_extreme`` (exponent 0), ``rank_small_overrides``;
+       ``top_all_zero``, ``top_dead_channel``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - The noise mean over the ``N - M_MAX`` smallest eigenvalues includes
+       signal eigenvalues when ``M_MAX`` elliptical emitters are present, so
+       all of them are lost.
+     - high
+     - ``q`` and ``r`` are counted against the mean of the ``N - 2 M_MAX``
+       smallest (four in both builds). The ``N - M_MAX`` mean remains
+       selectable for the limit of the source count.
+     - ``top_six_circular_large``, ``top_three_circular``; ``rank_small_counts``,
+       ``rank_large_counts``. At 25 to 30 dB the noise-form valleys fall below
+       one code step: ``top_six_circular_strong_large`` and
+       ``top_three_circular_strong`` fail and are listed as known issues.
+   * - S2
+     - In automatic mode one circularly polarized emitter gives ``q = 2`` and
+       was reported as two sources.
+     - high
+     - ``min(q, M_MAX)`` is only a limit. After the search, ``M`` counts the
+       merged valleys below ``DEPTH_THRESH``.
+     - ``top_one_circular``, ``top_three_circular_auto_large``;
+       ``valley_small_corners``. Two emitters that each leave two close
+       valleys still give six sources for five: ``top_five_circular_large``
+       fails and is listed as a known issue.
+   * - S3
+     - A low-elevation linear emitter with its field at 45 degrees to the
+       bearing has a skewed valley that neither fine window contains.
+     - medium
+     - An optional middle pass centres each fine window on the lowest point of
+       a wider window at a middle step.
+     - ``top_skewed_valley`` (with and without the middle pass),
+       ``top_middle_pass``; ``valley_small_corners``
+   * - S4
+     - Calibration, pointing angles and grid profiles written while dwells run
+       back to back were captured half updated.
+     - medium
+     - A working set, and ``CFG_COMMIT`` that arms a complete pending set,
+       applied at the next dwell start.
+     - ``top_config_back_to_back``, ``top_config_sets``; ``csr_small_all``,
+       ``csr_large_all``; ``frontend_cal_switch_small``
+   * - S5
+     - Rounding an eigenvector to 17 fraction bits can raise its norm above one,
+       so ``G - H`` goes negative near a deep valley and the clamp to zero
+       biases a strong low-elevation emitter.
+     - medium
+     - Columns are scaled by ``1 - 2^-13`` before rounding, and at least 28
+       fraction bits are kept from ``W`` through ``num``.
+     - ``top_horizon_horizontal``; ``rank_small_random`` (scaling),
+       ``spec_small``, ``spec_large``
