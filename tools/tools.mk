@@ -2,9 +2,9 @@
 # synthesis tool lives here.
 
 SIM_SEED ?= 1
-SIM = poppy sim --seed $(SIM_SEED) -F {filelist} --top {top}
+SIM = poppy sim --seed $(SIM_SEED) --stop-after-errors 20 -F {filelist} --top {top}
 # registers of the design start from random two-state values
-SIM_RANDOM_INIT = poppy sim --seed $(SIM_SEED) --two-state=random:$(SIM_SEED) \
+SIM_RANDOM_INIT = poppy sim --seed $(SIM_SEED) --stop-after-errors 20 --two-state=random:$(SIM_SEED) \
 	--two-state-module fg_doa -F {filelist} --top {top}
 
 # elab_run TOP FILELIST: whole-design read that refuses latches,
