@@ -35,7 +35,7 @@ test-long:
 	SIM='$(SIM)' $(PYTHON) dv/run_tests.py --manifests 'dv/**/tests_long.txt' --build $(BUILD_DIR)/test-long
 
 mutants:
-	SIM='$(SIM)' $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD_DIR)/mutants
+	SIM='$(SIM)' $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD_DIR)/mutants --timeout 600
 
 ci: lint elab mutants test
 
