@@ -24,7 +24,7 @@ Failing tests
 Mutants that survive
 --------------------
 
-Eight of the 26 rows of the mutation table are not caught by their tests.
+Eight of the 30 rows of the mutation table are not caught by their tests.
 ``dv/mutants/survivors.txt`` lists each with what is known of it. None has
 been proved equivalent, and none is waived.
 
@@ -34,8 +34,6 @@ Not run
 * Layout (``make pnr``), equivalence of routed netlists and the gate-level
   start from X have not been set up or run. They are release steps and run
   outside the per-landing checks.
-* The mutation table has 26 rows, not the 30 the plan asks for. The rows of
-  the register block wait for its split into smaller modules to settle.
 * Timing is known only from synthesis estimates per unit at the slow corner,
   with margins of a few picoseconds on several units (see
   ``doc/synthesis.rst``). No layout has confirmed 600 MHz.
