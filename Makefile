@@ -9,7 +9,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module fg_doa_$(1) \
 	rtl/lint/waivers.vlt -F rtl/fg_doa_$(1).f
 SLANG_LINT = slang --quiet --top fg_doa_$(1) -F rtl/fg_doa_$(1).f
 
-.PHONY: all lint elab test test-long mutants ci clean
+.PHONY: all lint elab test test-long mutants coverage ci clean
 
 all: lint elab test
 
@@ -37,7 +37,10 @@ test-long:
 mutants:
 	SIM='$(SIM)' $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD_DIR)/mutants --timeout 600
 
-ci: lint elab mutants test
+coverage:
+	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD_DIR)/coverage
+
+ci: lint elab mutants test coverage
 
 clean:
 	rm -rf $(BUILD_DIR)

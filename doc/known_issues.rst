@@ -21,6 +21,21 @@ Failing tests
   Merging only identical coordinates is not enough, and the merge needs a
   separation rule.
 
+Coverage
+--------
+
+* The checker cover point ``release_at_done_c`` of the Jacobi unit is never
+  hit, because no testbench releases the results in the clock in which
+  ``done`` rises.
+* Not reached by any test: the cap of ``r`` at ``2 M_MAX`` in automatic mode
+  in the ranking unit, the output saturation of the Jacobi rotator, and the
+  unit-circle and numerator clamps of the spectrum unit.
+* ``frontend_decimation_small`` is left out of the coverage run. The
+  ``s_eventually`` property of the dwell checker keeps one waiting process per
+  queued clock in Verilator and makes the test take about ten minutes there.
+* The top-level testbench binds only the top-level checker, so the unit
+  assertions run in the unit tests only.
+
 Mutants that survive
 --------------------
 

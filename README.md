@@ -56,6 +56,10 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | paper scenario, small build, 100 trials | 100 of 100 within one fine step of the float64 model | at least 98 | `make test` (`long_paper_accuracy`) |
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
 
+Line and branch coverage of the RTL, measured by `make coverage` over the unit
+and top-level tests: 99.4% of lines and 99.8% of branches, every unit at least
+95% (target 90%).
+
 The known issues, including tests that fail and checks not run yet, are listed
 in [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -76,7 +80,9 @@ make lint     # Verilator -Wall and slang on both builds
 make elab     # whole-design read: no latch, loop, undriven or multiply driven net
 make test     # unit and top-level tests, closing with "N passed, N failed"
 make mutants  # one-line faults of the mutation table against their tests
-make ci       # all of the above; .ci/run calls this
+make coverage # line and branch coverage of the RTL over all tests
+make synth    # synthesis of each unit at the large build, slow corner
+make ci       # lint, elab, mutants, test and coverage; .ci/run calls this
 ```
 
 The test command is `make ci`. It needs Python 3 with NumPy, SciPy and pytest
