@@ -18,7 +18,7 @@ BUILD_ERROR = re.compile(r'^\S+:\d+:(\d+:)? (error|%Error)', re.MULTILINE)
 def read_manifests(pattern, root=ROOT):
     tests = []
     for path in sorted(glob.glob(os.path.join(root, pattern), recursive=True)):
-        base = os.path.dirname(path)
+        base = os.path.dirname(os.path.abspath(path))
         with open(path) as handle:
             for line in handle:
                 line = line.split('#', 1)[0].strip()

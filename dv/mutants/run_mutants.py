@@ -86,6 +86,7 @@ def main():
     parser.add_argument('--timeout', type=int, default=1800)
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
     sim = os.environ.get('SIM')
     if not sim:
         print('SIM is not set: no simulator command template')
