@@ -9,7 +9,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module fg_doa_$(1) \
 	rtl/lint/waivers.vlt -F rtl/fg_doa_$(1).f
 SLANG_LINT = slang --quiet --top fg_doa_$(1) -F rtl/fg_doa_$(1).f
 
-.PHONY: all lint elab test test-long mutants coverage ci clean
+.PHONY: all lint elab test test-long mutants coverage formal ci clean
 
 all: lint elab test
 
@@ -40,7 +40,10 @@ mutants:
 coverage:
 	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD_DIR)/coverage
 
-ci: lint elab mutants test coverage
+formal:
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD_DIR)/formal
+
+ci: lint elab formal mutants test coverage
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -36,6 +36,20 @@ Coverage
 * The top-level testbench binds only the top-level checker, so the unit
   assertions run in the unit tests only.
 
+Formal
+------
+
+* The descriptor queue's properties (exactly once, push order, at most 16
+  entries) are a bounded check of depth 8, not a proof. The k-induction step
+  was still undecided after ten minutes.
+* Progress (every queued descriptor eventually starts or is rejected), record
+  and dump data, the AXI4 handshake rules and the large build are not proved.
+  The running dwell's span is left free in the queue proof.
+* Some proof properties have no concurrent counterpart in the bound checkers
+  yet: the settled ``next_time`` of ingest, the per-sequence-number
+  scoreboard of the queue, and the commit, retire, address and free-count
+  properties of the record buffer.
+
 Mutants that survive
 --------------------
 

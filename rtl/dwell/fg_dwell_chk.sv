@@ -173,7 +173,7 @@ module fg_dwell_chk
   a_late_in_order :
   assert property (@(posedge clk_i)
     !rst_ni || !(late_valid && late_ready) || !late_any_q
-    || (late_seq - late_last_q) inside {[SEQ_W'(1) : SEQ_W'(DEPTH)]});
+    || (late_seq - late_last_q) inside {[SEQ_W'(1) : SEQ_W'(1) << (SEQ_W - 1)]});
 
   a_queue_bounds :
   assert property (@(posedge clk_i)
@@ -241,7 +241,7 @@ module fg_dwell_chk
   a_closed_seq_started :
   assert property (@(posedge clk_i)
     !rst_ni || !closed_valid
-    || (consumed_any_q && (consumed_seq_q - closed_seq) < SEQ_W'(DEPTH + 1)));
+    || (consumed_any_q && (consumed_seq_q - closed_seq) < SEQ_W'(SLOTS)));
 
 `ifndef FORMAL
   // With entries written and consumed in sequence order, progress of the

@@ -1,0 +1,33 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL --top fg_dma_formal fg_pkg.sv fg_cmpl_if.sv fg_slot_if.sv fg_dump_if.sv fg_cfg_if.sv fg_axi_wr_if.sv fg_stat_if.sv fg_ram_1r1w.sv fg_dma_dump.sv fg_dma.sv fg_dma_formal.sv
+prep -top fg_dma_formal
+# Dump bursts are left free: they may be issued at any time, which covers
+# every way the dump path can share the write channels with records.
+cutpoint w:u_dma.dump_burst_valid w:u_dma.dump_burst_addr w:u_dma.dump_burst_len w:u_dma.dump_burst_id w:u_dma.dump_hold w:u_dma.dump_hold_seq w:u_dma.dump_cut w:u_dma.dump_cut_seq w:u_dma.dump_data
+
+[files]
+$FG_RTL/pkg/fg_pkg.sv
+$FG_RTL/if/fg_cmpl_if.sv
+$FG_RTL/if/fg_slot_if.sv
+$FG_RTL/if/fg_dump_if.sv
+$FG_RTL/if/fg_cfg_if.sv
+$FG_RTL/if/fg_axi_wr_if.sv
+$FG_RTL/if/fg_stat_if.sv
+$FG_RTL/common/fg_ram_1r1w.sv
+$FG_RTL/dma/fg_dma_dump.sv
+$FG_RTL/dma/fg_dma.sv
+fg_dma_formal.sv

@@ -1,0 +1,565 @@
+// Proof harness for the descriptor queue and the dwell sequencer.
+module fg_dwell_formal
+  import fg_pkg::*;
+#(
+  parameter int unsigned N     = 10,
+  parameter int unsigned M_MAX = 3
+) (
+  input logic                    clk_i,
+  input logic                    rst_ni,
+  input logic                    snap_valid_i,
+  input logic       [TIME_W-1:0] snap_stamp_i,
+  input logic       [TIME_W-1:0] next_time_i,
+  input logic       [       3:0] snap_flags_i,
+  input logic       [  N*32-1:0] snap_data_i,
+  input dwell_cfg_t              next_set_i,
+  input dwell_cfg_t              active_set_i,
+  input logic       [      31:0] cycle_i,
+  input logic                    push_valid_i,
+  input desc_t                   push_desc_i,
+  input logic                    retire_i,
+  input logic                    late_ready_i
+);
+
+  localparam int unsigned DEPTH = QUEUE_DEPTH;
+  localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned PTR_W = IDX_W + 1;
+
+  // UNITS UNDER PROOF
+  fg_cfg_if cfg ();
+  fg_snap_if #(.N(N)) snap ();
+  fg_stat_if stat ();
+  fg_push_if push ();
+  fg_slot_if slot ();
+  fg_take_if #(.N(N)) take ();
+  fg_ctx_if closed ();
+  fg_cmpl_if late ();
+
+  assign cfg.next_set       = next_set_i;
+  assign cfg.active_set     = active_set_i;
+  assign cfg.cycle          = cycle_i;
+  assign cfg.ring_enable    = 1'b0;
+  assign cfg.ring_base      = '0;
+  assign cfg.ring_log2_size = '0;
+  assign cfg.ring_tail      = '0;
+  assign cfg.dump_base      = '0;
+  assign cfg.dump_stride    = '0;
+
+  assign push.valid         = push_valid_i;
+  assign push.desc          = push_desc_i;
+  assign late.ready         = late_ready_i;
+
+  // SNAPSHOT SOURCE
+  // The ingest proof shows that beats are at least four clocks apart and
+  // that snap.next_time holds the stamp of a beat for the three clocks
+  // before it. Both are assumed here, and nothing else about the stream.
+  localparam int unsigned SPACING = 4;
+
+  logic [2:0]             quiet_q;  // clocks since the last beat, saturating
+  logic [2:0][TIME_W-1:0] next_time_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      quiet_q <= 3'(SPACING);
+    end else if (snap_valid_i) begin
+      quiet_q <= 3'd1;
+    end else if (quiet_q != 3'(SPACING)) begin
+      quiet_q <= quiet_q + 1'b1;
+    end
+    next_time_q <= {next_time_q[1:0], next_time_i};
+  end
+
+  always_comb begin
+    if (snap_valid_i) begin
+      assume (quiet_q == 3'(SPACING));
+      assume (next_time_q[0] == snap_stamp_i);
+      assume (next_time_q[1] == snap_stamp_i);
+      assume (next_time_q[2] == snap_stamp_i);
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < N; n++) begin
+      snap.re[n] = snap_data_i[32*n+:SAMPLE_W];
+      snap.im[n] = snap_data_i[32*n+16+:SAMPLE_W];
+    end
+  end
+
+  assign snap.valid      = snap_valid_i;
+  assign snap.time_stamp = snap_stamp_i;
+  assign snap.next_time  = next_time_i;
+  assign snap.gap        = snap_flags_i[0];
+  assign snap.overrange  = snap_flags_i[1];
+  assign snap.rate_drop  = snap_flags_i[2];
+  assign snap.time_load  = snap_flags_i[3];
+
+  fg_dwell #(
+    .N    (N),
+    .M_MAX(M_MAX)
+  ) u_dwell (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .snap  (snap),
+    .push  (push),
+    .slot  (slot),
+    .cfg   (cfg),
+    .take  (take),
+    .closed(closed),
+    .late  (late),
+    .stat  (stat)
+  );
+
+  // RECORD SLOT RESERVATION
+  // Sequence numbers and the free count behave as in the record buffer. A
+  // slot may be freed in any clock in which one is reserved.
+  logic [SEQ_W-1:0] alloc_ptr_q;
+  logic [ SLOT_W:0] free_count_q;
+  logic             retire;
+
+  assign retire = retire_i && free_count_q < (SLOT_W + 1)'(SLOTS);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      alloc_ptr_q  <= '0;
+      free_count_q <= (SLOT_W + 1)'(SLOTS);
+    end else begin
+      if (slot.alloc) begin
+        alloc_ptr_q <= alloc_ptr_q + 1'b1;
+      end
+      if (slot.alloc && !retire) begin
+        free_count_q <= free_count_q - 1'b1;
+      end else if (retire && !slot.alloc) begin
+        free_count_q <= free_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign slot.next_seq   = alloc_ptr_q;
+  assign slot.free       = free_count_q != '0;
+  assign slot.free_count = free_count_q;
+
+  // RESET AT THE FIRST CLOCK
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // The ingest presents nothing in the clock after reset.
+  logic reset_q;
+
+  always_ff @(posedge clk_i) begin
+    reset_q <= !rst_ni;
+  end
+
+  always_comb begin
+    if (reset_q || first_q) begin
+      assume (!snap_valid_i);
+    end
+  end
+
+  logic checking;
+
+  assign checking = !first_q && rst_ni;
+
+  // SEQUENCE POSITIONS
+  // Queue entries hold consecutive sequence numbers ending just below the
+  // next one to be reserved, so a position in the queue names its number.
+  logic [SEQ_W-1:0] next_seq;
+
+  assign next_seq = slot.next_seq + SEQ_W'(slot.alloc);
+
+  function automatic logic [SEQ_W-1:0] seq_at(input logic [PTR_W-1:0] position);
+    return next_seq - SEQ_W'(PTR_W'(u_dwell.tail_q - position));
+  endfunction
+
+  // TRACKED DESCRIPTOR
+  // An arbitrary sequence number, fixed from the start, stands for every
+  // accepted push at once. Its ghost flags restart when the number is
+  // reserved again after the sequence wraps.
+  logic [SEQ_W-1:0] track_q;
+
+  always_ff @(posedge clk_i) begin
+    track_q <= track_q;
+  end
+
+  logic accept_track;
+  logic start_track;
+  logic reject_track;
+  logic late_track;
+  logic close_track;
+
+  assign accept_track = u_dwell.push_accept && u_dwell.push_seq == track_q;
+  assign start_track = u_dwell.start_now && u_dwell.head_entry.seq == track_q;
+  assign reject_track = u_dwell.remove_count != '0
+                     && (track_q - u_dwell.head_entry.seq) < SEQ_W'(u_dwell.remove_count);
+  assign late_track = late.valid && late.ready && late.record.seq == track_q;
+  assign close_track = closed.valid && closed.ctx.seq == track_q;
+
+  logic accepted_q;
+  logic started_q;
+  logic rejected_q;
+  logic late_out_q;
+  logic closed_q;
+  logic live;
+
+  assign live = accepted_q && !closed_q && !late_out_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      accepted_q <= 1'b0;
+      started_q  <= 1'b0;
+      rejected_q <= 1'b0;
+      late_out_q <= 1'b0;
+      closed_q   <= 1'b0;
+    end else if (accept_track) begin
+      accepted_q <= 1'b1;
+      started_q  <= 1'b0;
+      rejected_q <= 1'b0;
+      late_out_q <= 1'b0;
+      closed_q   <= 1'b0;
+    end else begin
+      started_q  <= started_q | start_track;
+      rejected_q <= rejected_q | reject_track;
+      late_out_q <= late_out_q | late_track;
+      closed_q   <= closed_q | close_track;
+    end
+  end
+
+  // The record buffer never offers a number that is still in use.
+  always_comb begin
+    if (live) begin
+      assume (next_seq != track_q);
+    end
+  end
+
+  // Where the tracked descriptor is held
+  logic in_live;
+  logic in_drain;
+  logic in_late;
+
+  always_comb begin
+    logic [PTR_W-1:0] position;
+    in_live  = 1'b0;
+    in_drain = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      position = u_dwell.drain_q + PTR_W'(i);
+      if (PTR_W'(i) < PTR_W'(u_dwell.tail_q - u_dwell.drain_q) && seq_at(position) == track_q) begin
+        if (PTR_W'(i) >= PTR_W'(u_dwell.head_q - u_dwell.drain_q)) begin
+          in_live = 1'b1;
+        end else if (u_dwell.late_mark_q[position[IDX_W-1:0]]) begin
+          in_drain = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign in_late = u_dwell.late_valid_q && u_dwell.late_seq_q == track_q;
+
+  // EXACTLY ONCE
+  always_comb begin
+    if (checking) begin
+      a_accept_fresh : assert (!accept_track || !live);
+      a_leave_once : assert (!(start_track || reject_track) || (live && !started_q && !rejected_q));
+      a_start_or_reject : assert (!(start_track && reject_track));
+      a_one_way : assert (!(live && started_q && rejected_q));
+      a_late_once : assert (!late_track || (live && rejected_q));
+      a_close_once : assert (!close_track || (live && started_q));
+      a_queued : assert (!(live && !started_q && !rejected_q) || in_live);
+      a_late_waiting : assert (!(live && rejected_q) || in_drain || in_late);
+      a_queue_limit : assert (push.level <= 5'(DEPTH));
+    end
+  end
+
+  // LATE RECORD ORDER
+  // Ages count accepted pushes since a number was reserved, saturating well
+  // above the queue depth. Each late record must be younger than the last.
+  localparam int unsigned AGE_W = 7;  // above SLOTS
+  localparam logic [AGE_W-1:0] AGE_CAP = '1;
+
+  logic [AGE_W-1:0] late_age_q;
+  logic [SEQ_W-1:0] late_age_full;
+  logic [AGE_W-1:0] late_age;
+
+  assign late_age_full = next_seq - late.record.seq;
+  assign late_age = late_age_full < SEQ_W'(AGE_CAP) ? AGE_W'(late_age_full) : AGE_CAP;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      late_age_q <= AGE_CAP;
+    end else if (late.valid && late.ready) begin
+      late_age_q <= late_age + AGE_W'(u_dwell.push_accept && late_age != AGE_CAP);
+    end else if (late_age_q != AGE_CAP && u_dwell.push_accept) begin
+      late_age_q <= late_age_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (checking && late.valid && late.ready) begin
+      a_late_in_push_order : assert (late_age < late_age_q);
+    end
+  end
+
+  // CLOSING ORDER
+  // The dwell that closes is the last one that reached its last take, and
+  // that one is the last one started.
+  logic [SEQ_W-1:0] run_seq_q;
+  logic [SEQ_W-1:0] closing_seq_q;
+
+  always_ff @(posedge clk_i) begin
+    if (u_dwell.start_now) begin
+      run_seq_q <= u_dwell.head_entry.seq;
+    end
+    if (u_dwell.last_now) begin
+      closing_seq_q <= run_seq_q;
+    end
+  end
+
+  always_comb begin
+    if (checking && closed.valid) begin
+      a_closed_last_started : assert (closed.ctx.seq == closing_seq_q);
+    end
+  end
+
+  // STRENGTHENING FOR INDUCTION
+  function automatic logic desc_in_range(input desc_t desc);
+    return desc.snapshots >= LEN_W'(64) && desc.snapshots <= LEN_W'(65536)
+        && desc.decim != '0 && desc.decim <= DECIM_W'(256);
+  endfunction
+
+  logic consecutive;
+  logic live_unmarked;
+  logic live_in_range;
+
+  always_comb begin
+    consecutive   = 1'b1;
+    live_unmarked = 1'b1;
+    live_in_range = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (PTR_W'(i) < PTR_W'(u_dwell.tail_q - u_dwell.drain_q)
+          && u_dwell.queue_q[IDX_W'(u_dwell.drain_idx + IDX_W'(i))].seq
+          != seq_at(
+          u_dwell.drain_q + PTR_W'(i)
+        )) begin
+        consecutive = 1'b0;
+      end
+      if (PTR_W'(i) >= PTR_W'(u_dwell.head_q - u_dwell.drain_q)
+          && PTR_W'(i) < PTR_W'(u_dwell.tail_q - u_dwell.drain_q)
+          && u_dwell.late_mark_q[IDX_W'(u_dwell.drain_idx + IDX_W'(i))]) begin
+        live_unmarked = 1'b0;
+      end
+      if (PTR_W'(i) >= PTR_W'(u_dwell.head_q - u_dwell.drain_q)
+          && PTR_W'(i) < PTR_W'(u_dwell.tail_q - u_dwell.drain_q)
+          && !desc_in_range(
+          u_dwell.queue_q[IDX_W'(u_dwell.drain_idx+IDX_W'(i))].desc
+        )) begin
+        live_in_range = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      a_consecutive : assert (consecutive);
+      a_live_unmarked : assert (live_unmarked);
+      a_live_in_range : assert (live_in_range);
+      a_late_register_older :
+      assert (
+        !u_dwell.late_valid_q
+        || (next_seq - u_dwell.late_seq_q) > SEQ_W'(PTR_W'(u_dwell.tail_q - u_dwell.drain_q)));
+      a_written_next :
+      assert (!u_dwell.u_dwell_chk.written_any_q
+                               || u_dwell.u_dwell_chk.written_seq_q + 1'b1 == next_seq);
+      a_consumed_next :
+      assert (!u_dwell.u_dwell_chk.consumed_any_q
+                                || u_dwell.u_dwell_chk.consumed_seq_q + 1'b1
+                                == seq_at(
+        u_dwell.head_q
+      ));
+      a_late_age_register :
+      assert (!u_dwell.late_valid_q || (next_seq - u_dwell.late_seq_q) < SEQ_W'(late_age_q));
+      a_late_age_queue :
+      assert (SEQ_W'(PTR_W'(u_dwell.tail_q - u_dwell.drain_q)) < SEQ_W'(late_age_q));
+      a_live_tracked : assert (!in_live || (live && !started_q && !rejected_q));
+      a_drain_tracked : assert (!in_drain || (live && rejected_q && !started_q));
+      a_late_register_tracked : assert (!in_late || (live && rejected_q));
+    end
+  end
+
+  // SPAN ABSTRACTION
+  // The job cuts span_q and span_less_q free, because relating the span to
+  // (L - 1) * D asks the solvers to prove a multiplier. The only fact the
+  // queue relies on, a zero span while no dwell runs, is assumed here.
+  always_comb begin
+    if (!u_dwell.active_q) begin
+      assume (u_dwell.span_q == '0);
+    end
+    assume (u_dwell.span_less_q == u_dwell.span_q - 1'b1);
+  end
+
+  // RUNNING DWELL
+  // Tied to the names of the committed sequencer and its checker. A closing
+  // dwell travels with its last beat through the calibration, while the
+  // next dwell may already have started.
+
+  logic closing;
+
+  assign closing = |u_dwell.u_dwell_chk.last_q;
+
+  localparam int unsigned CAL_STAGES = 7;  // calibration latency of the sequencer
+  localparam int unsigned MARK_TAKE = 4;
+  localparam int unsigned MARK_FIRST = 3;
+  localparam int unsigned MARK_LAST = 2;
+
+  logic pipeline_match;
+  logic pipeline_spaced;
+
+  always_comb begin
+    pipeline_match  = 1'b1;
+    pipeline_spaced = 1'b1;
+    for (int k = 0; k < CAL_STAGES; k++) begin
+      if (u_dwell.u_dwell_chk.select_q[k]
+          != (u_dwell.u_cal.age_q[k] && u_dwell.u_cal.tag_q[k][MARK_TAKE])
+          || u_dwell.u_dwell_chk.first_q[k]
+          != (u_dwell.u_cal.age_q[k] && u_dwell.u_cal.tag_q[k][MARK_FIRST])
+          || u_dwell.u_dwell_chk.last_q[k]
+          != (u_dwell.u_cal.age_q[k] && u_dwell.u_cal.tag_q[k][MARK_LAST])) begin
+        pipeline_match = 1'b0;
+      end
+      if (u_dwell.u_dwell_chk.last_q[k] && !u_dwell.u_dwell_chk.select_q[k]) begin
+        pipeline_match = 1'b0;
+      end
+      if (u_dwell.u_cal.age_q[k] && k < SPACING - 1 && quiet_q != 3'(k + 1)) begin
+        pipeline_spaced = 1'b0;
+      end
+      for (int j = k + 1; j < CAL_STAGES; j++) begin
+        if (j - k < SPACING && u_dwell.u_cal.age_q[k] && u_dwell.u_cal.age_q[j]) begin
+          pipeline_spaced = 1'b0;
+        end
+      end
+    end
+    if (u_dwell.u_dwell_chk.select_q[CAL_STAGES] != u_dwell.take_valid_q
+        || u_dwell.u_dwell_chk.first_q[CAL_STAGES] != u_dwell.take_first_q
+        || u_dwell.u_dwell_chk.last_q[CAL_STAGES] != u_dwell.take_last_q
+        || u_dwell.closed_valid_q != u_dwell.take_last_q
+        || (u_dwell.take_last_q && !u_dwell.take_valid_q)) begin
+      pipeline_match = 1'b0;
+    end
+  end
+
+  // Takes in flight, split at the last take of a closing dwell
+  localparam int unsigned COUNT_W = LEN_W + 3;  // no wrap in the sums below
+
+  logic [COUNT_W-1:0] takes_closing;
+  logic [COUNT_W-1:0] takes_running;
+  logic [COUNT_W-1:0] takes_expected;
+
+  always_comb begin
+    logic seen_last;
+    seen_last     = 1'b0;
+    takes_closing = '0;
+    takes_running = '0;
+    for (int k = CAL_STAGES; k >= 0; k--) begin
+      if (seen_last) begin
+        takes_running = takes_running + COUNT_W'(u_dwell.u_dwell_chk.select_q[k]);
+      end else begin
+        takes_closing = takes_closing + COUNT_W'(u_dwell.u_dwell_chk.select_q[k]);
+      end
+      if (u_dwell.u_dwell_chk.last_q[k]) begin
+        seen_last = 1'b1;
+      end
+    end
+    if (!closing) begin
+      takes_running = takes_closing + COUNT_W'(u_dwell.u_dwell_chk.take_count_q);
+    end
+    takes_expected = '0;
+    if (u_dwell.active_q) begin
+      takes_expected = COUNT_W'(u_dwell.entry_q.desc.snapshots) - COUNT_W'(u_dwell.takes_left_q);
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      a_takes_running : assert (takes_running == takes_expected);
+      if (closing) begin
+        a_takes_closing :
+        assert (takes_closing + COUNT_W'(u_dwell.u_dwell_chk.take_count_q)
+                                  == COUNT_W'(u_dwell.closing_q.desc.snapshots));
+      end
+      a_pipeline_match : assert (pipeline_match);
+      a_pipeline_spaced : assert (pipeline_spaced);
+      a_model_active : assert (u_dwell.active_q == u_dwell.u_dwell_chk.model_active_q);
+      if (u_dwell.active_q) begin
+        a_model_left : assert (u_dwell.takes_left_q == u_dwell.u_dwell_chk.model_left_q);
+        a_model_phase : assert (u_dwell.phase_q == u_dwell.u_dwell_chk.model_phase_q);
+        a_model_decim : assert (u_dwell.entry_q.desc.decim == u_dwell.u_dwell_chk.model_decim_q);
+        a_running_left :
+        assert (u_dwell.takes_left_q != '0
+                                 && u_dwell.takes_left_q < u_dwell.entry_q.desc.snapshots);
+        a_running_in_range : assert (desc_in_range(u_dwell.entry_q.desc));
+        a_running_first :
+        assert (u_dwell.entry_q.desc.start_time == u_dwell.u_dwell_chk.first_stamp_q);
+        a_running_seq : assert (u_dwell.entry_q.seq == run_seq_q);
+      end
+      if (closing) begin
+        a_closing_in_range : assert (desc_in_range(u_dwell.closing_q.desc));
+        a_closing_seq : assert (u_dwell.closing_q.seq == closing_seq_q);
+        a_closing_first :
+        assert (u_dwell.closing_q.desc.start_time == u_dwell.u_dwell_chk.closing_first_q);
+        a_closing_last : assert (u_dwell.closing_q.end_time == u_dwell.u_dwell_chk.closing_last_q);
+      end
+      a_closed_register :
+      assert (!u_dwell.closed_valid_q || u_dwell.closed_ctx_q.seq == closing_seq_q);
+      a_running_started :
+      assert (!(u_dwell.active_q && run_seq_q == track_q) || (live && started_q));
+      a_closing_started : assert (!(closing && closing_seq_q == track_q) || (live && started_q));
+      a_running_younger :
+      assert (!(closing && u_dwell.active_q)
+                                  || (next_seq - run_seq_q) < (next_seq - closing_seq_q));
+      a_running_older :
+      assert (!u_dwell.active_q
+                                || (next_seq - run_seq_q)
+                                > SEQ_W'(PTR_W'(u_dwell.tail_q - u_dwell.head_q)));
+      a_closing_older :
+      assert (!closing
+                                || (next_seq - closing_seq_q)
+                                > SEQ_W'(PTR_W'(u_dwell.tail_q - u_dwell.head_q)));
+      a_running_tracked :
+      assert (!(live && started_q)
+                                  || (u_dwell.active_q && run_seq_q == track_q)
+                                  || (closing && closing_seq_q == track_q));
+    end
+  end
+
+  // RECORD SLOTS
+  // A descriptor that has not completed holds its record slot, so the record
+  // buffer reserves at most SLOTS numbers from the oldest such one on.
+  always_comb begin
+    if (u_dwell.late_valid_q) begin
+      assume (next_seq - u_dwell.late_seq_q <= SEQ_W'(SLOTS));
+    end
+    if (u_dwell.active_q) begin
+      assume (next_seq - run_seq_q <= SEQ_W'(SLOTS));
+    end
+    if (closing) begin
+      assume (next_seq - closing_seq_q <= SEQ_W'(SLOTS));
+    end
+  end
+
+  // REACHABILITY
+  always_comb begin
+    if (checking) begin
+      c_late_record : cover (late.valid && late.ready);
+      c_two_late : cover (stat.late_event && stat.late_count == 5'd2);
+      c_queue_full : cover (push.level == 5'(DEPTH));
+      c_take : cover (take.valid && take.first);
+    end
+  end
+
+endmodule

@@ -1,0 +1,26 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 12
+cover: mode cover
+cover: depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL --top fg_ingest_formal fg_pkg.sv fg_snap_if.sv fg_time_if.sv fg_cfg_if.sv fg_stat_if.sv fg_ingest.sv fg_ingest_chk.sv fg_ingest_formal.sv
+prep -top fg_ingest_formal
+
+[files]
+$FG_RTL/pkg/fg_pkg.sv
+$FG_RTL/if/fg_snap_if.sv
+$FG_RTL/if/fg_time_if.sv
+$FG_RTL/if/fg_cfg_if.sv
+$FG_RTL/if/fg_stat_if.sv
+$FG_RTL/ingest/fg_ingest.sv
+$FG_RTL/ingest/fg_ingest_chk.sv
+fg_ingest_formal.sv

@@ -60,6 +60,11 @@ Line and branch coverage of the RTL, measured by `make coverage` over the unit
 and top-level tests: 99.4% of lines and 99.8% of branches, every unit at least
 95% (target 90%).
 
+`make formal` proves by induction that ingest never skips or double-counts a
+snapshot and that the record buffer commits, issues and retires in sequence
+order without overwriting an unread ring slot. The descriptor queue's order and
+exactly-once properties are checked only to a bounded depth of 8 clocks.
+
 The known issues, including tests that fail and checks not run yet, are listed
 in [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -81,8 +86,9 @@ make elab     # whole-design read: no latch, loop, undriven or multiply driven n
 make test     # unit and top-level tests, closing with "N passed, N failed"
 make mutants  # one-line faults of the mutation table against their tests
 make coverage # line and branch coverage of the RTL over all tests
+make formal   # proofs of snapshot counting, queue order and the record buffer
 make synth    # synthesis of each unit at the large build, slow corner
-make ci       # lint, elab, mutants, test and coverage; .ci/run calls this
+make ci       # lint, elab, formal, mutants, test and coverage; .ci/run calls this
 ```
 
 The test command is `make ci`. It needs Python 3 with NumPy, SciPy and pytest
