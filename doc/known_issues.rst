@@ -65,7 +65,9 @@ Not run
   outside the per-landing checks.
 * Timing is known only from synthesis estimates per unit at the slow corner,
   with margins of a few picoseconds on several units (see
-  ``doc/synthesis.rst``). No layout has confirmed 600 MHz.
+  ``doc/synthesis.rst``). ``fg_steer`` misses its estimate by 2 ps (``make
+  synth``), in the 74-bit sum of the wide multiplier's second stage. No layout
+  has confirmed 600 MHz.
 
 Weaknesses
 ----------
