@@ -13,7 +13,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, 'dv'))
-from run_tests import read_known, read_manifests  # noqa: E402
+from run_tests import read_known, read_manifests, run_one  # noqa: E402
 
 MANIFESTS = ['dv/unit/*/tests.txt', 'dv/top/tests.txt']
 EXCLUSIONS = os.path.join(ROOT, 'dv', 'coverage', 'exclusions.txt')
@@ -269,43 +269,27 @@ class Runner:
         return name, (binary if ok else None), obj, took
 
     def run_test(self, test, binary):
-        work = os.path.join(self.build_root, 'run', test['name'])
+        run_root = os.path.join(self.build_root, 'run')
+        work = os.path.join(run_root, test['name'])
         if os.path.isdir(work):
             shutil.rmtree(work)
-        os.makedirs(work)
         raw = os.path.join(work, 'coverage.dat')
+        # The binary is the simulator here: the shared runner adds +work and
+        # the plusargs, applies the pass rule and bounds time and log size.
+        template = shlex.quote(binary) + ' +verilator+coverage+file+{work}/coverage.dat'
         start = time.time()
-        why = ''
-        with open(os.path.join(work, 'sim.log'), 'w') as log:
-            try:
-                if test['gen']:
-                    gen = subprocess.run([sys.executable, test['gen'], work], cwd=work, stdout=log,
-                                         stderr=subprocess.STDOUT, timeout=self.args.timeout)
-                    if gen.returncode != 0:
-                        why = 'stimulus generator failed'
-                if not why:
-                    cmd = [binary, '+work=' + work] + test['plusargs'] + [
-                        '+verilator+coverage+file+' + raw]
-                    log.write(' '.join(shlex.quote(word) for word in cmd) + '\n')
-                    log.flush()
-                    proc = subprocess.run(cmd, cwd=work, stdout=subprocess.PIPE,
-                                          stderr=subprocess.STDOUT, encoding='utf-8',
-                                          errors='replace', timeout=self.args.timeout)
-                    log.write(proc.stdout)
-                    if proc.returncode != 0:
-                        why = 'simulator exit %d' % proc.returncode
-                    elif 'TEST FAILED' in proc.stdout:
-                        why = 'fail line'
-                    elif re.search(r'^%Error', proc.stdout, re.MULTILINE):
-                        why = 'error line'
-                    elif 'TEST PASSED' not in proc.stdout:
-                        why = 'no pass line'
-                    elif not os.path.exists(raw):
-                        why = 'no coverage file'
-            except subprocess.TimeoutExpired:
-                why = 'wall-clock time-out'
-            except OSError as error:
-                why = str(error)
+        try:
+            ok, why, log_path = run_one(test, template, run_root, self.args.timeout)
+        except OSError as error:
+            ok, why, log_path = False, str(error), None
+        if ok:
+            with open(log_path, errors='replace') as log:
+                if re.search(r'^%Error', log.read(), re.MULTILINE):
+                    ok, why = False, 'error line'
+        if ok and not os.path.exists(raw):
+            ok, why = False, 'no coverage file'
+        if ok:
+            why = ''
         took = time.time() - start
         normal = None
         if not why:

@@ -27,17 +27,6 @@ def read_rows():
     return rows
 
 
-def read_listed(path):
-    waived = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith('#'):
-                    location, _, reason = line.strip().partition(' ')
-                    waived[location] = reason
-    return waived
-
-
 def apply(dest, row):
     for name in ('rtl', 'dv'):
         shutil.copytree(os.path.join(ROOT, name), os.path.join(dest, name),
@@ -95,8 +84,8 @@ def main():
         print('mutation table missing')
         return 1
     rows = read_rows()
-    waived = read_listed(WAIVED)
-    listed = read_listed(SURVIVORS)
+    waived = run_tests.read_known(WAIVED)
+    listed = run_tests.read_known(SURVIVORS)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_row, number, row, sim, args.build, args.timeout)
                    for number, row in enumerate(rows)]
