@@ -279,7 +279,10 @@ class Runner:
         template = shlex.quote(binary) + ' +verilator+coverage+file+{work}/coverage.dat'
         start = time.time()
         try:
-            ok, why, log_path = run_one(test, template, run_root, self.args.timeout)
+            # The coverage binary has no random register start, so a test
+            # asking for one runs from the binary's own start state.
+            ok, why, log_path = run_one(dict(test, init=None), template, run_root,
+                                        self.args.timeout)
         except OSError as error:
             ok, why, log_path = False, str(error), None
         if ok:
