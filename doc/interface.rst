@@ -100,7 +100,7 @@ Ports
    * - ``res_error_o``
      - out
      - 1
-     - the committing record is a late or overrun record
+     - the committing record is a late, overrun or profile record
 
 The master uses no ID signals. All writes carry ID 0, so responses return in
 issue order. The master has no read channels.
@@ -166,7 +166,7 @@ only the changed fields and a push.
      - array radius in wavelengths
    * - profile
      - 0 to 3
-     - grid profile; it must be defined (``AZ_COUNT >= 1``, ``1 <= EL_COUNT <= 64``, ``FINE_SIZE`` odd from 3 to 63, ``MID_SIZE`` 0 or odd from 3 to 63)
+     - grid profile; it must be valid (see "Valid profiles")
    * - sources
      - 0 to ``M_MAX``
      - 0 is automatic, otherwise the fixed source count
@@ -179,6 +179,12 @@ only the changed fields and a push.
    * - dwell ID
      - 16 bits
      - software's tag, returned on ``res_dwell_id_o`` and in the record
+
+A profile is valid when ``AZ_COUNT >= 1``, ``1 <= EL_COUNT <= 64``,
+``FINE_SIZE`` is odd from 3 to 63, ``MID_SIZE`` is 0 or odd from 3 to 63, and
+each window pass fits the elevation range:
+``(FINE_SIZE - 1) FINE_STEP <= (EL_COUNT - 1) EL_STEP``, and the same for
+``MID_SIZE`` and ``MID_STEP`` when ``MID_SIZE > 0``. The products are exact.
 
 A push is refused, and enters nothing, when the queue already holds 16
 descriptors (response full), when all 32 record slots are reserved (no slot), or
@@ -213,6 +219,16 @@ and a push that finds 16 entries in use is refused as full.
 At its start a dwell captures its descriptor, its grid profile, the pointing
 angles, the thresholds and the floors, and the calibration. Register writes
 never affect a dwell that has started.
+
+The push checks the profile against the configuration set that a dwell
+starting then would use. A ``CFG_COMMIT`` between the push and the start can
+change that set, so the profile is checked again on the beat on which the dwell
+would start, against the set that the dwell would use (the pending set if one
+is armed, otherwise the active set). A dwell whose profile is not valid there
+does not start. It completes as a profile record (flag 11), in the same clock
+in which a valid dwell would have started, applies no pending set and switches
+no calibration. It increments ``CNT_PROFILE`` and sets ``ERROR.PROFILE`` and
+``IRQ_STATUS.PROFILE``. The beat is not taken by any dwell.
 
 Configuration sets
 ~~~~~~~~~~~~~~~~~~
@@ -282,6 +298,11 @@ before it are still written, so the slot holds the first whole beats of the
 grid and keeps its old contents beyond them, and the record gets the dump-cut
 flag. With one code per clock the FIFO covers a bus stall of about 256 clocks.
 
+The record's dump-beats field holds the number of dump beats that were written
+to the slot, whole beats from the start of the grid. It is 0 when no dump was
+requested or the dump was not written, and the full count
+``ceil(AZ_COUNT EL_COUNT / 4)`` when the dump was not cut.
+
 Dump bursts share the write channels with records under the same rules:
 write data in address order and never before its address, at most four
 bursts outstanding, and responses in order. A dump burst has ``awlen`` 0 to 15
@@ -328,12 +349,12 @@ register is ignored with OKAY. Fields not listed read as zero.
      - ``ERROR``
      - W1C
      - 0
-     - ``[0]`` PUSH_FULL, ``[1]`` PUSH_NO_SLOT, ``[2]`` PUSH_RANGE, ``[3]`` LATE, ``[4]`` OVERRUN, ``[5]`` BUS, ``[6]`` RATE
+     - ``[0]`` PUSH_FULL, ``[1]`` PUSH_NO_SLOT, ``[2]`` PUSH_RANGE, ``[3]`` LATE, ``[4]`` OVERRUN, ``[5]`` BUS, ``[6]`` RATE, ``[7]`` PROFILE
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - ``[0]`` RECORD (a record retired), ``[1]`` LATE, ``[2]`` OVERRUN, ``[3]`` BUS, ``[4]`` PUSH (a push was refused), ``[5]`` RATE
+     - ``[0]`` RECORD (a record retired), ``[1]`` LATE, ``[2]`` OVERRUN, ``[3]`` BUS, ``[4]`` PUSH (a push was refused), ``[5]`` RATE, ``[6]`` PROFILE (a dwell was refused at start)
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -427,7 +448,7 @@ register is ignored with OKAY. Fields not listed read as zero.
    * - 0x074
      - ``NOISE_FLOOR``
      - RW, set
-     - 1
+     - 0x10000
      - floor of the noise mean, in eigenvalue field units
    * - 0x078
      - ``SIGNAL_FLOOR``
@@ -442,13 +463,18 @@ register is ignored with OKAY. Fields not listed read as zero.
    * - 0x080
      - ``DEPTH_THRESH``
      - RW, set
-     - 0x01000000
-     - spectrum code below which a valley counts as a source in automatic mode
+     - 0x98000000
+     - spectrum code below which a valley counts as a source in automatic mode (reset: P = 2^-8)
    * - 0x084
      - ``COUNT_RULE``
      - RW, set
      - 0
      - ``[0]`` 1 limits the source count against the mean of the ``N - M_MAX`` smallest eigenvalues
+   * - 0x08C
+     - ``MERGE_SEP``
+     - RW, set
+     - 4
+     - ``[5:0]`` merge separation in fine steps (see "Search")
    * - 0x088
      - ``CFG_COMMIT``
      - RW
@@ -544,6 +570,11 @@ register is ignored with OKAY. Fields not listed read as zero.
      - RC
      - 0
      - error responses
+   * - 0x0E8
+     - ``CNT_PROFILE``
+     - RC
+     - 0
+     - profile records
    * - 0x100 + 0x20p
      - ``AZ_START[p]``
      - RW, set
@@ -636,6 +667,9 @@ A record is ``B`` beats of 128 bits, little-endian, with unused bits zero.
    * - 0
      - ``[96:80]``
      - snapshots ``L``
+   * - 0
+     - ``[127:112]``
+     - dump beats written (see "Spectrum dump")
    * - 1
      - ``[63:0]``
      - start time, the stamp of the first snapshot
@@ -692,10 +726,13 @@ dwell.
    * - 10
      - noise form
      - the spectrum used the noise subspace (``r > K``)
+   * - 11
+     - profile
+     - the dwell's profile was not valid in its configuration set at its start
 
-Late and overrun records carry the sequence number, dwell ID, flags, ``L`` and
-the start time. An overrun record also carries the end time. Their other
-fields are zero. ``res_error_o`` is set for both.
+Late, overrun and profile records carry the sequence number, dwell ID, flags,
+``L`` and the start time. An overrun record also carries the end time. Their
+other fields are zero. ``res_error_o`` is set for all three.
 
 Arithmetic
 ----------
@@ -833,10 +870,22 @@ the folded columns:
 * ``num = det(G - H)`` in the signal form or ``det(H)`` in the noise form,
   clamped at 0;
 * ``P = num / det G0``, where ``G0 = sum_n b_n b_n^T`` is computed once per dwell;
-* spectrum code ``min(floor(P * 2^32), 2^32 - 1)``.
+* the spectrum code of ``P`` (below).
 
-The code is held to within ``2^-20 + 2^-10 P`` (as a fraction of 2^32) of a
-float64 evaluation with the same folded columns and exact ``c_n`` and ``s_n``.
+The spectrum code is a 32-bit floating-point value that orders as an unsigned
+integer. Bits ``[31:24]`` hold the exponent ``E`` and bits ``[23:0]`` the
+fraction ``F``. Code 0 means ``P = 0`` exactly. Any other code has ``E >= 1``
+and stands for ``P = 2^(E - 160) (1 + F 2^-24)``. The fraction is truncated
+toward zero from the value that the pipeline computes. The exponent spans
+``2^-159`` to ``2^96``, which covers every nonzero ``P`` that the datapath can
+form in either form (the unit note of the spectrum gives the derivation), so
+the code never underflows to zero and never saturates. Comparisons of codes
+(the valley test, the lists, ``DEPTH_THRESH``) are unsigned integer
+comparisons.
+
+The code is held to a relative error of ``2^-12`` of a float64 evaluation with
+the same folded columns and exact ``c_n`` and ``s_n``, plus the effect of
+rounding ``c_n`` and ``s_n`` to 17 fraction bits.
 
 Search
 ~~~~~~
@@ -865,9 +914,20 @@ so the duration never depends on the data. A window is shifted to stay inside
 the elevation range, and wraps in azimuth modulo 36000. Within a window the
 valley rule applies, and a point on a window edge is never a valley unless that
 edge is the elevation range's own edge. The fine valleys of the windows of real
-entries are merged into one list of the lowest ``M_MAX`` by (code, az, el),
-with duplicate coordinates removed, so two emitters inside one coarse cell can
-both be reported.
+entries are merged in two steps, so two emitters inside one coarse cell can
+both be reported and one emitter is reported once:
+
+* A candidate pool keeps the lowest ``4 M_MAX`` fine valleys of all windows by
+  (code, az, el), with duplicate coordinates removed.
+* The pool is read in that order. A candidate is accepted unless an accepted
+  valley lies within the separation, and at most ``M_MAX`` are accepted. With
+  ``sep = MERGE_SEP * FINE_STEP``, two valleys are within the separation when
+  ``d_az < sep`` and ``|el_1 - el_2| < sep``, where
+  ``d_az = min(|az_1 - az_2|, 36000 - |az_1 - az_2|)``.
+
+``MERGE_SEP = 0`` accepts every distinct pool entry up to ``M_MAX``. The merge
+takes the same number of clocks whatever the data. The accepted valleys, in
+ascending (code, az, el), are the merged list below.
 
 Every azimuth at elevation 9000 (zenith) is the same direction, so the zenith
 row of a grid is a plateau. The coarse rule leaves one valley on it, the point

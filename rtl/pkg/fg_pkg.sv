@@ -28,7 +28,10 @@ package fg_pkg;
   localparam int unsigned VEC_FRAC = 17;
   localparam int unsigned RECIP_W = 32;  // reciprocal of det G, mantissa
   localparam int unsigned RECIP_SHIFT_W = 6;
-  localparam int unsigned PCODE_W = 32;  // spectrum code
+  localparam int unsigned PCODE_W = 32;  // spectrum code, exponent over fraction
+  localparam int unsigned PCODE_EXP_W = 8;
+  localparam int unsigned PCODE_FRAC_W = PCODE_W - PCODE_EXP_W;
+  localparam int unsigned PCODE_BIAS = 160;  // P = 2^(E - 160) (1 + F 2^-24)
   localparam int unsigned ANGLE_W = 16;  // 0.01 degree
   localparam int unsigned TIME_W = 64;  // snapshots
   localparam int unsigned LEN_W = 17;  // 64 to 65,536 snapshots
@@ -44,6 +47,8 @@ package fg_pkg;
   localparam int unsigned FLOOR_W = 32;
   localparam int unsigned DEAD_W = 16;
   localparam int unsigned META_W = 16;  // search point tag, opaque to steer and spec
+  localparam int unsigned SEP_W = 6;  // merge separation, fine steps
+  localparam int unsigned DUMP_BEATS_W = 16;  // dump beats written, in the record
 
   // PIPELINE
   localparam int unsigned INGEST_LATENCY = 4;  // beat on s_axis to snap.valid
@@ -77,6 +82,7 @@ package fg_pkg;
   localparam int unsigned FLAG_DUMP_CUT = 8;
   localparam int unsigned FLAG_DETG_LOW = 9;
   localparam int unsigned FLAG_NOISE_FORM = 10;
+  localparam int unsigned FLAG_PROFILE = 11;
 
   // DESCRIPTOR
   typedef struct packed {
@@ -108,6 +114,7 @@ package fg_pkg;
 
   // THRESHOLDS AND FLOORS
   typedef struct packed {
+    logic [SEP_W-1:0]     merge_sep;  // fine steps, 0 merges only equal coordinates
     logic                 count_rule;  // 1 counts sources against the N-Mmax noise mean
     logic [FLOOR_W-1:0]   depth_thresh;  // spectrum code below which a valley is a source
     logic [DEAD_W-1:0]    dead_floor;
@@ -131,6 +138,7 @@ package fg_pkg;
   // RECORD CONTENT
   typedef struct packed {
     logic [31:0]                     end_cycle;  // not written out, feeds the latency register
+    logic [DUMP_BEATS_W-1:0]         dump_beats;
     logic [N_MAX-1:0][EIG_W-1:0]     eig;  // descending
     logic [M_LIMIT-1:0][PCODE_W-1:0] depth;
     logic [M_LIMIT-1:0][ANGLE_W-1:0] el;
@@ -158,7 +166,8 @@ package fg_pkg;
   typedef enum logic [1:0] {
     CMPL_RESULT  = 2'd0,
     CMPL_LATE    = 2'd1,
-    CMPL_OVERRUN = 2'd2
+    CMPL_OVERRUN = 2'd2,
+    CMPL_PROFILE = 2'd3
   } cmpl_kind_e;
 
   // PUSH RESPONSE
