@@ -20,6 +20,10 @@ if/fg_stat_if.sv
 if/fg_axil_if.sv
 if/fg_axi_wr_if.sv
 if/fg_dump_if.sv
+common/fakeregfile_32x46.sv
+common/fakeregfile_64x64.sv
+common/fakeregfile_128x64.sv
+common/fg_ram_1r1w_tile.sv
 common/fg_ram_1r1w.sv
 ingest/fg_ingest.sv
 dwell/fg_dwell_cal_lane.sv

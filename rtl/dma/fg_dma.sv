@@ -25,6 +25,7 @@ module fg_dma
   localparam int unsigned DUMP_FIFO_DEPTH = 64;  // beats, behind the RAM wrapper
   localparam int unsigned DUMP_BURST = 16;  // beats
   localparam int unsigned BEAT_W = $clog2(DUMP_BURST);  // beat within any burst
+  localparam int unsigned BEAT_ADDR_W = $clog2(BEATS);  // beat within a record
   localparam int unsigned SOURCE_BEAT = 2;
   localparam int unsigned EIG_BEAT = SOURCE_BEAT + (M_MAX + 1) / 2;
   localparam int unsigned SOURCE_BITS = 64;
@@ -49,9 +50,11 @@ module fg_dma
   typedef logic [SLOT_W-1:0] slot_t;
 
   // Record layout in ring beats, little-endian, unused bits zero. The end
-  // cycle only feeds the latency register and is not written out.
+  // cycle only feeds the latency register and is not written out, and the
+  // dump beats come from the dump writer.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic beats_t format_record(input record_t record);
+  function automatic beats_t format_record(input record_t record,
+                                          input logic [DUMP_BEATS_W-1:0] dump_beats);
     beats_t beats;
     beats = '0;
     beats[0][31:0] = record.seq;
@@ -61,6 +64,7 @@ module fg_dma
     beats[0][71:68] = record.dim;
     beats[0][77:72] = record.exponent;
     beats[0][96:80] = record.snapshots;
+    beats[0][127:112] = dump_beats;
     beats[1][63:0] = record.start_time;
     beats[1][127:64] = record.end_time;
     for (int j = 0; j < M_MAX; j++) begin
@@ -113,10 +117,31 @@ module fg_dma
   assign slot.free = (free_count_q != '0);
   assign slot.free_count = free_count_q;
 
-  // COMPLETION ARBITER
+  // COMPLETION INTAKE
+  // A result is always taken. It is formatted into a staging register and
+  // written one beat a clock over the next BEATS clocks. A held port is
+  // written one beat a clock straight from its own record, which its source
+  // holds until ready, and is taken in the clock of its last beat. The staged
+  // result owns the memory port, so a held port waits while a result arrives
+  // or is being written.
   logic [WAIT_PORTS-1:0] wait_valid;
-  logic [WAIT_PORTS-1:0] wait_grant;
+  logic [WAIT_PORTS-1:0] wait_grant;  // port chosen when none is locked
   logic [PORT_W-1:0] rr_next_q;
+  logic held_lock_q;  // a held record is partly written
+  logic [WAIT_PORTS-1:0] held_port_q;  // one-hot, the locked port
+  logic [WAIT_PORTS-1:0] held_select;
+  logic [BEAT_ADDR_W-1:0] held_beat_q;
+  logic held_write;
+  logic held_last;
+  logic held_take;
+  record_t held_record;
+  slot_t held_slot;
+  beats_t held_beats;
+
+  logic stage_busy_q;
+  logic [BEAT_ADDR_W-1:0] stage_beat_q;
+  slot_t stage_slot_q;
+  beats_t stage_q;
 
   assign wait_valid = {overrun_b.valid, overrun_a.valid, late.valid};
 
@@ -133,90 +158,141 @@ module fg_dma
         end
       end
     end
-    if (result.valid) begin
-      wait_grant = '0;
+  end
+
+  assign held_select = held_lock_q ? (held_port_q & wait_valid) : wait_grant;
+  assign held_write  = |held_select && !result.valid && !stage_busy_q;
+  assign held_last   = (held_beat_q == BEAT_ADDR_W'(BEATS - 1));
+  assign held_take   = held_write && held_last;
+
+  always_comb begin
+    held_record = late.record;
+    if (held_select[1]) begin
+      held_record = overrun_a.record;
+    end
+    if (held_select[2]) begin
+      held_record = overrun_b.record;
     end
   end
 
+  // Late, overrun and profile records never carry dump beats.
+  assign held_slot  = held_record.seq[SLOT_W-1:0];
+  assign held_beats = format_record(held_record, '0);
+
   assign result.ready = 1'b1;
-  assign late.ready = wait_grant[0];
-  assign overrun_a.ready = wait_grant[1];
-  assign overrun_b.ready = wait_grant[2];
+  assign late.ready = held_take && held_select[0];
+  assign overrun_a.ready = held_take && held_select[1];
+  assign overrun_b.ready = held_take && held_select[2];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      rr_next_q <= '0;
-    end else begin
-      for (int port = 0; port < WAIT_PORTS; port++) begin
-        if (wait_grant[port]) begin
-          rr_next_q <= (port == WAIT_PORTS - 1) ? '0 : PORT_W'(port + 1);
+      rr_next_q   <= '0;
+      held_lock_q <= 1'b0;
+      held_port_q <= '0;
+      held_beat_q <= '0;
+    end else if (held_write) begin
+      held_lock_q <= !held_last;
+      held_port_q <= held_select;
+      held_beat_q <= held_last ? '0 : held_beat_q + 1'b1;
+      if (held_last) begin
+        for (int port = 0; port < WAIT_PORTS; port++) begin
+          if (held_select[port]) begin
+            rr_next_q <= (port == WAIT_PORTS - 1) ? '0 : PORT_W'(port + 1);
+          end
         end
       end
     end
   end
 
-  // Accepted completion
-  logic cmpl_take;
-  record_t cmpl_record;
-  logic cmpl_error;
-  logic cmpl_overrun;
-  slot_t cmpl_slot;
-
+  // Result staging
   logic dump_cut;
   logic [SEQ_W-1:0] dump_cut_seq;
+  logic [DUMP_BEATS_W-1:0] dump_written;
+  record_t result_record;
+  logic [DUMP_BEATS_W-1:0] result_dump_beats;
 
   always_comb begin
-    cmpl_take = 1'b1;
-    cmpl_record = result.record;
-    cmpl_error = 1'b0;
-    cmpl_overrun = 1'b0;
-    if (result.valid) begin
-      cmpl_record = result.record;
-      if (dump_cut && result.record.seq == dump_cut_seq) begin
-        cmpl_record.flags[FLAG_DUMP_CUT] = 1'b1;
-      end
-    end else if (wait_grant[0]) begin
-      cmpl_record = late.record;
-      cmpl_error  = 1'b1;
-    end else if (wait_grant[1]) begin
-      cmpl_record  = overrun_a.record;
-      cmpl_error   = 1'b1;
-      cmpl_overrun = 1'b1;
-    end else if (wait_grant[2]) begin
-      cmpl_record  = overrun_b.record;
-      cmpl_error   = 1'b1;
-      cmpl_overrun = 1'b1;
-    end else begin
-      cmpl_take = 1'b0;
+    result_record = result.record;
+    result_dump_beats = '0;
+    if (result.record.seq == dump_cut_seq) begin
+      result_record.flags[FLAG_DUMP_CUT] = result.record.flags[FLAG_DUMP_CUT] || dump_cut;
+      result_dump_beats = dump_written;
     end
   end
 
-  assign cmpl_slot = cmpl_record.seq[SLOT_W-1:0];
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stage_busy_q <= 1'b0;
+      stage_beat_q <= '0;
+    end else if (result.valid) begin
+      stage_busy_q <= 1'b1;
+      stage_beat_q <= '0;
+    end else if (stage_busy_q) begin
+      stage_busy_q <= (stage_beat_q != BEAT_ADDR_W'(BEATS - 1));
+      stage_beat_q <= stage_beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result.valid) begin
+      stage_q      <= format_record(result_record, result_dump_beats);
+      stage_slot_q <= result.record.seq[SLOT_W-1:0];
+    end else if (stage_busy_q) begin
+      stage_q <= beats_t'(stage_q >> AXI_DATA_W);
+    end
+  end
+
+  // Accepted completion, at most one a clock
+  logic cmpl_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SEQ_W-1:0] cmpl_seq;  // upper bits are a checker tap
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_t cmpl_slot;
+  logic cmpl_error;
+  logic cmpl_overrun;
+  logic [ID_W-1:0] cmpl_id;
+
+  assign cmpl_take    = result.valid || held_take;
+  assign cmpl_seq     = result.valid ? result.record.seq : held_record.seq;
+  assign cmpl_slot    = cmpl_seq[SLOT_W-1:0];
+  assign cmpl_error   = !result.valid;
+  assign cmpl_overrun = held_take && !held_select[0];
+  assign cmpl_id      = result.valid ? result.record.dwell_id : held_record.dwell_id;
 
   // RECORD BUFFER
-  // One RAM per beat, so that a whole record is written in the clock of its
-  // completion and the write master reads one beat per clock.
-  beats_t ram_wr_data;
-  logic [BEATS-1:0] ram_rd_en;
-  slot_t ram_rd_slot;
-  beats_t ram_rd_data;
+  // One memory of BEATS x SLOTS words, the beat number above the slot.
+  localparam int unsigned BUFFER_DEPTH = BEATS * SLOTS;
+  localparam int unsigned BUFFER_ADDR_W = $clog2(BUFFER_DEPTH);
 
-  assign ram_wr_data = format_record(cmpl_record);
+  logic ram_wr_en;
+  logic [BUFFER_ADDR_W-1:0] ram_wr_addr;
+  logic [AXI_DATA_W-1:0] ram_wr_data;
+  logic ram_rd_en;
+  logic [BUFFER_ADDR_W-1:0] ram_rd_addr;
+  logic [AXI_DATA_W-1:0] ram_rd_data;
 
-  for (genvar beat = 0; beat < BEATS; beat++) begin : g_beat_ram
-    fg_ram_1r1w #(
-      .DEPTH(SLOTS),
-      .WIDTH(AXI_DATA_W)
-    ) u_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (cmpl_take),
-      .wr_addr_i(cmpl_slot),
-      .wr_data_i(ram_wr_data[beat]),
-      .rd_en_i  (ram_rd_en[beat]),
-      .rd_addr_i(ram_rd_slot),
-      .rd_data_o(ram_rd_data[beat])
-    );
+  always_comb begin
+    ram_wr_en   = stage_busy_q || held_write;
+    ram_wr_addr = BUFFER_ADDR_W'({held_beat_q, held_slot});
+    ram_wr_data = held_beats[held_beat_q];
+    if (stage_busy_q) begin
+      ram_wr_addr = BUFFER_ADDR_W'({stage_beat_q, stage_slot_q});
+      ram_wr_data = stage_q[0];
+    end
   end
+
+  fg_ram_1r1w #(
+    .DEPTH(BUFFER_DEPTH),
+    .WIDTH(AXI_DATA_W)
+  ) u_ram (
+    .clk_i    (clk_i),
+    .wr_en_i  (ram_wr_en),
+    .wr_addr_i(ram_wr_addr),
+    .wr_data_i(ram_wr_data),
+    .rd_en_i  (ram_rd_en),
+    .rd_addr_i(ram_rd_addr),
+    .rd_data_o(ram_rd_data)
+  );
 
   // Per-slot state kept in registers
   logic [SLOTS-1:0] complete_q;
@@ -225,14 +301,15 @@ module fg_dma
 
   always_ff @(posedge clk_i) begin
     if (cmpl_take) begin
-      dwell_id_q[cmpl_slot] <= cmpl_record.dwell_id;
+      dwell_id_q[cmpl_slot] <= cmpl_id;
       error_q[cmpl_slot] <= cmpl_error;
     end
   end
 
   // IN-ORDER COMMIT
-  // A completion of the slot at the commit pointer commits in its own clock
-  // without passing through the complete bits.
+  // The slot at the commit pointer commits when it completes in this clock
+  // or has its complete bit. Completions may come in any order, so several
+  // slots can wait with their bits set and then commit one a clock.
   slot_t commit_slot;
   logic commit_bypass;
   logic commit_error;
@@ -242,7 +319,6 @@ module fg_dma
   // record select stays off the commit path.
   logic result_match;
   logic [WAIT_PORTS-1:0] wait_match;
-  logic [ID_W-1:0] bypass_id;
 
   assign commit_slot = commit_ptr_q[SLOT_W-1:0];
   assign result_match = (result.record.seq[SLOT_W-1:0] == commit_slot);
@@ -251,24 +327,11 @@ module fg_dma
     overrun_a.record.seq[SLOT_W-1:0] == commit_slot,
     late.record.seq[SLOT_W-1:0] == commit_slot
   };
-  assign commit_bypass = (result.valid && result_match) || |(wait_grant & wait_match);
-
-  always_comb begin
-    bypass_id = result.record.dwell_id;
-    if (wait_grant[0]) begin
-      bypass_id = late.record.dwell_id;
-    end
-    if (wait_grant[1]) begin
-      bypass_id = overrun_a.record.dwell_id;
-    end
-    if (wait_grant[2]) begin
-      bypass_id = overrun_b.record.dwell_id;
-    end
-  end
+  assign commit_bypass = (result.valid && result_match) || (held_take && |(held_select & wait_match));
 
   assign commit_now = (commit_ptr_q != alloc_ptr_q) && (commit_bypass || complete_q[commit_slot]);
   assign commit_error = commit_bypass ? cmpl_error : error_q[commit_slot];
-  assign commit_id = commit_bypass ? bypass_id : dwell_id_q[commit_slot];
+  assign commit_id = commit_bypass ? cmpl_id : dwell_id_q[commit_slot];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -313,24 +376,37 @@ module fg_dma
   assign stat.commit_id = commit_id_q;
   assign stat.commit_error = commit_error_q;
 
-  // Latency of a result, measured in the clock of its strobe
+  // Latency of a result, measured in the clock of its strobe. The end cycle
+  // of the latest result waits here for its commit.
+  logic latency_wait_q;
+  slot_t latency_slot_q;
+  logic latency_commit;
   logic latency_arm_q;
   logic [31:0] end_cycle_q;
   logic latency_valid_q;
   logic [31:0] latency_q;
 
+  assign latency_commit = commit_now && (result.valid ? result_match
+                                         : (latency_wait_q && latency_slot_q == commit_slot));
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      latency_wait_q  <= 1'b0;
+      latency_slot_q  <= '0;
       latency_arm_q   <= 1'b0;
       end_cycle_q     <= '0;
       latency_valid_q <= 1'b0;
       latency_q       <= '0;
     end else begin
-      latency_arm_q   <= commit_now && commit_bypass && result.valid;
-      latency_valid_q <= latency_arm_q;
-      if (commit_now && commit_bypass && result.valid) begin
-        end_cycle_q <= result.record.end_cycle;
+      if (result.valid) begin
+        end_cycle_q    <= result.record.end_cycle;
+        latency_slot_q <= result.record.seq[SLOT_W-1:0];
+        latency_wait_q <= !latency_commit;
+      end else if (latency_commit) begin
+        latency_wait_q <= 1'b0;
       end
+      latency_arm_q   <= latency_commit;
+      latency_valid_q <= latency_arm_q;
       if (latency_arm_q) begin
         latency_q <= cfg.cycle - end_cycle_q;
       end
@@ -347,7 +423,7 @@ module fg_dma
     if (!rst_ni) begin
       overrun_event_q <= 1'b0;
     end else begin
-      overrun_event_q <= cmpl_take && cmpl_overrun;
+      overrun_event_q <= cmpl_overrun;
     end
   end
 
@@ -408,13 +484,15 @@ module fg_dma
     .hold_seq_o   (dump_hold_seq),
     .cut_o        (dump_cut),
     .cut_seq_o    (dump_cut_seq),
+    .written_o    (dump_written),
     .streaming_o  (dump_streaming),
     .overflow_o   (dump_overflow)
   );
 
   // ADDRESS ISSUE
   // Dump bursts go first, because their FIFO can overflow and a held record
-  // cannot. A record waits while its own dump is being written.
+  // cannot. A record waits while its own dump is being written, and a result
+  // while its staged beats are being written.
   logic [SEQ_W-1:0] tail_distance;
   logic ring_room;
   logic [OUTSTANDING_W-1:0] outstanding_q;
@@ -435,6 +513,7 @@ module fg_dma
 
   assign record_ready = cfg.ring_enable && ring_room
                      && (issue_ptr_q != commit_ptr_q)
+                     && !(stage_busy_q && stage_slot_q == issue_ptr_q[SLOT_W-1:0])
                      && !(dump_hold && dump_hold_seq == issue_ptr_q);
   assign aw_start = !awvalid_q && (record_ready || dump_burst_valid)
                  && (outstanding_q < OUTSTANDING_W'(OUTSTANDING_MAX));
@@ -547,7 +626,6 @@ module fg_dma
   // backpressure, and a read is started only when the FIFO has room for it.
   logic [BEAT_W-1:0] read_beat_q;
   logic read_busy_q;  // a RAM read returns this clock
-  logic [BEAT_W-1:0] returned_beat_q;
   logic returned_dump_q;
   logic returned_last_q;
   logic read_start;
@@ -570,31 +648,20 @@ module fg_dma
   assign data_pop = read_start && read_last;
   assign dump_read = read_start && read_dump;
 
-  always_comb begin
-    ram_rd_en = '0;
-    returned_data = dump_data;
-    for (int beat = 0; beat < BEATS; beat++) begin
-      ram_rd_en[beat] = read_start && !read_dump && (read_beat_q == BEAT_W'(beat));
-      if (!returned_dump_q && returned_beat_q == BEAT_W'(beat)) begin
-        returned_data = ram_rd_data[beat];
-      end
-    end
-  end
-
-  assign ram_rd_slot = wdata_ptr_q[SLOT_W-1:0];
+  assign ram_rd_en = read_start && !read_dump;
+  assign ram_rd_addr = BUFFER_ADDR_W'({read_beat_q[BEAT_ADDR_W-1:0], wdata_ptr_q[SLOT_W-1:0]});
+  assign returned_data = returned_dump_q ? dump_data : ram_rd_data;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       read_beat_q     <= '0;
       read_busy_q     <= 1'b0;
-      returned_beat_q <= '0;
       returned_dump_q <= 1'b0;
       returned_last_q <= 1'b0;
       wdata_ptr_q     <= '0;
     end else begin
       read_busy_q <= read_start;
       if (read_start) begin
-        returned_beat_q <= read_beat_q;
         returned_dump_q <= read_dump;
         returned_last_q <= read_last;
         if (read_last) begin

@@ -220,7 +220,7 @@ bind fg_dma fg_dma_chk #(
   .free_count      (free_count_q),
   .result_valid    (result.valid),
   .cmpl_take       (cmpl_take),
-  .cmpl_seq        (cmpl_record.seq),
+  .cmpl_seq        (cmpl_seq),
   .complete        (complete_q),
   .commit_now      (commit_now),
   .commit_bypass   (commit_bypass),

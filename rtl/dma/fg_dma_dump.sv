@@ -31,6 +31,7 @@ module fg_dma_dump
   // flag of the dwell whose dump started last
   output logic                           cut_o,
   output logic          [     SEQ_W-1:0] cut_seq_o,
+  output logic          [DUMP_BEATS_W-1:0] written_o,  // beats queued for that dwell
   // state for the checker
   output logic                           streaming_o,
   output logic                           overflow_o
@@ -219,6 +220,18 @@ module fg_dma_dump
     end
   end
 
+  // Every queued beat is written, so the count of the dwell whose dump
+  // started last is final once its stream has ended.
+  logic [DUMP_BEATS_W-1:0] written_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || dump.start) begin
+      written_q <= '0;
+    end else if (push) begin
+      written_q <= written_q + 1'b1;
+    end
+  end
+
   // BURSTS
   // Queued beats not yet claimed by a burst. A full burst goes out as soon as
   // its beats are queued, and the rest once the stream has ended, so every
@@ -276,6 +289,7 @@ module fg_dma_dump
   assign hold_seq_o  = seq_q;
   assign cut_o       = cut_q;
   assign cut_seq_o   = cut_seq_q;
+  assign written_o   = written_q;
   assign streaming_o = streaming_q;
   assign overflow_o  = overflow;
 

@@ -5,6 +5,10 @@
 ../../../rtl/if/fg_stat_if.sv
 ../../../rtl/if/fg_axi_wr_if.sv
 ../../../rtl/if/fg_dump_if.sv
+../../../rtl/common/fakeregfile_32x46.sv
+../../../rtl/common/fakeregfile_64x64.sv
+../../../rtl/common/fakeregfile_128x64.sv
+../../../rtl/common/fg_ram_1r1w_tile.sv
 ../../../rtl/common/fg_ram_1r1w.sv
 ../../../rtl/dma/fg_dma_dump.sv
 ../../../rtl/dma/fg_dma.sv

@@ -226,6 +226,7 @@ module tb_fg_dma
     place(image, 0, 68, 4, 64'(record.dim));
     place(image, 0, 72, 6, 64'(record.exponent));
     place(image, 0, 80, 17, 64'(record.snapshots));
+    place(image, 0, 112, 16, 64'(record.dump_beats));
     place(image, 1, 0, 64, record.start_time);
     place(image, 1, 64, 64, record.end_time);
     for (int j = 0; j < int'(M_MAX); j++) begin
@@ -403,8 +404,10 @@ module tb_fg_dma
   // The three held ports complete reserved slots in random order. A result
   // completes only when every older slot has committed, as in the pipeline,
   // where a result follows the last late or overrun completion by thousands
-  // of clocks.
+  // of clocks. Results are at least a record's beat count apart, far less
+  // than the shortest stage B.
   logic result_valid;
+  logic [31:0] last_result_cycle;
   record_t result_record;
   logic [2:0] port_valid;
   record_t port_record[3];
@@ -444,6 +447,7 @@ module tb_fg_dma
     if (!rst_n) begin
       result_valid <= 1'b0;
       port_valid   <= '0;
+      last_result_cycle = '0;
       oldest_open = 0;
       overrun_accepted = 0;
       for (int port = 0; port < 3; port++) begin
@@ -476,6 +480,7 @@ module tb_fg_dma
       if (oldest_open < alloc_count && kinds_q[oldest_open] == KIND_RESULT
           && (dump_pct == 0 || dump_streamed_q[oldest_open])
           && commit_count == oldest_open && !result_valid
+          && cycle - last_result_cycle >= BEATS
           && ($urandom_range(
               0, 99
           ) < present_pct)) begin
@@ -485,6 +490,7 @@ module tb_fg_dma
         records_q[oldest_open] = record;
         result_valid  <= 1'b1;
         result_record <= record;
+        last_result_cycle = cycle + 1;
       end
       for (int port = 0; port < 3; port++) begin
         if (port_valid[port] && port_ready(port)) begin
@@ -946,6 +952,10 @@ module tb_fg_dma
         record = records_q[checked_count];
         if (dump_cut(checked_count)) begin
           record.flags[FLAG_DUMP_CUT] = 1'b1;
+        end
+        record.dump_beats = '0;
+        if (dump_started_q[checked_count] && dump_request_q[checked_count]) begin
+          record.dump_beats = DUMP_BEATS_W'(dump_beats_q[checked_count]);
         end
         expected = expected_image(record);
         check_dump(checked_count);

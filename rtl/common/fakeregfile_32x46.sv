@@ -1,0 +1,30 @@
+// Simulation model of the platform's 32 x 46 register file macro.
+module fakeregfile_32x46 (
+  input  logic        rclk,
+  input  logic        wclk,
+  input  logic        ren_in,
+  input  logic  [4:0] raddr_in,
+  output logic [45:0] rdata_out,
+  input  logic        wen_in,
+  input  logic  [4:0] waddr_in,
+  input  logic [45:0] wdata_in,
+  input  logic [45:0] wmask_in
+);
+
+  logic [45:0] mem_q[32];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // The two ports have their own clocks, so a read of the word written at
+  // the same edge is undefined and returns X.
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= (wen_in && waddr_in == raddr_in) ? 'x : mem_q[raddr_in];
+    end
+  end
+
+endmodule
