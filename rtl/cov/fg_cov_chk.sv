@@ -20,7 +20,7 @@ module fg_cov_chk
   input record_t          overrun_record,
   input logic             decide,
   input logic             refuse,
-  input logic       [1:0] pending,
+  input logic       [5:0] queue_count,
   input logic             close_bank,
   input logic             stream
 );
@@ -93,11 +93,11 @@ module fg_cov_chk
   a_start_source :
   assert property (@(posedge clk_i) disable iff (off) mat_start |-> $past(decide && mat_ready, 3));
 
-  a_refuse_pending :
-  assert property (@(posedge clk_i) disable iff (off) refuse |-> !pending[close_bank]);
+  a_refuse_room :
+  assert property (@(posedge clk_i) disable iff (off) refuse |-> queue_count < 6'(SLOTS));
 
   a_refuse_visible :
-  assert property (@(posedge clk_i) disable iff (off) refuse |=> overrun_valid);
+  assert property (@(posedge clk_i) disable iff (off) refuse |-> ##2 overrun_valid);
 
   // STREAM
   a_stream_length :
@@ -128,7 +128,10 @@ module fg_cov_chk
 
   // COVER
   c_refuse_both :
-  cover property (@(posedge clk_i) disable iff (off) pending == 2'b11);
+  cover property (@(posedge clk_i) disable iff (off) queue_count == 6'd2);
+
+  c_refuse_again :
+  cover property (@(posedge clk_i) disable iff (off) refuse && queue_count >= 6'd2);
 
   c_start :
   cover property (@(posedge clk_i) disable iff (off) mat_start);
@@ -154,7 +157,7 @@ bind fg_cov fg_cov_chk #(
   .overrun_record(overrun.record),
   .decide        (decide),
   .refuse        (refuse),
-  .pending       (pending_q),
+  .queue_count   (queue_count_q),
   .close_bank    (close_bank_q),
   .stream        (stream_q)
 );

@@ -3,6 +3,11 @@
 ../../../rtl/if/fg_ctx_if.sv
 ../../../rtl/if/fg_mat_if.sv
 ../../../rtl/if/fg_cmpl_if.sv
+../../../rtl/common/fakeregfile_32x46.sv
+../../../rtl/common/fakeregfile_64x64.sv
+../../../rtl/common/fakeregfile_128x64.sv
+../../../rtl/common/fg_ram_1r1w_tile.sv
+../../../rtl/common/fg_ram_1r1w.sv
 ../../../rtl/cov/fg_cov.sv
 ../../../rtl/cov/fg_cov_chk.sv
 tb_fg_cov.sv

@@ -222,6 +222,19 @@ def case_overrun(n, rng):
     return case
 
 
+def case_overrun_queue(n, rng):
+    # The record buffer leaves overrun.ready low while every record slot
+    # fills with a refused dwell, so each bank is refused many times over.
+    case = Case(n)
+    case.dwell(random_beats(rng, n, 64, 3000.0, spacing=4))
+    case.hold(9000)
+    for _ in range(32):
+        case.dwell(random_beats(rng, n, 64, 3000.0, spacing=4), ready=0)
+    case.idle(400)
+    case.dwell(random_beats(rng, n, 64, 3000.0, spacing=4))
+    return case
+
+
 def case_reset(n, rng):
     case = Case(n)
     case.dwell(random_beats(rng, n, 64, 1000.0))
@@ -241,6 +254,7 @@ CASES = {
     'random': case_random,
     'extreme': case_extreme,
     'overrun': case_overrun,
+    'overrun_queue': case_overrun_queue,
     'reset': case_reset,
 }
 
