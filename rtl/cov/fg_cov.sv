@@ -445,8 +445,8 @@ module fg_cov
   // overflow however long overrun.ready stays low. The memory is read at
   // the head in every clock, and an entry can be read from the clock after
   // its write.
-  localparam int unsigned QUEUE_DEPTH = SLOTS;
-  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned OVERRUN_DEPTH = SLOTS;
+  localparam int unsigned OVERRUN_PTR_W = $clog2(OVERRUN_DEPTH);
 
   typedef struct packed {
     logic [31:0]       end_cycle;
@@ -460,18 +460,20 @@ module fg_cov
 
   logic                   accept;
   logic                   refuse;
-  record_t                refuse_record;
+  /* verilator lint_off UNUSEDSIGNAL */
+  record_t                refuse_record;  // result fields stay zero
+  /* verilator lint_on UNUSEDSIGNAL */
   overrun_t               queue_wr_data;
   overrun_t               queue_rd_data;
-  logic [QUEUE_PTR_W-1:0] queue_wr_ptr_q;
-  logic [QUEUE_PTR_W-1:0] queue_rd_ptr_q;
-  logic [QUEUE_PTR_W-1:0] queue_rd_addr;
-  logic [  QUEUE_PTR_W:0] queue_count_q;
+  logic [OVERRUN_PTR_W-1:0] queue_wr_ptr_q;
+  logic [OVERRUN_PTR_W-1:0] queue_rd_ptr_q;
+  logic [OVERRUN_PTR_W-1:0] queue_rd_addr;
+  logic [  OVERRUN_PTR_W:0] queue_count_q;
   logic                   queue_fresh_q;  // the head was written last clock
 
   assign accept        = overrun.valid & overrun.ready;
   assign refuse        = decide & ~mat.ready;
-  assign queue_rd_addr = queue_rd_ptr_q + QUEUE_PTR_W'(accept);
+  assign queue_rd_addr = queue_rd_ptr_q + OVERRUN_PTR_W'(accept);
 
   assign refuse_record            = error_record(ctx_q, FLAG_W'(1) << FLAG_OVERRUN);
   assign queue_wr_data.end_cycle  = refuse_record.end_cycle;
@@ -483,7 +485,7 @@ module fg_cov
   assign queue_wr_data.seq        = refuse_record.seq;
 
   fg_ram_1r1w #(
-    .DEPTH(QUEUE_DEPTH),
+    .DEPTH(OVERRUN_DEPTH),
     .WIDTH($bits(overrun_t))
   ) u_queue (
     .clk_i    (clk_i),
