@@ -27,8 +27,20 @@ module fg_dma_chk
   input logic                  alloc,
   input logic [      SLOT_W:0] free_count,
   input logic                  result_valid,
+  input logic [           2:0] wait_valid,  // late, overrun_a, overrun_b
+  input logic [           2:0] wait_ready,
+  input record_t [         2:0] wait_record,
+  input cmpl_kind_e [      2:0] wait_kind,
+  input cmpl_kind_e            result_kind,
+  input logic                  held_lock,
+  input logic [           2:0] held_port,
+  input logic                  stage_busy,
+  input logic [           3:0] stage_beat,
+  input logic [    SLOT_W-1:0] stage_slot,
   input logic                  cmpl_take,
   input logic [     SEQ_W-1:0] cmpl_seq,
+  input logic                  cmpl_error,
+  input logic [      ID_W-1:0] cmpl_id,
   input logic [     SLOTS-1:0] complete,
   input logic                  commit_now,
   input logic                  commit_bypass,
@@ -41,6 +53,11 @@ module fg_dma_chk
   input logic                  retire,
   input logic [     SEQ_W-1:0] ring_tail,
   input logic [           4:0] ring_log2_size,
+  input logic [AXI_ADDR_W-1:0] ring_base,
+  input logic [     SEQ_W-1:0] ring_mask,
+  input logic                  res_strobe,
+  input logic [      ID_W-1:0] res_dwell_id,
+  input logic                  res_error,
   // spectrum dump
   input logic                  dump_start,
   input logic                  dump_valid,
@@ -98,6 +115,53 @@ module fg_dma_chk
       if (commit_now) begin
         committed_q[commit_ptr[SLOT_W-1:0]] <= 1'b1;
       end
+    end
+  end
+
+  // Shadow of the record buffer: counts of every pointer's event, and the
+  // completion of each slot until it retires
+  logic [SEQ_W-1:0] alloc_count_q;
+  logic [SEQ_W-1:0] commit_count_q;
+  logic [SEQ_W-1:0] issue_count_q;
+  logic [SEQ_W-1:0] retire_count_q;
+  logic [SLOTS-1:0] done_q;
+  logic [SLOTS-1:0] done_error_q;
+  logic [SLOTS-1:0][ID_W-1:0] done_id_q;
+  logic [SLOT_W-1:0] cmpl_slot;
+  logic [SLOT_W-1:0] commit_slot;
+  logic [SLOT_W-1:0] strobe_slot;
+  logic [SLOT_W-1:0] head_slot;
+
+  assign cmpl_slot   = cmpl_seq[SLOT_W-1:0];
+  assign commit_slot = commit_ptr[SLOT_W-1:0];
+  assign strobe_slot = commit_slot - 1'b1;
+  assign head_slot   = head_ptr[SLOT_W-1:0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      alloc_count_q  <= '0;
+      commit_count_q <= '0;
+      issue_count_q  <= '0;
+      retire_count_q <= '0;
+      done_q         <= '0;
+    end else begin
+      alloc_count_q  <= alloc_count_q + SEQ_W'(alloc);
+      commit_count_q <= commit_count_q + SEQ_W'(commit_now);
+      issue_count_q  <= issue_count_q + SEQ_W'(awvalid && awready && !aw_dump);
+      retire_count_q <= retire_count_q + SEQ_W'(retire);
+      if (retire) begin
+        done_q[head_slot] <= 1'b0;
+      end
+      if (cmpl_take) begin
+        done_q[cmpl_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmpl_take) begin
+      done_error_q[cmpl_slot] <= cmpl_error;
+      done_id_q[cmpl_slot]    <= cmpl_id;
     end
   end
 
@@ -165,6 +229,104 @@ module fg_dma_chk
     aw_start && !dump_take |-> ((issue_ptr - ring_tail) >> ring_log2_size) == 0)
   else $error("record issued more than the ring size ahead of the tail");
 
+  // COMMIT, ISSUE AND RETIRE
+  // The same properties as the induction proof of the record buffer.
+  a_pointer_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_ptr == alloc_count_q && commit_ptr == commit_count_q
+    && issue_ptr == issue_count_q && head_ptr == retire_count_q)
+  else $error("a sequence pointer differs from the count of its events");
+
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    {1'b0, free_count} == (SLOT_W + 2)'(SLOTS) - (SLOT_W + 2)'(alloc_ptr - head_ptr))
+  else $error("free slot count differs from the reserved slots");
+
+  a_commit_completed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_now |-> done_q[commit_slot] || (cmpl_take && cmpl_slot == commit_slot))
+  else $error("slot committed before it completed");
+
+  a_commit_strobe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    res_strobe |-> res_dwell_id == done_id_q[strobe_slot]
+                && res_error == done_error_q[strobe_slot] && $past(commit_now))
+  else $error("result strobe does not carry the committed slot's ID and qualifier");
+
+  a_commit_any_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_ptr != alloc_ptr && done_q[commit_slot] |-> commit_now)
+  else $error("the oldest completed slot did not commit");
+
+  a_issue_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_start && !dump_take |-> issue_ptr != commit_ptr)
+  else $error("record issued before it committed");
+
+  a_issue_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_start && !dump_take |=> awaddr == {
+      $past(ring_base[AXI_ADDR_W-1:8]) + (AXI_ADDR_W - 8)'($past(issue_ptr & ring_mask)), 8'h00
+    })
+  else $error("record address differs from its ring index");
+
+  a_issue_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_start && !dump_take |-> !(stage_busy && stage_slot == issue_ptr[SLOT_W-1:0]))
+  else $error("record issued before its staged beats were written");
+
+  a_retire_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> head_ptr != issue_ptr)
+  else $error("record retired before it was issued");
+
+  // COMPLETION INTAKE
+  a_result_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    result_valid |-> !stage_busy || stage_beat == 4'(BEATS - 1))
+  else $error("result while the previous one is still being written");
+
+  a_result_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    result_valid |-> result_kind == CMPL_RESULT)
+  else $error("result port carries another completion kind");
+
+  a_late_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wait_valid[0] |-> wait_kind[0] == CMPL_LATE || wait_kind[0] == CMPL_PROFILE)
+  else $error("late port carries a result or an overrun");
+
+  a_overrun_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wait_valid[1] || wait_valid[2] |-> (!wait_valid[1] || wait_kind[1] == CMPL_OVERRUN)
+                                   && (!wait_valid[2] || wait_kind[2] == CMPL_OVERRUN))
+  else $error("overrun port carries another completion kind");
+
+  for (genvar port = 0; port < 3; port++) begin : g_held
+    a_held_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wait_valid[port] && !wait_ready[port] |=> wait_valid[port] && $stable(
+      wait_record[port]
+    ))
+    else $error("held completion dropped or changed before it was taken");
+  end
+
+  a_held_lock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_lock |-> $onehot(held_port) && (held_port & wait_valid) != '0)
+  else $error("partly written completion left its port");
+
+  a_held_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmpl_take |-> cmpl_error == !result_valid)
+  else $error("late, overrun or profile record without the error qualifier");
+
+  c_held_paused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) held_lock && result_valid);
+
+  c_commit_waiting :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_now && !commit_bypass && $past(commit_now && commit_bypass));
+
   // SPECTRUM DUMP
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     aw_start && !dump_take |-> !(dump_hold && dump_hold_seq == issue_ptr))
@@ -219,8 +381,20 @@ bind fg_dma fg_dma_chk #(
   .alloc           (slot.alloc),
   .free_count      (free_count_q),
   .result_valid    (result.valid),
+  .wait_valid      (wait_valid),
+  .wait_ready      ({overrun_b.ready, overrun_a.ready, late.ready}),
+  .wait_record     ({overrun_b.record, overrun_a.record, late.record}),
+  .wait_kind       ({overrun_b.kind, overrun_a.kind, late.kind}),
+  .result_kind     (result.kind),
+  .held_lock       (held_lock_q),
+  .held_port       (held_port_q),
+  .stage_busy      (stage_busy_q),
+  .stage_beat      (4'(stage_beat_q)),
+  .stage_slot      (stage_slot_q),
   .cmpl_take       (cmpl_take),
   .cmpl_seq        (cmpl_seq),
+  .cmpl_error      (cmpl_error),
+  .cmpl_id         (cmpl_id),
   .complete        (complete_q),
   .commit_now      (commit_now),
   .commit_bypass   (commit_bypass),
@@ -233,6 +407,11 @@ bind fg_dma fg_dma_chk #(
   .retire          (retire),
   .ring_tail       (cfg.ring_tail),
   .ring_log2_size  (cfg.ring_log2_size),
+  .ring_base       (cfg.ring_base),
+  .ring_mask       (ring_mask_q),
+  .res_strobe      (res_strobe_o),
+  .res_dwell_id    (res_dwell_id_o),
+  .res_error       (res_error_o),
   .dump_start      (dump.start),
   .dump_valid      (dump.valid),
   .dump_streaming  (dump_streaming),
