@@ -142,9 +142,12 @@ module fg_dma_formal
   // COMPLETIONS
   // Each reserved number completes once, on one port, with its dwell ID
   // equal to the low bits of its sequence number so that the strobe shows
-  // which record commits. A result is the oldest uncommitted record. A
-  // waiting completion holds its record until it is taken.
+  // which record commits. Completions come in any order, results included,
+  // and results are at least a record's beat count apart. A waiting
+  // completion holds its record until it is taken.
   localparam int unsigned PORTS = 4;  // result, late, overrun_a, overrun_b
+  localparam int unsigned BEATS = record_beats(N, M_MAX);
+  localparam int unsigned BEAT_ADDR_W = $clog2(BEATS);
 
   logic    [PORTS-1:0]            port_valid;
   logic    [PORTS-1:0]            port_ready;
@@ -186,7 +189,7 @@ module fg_dma_formal
       end
     end
     if (result_valid_i) begin
-      assume (result_record_i.seq == u_dma.commit_ptr_q);
+      assume (!u_dma.stage_busy_q || u_dma.stage_beat_q == BEAT_ADDR_W'(BEATS - 1));
     end
     for (int w = 0; w < 3; w++) begin
       if (wait_hold_q[w]) begin
@@ -301,6 +304,8 @@ module fg_dma_formal
       end
       if (record_aw) begin
         a_issue_committed : assert (issue_count_q != committed);
+        a_issue_written :
+        assert (!(u_dma.stage_busy_q && u_dma.stage_slot_q == issue_count_q[SLOT_W-1:0]));
         a_issue_address : assert (axi.awaddr == ring_address);
         a_issue_room : assert (issue_count_q - tail_q < ring_size);
       end
@@ -323,6 +328,9 @@ module fg_dma_formal
   end
 
   logic [SLOTS-1:0] slot_ok;
+  logic [SEQ_W-1:0] stage_age;  // of the result being written, from the head
+
+  assign stage_age = SEQ_W'(SLOT_W'(u_dma.stage_slot_q - stat.ring_head[SLOT_W-1:0]));
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_slot
     logic [SLOT_W-1:0] offset;
@@ -369,8 +377,19 @@ module fg_dma_formal
       a_response_queue :
       assert (u_dma.resp_wr_q == TAG_W'(u_dma.resp_rd_q + TAG_W'(u_dma.outstanding_q)));
       a_records_open : assert (records_open == issue_count_q - retire_count_q);
+      if (u_dma.stage_busy_q) begin
+        a_stage_done : assert (done_q[u_dma.stage_slot_q] && !error_q[u_dma.stage_slot_q]);
+        a_stage_open : assert (stage_age >= issue_count_q - stat.ring_head && stage_age < reserved);
+      end
+      if (u_dma.held_lock_q) begin
+        a_held_lock :
+        assert ((u_dma.held_port_q & wait_hold_q) != '0
+                && (u_dma.held_port_q & (u_dma.held_port_q - 1'b1)) == '0);
+      end
       if (u_dma.awvalid_q && !u_dma.aw_dump_q) begin
         a_pending_committed : assert (u_dma.issue_ptr_q != u_dma.commit_ptr_q);
+        a_pending_written :
+        assert (!(u_dma.stage_busy_q && u_dma.stage_slot_q == u_dma.issue_ptr_q[SLOT_W-1:0]));
         a_pending_address : assert (u_dma.awaddr_q == ring_address);
         a_pending_room : assert (issue_count_q - tail_q < ring_size);
       end
@@ -383,6 +402,8 @@ module fg_dma_formal
       c_retire : cover (retire);
       c_late_commit : cover (res_strobe && res_error);
       c_ring_wait : cover (u_dma.issue_ptr_q != u_dma.commit_ptr_q && !u_dma.ring_room);
+      c_result_waits : cover (result_valid_i && result_record_i.seq != u_dma.commit_ptr_q);
+      c_commit_run : cover (res_strobe && u_dma.commit_now && !u_dma.commit_bypass);
     end
   end
 

@@ -51,6 +51,10 @@ module tb_fg_dma
   int min_held;
   int min_interleaved;
   int min_dump_errors;
+  int cut_exact;  // a dump stalled through its whole stream writes exactly the FIFO depth
+  int profile_pct;  // late port completions sent as profile records
+  int min_held_wait;  // longest wait of a held completion, in clocks
+  int min_ahead;  // results completing behind a younger completed slot
 
   initial begin
     records = 300;
@@ -78,6 +82,10 @@ module tb_fg_dma
     min_overflow = 0;
     min_complete = 0;
     min_held = 0;
+    cut_exact = 0;
+    profile_pct = 0;
+    min_held_wait = 0;
+    min_ahead = 0;
     min_interleaved = 0;
     min_dump_errors = 0;
     void'($value$plusargs("records=%d", records));
@@ -106,6 +114,10 @@ module tb_fg_dma
     void'($value$plusargs("min_held=%d", min_held));
     void'($value$plusargs("min_interleaved=%d", min_interleaved));
     void'($value$plusargs("min_dump_errors=%d", min_dump_errors));
+    void'($value$plusargs("cut_exact=%d", cut_exact));
+    void'($value$plusargs("profile_pct=%d", profile_pct));
+    void'($value$plusargs("min_held_wait=%d", min_held_wait));
+    void'($value$plusargs("min_ahead=%d", min_ahead));
   end
 
   // CLOCK AND RESET
@@ -292,6 +304,7 @@ module tb_fg_dma
   int dump_b_q[MAX_RECORDS];  // responses
   logic [31:0] dump_last_b_q[MAX_RECORDS];
   bit record_issued_q[MAX_RECORDS];
+  bit stalled_through_q[MAX_RECORDS];  // the bus was stalled until after the last code
   int dump_index_seq[int];  // dump slot index to the dwell that may write it
 
   // Outcome counts
@@ -303,6 +316,7 @@ module tb_fg_dma
   int dumps_held;
   int dumps_interleaved;
   int dump_errors;
+  int exact_checks;
 
   // Bursts in address order, for the response check
   typedef struct {
@@ -387,6 +401,7 @@ module tb_fg_dma
         dump_beats_q[alloc_count]    = 0;
         dump_b_q[alloc_count]        = 0;
         record_issued_q[alloc_count] = 1'b0;
+        stalled_through_q[alloc_count] = 1'b0;
         if ($urandom_range(0, 99) < result_pct) begin
           kinds_q[alloc_count] = KIND_RESULT;
         end else begin
@@ -412,12 +427,16 @@ module tb_fg_dma
   logic [2:0] port_valid;
   record_t port_record[3];
   int port_seq[3];
+  logic late_profile;
+  int port_wait[3];  // clocks the presented completion has waited
+  int held_wait_max;
+  int results_ahead;
 
   assign result.valid = result_valid;
   assign result.kind = CMPL_RESULT;
   assign result.record = result_record;
   assign late.valid = port_valid[0];
-  assign late.kind = CMPL_LATE;
+  assign late.kind = late_profile ? CMPL_PROFILE : CMPL_LATE;
   assign late.record = port_record[0];
   assign overrun_a.valid = port_valid[1];
   assign overrun_a.kind = CMPL_OVERRUN;
@@ -448,6 +467,9 @@ module tb_fg_dma
       result_valid <= 1'b0;
       port_valid   <= '0;
       last_result_cycle = '0;
+      late_profile <= 1'b0;
+      held_wait_max = 0;
+      results_ahead = 0;
       oldest_open = 0;
       overrun_accepted = 0;
       for (int port = 0; port < 3; port++) begin
@@ -463,6 +485,12 @@ module tb_fg_dma
         end
       end
       for (int port = 0; port < 3; port++) begin
+        if (port_valid[port] && !port_ready(port)) begin
+          port_wait[port]++;
+          if (port_wait[port] > held_wait_max) begin
+            held_wait_max = port_wait[port];
+          end
+        end
         if (port_valid[port] && port_ready(port)) begin
           completed_q[port_seq[port]] = 1'b1;
           completed_cycle_q[port_seq[port]] = cycle;
@@ -487,6 +515,12 @@ module tb_fg_dma
         record_t record;
         record = records_q[oldest_open];
         record.end_cycle = cycle - $urandom_range(0, 40000);
+        for (int seq = oldest_open + 1; seq < alloc_count; seq++) begin
+          if (completed_q[seq]) begin
+            results_ahead++;
+            break;
+          end
+        end
         records_q[oldest_open] = record;
         result_valid  <= 1'b1;
         result_record <= record;
@@ -509,8 +543,12 @@ module tb_fg_dma
             int pick;
             pick = candidates[$urandom_range(0, candidates.size()-1)];
             port_seq[port] = pick;
+            port_wait[port] = 0;
             port_valid[port]  <= 1'b1;
             port_record[port] <= records_q[pick];
+            if (port == 0) begin
+              late_profile <= ($urandom_range(0, 99) < profile_pct);
+            end
           end
         end
       end
@@ -799,6 +837,28 @@ module tb_fg_dma
              ));
       end
     end
+    // The FIFO holds exactly 64 beats and nothing drains it while awready
+    // is low, so a stall through the whole stream leaves exactly 64 beats,
+    // and the slot beyond them untouched.
+    if (cut_exact != 0 && stalled_through_q[seq]) begin
+      int expected_beats;
+      expected_beats = (dump_total_q[seq] < 64) ? dump_total_q[seq] : 64;
+      exact_checks++;
+      if (dump_beats_q[seq] != expected_beats) begin
+        fail($sformatf("dump %0d stalled through its stream wrote %0d beats, expected %0d", seq,
+                       dump_beats_q[seq], expected_beats));
+      end
+      if (seq < (1 << ring_log2)) begin
+        for (int beat = expected_beats; beat < dump_total_q[seq]; beat++) begin
+          longint key;
+          key = longint'({24'd0, dump_slot_addr(seq) >> 4}) + longint'(beat);
+          if (u_mem.mem.exists(key)) begin
+            fail($sformatf("dump %0d beat %0d written beyond the cut", seq, beat));
+            break;
+          end
+        end
+      end
+    end
     for (int beat = 0; beat < dump_beats_q[seq]; beat++) begin
       longint key;
       logic [AXI_DATA_W-1:0] seen;
@@ -884,6 +944,7 @@ module tb_fg_dma
           dump_sent++;
           dump_delay = dump_ii - 1;
           if (dump_sent == dump_codes_q[dump_streaming]) begin
+            stalled_through_q[dump_streaming] = (stall_left > 2);
             dump_streamed_q[dump_streaming] = 1'b1;
             dump_streaming = -1;
           end
@@ -1044,11 +1105,16 @@ module tb_fg_dma
     $display("dumps requested %0d: complete %0d, cut %0d, %s %0d, %s %0d", dumps_requested,
              dumps_complete, dumps_overflow, "skipped for the ring", dumps_skipped,
              "skipped behind the previous dump", dumps_busy);
+    $display("held completion waited up to %0d clocks, %0d results behind a younger completion",
+             held_wait_max, results_ahead);
+    $display("dumps with an exact cut check %0d", exact_checks);
     $display("records held for their dump %0d, %s %0d, %s %0d", dumps_held,
              "records between dump bursts", dumps_interleaved, "dump error responses", dump_errors);
     if (dumps_skipped < min_skipped || dumps_overflow < min_overflow
         || dumps_complete < min_complete || dumps_held < min_held
-        || dumps_interleaved < min_interleaved || dump_errors < min_dump_errors) begin
+        || dumps_interleaved < min_interleaved || dump_errors < min_dump_errors
+        || held_wait_max < min_held_wait || results_ahead < min_ahead
+        || (cut_exact != 0 && exact_checks < min_overflow)) begin
       fail("a dump outcome this test must reach was not reached");
     end
   endtask
