@@ -45,7 +45,7 @@ module fg_ram_1r1w #(
     logic [ROW_W-1:0] rd_row;
     logic [ROW_W-1:0] rd_row_q;
     logic [PADDED_W-1:0] wr_data;
-    logic [ROWS-1:0][PADDED_W-1:0] rd_data;
+    logic [(1 << ROW_W)-1:0][PADDED_W-1:0] rd_data;  // rows past the last read zero
     logic [PADDED_W-1:0] rd_word;
 
     assign wr_addr = FULL_ADDR_W'(wr_addr_i);
@@ -75,6 +75,10 @@ module fg_ram_1r1w #(
           .rd_data_o(rd_data[row][column*TILE_WIDTH+:TILE_WIDTH])
         );
       end
+    end
+
+    for (genvar row = ROWS; row < (1 << ROW_W); row++) begin : g_pad
+      assign rd_data[row] = '0;
     end
 
     assign rd_word   = rd_data[rd_row_q];

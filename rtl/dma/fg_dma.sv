@@ -274,7 +274,12 @@ module fg_dma
   always_comb begin
     ram_wr_en   = stage_busy_q || held_write;
     ram_wr_addr = BUFFER_ADDR_W'({held_beat_q, held_slot});
-    ram_wr_data = held_beats[held_beat_q];
+    ram_wr_data = '0;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      if (held_beat_q == BEAT_ADDR_W'(beat)) begin
+        ram_wr_data = held_beats[beat];
+      end
+    end
     if (stage_busy_q) begin
       ram_wr_addr = BUFFER_ADDR_W'({stage_beat_q, stage_slot_q});
       ram_wr_data = stage_q[0];
