@@ -97,10 +97,19 @@ builds.
 
 With ``mat.ready`` high in the decision clock the bank is streamed. With it
 low, the bank is released at once and an overrun completion,
-``error_record(ctx, 1 << FLAG_OVERRUN)`` of kind ``CMPL_OVERRUN``, is raised on
-the overrun port from the next clock. It is held until ``overrun.ready`` is
-high. Each bank keeps its own pending completion, and when both wait the older
-one goes first.
+``error_record(ctx, 1 << FLAG_OVERRUN)`` of kind ``CMPL_OVERRUN``, is queued.
+The queue keeps the completions in refusal order and offers the oldest on the
+overrun port until ``overrun.ready`` takes it. A completion that finds the
+queue empty is offered two clocks after the decision.
+
+The queue has one entry per record slot (32), because every waiting
+completion holds a reserved slot. So no completion is lost, however long
+``overrun.ready`` stays low and however often a bank is refused meanwhile. An
+entry holds the 241 bits of the record that are not zero, in a
+``fg_ram_1r1w`` of 32 x 241 bits (six ``fakeregfile_32x46`` macros). The
+memory is read at the head in every clock, with the next entry's address in
+the clock of a handshake, so back-to-back completions go out in consecutive
+clocks and a written entry can be read from the next clock.
 
 ``mat.ctx``, ``mat.exponent`` and ``mat.zero`` are loaded in the clock before
 ``mat.start`` and held until the next start. The context is captured when
@@ -119,10 +128,6 @@ assertion:
 * consecutive ``vec.last`` beats are more than ``D + 4 + N(N+1)/2`` clocks
   apart. The shortest dwell (64 snapshots) ends 256 clocks after the previous
   one, so a bank has always been streamed before its next dwell writes it.
-
-An overrun completion that still waits when its bank refuses again would be
-lost. That needs ``overrun.ready`` low for more than one shortest dwell, which
-the record buffer never does.
 
 Verification
 ------------
@@ -153,11 +158,15 @@ It also checks ``mat.ctx``, the overrun record, and the start latency.
    * - overrun
      - back-to-back dwells with ``mat.ready`` low, both banks waiting on a held
        ``overrun.ready``, then served in order
+   * - overrun_queue
+     - ``overrun.ready`` held low while 32 dwells are refused, so each bank
+       is refused 16 times and the queue fills, then served in order
    * - reset
      - reset in the middle of a dwell and while an overrun completion waits,
        then dwells that start from reset
 
 The bound checker (``fg_cov_chk``) asserts the fixed handoff delay, one start
 per accepted bank and none without a decision, the stream length, the stable
-overrun record while it waits, at most one waiting completion per bank, and the
-input limits above.
+overrun record while it waits, a completion on the port two clocks after a
+refusal, room in the queue at every refusal, and the input limits above. It
+covers two waiting completions and a refusal while two wait.

@@ -35,25 +35,50 @@ before that clock's retire.
 Completions and commit
 ----------------------
 
-The result port is always ready. The late, overrun_a and overrun_b ports are
-served in round-robin order in every clock without a result, so the buffer
-takes exactly one completion per clock. The record buffer has one
-``fg_ram_1r1w`` of 32 x 128 bits per beat, so a completion writes its whole
-formatted record in its own clock. The dwell ID and the error qualifier of each
-slot are also kept in registers, together with one complete bit per slot.
+The record buffer is one ``fg_ram_1r1w`` of ``32 B`` words of 128 bits, so
+the RAM wrapper places it in platform register files (see "RAM macros"). Beat
+``b`` of slot ``s`` is at word ``32 b + s``, the beat number above the slot
+bits. The dwell ID and the error qualifier of each slot are kept in registers,
+together with one complete bit per slot.
 
-The commit pointer advances by at most one per clock. A completion for the
-slot at the commit pointer commits in its own clock without setting its
-complete bit. Otherwise the bit is set and the slot commits when the pointer
-reaches it. ``res_strobe_o``, ``res_dwell_id_o``, ``res_error_o`` and the
-``stat.commit`` group are registered, so they appear one clock after the
-commit. A result therefore strobes exactly one clock after its completion.
-This relies on every older slot having committed before the result arrives,
-which holds because a result follows the last late or overrun completion of an
-older slot by at least a stage duration. The bound checker asserts it.
+The result port is always ready. A result is formatted into a staging
+register in the clock it completes and written one beat a clock in the next
+``B`` clocks. Results come from stage B, whose shortest duration is far longer
+than ``B`` clocks, so a result never finds the staging register busy. The
+bound checker asserts this, and the unit testbench keeps results at least
+``B`` clocks apart.
+
+The late, overrun_a and overrun_b ports are served one at a time in
+round-robin order. The chosen port is locked, its record is written one beat a
+clock straight from the port, which its source holds until ready, and
+``ready`` is raised in the clock of the last beat. The port is paused while a
+result completes or its staged beats are written, because the staged result
+owns the memory's write port. A held completion therefore takes ``B`` clocks
+at the least, and a port can wait for the other two and for results in
+between. This is the backpressure that keeps removed late descriptors in the
+queue until their records are written. Late, overrun and profile records
+carry 0 in the dump-beats field, whatever the port delivers there.
+
+The buffer takes at most one completion a clock, a result or the last beat of
+a held record. Completions may come in any order. The commit pointer advances
+by at most one per clock. The slot at the pointer commits when it completes in
+that clock, without setting its complete bit, or when its complete bit is set.
+So slots that completed ahead of an older one wait with their bits set and
+then commit one a clock, in sequence order. ``res_strobe_o``,
+``res_dwell_id_o``, ``res_error_o`` and the ``stat.commit`` group are
+registered, so they appear one clock after the commit. The error qualifier is
+set for every completion of a held port: late and profile records (the late
+port, kinds ``CMPL_LATE`` and ``CMPL_PROFILE``) and overrun records.
+
+A result commits in the clock it completes when every older slot has
+committed, and so strobes exactly one clock after its completion. This holds
+because a result follows the last late or overrun completion of an older slot
+by at least a stage duration, and the bound checker asserts it. A result that
+arrived earlier would still commit, in order, but later.
 
 The latency of a result is measured in the clock of its strobe as
-``cfg.cycle - record.end_cycle``. It is registered and reported on
+``cfg.cycle - record.end_cycle``. The end cycle of the latest result is kept
+until that result commits. The latency is registered and reported on
 ``stat.latency`` with ``stat.latency_valid`` one clock after the strobe.
 ``stat.overrun_event`` pulses one clock after an overrun completion is taken.
 
@@ -61,8 +86,8 @@ Write master
 ------------
 
 A committed record is issued while ``cfg.ring_enable`` is set, fewer than four
-bursts are outstanding, ``(issue - RING_TAIL) >> RING_LOG2_SIZE`` is zero and
-its own dump is not being written. A dump burst that is ready goes first. The
+bursts are outstanding, ``(issue - RING_TAIL) >> RING_LOG2_SIZE`` is zero, its
+staged beats have been written and its own dump is not being written. A dump burst that is ready goes first. The
 address is ``RING_BASE + ((issue mod 2^RING_LOG2_SIZE) << 8)``, formed by a
 32-bit add on bits 39 to 8. The index mask is decoded from ``RING_LOG2_SIZE``
 into a register, so a size write takes effect one clock later. ``awvalid``, the
@@ -103,7 +128,18 @@ Codes are packed four to a beat, the first in the low lanes. The last beat of
 a grid is padded with zero codes. A beat is written into a FIFO of 64 beats,
 a ``fg_ram_1r1w`` of 64 x 128 bits. A beat that finds the FIFO full ends the
 stream for the dwell and sets the cut flag. The beats already queued are still
-written, so the slot holds a prefix of whole beats.
+written, so the slot holds a prefix of whole beats. The unit counts the beats
+queued since the last ``dump.start`` and writes the count into the record's
+dump-beats field as the result completes. It is 0 for a dump that was not
+requested or not accepted.
+
+Beats leave the FIFO only for a dump burst whose address handshake is done,
+and the packing register holds at most a partial beat. So with ``awready``
+held low from the dwell's ``dump.start`` until after its last code, an
+accepted dump of ``G = ceil(AZ_COUNT EL_COUNT / 4)`` beats writes exactly
+``min(G, 64)`` beats, and the dump is cut when ``G > 64``. With ``awready``
+free and only ``wready`` held low, the two-entry write data FIFO takes up to
+two more beats, so the count depends on what else the bus carries.
 
 A counter of queued beats not yet claimed by a burst offers a burst of 16
 beats as soon as it holds them, and the remainder, up to 16 beats, once the
@@ -124,6 +160,36 @@ In reset ``awvalid``, ``wvalid``, ``bready`` and ``res_strobe_o`` are gated
 low by ``rst_ni`` itself, so no transfer can start in the clock that reset is
 first seen.
 
+RAM macros
+----------
+
+``fg_ram_1r1w`` keeps an array of up to 4,096 bits in registers. A larger
+array is built from the platform's 1R1W register files, the smallest depth
+that holds it, tiled in depth and width. The read latency is one clock in
+both forms. The simulation models of the macros sit beside the wrapper in
+``rtl/common`` and are listed in the common file list, so that every test runs
+the macro path. A read of the word written at the same edge returns X in the
+models, because the macros have separate read and write clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - words x bits
+     - macros
+   * - record buffer, large
+     - 288 x 128
+     - 3 x 2 ``fakeregfile_128x64``
+   * - record buffer, small
+     - 224 x 128
+     - 2 x 2 ``fakeregfile_128x64``
+   * - dump FIFO
+     - 64 x 128
+     - 1 x 2 ``fakeregfile_64x64``
+   * - overrun queue of ``fg_cov``
+     - 32 x 241
+     - 1 x 6 ``fakeregfile_32x46``
+
 Timing
 ------
 
@@ -141,7 +207,16 @@ The unit adds a fixed delay to the record path that depends on nothing else.
    * - result completion
      - ``stat.latency_valid``
      - 2
-   * - commit
+   * - result completion
+     - last staged beat written
+     - ``B`` (9 large, 7 small)
+   * - result completion
+     - earliest ``awvalid`` of its record
+     - ``B + 2``
+   * - first beat of a held completion
+     - ``ready`` of its port, at the earliest
+     - ``B - 1``
+   * - commit of a held completion
      - earliest ``awvalid``
      - 2
    * - address handshake
@@ -187,7 +262,9 @@ The testbench in ``dv/unit/dma`` replaces the dwell sequencer and the stage
 units with models, and connects an AXI4 memory slave with random ``awready``
 and ``wready``, random response delays and programmable SLVERR and DECERR.
 Slots are reserved at random, the three held ports complete them out of order,
-and a result completes once every older slot has committed. Software is
+and a result completes once every older slot has committed, at least ``B``
+clocks after the previous result. A set share of the late port's records are
+profile records (kind ``CMPL_PROFILE``). Software is
 modelled by a process that reads each retired record from memory, compares it
 with an image built from the record table of the interface specification, and
 advances ``RING_TAIL`` after a random delay.
@@ -215,7 +292,11 @@ address, and checks:
   frees the record;
 * with a free slot, a moving bus and each dump started after the previous one
   ended, no dump is cut, and under a stalled bus every dump longer than the
-  FIFO is cut.
+  FIFO is cut;
+* the record's dump-beats field equals the beats the dump's bursts carried;
+* in the exact-cut tests, a dump whose bus stall lasted until after its last
+  code wrote exactly ``min(G, 64)`` beats, and the slot beyond them was not
+  written. A FIFO one beat shorter fails these tests.
 
 .. list-table::
    :header-rows: 1
@@ -262,12 +343,28 @@ address, and checks:
      - ``CTRL.RING_EN`` toggled while dumps start
    * - ``dma_small_dump_reset``, ``dma_large_dump_reset``
      - reset in mid-traffic with dumps
+   * - ``dma_small_dump_cut_exact``, ``dma_large_dump_cut_exact``
+     - bus stalled from every dump start until after its last code, then
+       released, with an exact check of the beat count and of the slot
+       beyond it
+   * - ``dma_small_held_wait``, ``dma_large_held_wait``
+     - all three held ports always valid, 30% profile records, results
+       between them, so held ports wait up to several records and results
+       complete behind younger completed slots
 
 The bound checker ``fg_dma_chk`` asserts the AXI4 rules (stable address and
 data under backpressure, the burst attributes, ``wlast`` on beat ``B - 1``, no
 data before its address, at most four outstanding bursts), no completion of a
 free or complete slot, no slot committed twice, the result commit in its own
-clock, the pointer order and the ring window at issue. For the dump it
+clock, the pointer order and the ring window at issue. It also carries the
+properties of the induction proof: every pointer equals the count of its
+events, the free count, a commit only of a completed slot and always of the
+oldest completed one, the strobe's dwell ID and qualifier from the slot's
+completion, issue only of committed records whose staged beats are written,
+the ring address, and retire only of issued records. On the intake it asserts
+the spacing of results, the completion kind of each port, stable held
+records, the locked port and the error qualifier, with cover points on a
+result during a held write and on a commit run. For the dump it
 asserts dump burst lengths, that no burst crosses 4 KB, ``wlast`` on the last
 beat of each burst's own length, no record issued while its dump is held, no
 dump start while a grid still streams, and the end of the stream after an
