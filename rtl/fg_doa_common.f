@@ -53,6 +53,7 @@ valley/fg_valley_list.sv
 valley/fg_valley_scan.sv
 valley/fg_valley.sv
 dma/fg_dma_dump.sv
+dma/fg_dma_wdata.sv
 dma/fg_dma.sv
 csr/fg_csr_pkg.sv
 csr/fg_csr_sets.sv

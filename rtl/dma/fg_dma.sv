@@ -37,8 +37,6 @@ module fg_dma
   localparam int unsigned BURST_COUNT_W = BURST_TAG_W + 1;
   localparam int unsigned WAIT_PORTS = 3;  // late, overrun_a, overrun_b
   localparam int unsigned PORT_W = $clog2(WAIT_PORTS);
-  localparam int unsigned WFIFO_DEPTH = 2;
-  localparam int unsigned WFIFO_W = $clog2(WFIFO_DEPTH + 1);
   localparam int unsigned INDEX_W = SEQ_W;
   localparam logic [7:0] AW_LEN = 8'(BEATS - 1);
   localparam logic [2:0] AW_SIZE_16B = 3'd4;
@@ -85,7 +83,6 @@ module fg_dma
   logic [SEQ_W-1:0] commit_ptr_q;
   logic [SEQ_W-1:0] issue_ptr_q;
   logic [SEQ_W-1:0] head_ptr_q;
-  logic [SEQ_W-1:0] wdata_ptr_q;  // record whose beats are read next
   logic [SLOT_W:0] free_count_q;
 
   logic commit_now;
@@ -626,92 +623,35 @@ module fg_dma
   assign b_dump = resp_dump_q[resp_rd_q];
 
   // WRITE DATA
-  // Beats are read only for bursts whose address handshake is done, from the
-  // record buffer or the dump FIFO. A two-entry FIFO holds them stable under
-  // backpressure, and a read is started only when the FIFO has room for it.
-  logic [BEAT_W-1:0] read_beat_q;
-  logic read_busy_q;  // a RAM read returns this clock
-  logic returned_dump_q;
-  logic returned_last_q;
-  logic read_start;
-  logic read_dump;
-  logic read_last;
-  logic w_pop;
-  logic [WFIFO_W-1:0] wfifo_count_q;
-  logic [WFIFO_DEPTH-1:0][AXI_DATA_W-1:0] wfifo_data_q;
-  logic [WFIFO_DEPTH-1:0] wfifo_last_q;
-  logic wfifo_wr_ptr_q;
-  logic wfifo_rd_ptr_q;
-  logic [AXI_DATA_W-1:0] returned_data;
+  logic wvalid;
+  logic [BEAT_ADDR_W-1:0] read_beat;
+  slot_t read_slot;
 
-  assign w_pop = axi.wvalid && axi.wready;
-  assign read_start = (data_count_q != '0)
-                   && ((wfifo_count_q + WFIFO_W'(read_busy_q) - WFIFO_W'(w_pop))
-                       < WFIFO_W'(WFIFO_DEPTH));
-  assign read_dump = data_dump_q[data_rd_q];
-  assign read_last = (read_beat_q == data_last_q[data_rd_q]);
-  assign data_pop = read_start && read_last;
-  assign dump_read = read_start && read_dump;
+  fg_dma_wdata #(
+    .BEATS    (BEATS),
+    .BURST_MAX(DUMP_BURST)
+  ) u_wdata (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .burst_valid_i(data_count_q != '0),
+    .burst_dump_i (data_dump_q[data_rd_q]),
+    .burst_last_i (data_last_q[data_rd_q]),
+    .burst_pop_o  (data_pop),
+    .record_read_o(ram_rd_en),
+    .record_beat_o(read_beat),
+    .record_slot_o(read_slot),
+    .record_data_i(ram_rd_data),
+    .dump_read_o  (dump_read),
+    .dump_data_i  (dump_data),
+    .wvalid_o     (wvalid),
+    .wready_i     (axi.wready),
+    .wdata_o      (axi.wdata),
+    .wlast_o      (axi.wlast)
+  );
 
-  assign ram_rd_en = read_start && !read_dump;
-  assign ram_rd_addr = BUFFER_ADDR_W'({read_beat_q[BEAT_ADDR_W-1:0], wdata_ptr_q[SLOT_W-1:0]});
-  assign returned_data = returned_dump_q ? dump_data : ram_rd_data;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      read_beat_q     <= '0;
-      read_busy_q     <= 1'b0;
-      returned_dump_q <= 1'b0;
-      returned_last_q <= 1'b0;
-      wdata_ptr_q     <= '0;
-    end else begin
-      read_busy_q <= read_start;
-      if (read_start) begin
-        returned_dump_q <= read_dump;
-        returned_last_q <= read_last;
-        if (read_last) begin
-          read_beat_q <= '0;
-          if (!read_dump) begin
-            wdata_ptr_q <= wdata_ptr_q + 1'b1;
-          end
-        end else begin
-          read_beat_q <= read_beat_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      wfifo_count_q  <= '0;
-      wfifo_wr_ptr_q <= 1'b0;
-      wfifo_rd_ptr_q <= 1'b0;
-    end else begin
-      if (read_busy_q) begin
-        wfifo_wr_ptr_q <= !wfifo_wr_ptr_q;
-      end
-      if (w_pop) begin
-        wfifo_rd_ptr_q <= !wfifo_rd_ptr_q;
-      end
-      if (read_busy_q && !w_pop) begin
-        wfifo_count_q <= wfifo_count_q + 1'b1;
-      end else if (w_pop && !read_busy_q) begin
-        wfifo_count_q <= wfifo_count_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_busy_q) begin
-      wfifo_data_q[wfifo_wr_ptr_q] <= returned_data;
-      wfifo_last_q[wfifo_wr_ptr_q] <= returned_last_q;
-    end
-  end
-
-  assign axi.wvalid = (wfifo_count_q != '0) && rst_ni;
-  assign axi.wdata  = wfifo_data_q[wfifo_rd_ptr_q];
-  assign axi.wlast  = wfifo_last_q[wfifo_rd_ptr_q];
-  assign axi.wstrb  = '1;
+  assign ram_rd_addr = BUFFER_ADDR_W'({read_beat, read_slot});
+  assign axi.wvalid = wvalid && rst_ni;
+  assign axi.wstrb = '1;
 
   // RESPONSE AND RETIRE
   // An error response still retires its record, so a faulty slave never

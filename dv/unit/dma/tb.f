@@ -11,6 +11,7 @@
 ../../../rtl/common/fg_ram_1r1w_tile.sv
 ../../../rtl/common/fg_ram_1r1w.sv
 ../../../rtl/dma/fg_dma_dump.sv
+../../../rtl/dma/fg_dma_wdata.sv
 ../../../rtl/dma/fg_dma.sv
 ../../../rtl/dma/fg_dma_chk.sv
 fg_axi_mem_model.sv
