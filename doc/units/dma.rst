@@ -247,13 +247,15 @@ follow whenever the ring and the bus allow and do not enter the latency.
      - earliest accepted start of the next dump
      - 2
 
-Synthesis of the large build alone at the slow ASAP7 corner meets 1.667 ns
-with 7 ps of static timing slack, at 139,300 cells with the record buffer
-and the dump FIFO built from registers. The closest paths are the commit
-pointer increment and the port paths of the completion valids and the ring
-tail, which carry the 30% port budget of the constraints. The commit bypass
-is decided per completion port beside the arbiter, so the wide record select
-is off the commit path.
+Synthesis of the large build alone at the slow ASAP7 corner, with the
+Liberty models of the register files, meets 1.667 ns with 1 ps to spare by
+the estimate (-21 ps by netlist timing) at 13,556 cells. The logic takes
+1,989 square micrometres and the eight macros 2,110 more. The closest paths
+run from the port budget of the constraints into 32-bit increments: the
+write response into the head pointer, the result valid into the commit
+pointer, and the ring tail into the record address. The commit bypass is
+decided per completion port beside the arbiter, so the wide record select is
+off the commit path.
 
 Verification
 ------------
