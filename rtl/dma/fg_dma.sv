@@ -329,7 +329,8 @@ module fg_dma
     overrun_a.record.seq[SLOT_W-1:0] == commit_slot,
     late.record.seq[SLOT_W-1:0] == commit_slot
   };
-  assign commit_bypass = (result.valid && result_match) || (held_take && |(held_select & wait_match));
+  assign commit_bypass = (result.valid && result_match)
+                      || (held_take && |(held_select & wait_match));
 
   assign commit_now = (commit_ptr_q != alloc_ptr_q) && (commit_bypass || complete_q[commit_slot]);
   assign commit_error = commit_bypass ? cmpl_error : error_q[commit_slot];
