@@ -36,6 +36,7 @@ module fg_ram_1r1w #(
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned ROW_SLOTS = (ROWS > 1) ? (1 << ROW_W) : 1;
     localparam int unsigned FULL_ADDR_W = TILE_ADDR_W + ROW_W;
     localparam int unsigned PADDED_W = COLUMNS * TILE_WIDTH;
 
@@ -43,9 +44,8 @@ module fg_ram_1r1w #(
     logic [FULL_ADDR_W-1:0] rd_addr;
     logic [ROW_W-1:0] wr_row;
     logic [ROW_W-1:0] rd_row;
-    logic [ROW_W-1:0] rd_row_q;
     logic [PADDED_W-1:0] wr_data;
-    logic [(1 << ROW_W)-1:0][PADDED_W-1:0] rd_data;  // rows past the last read zero
+    logic [ROW_SLOTS-1:0][PADDED_W-1:0] rd_data;  // rows past the last read zero
     logic [PADDED_W-1:0] rd_word;
 
     assign wr_addr = FULL_ADDR_W'(wr_addr_i);
@@ -53,12 +53,6 @@ module fg_ram_1r1w #(
     assign wr_row  = (ROWS > 1) ? wr_addr[FULL_ADDR_W-1:TILE_ADDR_W] : '0;
     assign rd_row  = (ROWS > 1) ? rd_addr[FULL_ADDR_W-1:TILE_ADDR_W] : '0;
     assign wr_data = PADDED_W'(wr_data_i);
-
-    always_ff @(posedge clk_i) begin
-      if (rd_en_i) begin
-        rd_row_q <= rd_row;
-      end
-    end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
@@ -77,11 +71,25 @@ module fg_ram_1r1w #(
       end
     end
 
-    for (genvar row = ROWS; row < (1 << ROW_W); row++) begin : g_pad
+    for (genvar row = ROWS; row < ROW_SLOTS; row++) begin : g_pad
       assign rd_data[row] = '0;
     end
 
-    assign rd_word   = rd_data[rd_row_q];
+    // Row of the last read, for the output select
+    if (ROWS > 1) begin : g_rows
+      logic [ROW_W-1:0] rd_row_q;
+
+      always_ff @(posedge clk_i) begin
+        if (rd_en_i) begin
+          rd_row_q <= rd_row;
+        end
+      end
+
+      assign rd_word = rd_data[rd_row_q];
+    end else begin : g_one_row
+      assign rd_word = rd_data[0];
+    end
+
     assign rd_data_o = rd_word[WIDTH-1:0];
 
     // Padding bits of the last column are written as zero and never read.
