@@ -2,6 +2,7 @@ pkg/fg_pkg.sv
 rank/fg_rank_trig_pkg.sv
 steer/fg_steer_table_pkg.sv
 if/fg_snap_if.sv
+if/fg_cal_if.sv
 if/fg_take_if.sv
 if/fg_vec_if.sv
 if/fg_ctx_if.sv
@@ -21,9 +22,9 @@ if/fg_axil_if.sv
 if/fg_axi_wr_if.sv
 if/fg_dump_if.sv
 common/fg_ram_1r1w.sv
+ingest/fg_ingest_cal_lane.sv
+ingest/fg_ingest_cal.sv
 ingest/fg_ingest.sv
-dwell/fg_dwell_cal_lane.sv
-dwell/fg_dwell_cal.sv
 dwell/fg_dwell.sv
 rvt/fg_rvt.sv
 cov/fg_cov.sv

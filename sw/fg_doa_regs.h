@@ -31,6 +31,7 @@
 #define FG_DEPTH_THRESH         0x080u
 #define FG_COUNT_RULE           0x084u
 #define FG_CFG_COMMIT           0x088u
+#define FG_MERGE_SEP            0x08Cu
 #define FG_RING_BASE_LO         0x090u
 #define FG_RING_BASE_HI         0x094u
 #define FG_RING_LOG2_SIZE       0x098u
@@ -49,6 +50,7 @@
 #define FG_CNT_RATE_DROP        0x0DCu
 #define FG_CNT_RECORDS          0x0E0u
 #define FG_CNT_BUS_ERR          0x0E4u
+#define FG_CNT_PROFILE          0x0E8u
 
 /* Grid profiles p = 0 to 3 */
 #define FG_PROFILES             4u
@@ -94,6 +96,7 @@
 #define FG_ERROR_OVERRUN        0x00000010u
 #define FG_ERROR_BUS            0x00000020u
 #define FG_ERROR_RATE           0x00000040u
+#define FG_ERROR_PROFILE        0x00000080u
 
 /* IRQ_STATUS and IRQ_ENABLE, status is write one to clear */
 #define FG_IRQ_RECORD           0x00000001u
@@ -102,7 +105,8 @@
 #define FG_IRQ_BUS              0x00000008u
 #define FG_IRQ_PUSH             0x00000010u
 #define FG_IRQ_RATE             0x00000020u
-#define FG_IRQ_ALL              0x0000003Fu
+#define FG_IRQ_PROFILE          0x00000040u
+#define FG_IRQ_ALL              0x0000007Fu
 
 /* Descriptor staging */
 #define FG_DESC_SNAPSHOTS_MASK  0x0001FFFFu
@@ -145,6 +149,13 @@
 #define FG_AUTO_THRESH_FRAC     8
 #define FG_DEAD_FLOOR_MASK      0x0000FFFFu
 #define FG_COUNT_RULE_WIDE      0x00000001u
+#define FG_MERGE_SEP_MASK       0x0000003Fu
+
+/* Spectrum code: P = 2^(E - 160) (1 + F 2^-24), code 0 is P = 0 */
+#define FG_PCODE_EXP_SHIFT      24
+#define FG_PCODE_EXP_MASK       0xFF000000u
+#define FG_PCODE_FRAC_MASK      0x00FFFFFFu
+#define FG_PCODE_BIAS           160u
 #define FG_CFG_COMMIT_ARM       0x00000001u
 #define FG_CFG_COMMIT_PENDING   0x00000001u
 #define FG_ANGLE_MASK           0x0000FFFFu
@@ -212,5 +223,6 @@
 #define FG_FLAG_DUMP_CUT        0x0100u
 #define FG_FLAG_DETG_LOW        0x0200u
 #define FG_FLAG_NOISE_FORM      0x0400u
+#define FG_FLAG_PROFILE         0x0800u
 
 #endif

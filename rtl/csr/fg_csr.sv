@@ -17,9 +17,9 @@ module fg_csr
 );
 
   localparam int unsigned K = N / 2;
-  localparam int unsigned ERROR_W = 7;
-  localparam int unsigned IRQ_W = 6;
-  localparam int unsigned COUNTERS = 6;
+  localparam int unsigned ERROR_W = 8;
+  localparam int unsigned IRQ_W = 7;
+  localparam int unsigned COUNTERS = 7;
   localparam logic [15:0] BUILD_MAGIC = 16'h4647;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -32,12 +32,14 @@ module fg_csr
   localparam int unsigned ERR_OVERRUN = 4;
   localparam int unsigned ERR_BUS = 5;
   localparam int unsigned ERR_RATE = 6;
+  localparam int unsigned ERR_PROFILE = 7;
   localparam int unsigned IRQ_RECORD = 0;
   localparam int unsigned IRQ_LATE = 1;
   localparam int unsigned IRQ_OVERRUN = 2;
   localparam int unsigned IRQ_BUS = 3;
   localparam int unsigned IRQ_PUSH = 4;
   localparam int unsigned IRQ_RATE = 5;
+  localparam int unsigned IRQ_PROFILE = 6;
 
   // Counter order from CNT_PUSH_REFUSED
   localparam int unsigned CNT_PUSH_REFUSED = 0;
@@ -46,6 +48,7 @@ module fg_csr
   localparam int unsigned CNT_RATE_DROP = 3;
   localparam int unsigned CNT_RECORDS = 4;
   localparam int unsigned CNT_BUS_ERR = 5;
+  localparam int unsigned CNT_PROFILE = 6;
 
   // Mapped registers
   function automatic logic reg_mapped(input logic [AXIL_ADDR_W-1:2] word);
@@ -65,11 +68,11 @@ module fg_csr
         REG_DESC_MODE, REG_DESC_ID, REG_DESC_PUSH, REG_PUSH_SEQ, REG_LEVELS, REG_TIME_LO,
         REG_TIME_HI, REG_PPS_TIME_LO, REG_PPS_TIME_HI, REG_PPS_ARM, REG_AUTO_THRESH,
         REG_NOISE_FLOOR, REG_SIGNAL_FLOOR, REG_DEAD_FLOOR, REG_DEPTH_THRESH, REG_COUNT_RULE,
-        REG_CFG_COMMIT, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_LOG2_SIZE, REG_RING_HEAD,
+        REG_MERGE_SEP, REG_CFG_COMMIT, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_LOG2_SIZE, REG_RING_HEAD,
         REG_RING_TAIL, REG_RING_ISSUE, REG_DUMP_BASE_LO, REG_DUMP_BASE_HI, REG_DUMP_STRIDE,
         REG_BUS_ERR_ADDR_LO, REG_BUS_ERR_ADDR_HI, REG_BUS_ERR_INFO, REG_CNT_FIRST + 12'h000,
         REG_CNT_FIRST + 12'h004, REG_CNT_FIRST + 12'h008, REG_CNT_FIRST + 12'h00C,
-        REG_CNT_FIRST + 12'h010, REG_CNT_FIRST + 12'h014:
+        REG_CNT_FIRST + 12'h010, REG_CNT_FIRST + 12'h014, REG_CNT_FIRST + 12'h018:
         mapped = 1'b1;
         default: mapped = 1'b0;
       endcase
@@ -399,6 +402,7 @@ module fg_csr
   dwell_cfg_t pending;
   dwell_cfg_t active;
   logic pending_armed;
+  logic [PROFILES-1:0] next_profile_ok;
 
   fg_csr_sets #(
     .N(N)
@@ -415,11 +419,13 @@ module fg_csr
     .working_o      (working),
     .pending_o      (pending),
     .pending_armed_o(pending_armed),
-    .active_o       (active)
+    .active_o       (active),
+    .next_ok_o      (next_profile_ok)
   );
 
   assign cfg.next_set   = pending_armed ? pending : active;
   assign cfg.active_set = active;
+  assign cfg.next_profile_ok = next_profile_ok;
 
   // ERROR AND INTERRUPT STATUS
   // A hardware set in the clock of a write-one-to-clear keeps the bit set.
@@ -443,6 +449,7 @@ module fg_csr
     error_set[ERR_OVERRUN] = stat.overrun_event;
     error_set[ERR_BUS] = stat.bus_error;
     error_set[ERR_RATE] = stat.rate_drop;
+    error_set[ERR_PROFILE] = stat.profile_event;
     irq_set = '0;
     irq_set[IRQ_RECORD] = record_retired;
     irq_set[IRQ_LATE] = stat.late_event;
@@ -450,6 +457,7 @@ module fg_csr
     irq_set[IRQ_BUS] = stat.bus_error;
     irq_set[IRQ_PUSH] = push_refused;
     irq_set[IRQ_RATE] = stat.rate_drop;
+    irq_set[IRQ_PROFILE] = stat.profile_event;
   end
 
   always_ff @(posedge clk_i) begin
@@ -514,6 +522,7 @@ module fg_csr
     count_step[CNT_RATE_DROP] = 5'(stat.rate_drop);
     count_step[CNT_RECORDS] = 5'(stat.commit);
     count_step[CNT_BUS_ERR] = 5'(stat.bus_error);
+    count_step[CNT_PROFILE] = 5'(stat.profile_event);
   end
 
   always_ff @(posedge clk_i) begin
@@ -597,6 +606,7 @@ module fg_csr
         REG_DEAD_FLOOR: read_data = word_t'(working.thresh.dead_floor);
         REG_DEPTH_THRESH: read_data = working.thresh.depth_thresh;
         REG_COUNT_RULE: read_data = word_t'(working.thresh.count_rule);
+        REG_MERGE_SEP: read_data = word_t'(working.thresh.merge_sep);
         REG_CFG_COMMIT: read_data = word_t'(pending_armed);
         REG_RING_BASE_LO: read_data = {ring_base_q[31:8], 8'h00};
         REG_RING_BASE_HI: read_data = word_t'(ring_base_q[39:32]);
@@ -616,6 +626,7 @@ module fg_csr
         REG_CNT_FIRST + 12'h00C: read_data = count_q[CNT_RATE_DROP];
         REG_CNT_FIRST + 12'h010: read_data = count_q[CNT_RECORDS];
         REG_CNT_FIRST + 12'h014: read_data = count_q[CNT_BUS_ERR];
+        REG_CNT_FIRST + 12'h018: read_data = count_q[CNT_PROFILE];
         default: read_data = '0;
       endcase
     end

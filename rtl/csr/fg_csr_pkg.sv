@@ -36,6 +36,7 @@ package fg_csr_pkg;
   localparam addr_t REG_DEPTH_THRESH = 12'h080;
   localparam addr_t REG_COUNT_RULE = 12'h084;
   localparam addr_t REG_CFG_COMMIT = 12'h088;
+  localparam addr_t REG_MERGE_SEP = 12'h08C;
   localparam addr_t REG_RING_BASE_LO = 12'h090;
   localparam addr_t REG_RING_BASE_HI = 12'h094;
   localparam addr_t REG_RING_LOG2_SIZE = 12'h098;
@@ -48,7 +49,7 @@ package fg_csr_pkg;
   localparam addr_t REG_BUS_ERR_ADDR_LO = 12'h0C0;
   localparam addr_t REG_BUS_ERR_ADDR_HI = 12'h0C4;
   localparam addr_t REG_BUS_ERR_INFO = 12'h0C8;
-  localparam addr_t REG_CNT_FIRST = 12'h0D0;  // six counters, 4 bytes apart
+  localparam addr_t REG_CNT_FIRST = 12'h0D0;  // seven counters, 4 bytes apart
 
   // Arrays: grid profiles at 0x100 + 0x20p, ALPHA at 0x200 + 4k, CAL at 0x300 + 8n
   localparam logic [4:0] GRID_PAGE = 5'b00010;

@@ -5,30 +5,32 @@ module fg_csr_sets
 #(
   parameter int unsigned N = 16
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
   // register write, one clock
-  input  logic             write_i,
-  input  logic             write_hit_i,      // address is mapped
-  input  addr_t            write_addr_i,
-  input  word_t            write_data_i,
-  input  logic       [3:0] write_strb_i,
+  input  logic                      write_i,
+  input  logic                      write_hit_i,      // address is mapped
+  input  addr_t                     write_addr_i,
+  input  word_t                     write_data_i,
+  input  logic       [         3:0] write_strb_i,
   // sets
-  input  logic             apply_i,          // dwell start
-  input  dwell_cfg_t       next_set_i,       // set that the starting dwell captures
-  output dwell_cfg_t       working_o,
-  output dwell_cfg_t       pending_o,
-  output logic             pending_armed_o,
-  output dwell_cfg_t       active_o
+  input  logic                      apply_i,          // dwell start
+  input  dwell_cfg_t                next_set_i,       // set that the starting dwell captures
+  output dwell_cfg_t                working_o,
+  output dwell_cfg_t                pending_o,
+  output logic                      pending_armed_o,
+  output dwell_cfg_t                active_o,
+  output logic       [PROFILES-1:0] next_ok_o         // profiles of the next set that pass the check
 );
 
   localparam int unsigned K = N / 2;
 
   // Reset values of the configuration set
   localparam logic [THRESH_W-1:0] AUTO_THRESH_RESET = 16'h0400;
-  localparam logic [FLOOR_W-1:0] NOISE_FLOOR_RESET = 32'd1;
+  localparam logic [FLOOR_W-1:0] NOISE_FLOOR_RESET = 32'h0001_0000;
   localparam logic [FLOOR_W-1:0] SIGNAL_FLOOR_RESET = 32'd1;
-  localparam logic [FLOOR_W-1:0] DEPTH_THRESH_RESET = 32'h0100_0000;
+  localparam logic [FLOOR_W-1:0] DEPTH_THRESH_RESET = 32'h9800_0000;  // P = 2^-8
+  localparam logic [SEP_W-1:0] MERGE_SEP_RESET = 6'd4;
   localparam logic [COEF_W-1:0] CAL_UNITY = COEF_W'(1 << COEF_FRAC);
 
   // Entries beyond the build's elements are forced to zero, so that their
@@ -52,6 +54,7 @@ module fg_csr_sets
     set.thresh.noise_floor = NOISE_FLOOR_RESET;
     set.thresh.signal_floor = SIGNAL_FLOOR_RESET;
     set.thresh.depth_thresh = DEPTH_THRESH_RESET;
+    set.thresh.merge_sep = MERGE_SEP_RESET;
     for (int n = 0; n < N; n++) begin
       set.cal[n][0] = CAL_UNITY;
     end
@@ -136,6 +139,10 @@ module fg_csr_sets
       working_d.thresh.count_rule =
           merge(word_t'(working_q.thresh.count_rule), write_data_i, write_strb_i) [0];
     end
+    if (write_i && word_match(write_addr_i, REG_MERGE_SEP)) begin
+      working_d.thresh.merge_sep =
+          SEP_W'(merge(word_t'(working_q.thresh.merge_sep), write_data_i, write_strb_i));
+    end
 
     // Grid profiles
     if (grid_write) begin
@@ -209,6 +216,57 @@ module fg_csr_sets
     end
   end
 
+  // PROFILE CHECK
+  // A profile is valid when its counts and window sizes are in range and
+  // both window passes fit the elevation range. The products are formed
+  // here, in two stages behind the working set like the full-circle flag,
+  // so that the dwell start only selects a settled bit. For an odd size,
+  // size - 1 is the size with bit 0 cleared.
+  localparam int unsigned SPAN_W = WIN_W + ANGLE_W;
+  localparam int unsigned MIN_WINDOW = 3;
+
+  logic [PROFILES-1:0]             shape_ok_q;
+  logic [PROFILES-1:0]             mid_used_q;
+  logic [PROFILES-1:0][SPAN_W-1:0] fine_span_q;
+  logic [PROFILES-1:0][SPAN_W-1:0] mid_span_q;
+  logic [PROFILES-1:0][SPAN_W-1:0] el_span_q;
+  logic [PROFILES-1:0]             working_ok_q;
+  logic [PROFILES-1:0]             pending_ok_q;
+  logic [PROFILES-1:0]             active_ok_q;
+  logic [PROFILES-1:0]             next_ok;
+
+  function automatic logic window_ok(input logic [WIN_W-1:0] size);
+    return size[0] && size >= WIN_W'(MIN_WINDOW) && size < WIN_W'(EL_ROWS_MAX);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      shape_ok_q   <= '0;
+      mid_used_q   <= '0;
+      fine_span_q  <= '0;
+      mid_span_q   <= '0;
+      el_span_q    <= '0;
+      working_ok_q <= '0;
+    end else begin
+      for (int p = 0; p < PROFILES; p++) begin
+        shape_ok_q[p] <= working_q.grid[p].az_count != '0 && working_q.grid[p].el_count != '0
+                         && working_q.grid[p].el_count <= EL_COUNT_W'(EL_ROWS_MAX)
+                         && window_ok(working_q.grid[p].fine_size)
+                         && (working_q.grid[p].mid_size == '0
+                             || window_ok(working_q.grid[p].mid_size));
+        mid_used_q[p] <= working_q.grid[p].mid_size != '0;
+        fine_span_q[p] <= SPAN_W'({working_q.grid[p].fine_size[WIN_W-1:1], 1'b0})
+                          * SPAN_W'(working_q.grid[p].fine_step);
+        mid_span_q[p] <= SPAN_W'({working_q.grid[p].mid_size[WIN_W-1:1], 1'b0})
+                         * SPAN_W'(working_q.grid[p].mid_step);
+        el_span_q[p] <= SPAN_W'(working_q.grid[p].el_count - 1'b1)
+                        * SPAN_W'(working_q.grid[p].el_step);
+        working_ok_q[p] <= shape_ok_q[p] && fine_span_q[p] <= el_span_q[p]
+                           && (!mid_used_q[p] || mid_span_q[p] <= el_span_q[p]);
+      end
+    end
+  end
+
   always_comb begin
     working_set = working_q;
     for (int p = 0; p < PROFILES; p++) begin
@@ -227,23 +285,30 @@ module fg_csr_sets
       pending_q       <= set_reset_value();
       active_q        <= set_reset_value();
       pending_armed_q <= 1'b0;
+      pending_ok_q    <= '0;
+      active_ok_q     <= '0;
     end else begin
       working_q <= working_d;
       if (commit_write) begin
         pending_q       <= trim_set(working_set);
+        pending_ok_q    <= working_ok_q;
         pending_armed_q <= 1'b1;
       end else if (apply_i) begin
         pending_armed_q <= 1'b0;
       end
       if (apply_i) begin
-        active_q <= trim_set(next_set_i);
+        active_q    <= trim_set(next_set_i);
+        active_ok_q <= next_ok;
       end
     end
   end
+
+  assign next_ok = pending_armed_q ? pending_ok_q : active_ok_q;
 
   assign working_o       = working_q;
   assign pending_o       = pending_q;
   assign pending_armed_o = pending_armed_q;
   assign active_o        = active_q;
+  assign next_ok_o       = next_ok;
 
 endmodule

@@ -11,6 +11,7 @@ module fg_dwell
         fg_push_if.dst   push,
         fg_slot_if.src   slot,
         fg_cfg_if.unit   cfg,
+        fg_cal_if.dst    cal,
         fg_take_if.src   take,
         fg_ctx_if.src    closed,
         fg_cmpl_if.src   late,
@@ -25,7 +26,7 @@ module fg_dwell
   localparam int unsigned PART_W = SPLIT + DECIM_W;
   localparam int unsigned SPAN_W = COUNT_W + DECIM_W;
   localparam int unsigned MAG_W = SAMPLE_W + 1;
-  localparam int unsigned CAL_LATENCY = 7;  // presented beat to calibrated beat, take one later
+  localparam int unsigned CAL_LATENCY = 7;  // snap.valid to cal.valid in ingest, take one later
 
   // DESCRIPTOR LIMITS
   localparam int unsigned MIN_SNAPSHOTS = 64;
@@ -33,7 +34,6 @@ module fg_dwell
   localparam int unsigned MAX_DECIM = 256;
   localparam int unsigned MIN_SWEEPS = 2;
   localparam int unsigned MAX_SWEEPS = 8;
-  localparam int unsigned MIN_FINE = 3;
 
   typedef struct packed {
     logic [SEQ_W-1:0] seq;
@@ -70,7 +70,8 @@ module fg_dwell
   // Entries between drain and head are rejected or started and wait only for
   // their late record. Entries between head and tail are live.
   entry_t             queue_q     [DEPTH];
-  logic   [DEPTH-1:0] late_mark_q;
+  logic   [DEPTH-1:0] late_mark_q;  // rejected, waits for its record
+  logic   [DEPTH-1:0] profile_mark_q;  // refused at start by the profile check
   logic   [PTR_W-1:0] drain_q;
   logic   [PTR_W-1:0] head_q;
   logic   [PTR_W-1:0] tail_q;
@@ -85,10 +86,6 @@ module fg_dwell
   assign head_entry = queue_q[head_idx];
 
   // PUSH CHECKS
-  logic       [AZ_COUNT_W-1:0] push_az_count;
-  logic       [EL_COUNT_W-1:0] push_el_count;
-  logic       [     WIN_W-1:0] push_fine_size;
-  logic       [     WIN_W-1:0] push_mid_size;
   logic                        push_range_ok;
   logic                        push_full;
   logic                        push_slot_ok;
@@ -99,11 +96,6 @@ module fg_dwell
   logic                        resp_valid_q;
   push_resp_e                  resp_q;
   logic       [     SEQ_W-1:0] resp_seq_q;
-
-  assign push_az_count  = cfg.next_set.grid[push.desc.profile].az_count;
-  assign push_el_count  = cfg.next_set.grid[push.desc.profile].el_count;
-  assign push_fine_size = cfg.next_set.grid[push.desc.profile].fine_size;
-  assign push_mid_size  = cfg.next_set.grid[push.desc.profile].mid_size;
 
   always_comb begin
     push_range_ok = 1'b1;
@@ -120,19 +112,7 @@ module fg_dwell
     if (push.desc.sources > SRC_W'(M_MAX)) begin
       push_range_ok = 1'b0;
     end
-    if (push_az_count == '0) begin
-      push_range_ok = 1'b0;
-    end
-    if (push_el_count == '0 || push_el_count > EL_COUNT_W'(EL_ROWS_MAX)) begin
-      push_range_ok = 1'b0;
-    end
-    if (!push_fine_size[0] || push_fine_size < WIN_W'(MIN_FINE)
-        || push_fine_size >= WIN_W'(EL_ROWS_MAX)) begin
-      push_range_ok = 1'b0;
-    end
-    // Windows share the line buffers of the coarse pass.
-    if (push_mid_size != '0 && (!push_mid_size[0] || push_mid_size < WIN_W'(MIN_FINE)
-        || push_mid_size >= WIN_W'(EL_ROWS_MAX))) begin
+    if (!cfg.next_profile_ok[push.desc.profile]) begin
       push_range_ok = 1'b0;
     end
   end
@@ -180,7 +160,11 @@ module fg_dwell
 
   // DWELL STATE
   logic                 active_q;
+  logic                 profile_ok;  // the head's profile passes the check in the next set
+  logic                 start_ready;
+  logic                 start_match;
   logic                 start_now;
+  logic                 refuse_now;
   logic                 take_now;
   logic                 last_now;
   logic   [  LEN_W-1:0] takes_left_q;  // after the current take
@@ -191,8 +175,15 @@ module fg_dwell
   logic                 bank_q;
   entry_t               entry_q;  // descriptor of the running dwell
 
-  assign start_now = snap.valid & ~active_q & (head_q != tail_q)
-                   & (head_entry.desc.start_time == snap.time_stamp);
+  // The profile bit is formed when its set is written, so the start decision
+  // only selects it. A head that fails the check is refused on the beat it
+  // would have started on, and leaves the queue like a late one.
+  assign profile_ok  = cfg.next_profile_ok[head_entry.desc.profile];
+  assign start_ready = ~active_q & (head_q != tail_q) & profile_ok;
+  assign start_match = snap.valid & ~active_q & (head_q != tail_q)
+                     & (head_entry.desc.start_time == snap.time_stamp);
+  assign start_now   = start_match & profile_ok;
+  assign refuse_now  = start_match & ~profile_ok;
   assign take_now = start_now | (snap.valid & active_q & (phase_q == '0));
   assign last_now = snap.valid & active_q & (phase_q == '0) & (takes_left_q == LEN_W'(1));
 
@@ -243,6 +234,8 @@ module fg_dwell
   logic              drain_emit;
   logic              drain_skip;
   logic              late_valid_q;
+  logic              late_profile_q;  // the record is a profile record
+  logic [FLAG_W-1:0] late_flag;
   ctx_t              late_ctx;
   logic [ SEQ_W-1:0] late_seq_q;
   logic [  ID_W-1:0] late_id_q;
@@ -269,6 +262,7 @@ module fg_dwell
       late_id_q        <= queue_q[drain_idx].desc.dwell_id;
       late_snapshots_q <= queue_q[drain_idx].desc.snapshots;
       late_start_q     <= queue_q[drain_idx].desc.start_time;
+      late_profile_q   <= profile_mark_q[drain_idx];
     end
   end
 
@@ -280,26 +274,39 @@ module fg_dwell
     late_ctx.desc.start_time = late_start_q;
   end
 
+  assign late_flag = FLAG_W'(1) << (late_profile_q ? FLAG_PROFILE : FLAG_LATE);
+
   // POINTERS
+  // A refused entry is marked for a record like a late one, and its profile
+  // mark selects the kind of that record.
+  logic profile_event_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      drain_q      <= '0;
-      head_q       <= '0;
-      tail_q       <= '0;
-      late_mark_q  <= '0;
-      late_event_q <= 1'b0;
-      late_count_q <= '0;
+      drain_q         <= '0;
+      head_q          <= '0;
+      tail_q          <= '0;
+      late_mark_q     <= '0;
+      profile_mark_q  <= '0;
+      late_event_q    <= 1'b0;
+      late_count_q    <= '0;
+      profile_event_q <= 1'b0;
     end else begin
-      drain_q      <= drain_q + PTR_W'(drain_emit | drain_skip);
-      head_q       <= head_q + remove_count + PTR_W'(start_now);
-      tail_q       <= tail_q + PTR_W'(push_accept);
-      late_event_q <= remove_count != '0;
-      late_count_q <= remove_count;
+      drain_q         <= drain_q + PTR_W'(drain_emit | drain_skip);
+      head_q          <= head_q + remove_count + PTR_W'(start_now) + PTR_W'(refuse_now);
+      tail_q          <= tail_q + PTR_W'(push_accept);
+      late_event_q    <= remove_count != '0;
+      late_count_q    <= remove_count;
+      profile_event_q <= refuse_now;
       for (int i = 0; i < DEPTH; i++) begin
         if (push_accept && tail_q[IDX_W-1:0] == IDX_W'(i)) begin
-          late_mark_q[i] <= 1'b0;
+          late_mark_q[i]    <= 1'b0;
+          profile_mark_q[i] <= 1'b0;
         end else if (removed[i]) begin
           late_mark_q[i] <= 1'b1;
+        end else if (refuse_now && head_idx == IDX_W'(i)) begin
+          late_mark_q[i]    <= 1'b1;
+          profile_mark_q[i] <= 1'b1;
         end
       end
     end
@@ -454,22 +461,17 @@ module fg_dwell
   end
 
   // CALIBRATION
-  // Calibration runs behind the start decision, so the start beat and every
-  // later beat use the set that cfg.apply makes active in the same clock.
-  mark_t                       beat_mark;
-  logic                        cal_valid;
-  mark_t                       cal_mark;
-  logic  [N-1:0][SAMPLE_W-1:0] cal_re;
-  logic  [N-1:0][SAMPLE_W-1:0] cal_im;
-  logic                        cal_saturated;
-
-  logic  [N-1:0][  COEF_W-1:0] apply_real;  // the first product of a start beat needs only these
-
-  always_comb begin
-    for (int n = 0; n < N; n++) begin
-      apply_real[n] = cfg.next_set.cal[n][0];
-    end
-  end
+  // Ingest calibrates every presented beat. The head's start time and
+  // whether it can start are announced to it, and it switches to the set in
+  // cfg.next_set on the presented beat whose stamp matches, which is the beat
+  // of start_now. The marks of each beat wait here for its calibrated samples.
+  mark_t                      beat_mark;
+  mark_t [CAL_LATENCY-1:0]    mark_q;
+  logic                       cal_valid;
+  mark_t                      cal_mark;
+  logic [N-1:0][SAMPLE_W-1:0] cal_re;
+  logic [N-1:0][SAMPLE_W-1:0] cal_im;
+  logic                       cal_saturated;
 
   always_comb begin
     beat_mark.take = take_now;
@@ -479,26 +481,21 @@ module fg_dwell
     beat_mark.in_dwell = start_now | active_q;
   end
 
-  fg_dwell_cal #(
-    .N      (N),
-    .TAG_W  ($bits(mark_t)),
-    .LATENCY(CAL_LATENCY)
-  ) u_cal (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .valid_i    (snap.valid),
-    .re_i       (snap.re),
-    .im_i       (snap.im),
-    .tag_i      (beat_mark),
-    .apply_i    (start_now),
-    .set_real_i (apply_real),
-    .coef_i     (cfg.active_set.cal[N-1:0]),
-    .valid_o    (cal_valid),
-    .re_o       (cal_re),
-    .im_o       (cal_im),
-    .saturated_o(cal_saturated),
-    .tag_o      (cal_mark)
-  );
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mark_q <= '0;
+    end else begin
+      mark_q <= {mark_q[CAL_LATENCY-2:0], beat_mark};
+    end
+  end
+
+  assign cal.start_ready = start_ready;
+  assign cal.start_time  = head_entry.desc.start_time;
+  assign cal_valid       = cal.valid;
+  assign cal_mark        = mark_q[CAL_LATENCY-1];
+  assign cal_re          = cal.re;
+  assign cal_im          = cal.im;
+  assign cal_saturated   = cal.saturated;
 
   // SATURATION OF THE DWELL
   logic saturated_q;  // a beat of the dwell saturated, not counting the present one
@@ -560,25 +557,26 @@ module fg_dwell
   end
 
   // OUTPUTS
-  assign push.resp_valid   = resp_valid_q;
-  assign push.resp         = resp_q;
-  assign push.resp_seq     = resp_seq_q;
-  assign push.level        = tail_q - drain_q;
-  assign slot.alloc        = alloc_q;
-  assign cfg.apply         = start_now;
-  assign take.valid        = take_valid_q;
-  assign take.re           = take_re_q;
-  assign take.im           = take_im_q;
-  assign take.first        = take_first_q;
-  assign take.last         = take_last_q;
-  assign take.bank         = take_bank_q;
-  assign closed.valid      = closed_valid_q;
-  assign closed.ctx        = closed_ctx_q;
-  assign late.valid        = late_valid_q;
-  assign late.kind         = CMPL_LATE;
-  assign late.record       = error_record(late_ctx, FLAG_W'(1) << FLAG_LATE);
-  assign stat.dwell_active = active_q;
-  assign stat.late_event   = late_event_q;
-  assign stat.late_count   = late_count_q;
+  assign push.resp_valid    = resp_valid_q;
+  assign push.resp          = resp_q;
+  assign push.resp_seq      = resp_seq_q;
+  assign push.level         = tail_q - drain_q;
+  assign slot.alloc         = alloc_q;
+  assign cfg.apply          = start_now;
+  assign take.valid         = take_valid_q;
+  assign take.re            = take_re_q;
+  assign take.im            = take_im_q;
+  assign take.first         = take_first_q;
+  assign take.last          = take_last_q;
+  assign take.bank          = take_bank_q;
+  assign closed.valid       = closed_valid_q;
+  assign closed.ctx         = closed_ctx_q;
+  assign late.valid         = late_valid_q;
+  assign late.kind          = late_profile_q ? CMPL_PROFILE : CMPL_LATE;
+  assign late.record        = error_record(late_ctx, late_flag);
+  assign stat.dwell_active  = active_q;
+  assign stat.late_event    = late_event_q;
+  assign stat.late_count    = late_count_q;
+  assign stat.profile_event = profile_event_q;
 
 endmodule

@@ -9,7 +9,10 @@ module fg_dwell_chk
   input logic                     rst_ni,
   input logic                     snap_valid,
   input logic       [ TIME_W-1:0] snap_stamp,
+  input logic       [ TIME_W-1:0] snap_next_time,
   input logic                     start_now,
+  input logic                     refuse_now,
+  input logic                     head_profile_ok,
   input logic       [  SEQ_W-1:0] head_seq,
   input logic       [ TIME_W-1:0] head_start,
   input logic       [  LEN_W-1:0] head_snapshots,
@@ -36,14 +39,18 @@ module fg_dwell_chk
   input logic       [  SEQ_W-1:0] closed_seq,
   input logic                     late_valid,
   input logic                     late_ready,
-  input logic       [  SEQ_W-1:0] late_seq
+  input logic       [  SEQ_W-1:0] late_seq,
+  input cmpl_kind_e               late_kind,
+  input logic       [ FLAG_W-1:0] late_flags,
+  input logic                     apply,
+  input logic                     profile_event
 );
 
   localparam int unsigned DEPTH = QUEUE_DEPTH;
 
   logic [PTR_W-1:0] consume_count;
 
-  assign consume_count = remove_count + PTR_W'(start_now);
+  assign consume_count = remove_count + PTR_W'(start_now) + PTR_W'(refuse_now);
 
   // TAKE MODEL
   logic                    model_active_q;
@@ -152,12 +159,18 @@ module fg_dwell_chk
 
   // RESPONSE TIMING
   logic push_valid_q;
+  logic running_q;  // out of reset in the previous clock
+  logic refused_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       push_valid_q <= 1'b0;
+      running_q    <= 1'b0;
+      refused_q    <= 1'b0;
     end else begin
       push_valid_q <= push_valid;
+      running_q    <= 1'b1;
+      refused_q    <= refuse_now;
     end
   end
 
@@ -189,10 +202,33 @@ module fg_dwell_chk
   // The head that starts was compared against its own stamp, so it is never
   // in the late run of the same clock.
   a_start_without_removal :
-  assert property (@(posedge clk_i) !rst_ni || !start_now || remove_count == '0);
+  assert property (@(posedge clk_i) !rst_ni || !(start_now || refuse_now) || remove_count == '0);
 
   a_start_when_idle :
-  assert property (@(posedge clk_i) !rst_ni || !start_now || !model_active_q);
+  assert property (@(posedge clk_i) !rst_ni || !(start_now || refuse_now) || !model_active_q);
+
+  // A head on its own beat with no dwell running starts or is refused in that
+  // clock, by its profile bit alone.
+  a_start_when_due :
+  assert property (@(posedge clk_i)
+    !rst_ni || !(snap_valid && !model_active_q && head_ptr != tail_ptr && head_start == snap_stamp)
+    || (start_now == head_profile_ok && refuse_now == !head_profile_ok));
+
+  a_refuse_on_stamp :
+  assert property (@(posedge clk_i) !rst_ni || !refuse_now || head_start == snap_stamp);
+
+  // A refused dwell applies no set, and its event follows one clock later.
+  a_apply_on_start :
+  assert property (@(posedge clk_i) !rst_ni || apply == start_now);
+
+  a_profile_event :
+  assert property (@(posedge clk_i) !rst_ni || !running_q || profile_event == refused_q);
+
+  a_late_record_kind :
+  assert property (@(posedge clk_i)
+    !rst_ni || !late_valid
+    || (late_kind == CMPL_LATE && late_flags == (FLAG_W'(1) << FLAG_LATE))
+    || (late_kind == CMPL_PROFILE && late_flags == (FLAG_W'(1) << FLAG_PROFILE)));
 
   a_take_per_selected_beat :
   assert property (@(posedge clk_i)
@@ -244,12 +280,40 @@ module fg_dwell_chk
     || (consumed_any_q && (consumed_seq_q - closed_seq) < SEQ_W'(SLOTS)));
 
 `ifndef FORMAL
-  // With entries written and consumed in sequence order, progress of the
-  // head is enough for every accepted push to be started or rejected. The
-  // proofs take single expressions only, so this one runs in simulation.
-  a_head_progress :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tail_ptr != head_ptr |-> s_eventually (consume_count != '0));
+  // LATE REMOVAL BOUND
+  // A head that is late by the rule of the specification, its start time
+  // below the coming stamp plus the beats still to come in the running dwell,
+  // leaves the live queue within LATE_BOUND clocks. Three of them are the
+  // stages of the late check, and two more cover the clocks after a start in
+  // which the span of the new dwell is not yet loaded. With a_start_when_due
+  // this bounds the wait of every head whose beat has come.
+  localparam int unsigned LATE_BOUND = 5;
+
+  logic [TIME_W-1:0] model_span;
+  logic              head_late;
+  logic [       2:0] overdue_q;  // clocks the head has been late
+
+  always_comb begin
+    model_span = '0;
+    if (model_active_q) begin
+      model_span = TIME_W'(model_phase_q) + 1'b1
+                 + TIME_W'(model_left_q - 1'b1) * TIME_W'(model_decim_q)
+                 - TIME_W'(snap_valid);
+    end
+  end
+
+  assign head_late = head_ptr != tail_ptr && head_start < snap_next_time + model_span;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || consume_count != '0 || !head_late) begin
+      overdue_q <= '0;
+    end else if (overdue_q != '1) begin
+      overdue_q <= overdue_q + 1'b1;
+    end
+  end
+
+  a_late_removed :
+  assert property (@(posedge clk_i) !rst_ni || overdue_q < 3'(LATE_BOUND));
 `endif
 
 endmodule
@@ -262,7 +326,10 @@ bind fg_dwell fg_dwell_chk #(
   .rst_ni          (rst_ni),
   .snap_valid      (snap.valid),
   .snap_stamp      (snap.time_stamp),
+  .snap_next_time  (snap.next_time),
   .start_now       (start_now),
+  .refuse_now      (refuse_now),
+  .head_profile_ok (profile_ok),
   .head_seq        (head_entry.seq),
   .head_start      (head_entry.desc.start_time),
   .head_snapshots  (head_entry.desc.snapshots),
@@ -289,5 +356,9 @@ bind fg_dwell fg_dwell_chk #(
   .closed_seq      (closed.ctx.seq),
   .late_valid      (late.valid),
   .late_ready      (late.ready),
-  .late_seq        (late.record.seq)
+  .late_seq        (late.record.seq),
+  .late_kind       (late.kind),
+  .late_flags      (late.record.flags),
+  .apply           (cfg.apply),
+  .profile_event   (stat.profile_event)
 );

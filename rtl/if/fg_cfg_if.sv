@@ -4,6 +4,7 @@ interface fg_cfg_if
 ();
   dwell_cfg_t            next_set;  // set a dwell starting now captures
   dwell_cfg_t            active_set;  // set of the dwell last started
+  logic [PROFILES-1:0]   next_profile_ok;  // profiles of next_set that pass the profile check
   logic                  apply;  // pulse from the dwell sequencer at each dwell start
   logic [31:0]           cycle;  // free-running clock count
   logic                  ring_enable;
@@ -16,6 +17,7 @@ interface fg_cfg_if
   modport csr(
     output next_set,
     output active_set,
+    output next_profile_ok,
     input  apply,
     output cycle,
     output ring_enable,
@@ -29,6 +31,7 @@ interface fg_cfg_if
   modport unit(
     input  next_set,
     input  active_set,
+    input  next_profile_ok,
     output apply,
     input  cycle,
     input  ring_enable,
@@ -42,6 +45,7 @@ interface fg_cfg_if
   modport reader(
     input next_set,
     input active_set,
+    input next_profile_ok,
     input apply,
     input cycle,
     input ring_enable,

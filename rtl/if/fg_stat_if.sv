@@ -6,6 +6,7 @@ interface fg_stat_if
   logic                  dwell_active;
   logic                  late_event;  // one or more descriptors rejected this clock
   logic [4:0]            late_count;  // how many
+  logic                  profile_event;  // a dwell was refused at start
   // front end
   logic                  rate_drop;
   // stages
@@ -29,7 +30,8 @@ interface fg_stat_if
   modport dwell(
     output dwell_active,
     output late_event,
-    output late_count
+    output late_count,
+    output profile_event
   );
 
   modport ingest(
@@ -64,6 +66,7 @@ interface fg_stat_if
     input dwell_active,
     input late_event,
     input late_count,
+    input profile_event,
     input rate_drop,
     input stage_a_busy,
     input stage_b_busy,

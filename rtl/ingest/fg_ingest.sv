@@ -13,6 +13,7 @@ module fg_ingest
         fg_time_if.dst               time_port,
         fg_cfg_if.reader             cfg,
         fg_snap_if.src               snap,
+        fg_cal_if.src                cal,
         fg_stat_if.ingest            stat
 );
 
@@ -24,6 +25,7 @@ module fg_ingest
   localparam int unsigned HOLD_W = $clog2(BEAT_SPACING);
 
   localparam int unsigned LATE_CHECK_DEPTH = 3;
+  localparam int unsigned CAL_LATENCY = 7;  // snap.valid to cal.valid
 
   // The dwell sequencer retires late descriptors three clocks after
   // snap.next_time moves, so a beat must stay inside at least that long.
@@ -120,8 +122,8 @@ module fg_ingest
   end
 
   // HOLD STAGES
-  // Calibration runs behind the start decision in the dwell sequencer. These
-  // stages only keep each beat inside for the clocks the late check needs.
+  // These stages only keep each beat inside for the clocks the late check
+  // needs. Calibration follows the output stage.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       tag_q <= '0;
@@ -200,6 +202,42 @@ module fg_ingest
   assign snap.next_time  = next_time_q;
   assign snap.rate_drop  = out_tag_q.rate_drop;
   assign snap.time_load  = out_tag_q.time_load;
+
+  // CALIBRATION
+  // A beat is calibrated from the clock it is presented, because only then is
+  // it known whether a dwell starts on it. The sequencer announces the head's
+  // start time and whether it can start, and the coefficients switch on the
+  // presented beat whose stamp matches. Its first product takes the real parts
+  // of cfg.next_set, and later products the set that cfg.active_set holds
+  // from the next clock on.
+  logic                     switch_now;
+  logic [N-1:0][COEF_W-1:0] switch_real;
+
+  assign switch_now = out_tag_q.valid & cal.start_ready & (out_tag_q.stamp == cal.start_time);
+
+  always_comb begin
+    for (int n = 0; n < N; n++) begin
+      switch_real[n] = cfg.next_set.cal[n][0];
+    end
+  end
+
+  fg_ingest_cal #(
+    .N      (N),
+    .LATENCY(CAL_LATENCY)
+  ) u_cal (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .valid_i    (out_tag_q.valid),
+    .re_i       (out_re_q),
+    .im_i       (out_im_q),
+    .apply_i    (switch_now),
+    .set_real_i (switch_real),
+    .coef_i     (cfg.active_set.cal[N-1:0]),
+    .valid_o    (cal.valid),
+    .re_o       (cal.re),
+    .im_o       (cal.im),
+    .saturated_o(cal.saturated)
+  );
 
   assign time_port.armed = armed_q;
   assign time_port.now   = counter_q;

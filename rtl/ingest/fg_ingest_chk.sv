@@ -20,7 +20,9 @@ module fg_ingest_chk
   input logic              snap_overrange,
   input logic [TIME_W-1:0] snap_next_time,
   input logic              snap_rate_drop,
-  input logic              snap_time_load
+  input logic              snap_time_load,
+  input logic              cal_switch,
+  input logic              cfg_apply
 );
 
   localparam int unsigned SPACING = 4;
@@ -162,6 +164,13 @@ module fg_ingest_chk
   a_next_time :
   assert property (@(posedge clk_i) !rst_ni || !snap_valid || snap_stamp == next_seen_q);
 
+`ifndef FORMAL
+  // The calibration switches on the beat on which the sequencer starts a
+  // dwell, and on no other. The ingest proof leaves the start free.
+  a_switch_on_start :
+  assert property (@(posedge clk_i) !rst_ni || cal_switch == cfg_apply);
+`endif
+
 endmodule
 
 bind fg_ingest fg_ingest_chk #(
@@ -183,5 +192,7 @@ bind fg_ingest fg_ingest_chk #(
   .snap_overrange(snap.overrange),
   .snap_next_time(snap.next_time),
   .snap_rate_drop(snap.rate_drop),
-  .snap_time_load(snap.time_load)
+  .snap_time_load(snap.time_load),
+  .cal_switch    (switch_now),
+  .cfg_apply     (cfg.apply)
 );

@@ -60,6 +60,7 @@ module fg_doa
   fg_axil_if axil ();
   fg_axi_wr_if axi ();
   fg_snap_if #(.N(N)) snap ();
+  fg_cal_if #(.N(N)) cal ();
   fg_take_if #(.N(N)) take ();
   fg_vec_if #(.N(N)) vec ();
   fg_ctx_if closed ();
@@ -130,6 +131,7 @@ module fg_doa
     .time_port      (time_port),
     .cfg            (cfg),
     .snap           (snap),
+    .cal            (cal),
     .stat           (stat)
   );
 
@@ -143,6 +145,7 @@ module fg_doa
     .push   (push),
     .slot   (slot),
     .cfg    (cfg),
+    .cal    (cal),
     .take   (take),
     .closed (closed),
     .late   (cmpl_late),

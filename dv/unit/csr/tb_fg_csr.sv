@@ -113,10 +113,11 @@ module tb_fg_csr
   // MODELS OF THE OTHER UNITS
   // Status inputs are driven by the test, and the dwell queue answers each
   // push in the next clock with the response the test selects.
-  logic [5:0] event_manual;  // indexed by event_e
-  logic [5:0] event_auto;
-  logic [5:0] events;
+  logic [6:0] event_manual;  // indexed by event_e
+  logic [6:0] event_auto;
+  logic [6:0] events;
   logic late_event;
+  logic profile_event;
   logic [4:0] late_count;
   logic rate_drop;
   logic overrun_event;
@@ -142,6 +143,7 @@ module tb_fg_csr
   assign stat.dwell_active = 1'b0;
   assign stat.late_event = late_event;
   assign stat.late_count = late_count;
+  assign stat.profile_event = profile_event;
   assign stat.rate_drop = rate_drop;
   assign stat.stage_a_busy = 1'b1;
   assign stat.stage_b_busy = 1'b0;
@@ -214,9 +216,9 @@ module tb_fg_csr
     add(12'h000, ACCESS_RO, {16'h4647, 4'd0, 4'(M_MAX), 8'(N)}, 0, "BUILD");
     add(12'h004, ACCESS_RW, 0, 32'h1, "CTRL");
     add(12'h008, ACCESS_RO, 32'h2, 0, "STATUS");
-    add(12'h00C, ACCESS_W1C, 0, 32'h7F, "ERROR");
-    add(12'h010, ACCESS_W1C, 0, 32'h3F, "IRQ_STATUS");
-    add(12'h014, ACCESS_RW, 0, 32'h3F, "IRQ_ENABLE");
+    add(12'h00C, ACCESS_W1C, 0, 32'hFF, "ERROR");
+    add(12'h010, ACCESS_W1C, 0, 32'h7F, "IRQ_STATUS");
+    add(12'h014, ACCESS_RW, 0, 32'h7F, "IRQ_ENABLE");
     add(12'h018, ACCESS_RO, 0, 0, "LATENCY");
     add(12'h020, ACCESS_RW, 0, 32'hFFFF_FFFF, "DESC_START_LO");
     add(12'h024, ACCESS_RW, 0, 32'hFFFF_FFFF, "DESC_START_HI");
@@ -234,11 +236,12 @@ module tb_fg_csr
     add(12'h05C, ACCESS_RW, 0, 32'hFFFF_FFFF, "PPS_TIME_HI");
     add(12'h060, ACCESS_SPECIAL, 0, 0, "PPS_ARM");
     add(12'h070, ACCESS_RW, 32'h400, 32'hFFFF, "AUTO_THRESH");
-    add(12'h074, ACCESS_RW, 1, 32'hFFFF_FFFF, "NOISE_FLOOR");
+    add(12'h074, ACCESS_RW, 32'h1_0000, 32'hFFFF_FFFF, "NOISE_FLOOR");
     add(12'h078, ACCESS_RW, 1, 32'hFFFF_FFFF, "SIGNAL_FLOOR");
     add(12'h07C, ACCESS_RW, 0, 32'hFFFF, "DEAD_FLOOR");
-    add(12'h080, ACCESS_RW, 32'h0100_0000, 32'hFFFF_FFFF, "DEPTH_THRESH");
+    add(12'h080, ACCESS_RW, 32'h9800_0000, 32'hFFFF_FFFF, "DEPTH_THRESH");
     add(12'h084, ACCESS_RW, 0, 32'h1, "COUNT_RULE");
+    add(12'h08C, ACCESS_RW, 4, 32'h3F, "MERGE_SEP");
     add(12'h088, ACCESS_SPECIAL, 0, 0, "CFG_COMMIT");
     add(12'h090, ACCESS_RW, 0, 32'hFFFF_FF00, "RING_BASE_LO");
     add(12'h094, ACCESS_RW, 0, 32'hFF, "RING_BASE_HI");
@@ -258,6 +261,7 @@ module tb_fg_csr
     add(12'h0DC, ACCESS_RC, 0, 0, "CNT_RATE_DROP");
     add(12'h0E0, ACCESS_RC, 0, 0, "CNT_RECORDS");
     add(12'h0E4, ACCESS_RC, 0, 0, "CNT_BUS_ERR");
+    add(12'h0E8, ACCESS_RC, 0, 0, "CNT_PROFILE");
     for (int p = 0; p < 4; p++) begin
       logic [11:0] base;
       base = 12'h100 + 12'(32 * p);
@@ -322,6 +326,7 @@ module tb_fg_csr
     EVENT_COMMIT,
     EVENT_BUS,
     EVENT_LATENCY,
+    EVENT_PROFILE,
     EVENT_NONE
   } event_e;
 
@@ -360,9 +365,10 @@ module tb_fg_csr
   assign commit = events[EVENT_COMMIT];
   assign bus_error = events[EVENT_BUS];
   assign latency_valid = events[EVENT_LATENCY];
+  assign profile_event = events[EVENT_PROFILE];
 
   task automatic drive_event(input event_e which, input logic value);
-    for (int index = 0; index < 6; index++) begin
+    for (int index = 0; index < 7; index++) begin
       if (index == int'(which)) begin
         event_manual[index] <= value;
       end
@@ -483,16 +489,21 @@ module tb_fg_csr
     bus_addr <= 40'h12_3456_7800;
     bus_id   <= 16'hBEEF;
     pulse(EVENT_BUS);
+    pulse(EVENT_PROFILE);
     ring_head <= ring_head + 1;
     repeat (2) @(posedge clk);
-    read_check(12'h00C, 32'h78, "ERROR after events");
-    read_check(12'h010, 32'h2F, "IRQ_STATUS after events");
+    read_check(12'h00C, 32'hF8, "ERROR after events");
+    read_check(12'h010, 32'h6F, "IRQ_STATUS after events");
 
     // Clear a subset, then by byte lane
     write_check(12'h00C, 32'h08);
-    read_check(12'h00C, 32'h70, "ERROR after clearing LATE");
+    read_check(12'h00C, 32'hF0, "ERROR after clearing LATE");
     write_check(12'h00C, 32'hFFFF_FFFF, 4'h2);
-    read_check(12'h00C, 32'h70, "ERROR after a clear in another lane");
+    read_check(12'h00C, 32'hF0, "ERROR after a clear in another lane");
+    write_check(12'h00C, 32'h80);
+    read_check(12'h00C, 32'h70, "ERROR after clearing PROFILE");
+    write_check(12'h010, 32'h40);
+    read_check(12'h010, 32'h2F, "IRQ_STATUS after clearing PROFILE");
     write_check(12'h00C, 32'hFFFF_FFFF);
     read_check(12'h00C, 32'h0, "ERROR cleared");
 
@@ -507,6 +518,14 @@ module tb_fg_csr
     write_check(12'h010, 32'h20);
     event_with_write = EVENT_NONE;
     read_check(12'h010, 32'h2F, "IRQ_STATUS.RATE set during its clear");
+    event_with_write = EVENT_PROFILE;
+    write_check(12'h00C, 32'h80);
+    event_with_write = EVENT_NONE;
+    read_check(12'h00C, 32'hC8, "ERROR.PROFILE set during its clear");
+    event_with_write = EVENT_PROFILE;
+    write_check(12'h010, 32'h40);
+    event_with_write = EVENT_NONE;
+    read_check(12'h010, 32'h6F, "IRQ_STATUS.PROFILE set during its clear");
     write_check(12'h00C, 32'hFF);
     write_check(12'h010, 32'hFF);
     read_check(12'h010, 32'h0, "IRQ_STATUS cleared");
@@ -525,12 +544,19 @@ module tb_fg_csr
     write_check(12'h014, 32'h0);
     repeat (3) @(posedge clk);
     if (irq !== 1'b0) fail("irq after disable");
-    write_check(12'h014, 32'h3F);
+    write_check(12'h014, 32'h7F);
     repeat (3) @(posedge clk);
     if (irq !== 1'b1) fail("no irq after enable");
-    write_check(12'h010, 32'h3F);
+    write_check(12'h010, 32'h7F);
     repeat (3) @(posedge clk);
     if (irq !== 1'b0) fail("irq after the status was cleared");
+    write_check(12'h014, 32'h40);
+    pulse(EVENT_PROFILE);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b1) fail("no irq from PROFILE");
+    write_check(12'h010, 32'h40);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b0) fail("irq after PROFILE was cleared");
     write_check(12'h014, 32'h0);
     write_check(12'h00C, 32'hFF);
   endtask
@@ -538,7 +564,7 @@ module tb_fg_csr
   task automatic test_counters();
     int late_total;
     int saved_order;
-    for (int index = 0; index < 6; index++) begin
+    for (int index = 0; index < 7; index++) begin
       write_check(12'h0D0 + 12'(4 * index), 32'h0);
     end
     late_total = 0;
@@ -553,6 +579,7 @@ module tb_fg_csr
     pulse(EVENT_RATE, 4);
     pulse(EVENT_COMMIT, 7);
     pulse(EVENT_BUS, 2);
+    pulse(EVENT_PROFILE, 5);
     next_push_resp = PUSH_FULL;
     write_check(12'h03C, 32'h1);
     write_check(12'h03C, 32'h1);
@@ -562,6 +589,17 @@ module tb_fg_csr
     read_check(12'h0DC, 32'd4, "CNT_RATE_DROP");
     read_check(12'h0E0, 32'd7, "CNT_RECORDS");
     read_check(12'h0E4, 32'd2, "CNT_BUS_ERR");
+    read_check(12'h0E8, 32'd5, "CNT_PROFILE");
+
+    // A profile event in the clock of the clear is counted.
+    saved_order = bfm.order;
+    bfm.order = 0;
+    event_with_write = EVENT_PROFILE;
+    write_check(12'h0E8, 32'h0);
+    event_with_write = EVENT_NONE;
+    read_check(12'h0E8, 32'd1, "CNT_PROFILE cleared with an event");
+    read_check(12'h0E4, 32'd2, "CNT_BUS_ERR beside a CNT_PROFILE clear");
+    bfm.order = saved_order;
 
     // Clear while counting: events from the clearing clock on are kept.
     saved_order = bfm.order;
@@ -700,13 +738,63 @@ module tb_fg_csr
     dwell_cfg_t set;
     set = '0;
     set.thresh.auto_thresh = 16'h0400;
-    set.thresh.noise_floor = 1;
+    set.thresh.noise_floor = 32'h1_0000;
     set.thresh.signal_floor = 1;
-    set.thresh.depth_thresh = 32'h0100_0000;
+    set.thresh.depth_thresh = 32'h9800_0000;
+    set.thresh.merge_sep = 6'd4;
     for (int n = 0; n < int'(N); n++) begin
       set.cal[n][0] = 18'h1_0000;
     end
     return set;
+  endfunction
+
+  // The profile check of the interface specification.
+  function automatic logic profile_valid(input grid_t grid);
+    longint fine;
+    longint mid;
+    longint rows;
+    fine = longint'(grid.fine_size);
+    mid  = longint'(grid.mid_size);
+    rows = longint'(grid.el_count);
+    if (grid.az_count == 0 || rows < 1 || rows > 64) return 1'b0;
+    if (fine % 2 != 1 || fine < 3 || fine > 63) return 1'b0;
+    if (mid != 0 && (mid % 2 != 1 || mid < 3 || mid > 63)) return 1'b0;
+    if ((fine - 1) * longint'(grid.fine_step) > (rows - 1) * longint'(grid.el_step)) return 1'b0;
+    if (mid != 0 && (mid - 1) * longint'(grid.mid_step) > (rows - 1) * longint'(grid.el_step)) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic [PROFILES-1:0] profiles_valid(input dwell_cfg_t set);
+    logic [PROFILES-1:0] valid;
+    for (int p = 0; p < PROFILES; p++) begin
+      valid[p] = profile_valid(set.grid[p]);
+    end
+    return valid;
+  endfunction
+
+  // A grid in range whose window steps are the largest that fit the
+  // elevation range, or one more, and sometimes a size at a limit.
+  function automatic void edge_grid(inout grid_t grid);
+    longint span;
+    grid.az_count  = 10'($urandom_range(1, 1023));
+    grid.el_count  = 7'($urandom_range(1, 64));
+    grid.el_step   = 16'($urandom_range(0, 1200));
+    grid.fine_size = 7'(2 * $urandom_range(1, 31) + 1);
+    grid.mid_size  = ($urandom_range(0, 1) != 0) ? 7'd0 : 7'(2 * $urandom_range(1, 31) + 1);
+    case ($urandom_range(0, 5))
+      0: grid.fine_size = 7'(2 * $urandom_range(32, 63) + 1);
+      1: grid.mid_size = 7'(2 * $urandom_range(0, 63));
+      2: grid.el_count = 7'($urandom_range(65, 127));
+      3: grid.el_step = 16'(int'(grid.fine_size - 1) * $urandom_range(0, 20));  // exact fit
+      default: ;
+    endcase
+    span = longint'(grid.el_count - 1) * longint'(grid.el_step);
+    grid.fine_step = 16'(span / longint'(grid.fine_size - 1) + longint'($urandom_range(0, 1)));
+    if (grid.mid_size > 1) begin
+      grid.mid_step = 16'(span / longint'(grid.mid_size - 1) + longint'($urandom_range(0, 1)));
+    end
   endfunction
 
   task automatic write_random_set();
@@ -724,6 +812,9 @@ module tb_fg_csr
       grid.fine_size = 7'($urandom());
       grid.mid_step = 16'($urandom());
       grid.mid_size = 7'($urandom());
+      if ($urandom_range(0, 2) != 0) begin
+        edge_grid(grid);
+      end
       grid.full_circle = (32'(grid.az_step) * 32'(grid.az_count) == 36000);
       write_check(base + 12'h00, 32'(grid.az_start));
       write_check(base + 12'h04, 32'(grid.az_step));
@@ -751,19 +842,35 @@ module tb_fg_csr
     model_working.thresh.dead_floor   = 16'($urandom());
     model_working.thresh.depth_thresh = $urandom();
     model_working.thresh.count_rule   = 1'($urandom());
+    model_working.thresh.merge_sep    = 6'($urandom());
     write_check(12'h070, 32'(model_working.thresh.auto_thresh));
     write_check(12'h074, model_working.thresh.noise_floor);
     write_check(12'h078, model_working.thresh.signal_floor);
     write_check(12'h07C, 32'(model_working.thresh.dead_floor));
     write_check(12'h080, model_working.thresh.depth_thresh);
     write_check(12'h084, 32'(model_working.thresh.count_rule));
+    write_check(12'h08C, {$urandom_range(0, 3), 26'd0, model_working.thresh.merge_sep});
+    read_check(12'h08C, 32'(model_working.thresh.merge_sep), "MERGE_SEP working");
   endtask
+
+  int valid_profiles = 0;
+  int checked_profiles = 0;
 
   task automatic check_sets(input string when);
     dwell_cfg_t expected_next;
     expected_next = model_armed ? model_pending : model_active;
     if (cfg.next_set !== expected_next) fail({"next_set ", when});
     if (cfg.active_set !== model_active) fail({"active_set ", when});
+    valid_profiles += $countones(profiles_valid(expected_next));
+    checked_profiles += PROFILES;
+    if (cfg.next_profile_ok !== profiles_valid(expected_next)) begin
+      fail($sformatf("next_profile_ok %b, expected %b %s", cfg.next_profile_ok,
+                     profiles_valid(expected_next), when));
+    end
+    if (cfg.next_set.thresh.merge_sep !== expected_next.thresh.merge_sep
+        || cfg.active_set.thresh.merge_sep !== model_active.thresh.merge_sep) begin
+      fail({"MERGE_SEP in the sets ", when});
+    end
     read_check(12'h088, 32'(model_armed), {"CFG_COMMIT ", when});
   endtask
 
@@ -837,6 +944,35 @@ module tb_fg_csr
         read_check(regs[i].addr, 32'(model_working.cal[n][regs[i].addr[2]]), regs[i].name);
       end
     end
+  endtask
+
+  // Grids at the edges of the profile check, through commit and apply.
+  task automatic test_profile_check();
+    for (int round = 0; round < 24; round++) begin
+      for (int p = 0; p < PROFILES; p++) begin
+        logic [11:0] base;
+        grid_t grid;
+        base = 12'h100 + 12'(32 * p);
+        grid = model_working.grid[p];
+        edge_grid(grid);
+        grid.full_circle = (32'(grid.az_step) * 32'(grid.az_count) == 36000);
+        write_check(base + 12'h08, 32'(grid.az_count));
+        write_check(base + 12'h10, 32'(grid.el_step));
+        write_check(base + 12'h14, 32'(grid.el_count));
+        write_check(base + 12'h18, {9'd0, grid.fine_size, grid.fine_step});
+        write_check(base + 12'h1C, {9'd0, grid.mid_size, grid.mid_step});
+        model_working.grid[p] = grid;
+      end
+      write_check(12'h088, 32'h1);
+      model_pending = model_working;
+      model_armed   = 1'b1;
+      check_sets($sformatf("after profile round %0d", round));
+      if (round % 2 == 0) begin
+        apply_now();
+        check_sets($sformatf("after profile round %0d applied", round));
+      end
+    end
+    $display("profile checks: %0d of %0d profiles valid", valid_profiles, checked_profiles);
   endtask
 
   task automatic test_same_register();
@@ -967,6 +1103,7 @@ module tb_fg_csr
     end
     if (test_case == "all" || test_case == "sets") begin
       test_sets();
+      test_profile_check();
       test_same_register();
     end
     if (test_case == "all" || test_case == "reset") begin

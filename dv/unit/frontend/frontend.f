@@ -1,5 +1,6 @@
 ../../../rtl/pkg/fg_pkg.sv
 ../../../rtl/if/fg_snap_if.sv
+../../../rtl/if/fg_cal_if.sv
 ../../../rtl/if/fg_take_if.sv
 ../../../rtl/if/fg_vec_if.sv
 ../../../rtl/if/fg_ctx_if.sv
@@ -9,14 +10,14 @@
 ../../../rtl/if/fg_time_if.sv
 ../../../rtl/if/fg_cfg_if.sv
 ../../../rtl/if/fg_stat_if.sv
+../../../rtl/ingest/fg_ingest_cal_lane.sv
+../../../rtl/ingest/fg_ingest_cal.sv
 ../../../rtl/ingest/fg_ingest.sv
-../../../rtl/dwell/fg_dwell_cal_lane.sv
-../../../rtl/dwell/fg_dwell_cal.sv
 ../../../rtl/dwell/fg_dwell.sv
 ../../../rtl/rvt/fg_rvt.sv
 ../../../rtl/ingest/fg_ingest_chk.sv
 ../../../rtl/dwell/fg_dwell_chk.sv
-../../../rtl/dwell/fg_dwell_cal_chk.sv
+../../../rtl/ingest/fg_ingest_cal_chk.sv
 tb_frontend.sv
 tb_frontend_small.sv
 tb_frontend_large.sv

@@ -23,6 +23,9 @@ SLOTS = 32
 EL_ROWS_MAX = 64
 
 FLAG_LATE = 0
+FLAG_PROFILE = 11
+KIND_LATE = 1
+KIND_PROFILE = 3
 FLAG_GAP = 2
 FLAG_OVERRANGE = 3
 FLAG_TIME_LOAD = 4
@@ -103,6 +106,9 @@ class Stimulus:
     def grid(self, cycle, profile, **fields):
         self.add(cycle, 'G', profile, fields)
 
+    def working_grid(self, cycle, profile, **fields):
+        self.add(cycle, 'H', profile, fields)
+
     def thresh(self, cycle, dead_floor):
         self.add(cycle, 'T', dead_floor)
 
@@ -143,10 +149,10 @@ class Stimulus:
                     out.write('Q %d %x %d %d %d %d %d %d %d %d\n' % (
                         cycle, d['start'], d['snapshots'], d['decim'], d['rho'], d['profile'],
                         d['sources'], d['sweeps'], d['dump'], d['id']))
-                elif kind == 'G':
+                elif kind in ('G', 'H'):
                     p, g = fields
-                    out.write('G %d %d %d %d %d %d %d %d %d %d %d %d %d\n' % (
-                        cycle, p, g['az_start'], g['az_step'], g['az_count'], g['el_start'],
+                    out.write('%s %d %d %d %d %d %d %d %d %d %d %d %d %d\n' % (
+                        kind, cycle, p, g['az_start'], g['az_step'], g['az_count'], g['el_start'],
                         g['el_step'], g['el_count'], g['mid_step'], g['mid_size'],
                         g['fine_step'], g['fine_size'], g['full_circle']))
                 elif kind == 'T':
@@ -172,6 +178,8 @@ class Golden:
         self.closed = []
         self.late = []
         self.grids = [dict(az_count=0, el_count=0, fine_size=0) for _ in range(4)]
+        self.grids_working = [dict(g) for g in self.grids]
+        self.grids_pending = [dict(g) for g in self.grids]
         self.dead_floor = 0
         self.alpha = [0] * 8
         self.free = SLOTS
@@ -196,15 +204,28 @@ class Golden:
         self.cal_active = unity_set(self.n)
         self.cal_armed = False
 
+    # CONFIGURATION SETS
+    # Calibration and grids share the commit rule. The next set is the
+    # pending one while it is armed.
+    def next_grid(self, profile):
+        return (self.grids_pending if self.cal_armed else self.grids)[profile]
+
+    @staticmethod
+    def profile_valid(g):
+        def fits(size, step):
+            return (size - 1) * step <= (g['el_count'] - 1) * g['el_step']
+        mid = g.get('mid_size', 0)
+        return (g['az_count'] >= 1 and 1 <= g['el_count'] <= EL_ROWS_MAX
+                and g['fine_size'] % 2 == 1 and 3 <= g['fine_size'] < EL_ROWS_MAX
+                and (mid == 0 or (mid % 2 == 1 and 3 <= mid < EL_ROWS_MAX))
+                and fits(g['fine_size'], g['fine_step'])
+                and (mid == 0 or fits(mid, g['mid_step'])))
+
     # QUEUE
     def range_ok(self, d):
-        g = self.grids[d['profile']]
         return (64 <= d['snapshots'] <= 65536 and 1 <= d['decim'] <= 256
                 and 2 <= d['sweeps'] <= 8 and 0 <= d['sources'] <= self.m_max
-                and g['az_count'] >= 1 and 1 <= g['el_count'] <= EL_ROWS_MAX
-                and g['fine_size'] % 2 == 1 and 3 <= g['fine_size'] < EL_ROWS_MAX
-                and (g.get('mid_size', 0) == 0
-                     or (g['mid_size'] % 2 == 1 and 3 <= g['mid_size'] < EL_ROWS_MAX)))
+                and self.profile_valid(self.next_grid(d['profile'])))
 
     def push(self, cycle, d):
         recent = [c for c in self.removed_at if cycle - c < 300]
@@ -229,7 +250,7 @@ class Golden:
         while self.queue and self.queue[0]['desc']['start'] < earliest:
             entry = self.queue.pop(0)
             d = entry['desc']
-            self.late.append((entry['seq'], d['id'], d['start'], d['snapshots']))
+            self.late.append((entry['seq'], d['id'], d['start'], d['snapshots'], KIND_LATE))
             self.removed_at.append(cycle)
 
     # DWELL SIDE
@@ -257,9 +278,11 @@ class Golden:
                 flags |= 1 << FLAG_OVERRANGE
         return flags
 
-    def apply_set(self):
+    def apply_set(self, cycle):
+        self.starts_at.append(cycle)
         if self.cal_armed:
             self.cal_active = list(self.cal_pending)
+            self.grids = [dict(g) for g in self.grids_pending]
             self.cal_armed = False
 
     def dwell_clock(self, cycle):
@@ -273,8 +296,18 @@ class Golden:
             self.remove_late(cycle, stamp + self.span)
             starting = (not self.active and self.queue
                         and self.queue[0]['desc']['start'] == stamp)
+            if starting and not self.profile_valid(
+                    self.next_grid(self.queue[0]['desc']['profile'])):
+                # refused on its beat: no set applied, the beat is taken by no dwell
+                entry = self.queue.pop(0)
+                d = entry['desc']
+                self.late.append((entry['seq'], d['id'], d['start'], d['snapshots'],
+                                  KIND_PROFILE))
+                self.removed_at.append(cycle)
+                self.profile_at.append(cycle)
+                starting = False
             if starting:
-                self.apply_set()
+                self.apply_set(cycle)
             samples, saturated = calibrate(raw, self.cal_active)
             if saturated:
                 flags_now |= 1 << FLAG_OVERRANGE
@@ -363,6 +396,8 @@ class Golden:
         end = max(by_cycle)
         self.rate_drops_at = []
         self.time_loads_at = []
+        self.profile_at = []
+        self.starts_at = []
         resets = []
         self.calibrated = 0
         self.saturated = 0
@@ -382,8 +417,6 @@ class Golden:
             for kind, fields in events:
                 if kind == 'C':
                     self.cal_working[fields[0]] = (fields[1], fields[2])
-                elif kind == 'G':
-                    self.grids[fields[0]] = dict(fields[1])
                 elif kind == 'T':
                     self.dead_floor = fields[0]
                 elif kind == 'A':
@@ -396,7 +429,15 @@ class Golden:
                     self.push(cycle, fields[0])
                 elif kind == 'M':
                     self.cal_pending = list(self.cal_working)
+                    self.grids_pending = [dict(g) for g in self.grids_working]
                     self.cal_armed = True
+            # grids written in this clock count from the next
+            for kind, fields in events:
+                if kind in ('G', 'H'):
+                    self.grids_working[fields[0]] = dict(fields[1])
+                if kind == 'G':
+                    self.grids[fields[0]] = dict(fields[1])
+                    self.grids_pending[fields[0]] = dict(fields[1])
             self.remove_late(cycle, self.next_time(cycle) + self.span)
             self.port_clock(cycle, events)
             cycle += 1
@@ -425,12 +466,14 @@ class Golden:
                 if keep(when, when - TAKE_DELAY):
                     out.write('%d %d %x %x %d %x %d %d %d %d %d %d %d %d\n' % item[1:])
         with open(os.path.join(folder, 'exp_late.txt'), 'w') as out:
-            for seq, ident, start, snapshots in self.late:
-                out.write('%d %d %x %d\n' % (seq, ident, start, snapshots))
+            for seq, ident, start, snapshots, kind in self.late:
+                out.write('%d %d %x %d %d\n' % (seq, ident, start, snapshots, kind))
         with open(os.path.join(folder, 'exp_count.txt'), 'w') as out:
             drops = sum(1 for c in self.rate_drops_at if keep(c))
             loads = sum(1 for c in self.time_loads_at if keep(c))
-            out.write('%d %d\n' % (drops, loads))
+            profiles = sum(1 for c in self.profile_at if keep(c + 1))
+            starts = sum(1 for c in self.starts_at if keep(c))
+            out.write('%d %d %d %d\n' % (drops, loads, profiles, starts))
 
 
 # SCENARIOS
@@ -926,6 +969,121 @@ def sc_cal_reset(stim, rng):
     stim.end(end + 60)
 
 
+# PROFILE CHECK SCENARIOS
+
+# Profile 0 of the setup with its fine window one step inside and one step
+# outside the elevation range: (41 - 1) * 225 = (46 - 1) * 200.
+WIDE_FITS = dict(az_start=0, az_step=200, az_count=180, el_start=0, el_step=200, el_count=46,
+                 mid_step=0, mid_size=0, fine_step=225, fine_size=41, full_circle=1)
+WIDE_OVER = dict(WIDE_FITS, fine_step=226)
+
+
+def sc_profile_commit(stim, rng):
+    n = stim.n
+    sets = [random_set(rng, n) for _ in range(4)]
+    amplitude = 9000
+    write_set(stim, 1, sets[0])
+    stim.commit(4)
+    first = 40
+
+    def port_clock(beat_stamp):
+        return first + SPACING * beat_stamp
+
+    def decision(beat_stamp):
+        return port_clock(beat_stamp) + LATENCY
+
+    stim.push(6, descriptor(10, ident=1500))
+    # profile 0 is made too narrow for its fine window by a commit between the
+    # push and the start: a profile record, and the set stays pending
+    stim.push(9, descriptor(74, ident=1501))
+    stim.working_grid(port_clock(20), 0, **WIDE_OVER)
+    write_set(stim, port_clock(22), sets[1])
+    stim.commit(port_clock(25) + 1)
+    # a dwell on the very next beat applies that pending set
+    stim.push(12, descriptor(75, ident=1502, profile=1))
+    # with the narrow profile active a push is refused at once
+    stim.push(port_clock(80), descriptor(300, ident=1503))
+    # one step inside again, committed, and accepted
+    stim.working_grid(port_clock(90), 0, **WIDE_FITS)
+    write_set(stim, port_clock(92), sets[2])
+    stim.commit(port_clock(95) + 1)
+    stim.push(port_clock(100), descriptor(139, ident=1504))
+    # accepted, then refused at its start; a commit that would make it valid
+    # lands in the clock of that start and counts only for the next dwell,
+    # which is pushed while its first beat is already inside ingest
+    stim.push(port_clock(145), descriptor(203, ident=1505))
+    stim.working_grid(port_clock(150), 0, **WIDE_OVER)
+    write_set(stim, port_clock(152), sets[3])
+    stim.commit(port_clock(155) + 1)
+    stim.working_grid(port_clock(180), 0, **WIDE_FITS)
+    stim.commit(decision(203))
+    stim.push(decision(203) + 1, descriptor(204, ident=1506))
+    total = 204 + 64 + 10
+    for index in range(total):
+        stim.beat(port_clock(index), scaled_samples(rng, n, amplitude))
+    stim.end(port_clock(total) + 60)
+
+
+def sc_profile_window(stim, rng):
+    # At push: windows that fit exactly and one step or one size more.
+    base = dict(az_start=0, az_step=100, az_count=4, el_start=0, el_step=100, el_count=5,
+                mid_step=0, mid_size=0, fine_step=100, fine_size=5, full_circle=0)
+    cases = [dict(),                                    # 4 * 100 = 4 * 100
+             dict(fine_step=101),
+             dict(fine_size=7),
+             dict(mid_size=5, mid_step=100),
+             dict(mid_size=5, mid_step=101),
+             dict(mid_size=7, mid_step=100),
+             dict(el_count=1, fine_size=3, fine_step=0),
+             dict(el_count=1, fine_size=3, fine_step=1),
+             dict(el_count=64, el_step=0, fine_size=63, fine_step=0),
+             dict(el_count=64, el_step=65535, fine_size=63, fine_step=65535, mid_size=63,
+                  mid_step=65535),
+             dict(el_count=2, el_step=65535, fine_size=3, fine_step=32767),
+             dict(el_count=2, el_step=65535, fine_size=3, fine_step=32768),
+             dict(el_count=2, el_step=65535, fine_size=3, fine_step=1, mid_size=3,
+                  mid_step=32768)]
+    cycle = 5
+    for i, change in enumerate(cases):
+        g = dict(base)
+        g.update(change)
+        stim.grid(cycle, 3, **g)
+        stim.push(cycle + 2, descriptor(10 ** 6 + i, ident=1600 + i, profile=3))
+        cycle += 6
+    end = beats(stim, rng, cycle + 20, 10)
+    # a jump makes the accepted ones late
+    jump = 10 ** 7
+    stim.arm(end, jump)
+    stim.pps(end + 4)
+    first = end + 8
+
+    def port_clock(offset):
+        return first + SPACING * offset
+
+    # At start: a fine window one step outside, committed after the push, is
+    # refused, and one exactly inside starts. Then the same for the middle
+    # window.
+    fits = dict(base)
+    stim.grid(port_clock(0), 3, **fits)
+    stim.push(port_clock(2), descriptor(jump + 20, ident=1620, profile=3))
+    stim.working_grid(port_clock(5), 3, **dict(fits, fine_step=101))
+    stim.commit(port_clock(8))
+    stim.working_grid(port_clock(24), 3, **fits)
+    stim.commit(port_clock(26))
+    stim.push(port_clock(28), descriptor(jump + 40, ident=1621, profile=3))
+    mid_fits = dict(fits, mid_size=5, mid_step=100)
+    stim.working_grid(port_clock(110), 3, **mid_fits)
+    stim.commit(port_clock(112))
+    stim.push(port_clock(114), descriptor(jump + 130, ident=1622, profile=3))
+    stim.working_grid(port_clock(116), 3, **dict(mid_fits, mid_step=101))
+    stim.commit(port_clock(118))
+    stim.working_grid(port_clock(134), 3, **mid_fits)
+    stim.commit(port_clock(136))
+    stim.push(port_clock(138), descriptor(jump + 150, ident=1623, profile=3))
+    beats(stim, rng, port_clock(0), 240)
+    stim.end(port_clock(240) + 60)
+
+
 SCENARIOS = {
     'exact_start': sc_exact_start,
     'decimation': sc_decimation,
@@ -944,6 +1102,8 @@ SCENARIOS = {
     'cal_saturation': sc_cal_saturation,
     'cal_switch': sc_cal_switch,
     'cal_reset': sc_cal_reset,
+    'profile_commit': sc_profile_commit,
+    'profile_window': sc_profile_window,
 }
 
 

@@ -51,6 +51,7 @@ module tb_frontend
   int               stub_allocs;
 
   fg_snap_if #(.N(N)) snap ();
+  fg_cal_if #(.N(N)) cal ();
   fg_take_if #(.N(N)) take ();
   fg_vec_if #(.N(N)) vec ();
   fg_ctx_if closed ();
@@ -99,6 +100,7 @@ module tb_frontend
     .time_port      (time_port),
     .cfg            (cfg),
     .snap           (snap),
+    .cal            (cal),
     .stat           (stat)
   );
 
@@ -112,6 +114,7 @@ module tb_frontend
     .push  (push),
     .slot  (slot),
     .cfg   (cfg),
+    .cal   (cal),
     .take  (take),
     .closed(closed),
     .late  (late),
@@ -162,6 +165,7 @@ module tb_frontend
     logic [15:0] dwell_id;
     logic [63:0] start_time;
     int          snapshots;
+    int          kind;
   } late_exp_t;
 
   resp_exp_t   resp_exp           [$];
@@ -170,6 +174,8 @@ module tb_frontend
   late_exp_t   late_exp           [$];
   int          rate_drops_exp;
   int          time_loads_exp;
+  int          profile_events_exp;
+  int          starts_exp;
 
   string       work;
   int          errors = 0;
@@ -245,14 +251,18 @@ module tb_frontend
 
     fd = open_file("exp_late.txt", "r");
     while ($fscanf(
-      fd, "%d %d %h %d", l.seq, l.dwell_id, l.start_time, l.snapshots
-    ) == 4) begin
+      fd, "%d %d %h %d %d", l.seq, l.dwell_id, l.start_time, l.snapshots, l.kind
+    ) == 5) begin
       late_exp.push_back(l);
     end
     $fclose(fd);
 
     fd = open_file("exp_count.txt", "r");
-    void'($fscanf(fd, "%d %d", rate_drops_exp, time_loads_exp));
+    if ($fscanf(
+        fd, "%d %d %d %d", rate_drops_exp, time_loads_exp, profile_events_exp, starts_exp
+    ) != 4) begin
+      $fatal(1, "short exp_count.txt");
+    end
     $fclose(fd);
   endtask
 
@@ -285,19 +295,50 @@ module tb_frontend
   dwell_cfg_t next_set;
   int         reset_left = 0;
 
-  // Register block stand-in. Grid profiles, thresholds and pointing angles
-  // written by the stimulus count at once. The calibration follows the
-  // commit rule: a commit copies the working coefficients into the pending
-  // set, and the next dwell start applies it.
-  cal_set_t   cal_working;
-  cal_set_t   cal_pending;
-  logic       cal_armed;
-  logic       cal_commit;
-  dwell_cfg_t active_set_q;
+  // Register block stand-in. Thresholds and pointing angles written by the
+  // stimulus count at once. A grid written by G counts from the next clock in
+  // every set, and one written by H goes to the working set only. The
+  // calibration and the grids follow the commit rule: a commit copies the
+  // working set into the pending set, and the next dwell start applies it.
+  // The profile check is written here from the interface specification.
+  cal_set_t                    cal_working;
+  cal_set_t                    cal_pending;
+  logic                        cal_armed;
+  logic                        cal_commit;
+  dwell_cfg_t                  active_set_q;
+  grid_t      [PROFILES-1:0]   grid_working;
+  grid_t      [PROFILES-1:0]   grid_pending_q;
+  grid_t      [PROFILES-1:0]   grid_active_q;
+  logic       [PROFILES-1:0]   grid_load;
+  grid_t      [PROFILES-1:0]   grid_load_value;
+
+  function automatic logic window_fits(input int size, input int step, input int rows,
+                                       input int row_step);
+    return longint'(size - 1) * longint'(step) <= longint'(rows - 1) * longint'(row_step);
+  endfunction
+
+  function automatic logic profile_valid(input grid_t grid);
+    int fine;
+    int mid;
+    int rows;
+    fine = int'(grid.fine_size);
+    mid  = int'(grid.mid_size);
+    rows = int'(grid.el_count);
+    if (grid.az_count == 0 || rows < 1 || rows > 64) return 1'b0;
+    if (fine % 2 != 1 || fine < 3 || fine > 63) return 1'b0;
+    if (mid != 0 && (mid % 2 != 1 || mid < 3 || mid > 63)) return 1'b0;
+    if (!window_fits(fine, int'(grid.fine_step), rows, int'(grid.el_step))) return 1'b0;
+    if (mid != 0 && !window_fits(mid, int'(grid.mid_step), rows, int'(grid.el_step))) return 1'b0;
+    return 1'b1;
+  endfunction
 
   always_comb begin
-    cfg.next_set     = next_set;
-    cfg.next_set.cal = cal_armed ? cal_pending : active_set_q.cal;
+    cfg.next_set      = next_set;
+    cfg.next_set.cal  = cal_armed ? cal_pending : active_set_q.cal;
+    cfg.next_set.grid = cal_armed ? grid_pending_q : grid_active_q;
+    for (int p = 0; p < PROFILES; p++) begin
+      cfg.next_profile_ok[p] = profile_valid(cfg.next_set.grid[p]);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -314,6 +355,22 @@ module tb_frontend
       end
       if (cfg.apply) begin
         active_set_q <= cfg.next_set;
+      end
+    end
+  end
+
+  // Grids keep their values through reset, as the stimulus writes them once.
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && cal_commit) begin
+      grid_pending_q <= grid_working;
+    end
+    if (rst_ni && cfg.apply) begin
+      grid_active_q <= cfg.next_set.grid;
+    end
+    for (int p = 0; p < PROFILES; p++) begin
+      if (grid_load[p]) begin
+        grid_pending_q[p] <= grid_load_value[p];
+        grid_active_q[p]  <= grid_load_value[p];
       end
     end
   end
@@ -335,6 +392,7 @@ module tb_frontend
     time_port.disarm = 1'b0;
     push.valid       = 1'b0;
     cal_commit       = 1'b0;
+    grid_load        = '0;
   endtask
 
   // Apply one stimulus line. Returns 0 at the end marker.
@@ -394,7 +452,8 @@ module tb_frontend
         push.valid = 1'b1;
         push.desc = desc;
       end
-      "G": begin
+      "G", "H": begin
+        grid_t grid;
         code = $sscanf(
           line,
           "%s %d %d %d %d %d %d %d %d %d %d %d %d %d",
@@ -414,17 +473,22 @@ module tb_frontend
           values[11]
         );
         expected = 14;
-        next_set.grid[values[0]].az_start = ANGLE_W'(values[1]);
-        next_set.grid[values[0]].az_step = ANGLE_W'(values[2]);
-        next_set.grid[values[0]].az_count = AZ_COUNT_W'(values[3]);
-        next_set.grid[values[0]].el_start = ANGLE_W'(values[4]);
-        next_set.grid[values[0]].el_step = ANGLE_W'(values[5]);
-        next_set.grid[values[0]].el_count = EL_COUNT_W'(values[6]);
-        next_set.grid[values[0]].mid_step = ANGLE_W'(values[7]);
-        next_set.grid[values[0]].mid_size = WIN_W'(values[8]);
-        next_set.grid[values[0]].fine_step = ANGLE_W'(values[9]);
-        next_set.grid[values[0]].fine_size = WIN_W'(values[10]);
-        next_set.grid[values[0]].full_circle = values[11][0];
+        grid.az_start = ANGLE_W'(values[1]);
+        grid.az_step = ANGLE_W'(values[2]);
+        grid.az_count = AZ_COUNT_W'(values[3]);
+        grid.el_start = ANGLE_W'(values[4]);
+        grid.el_step = ANGLE_W'(values[5]);
+        grid.el_count = EL_COUNT_W'(values[6]);
+        grid.mid_step = ANGLE_W'(values[7]);
+        grid.mid_size = WIN_W'(values[8]);
+        grid.fine_step = ANGLE_W'(values[9]);
+        grid.fine_size = WIN_W'(values[10]);
+        grid.full_circle = values[11][0];
+        grid_working[values[0]] = grid;
+        if (kind == "G") begin
+          grid_load[values[0]]       = 1'b1;
+          grid_load_value[values[0]] = grid;
+        end
       end
       "T": begin
         code = $sscanf(
@@ -499,6 +563,8 @@ module tb_frontend
     end
     load_expected();
     next_set          = '0;
+    grid_working      = '0;
+    grid_load_value   = '0;
     cal_working       = cal_reset_value();
     time_port.pending = '0;
     stub_free_base    = SLOTS;
@@ -554,10 +620,14 @@ module tb_frontend
   // MONITORS
   int rate_drops;
   int time_loads;
+  int profile_events;
+  int starts;
 
   initial begin
-    rate_drops = 0;
-    time_loads = 0;
+    rate_drops     = 0;
+    time_loads     = 0;
+    profile_events = 0;
+    starts         = 0;
   end
 
   always @(posedge clk_i) begin
@@ -567,6 +637,12 @@ module tb_frontend
       end
       if (snap.time_load) begin
         time_loads <= time_loads + 1;
+      end
+      if (stat.profile_event) begin
+        profile_events <= profile_events + 1;
+      end
+      if (cfg.apply) begin
+        starts <= starts + 1;
       end
 
       if (push.resp_valid) begin
@@ -661,16 +737,20 @@ module tb_frontend
           fail($sformatf("unexpected late record seq %0d", late.record.seq));
         end else begin
           late_exp_t l;
+          logic [FLAG_W-1:0] flags;
           l = late_exp.pop_front();
-          if (late.kind != CMPL_LATE || late.record.seq != l.seq
+          flags = FLAG_W'(1) << ((l.kind == int'(CMPL_PROFILE)) ? FLAG_PROFILE : FLAG_LATE);
+          if (int'(late.kind) != l.kind || late.record.seq != l.seq
               || late.record.dwell_id != l.dwell_id || late.record.start_time != l.start_time
               || int'(late.record.snapshots) != l.snapshots || late.record.end_time != '0
-              || late.record.flags != (FLAG_W'(1) << FLAG_LATE)) begin
+              || late.record.flags != flags) begin
             fail($sformatf(
-                 "late record seq %0d id %0d start %0d, expected seq %0d id %0d start %0d",
+                 "%0s record seq %0d id %0d start %0d, expected kind %0d seq %0d id %0d start %0d",
+                 late.kind.name(),
                  late.record.seq,
                  late.record.dwell_id,
                  late.record.start_time,
+                 l.kind,
                  l.seq,
                  l.dwell_id,
                  l.start_time
@@ -691,6 +771,12 @@ module tb_frontend
     end
     if (time_loads != time_loads_exp) begin
       fail($sformatf("%0d time loads, expected %0d", time_loads, time_loads_exp));
+    end
+    if (profile_events != profile_events_exp) begin
+      fail($sformatf("%0d profile events, expected %0d", profile_events, profile_events_exp));
+    end
+    if (starts != starts_exp) begin
+      fail($sformatf("%0d dwell starts, expected %0d", starts, starts_exp));
     end
     if (push.level != '0) fail($sformatf("queue still holds %0d", push.level));
     if (errors == 0) begin

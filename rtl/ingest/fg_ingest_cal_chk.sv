@@ -1,9 +1,8 @@
 // Assertions on the calibration pipeline and its arithmetic.
-module fg_dwell_cal_chk
+module fg_ingest_cal_chk
   import fg_pkg::*;
 #(
   parameter int unsigned N       = 16,
-  parameter int unsigned TAG_W   = 1,
   parameter int unsigned LATENCY = 7
 ) (
   input logic                                       clk_i,
@@ -11,15 +10,13 @@ module fg_dwell_cal_chk
   input logic                                       valid_i,
   input logic [    N-1:0][SAMPLE_W-1:0]             re_i,
   input logic [    N-1:0][SAMPLE_W-1:0]             im_i,
-  input logic [TAG_W-1:0]                           tag_i,
   input logic                                       apply_i,
   input logic [    N-1:0][  COEF_W-1:0]             set_real_i,
   input logic [    N-1:0][         1:0][COEF_W-1:0] coef,
   input logic                                       valid_o,
   input logic [    N-1:0][SAMPLE_W-1:0]             re_o,
   input logic [    N-1:0][SAMPLE_W-1:0]             im_o,
-  input logic                                       saturated_o,
-  input logic [TAG_W-1:0]                           tag_o
+  input logic                                       saturated_o
 );
 
   localparam int unsigned SPACING = 4;
@@ -107,15 +104,12 @@ module fg_dwell_cal_chk
   logic    [      N-1:0][SAMPLE_W-1:0]             im_q;
   logic    [      N-1:0][         1:0][COEF_W-1:0] coef_q;
   result_t [LATENCY-1:0]                           expect_q;
-  logic    [LATENCY-1:0][   TAG_W-1:0]             tag_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       age_q <= '0;
-      tag_q <= '0;
     end else begin
       age_q <= {age_q[LATENCY-2:0], valid_i};
-      tag_q <= {tag_q[LATENCY-2:0], tag_i};
     end
   end
 
@@ -159,9 +153,6 @@ module fg_dwell_cal_chk
   a_latency :
   assert property (@(posedge clk_i) !rst_ni || valid_o == age_q[LATENCY-1]);
 
-  a_tag :
-  assert property (@(posedge clk_i) !rst_ni || !valid_o || tag_o == tag_q[LATENCY-1]);
-
   // expect_q[s] was formed in the clock of the first product, one after the beat.
   a_result :
   assert property (@(posedge clk_i)
@@ -171,9 +162,8 @@ module fg_dwell_cal_chk
 
 endmodule
 
-bind fg_dwell_cal fg_dwell_cal_chk #(
+bind fg_ingest_cal fg_ingest_cal_chk #(
   .N      (N),
-  .TAG_W  (TAG_W),
   .LATENCY(LATENCY)
 ) u_cal_chk (
   .clk_i      (clk_i),
@@ -181,13 +171,11 @@ bind fg_dwell_cal fg_dwell_cal_chk #(
   .valid_i    (valid_i),
   .re_i       (re_i),
   .im_i       (im_i),
-  .tag_i      (tag_i),
   .apply_i    (apply_i),
   .set_real_i (set_real_i),
   .coef       (coef_i),
   .valid_o    (valid_o),
   .re_o       (re_o),
   .im_o       (im_o),
-  .saturated_o(saturated_o),
-  .tag_o      (tag_o)
+  .saturated_o(saturated_o)
 );

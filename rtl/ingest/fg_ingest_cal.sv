@@ -1,9 +1,8 @@
 // Per-channel complex calibration of every presented beat.
-module fg_dwell_cal
+module fg_ingest_cal
   import fg_pkg::*;
 #(
   parameter int unsigned N       = 16,
-  parameter int unsigned TAG_W   = 1,
   parameter int unsigned LATENCY = 7
 ) (
   input logic clk_i,
@@ -11,15 +10,13 @@ module fg_dwell_cal
   input logic valid_i,
   input logic [N-1:0][SAMPLE_W-1:0] re_i,
   input logic [N-1:0][SAMPLE_W-1:0] im_i,
-  input logic [TAG_W-1:0] tag_i,
   input logic apply_i,
   input logic [N-1:0][COEF_W-1:0] set_real_i,  // real parts of the set a start applies
   input logic [N-1:0][1:0][COEF_W-1:0] coef_i,  // the set of the last start
   output logic valid_o,
   output logic [N-1:0][SAMPLE_W-1:0] re_o,
   output logic [N-1:0][SAMPLE_W-1:0] im_o,
-  output logic saturated_o,
-  output logic [TAG_W-1:0] tag_o
+  output logic saturated_o
 );
 
   // Clock after the beat in which each step happens
@@ -32,22 +29,19 @@ module fg_dwell_cal
   localparam int unsigned SCHEDULE = IMAG_ADD + 1;
 
   if (LATENCY != SCHEDULE) begin : g_latency_match
-    $error("fg_dwell_cal: LATENCY does not match the product schedule");
+    $error("fg_ingest_cal: LATENCY does not match the product schedule");
   end
 
   // BEAT PIPELINE
   // age_q[k] marks a beat that entered k + 1 clocks ago. Beats are at least
   // four clocks apart, so the multiplier steps of two beats never meet.
-  logic [LATENCY-1:0]            age_q;
-  logic [LATENCY-1:0][TAG_W-1:0] tag_q;
+  logic [LATENCY-1:0] age_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       age_q <= '0;
-      tag_q <= '0;
     end else begin
       age_q <= {age_q[LATENCY-2:0], valid_i};
-      tag_q <= {tag_q[LATENCY-2:0], tag_i};
     end
   end
 
@@ -64,7 +58,7 @@ module fg_dwell_cal
   logic [N-1:0] saturated;
 
   for (genvar n = 0; n < N; n++) begin : g_lane
-    fg_dwell_cal_lane u_lane (
+    fg_ingest_cal_lane u_lane (
       .clk_i             (clk_i),
       .load_i            (valid_i),
       .re_i              (re_i[n]),
@@ -86,7 +80,6 @@ module fg_dwell_cal
   end
 
   assign valid_o     = age_q[LATENCY-1];
-  assign tag_o       = tag_q[LATENCY-1];
   assign saturated_o = |saturated;
 
 endmodule

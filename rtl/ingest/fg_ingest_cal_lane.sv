@@ -1,5 +1,5 @@
 // Complex gain of one channel on a single time-shared multiplier.
-module fg_dwell_cal_lane
+module fg_ingest_cal_lane
   import fg_pkg::*;
 (
   input  logic                            clk_i,
