@@ -42,6 +42,7 @@ module fg_csr_wrap
   // cfg
   output dwell_cfg_t cfg_next_set_o,
   output dwell_cfg_t cfg_active_set_o,
+  output logic [PROFILES-1:0] cfg_next_profile_ok_o,
   input logic cfg_apply_i,
   output logic [31:0] cfg_cycle_o,
   output logic cfg_ring_enable_o,
@@ -54,6 +55,7 @@ module fg_csr_wrap
   input logic stat_dwell_active_i,
   input logic stat_late_event_i,
   input logic [4:0] stat_late_count_i,
+  input logic stat_profile_event_i,
   input logic stat_rate_drop_i,
   input logic stat_stage_a_busy_i,
   input logic stat_stage_b_busy_i,
@@ -113,6 +115,7 @@ module fg_csr_wrap
 
   assign cfg_next_set_o = cfg.next_set;
   assign cfg_active_set_o = cfg.active_set;
+  assign cfg_next_profile_ok_o = cfg.next_profile_ok;
   assign cfg.apply = cfg_apply_i;
   assign cfg_cycle_o = cfg.cycle;
   assign cfg_ring_enable_o = cfg.ring_enable;
@@ -125,6 +128,7 @@ module fg_csr_wrap
   assign stat.dwell_active = stat_dwell_active_i;
   assign stat.late_event = stat_late_event_i;
   assign stat.late_count = stat_late_count_i;
+  assign stat.profile_event = stat_profile_event_i;
   assign stat.rate_drop = stat_rate_drop_i;
   assign stat.stage_a_busy = stat_stage_a_busy_i;
   assign stat.stage_b_busy = stat_stage_b_busy_i;

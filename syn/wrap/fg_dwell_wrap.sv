@@ -32,6 +32,7 @@ module fg_dwell_wrap
   // cfg
   input dwell_cfg_t cfg_next_set_i,
   input dwell_cfg_t cfg_active_set_i,
+  input logic [PROFILES-1:0] cfg_next_profile_ok_i,
   output logic cfg_apply_o,
   input logic [31:0] cfg_cycle_i,
   input logic cfg_ring_enable_i,
@@ -40,6 +41,13 @@ module fg_dwell_wrap
   input logic [SEQ_W-1:0] cfg_ring_tail_i,
   input logic [AXI_ADDR_W-1:0] cfg_dump_base_i,
   input logic [31:0] cfg_dump_stride_i,
+  // cal
+  output logic cal_start_ready_o,
+  output logic [TIME_W-1:0] cal_start_time_o,
+  input logic cal_valid_i,
+  input logic [N-1:0][SAMPLE_W-1:0] cal_re_i,
+  input logic [N-1:0][SAMPLE_W-1:0] cal_im_i,
+  input logic cal_saturated_i,
   // take
   output logic take_valid_o,
   output logic [N-1:0][SAMPLE_W-1:0] take_re_o,
@@ -58,7 +66,8 @@ module fg_dwell_wrap
   // stat
   output logic stat_dwell_active_o,
   output logic stat_late_event_o,
-  output logic [4:0] stat_late_count_o
+  output logic [4:0] stat_late_count_o,
+  output logic stat_profile_event_o
 );
 
   // INTERFACES
@@ -66,6 +75,7 @@ module fg_dwell_wrap
   fg_push_if push ();
   fg_slot_if slot ();
   fg_cfg_if cfg ();
+  fg_cal_if #(.N(N)) cal ();
   fg_take_if #(.N(N)) take ();
   fg_ctx_if closed ();
   fg_cmpl_if late ();
@@ -96,6 +106,7 @@ module fg_dwell_wrap
 
   assign cfg.next_set = cfg_next_set_i;
   assign cfg.active_set = cfg_active_set_i;
+  assign cfg.next_profile_ok = cfg_next_profile_ok_i;
   assign cfg_apply_o = cfg.apply;
   assign cfg.cycle = cfg_cycle_i;
   assign cfg.ring_enable = cfg_ring_enable_i;
@@ -104,6 +115,13 @@ module fg_dwell_wrap
   assign cfg.ring_tail = cfg_ring_tail_i;
   assign cfg.dump_base = cfg_dump_base_i;
   assign cfg.dump_stride = cfg_dump_stride_i;
+
+  assign cal_start_ready_o = cal.start_ready;
+  assign cal_start_time_o = cal.start_time;
+  assign cal.valid = cal_valid_i;
+  assign cal.re = cal_re_i;
+  assign cal.im = cal_im_i;
+  assign cal.saturated = cal_saturated_i;
 
   assign take_valid_o = take.valid;
   assign take_re_o = take.re;
@@ -123,6 +141,7 @@ module fg_dwell_wrap
   assign stat_dwell_active_o = stat.dwell_active;
   assign stat_late_event_o = stat.late_event;
   assign stat_late_count_o = stat.late_count;
+  assign stat_profile_event_o = stat.profile_event;
 
   // UNIT
   fg_dwell #(
@@ -135,6 +154,7 @@ module fg_dwell_wrap
     .push(push),
     .slot(slot),
     .cfg(cfg),
+    .cal(cal),
     .take(take),
     .closed(closed),
     .late(late),

@@ -19,6 +19,7 @@ module fg_ingest_wrap
   // cfg
   input dwell_cfg_t cfg_next_set_i,
   input dwell_cfg_t cfg_active_set_i,
+  input logic [PROFILES-1:0] cfg_next_profile_ok_i,
   input logic cfg_apply_i,
   input logic [31:0] cfg_cycle_i,
   input logic cfg_ring_enable_i,
@@ -37,6 +38,13 @@ module fg_ingest_wrap
   output logic [TIME_W-1:0] snap_next_time_o,
   output logic snap_rate_drop_o,
   output logic snap_time_load_o,
+  // cal
+  input logic cal_start_ready_i,
+  input logic [TIME_W-1:0] cal_start_time_i,
+  output logic cal_valid_o,
+  output logic [N-1:0][SAMPLE_W-1:0] cal_re_o,
+  output logic [N-1:0][SAMPLE_W-1:0] cal_im_o,
+  output logic cal_saturated_o,
   // stat
   output logic stat_rate_drop_o
 );
@@ -45,6 +53,7 @@ module fg_ingest_wrap
   fg_time_if time_port ();
   fg_cfg_if cfg ();
   fg_snap_if #(.N(N)) snap ();
+  fg_cal_if #(.N(N)) cal ();
   fg_stat_if stat ();
 
   // PORTS
@@ -56,6 +65,7 @@ module fg_ingest_wrap
 
   assign cfg.next_set = cfg_next_set_i;
   assign cfg.active_set = cfg_active_set_i;
+  assign cfg.next_profile_ok = cfg_next_profile_ok_i;
   assign cfg.apply = cfg_apply_i;
   assign cfg.cycle = cfg_cycle_i;
   assign cfg.ring_enable = cfg_ring_enable_i;
@@ -75,6 +85,13 @@ module fg_ingest_wrap
   assign snap_rate_drop_o = snap.rate_drop;
   assign snap_time_load_o = snap.time_load;
 
+  assign cal.start_ready = cal_start_ready_i;
+  assign cal.start_time = cal_start_time_i;
+  assign cal_valid_o = cal.valid;
+  assign cal_re_o = cal.re;
+  assign cal_im_o = cal.im;
+  assign cal_saturated_o = cal.saturated;
+
   assign stat_rate_drop_o = stat.rate_drop;
 
   // UNIT
@@ -90,6 +107,7 @@ module fg_ingest_wrap
     .time_port(time_port),
     .cfg(cfg),
     .snap(snap),
+    .cal(cal),
     .stat(stat)
   );
 

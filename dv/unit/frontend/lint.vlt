@@ -6,6 +6,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/rtl/if/*"
 lint_off -rule UNDRIVEN -file "*/rtl/if/*"
 lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/*"
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/pkg/*"
-// The local variable of the progress property makes the tool declare a
-// counter of its own twice in one scope.
-lint_off -rule VARHIDDEN -file "*/rtl/dwell/fg_dwell_chk.sv" -match "*__VinitialCnt*"
