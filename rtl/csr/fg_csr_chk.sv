@@ -21,7 +21,9 @@ module fg_csr_chk
   input logic                   push_resp_valid,
   input logic                   irq,
   input logic                   arm,
-  input logic                   disarm
+  input logic                   disarm,
+  input dwell_cfg_t             next_set,
+  input logic   [PROFILES-1:0]  next_profile_ok
 );
 
   // REQUEST AND RESPONSE COUNTS
@@ -86,6 +88,32 @@ module fg_csr_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(arm && disarm))
   else $error("arm and disarm together");
 
+  // PROFILE CHECK
+  // The precomputed bits always agree with the profile check of the set a
+  // dwell starting now would use, with whole products.
+  function automatic logic [PROFILES-1:0] profiles_valid(input dwell_cfg_t set);
+    logic [PROFILES-1:0] valid;
+    longint rows;
+    longint fine;
+    longint mid;
+    for (int p = 0; p < PROFILES; p++) begin
+      rows = longint'(set.grid[p].el_count);
+      fine = longint'(set.grid[p].fine_size);
+      mid = longint'(set.grid[p].mid_size);
+      valid[p] = set.grid[p].az_count != '0 && rows >= 1 && rows <= longint'(EL_ROWS_MAX)
+          && fine % 2 == 1 && fine >= 3 && fine < longint'(EL_ROWS_MAX)
+          && (mid == 0 || (mid % 2 == 1 && mid >= 3 && mid < longint'(EL_ROWS_MAX)))
+          && (fine - 1) * longint'(set.grid[p].fine_step)
+             <= (rows - 1) * longint'(set.grid[p].el_step)
+          && (mid == 0 || (mid - 1) * longint'(set.grid[p].mid_step)
+                          <= (rows - 1) * longint'(set.grid[p].el_step));
+    end
+    return valid;
+  endfunction
+
+  a_profile_ok :
+  assert property (@(posedge clk_i) !rst_ni || next_profile_ok == profiles_valid(next_set));
+
 endmodule
 
 bind fg_csr fg_csr_chk u_fg_csr_chk (
@@ -108,5 +136,7 @@ bind fg_csr fg_csr_chk u_fg_csr_chk (
     .push_resp_valid(push.resp_valid),
     .irq            (irq_o),
     .arm            (time_port.arm),
-    .disarm         (time_port.disarm)
+    .disarm         (time_port.disarm),
+    .next_set       (cfg.next_set),
+    .next_profile_ok(cfg.next_profile_ok)
 );
