@@ -88,12 +88,14 @@ following details are not fixed by the register map and are decided here.
 ``ERROR`` and ``IRQ_STATUS`` are write-one-to-clear with the hardware set
 taking priority in the same clock. The events that set them are the push
 answers (full, no slot and range), ``stat.late_event``,
-``stat.overrun_event``, ``stat.bus_error`` and ``stat.rate_drop``.
+``stat.overrun_event``, ``stat.bus_error``, ``stat.rate_drop`` and
+``stat.profile_event``.
 ``IRQ_STATUS.RECORD`` is set when ``stat.ring_head`` moves, which is seen on
 its low bit because the head advances by at most one per clock. ``irq_o`` is
 the registered OR of ``IRQ_STATUS & IRQ_ENABLE``, one clock after the status.
-``CNT_LATE`` adds ``stat.late_count`` on each ``stat.late_event``, and
-``CNT_RECORDS`` counts ``stat.commit``.
+``CNT_LATE`` adds ``stat.late_count`` on each ``stat.late_event``,
+``CNT_PROFILE`` counts ``stat.profile_event``, and ``CNT_RECORDS`` counts
+``stat.commit``.
 
 ``BUS_ERR_*`` capture the response, address and dwell ID of a bus error only
 when ``ERROR.BUS`` was clear before that clock.
@@ -113,6 +115,17 @@ stages (two 16 x 5 products, then their sum and the compare). It settles two
 clocks after a grid write. Writes are at least three clocks apart, so a
 ``CFG_COMMIT`` always copies a settled flag.
 
+The profile check of the interface specification is formed the same way, one
+bit per profile. The first stage registers the range checks of the counts and
+window sizes and the three 7 x 16 products ``(FINE_SIZE - 1) FINE_STEP``,
+``(MID_SIZE - 1) MID_STEP`` and ``(EL_COUNT - 1) EL_STEP``. For an odd size
+``size - 1`` is the size with bit 0 cleared, and an even size fails the range
+check anyway. The second stage compares and registers the bit. The bits are
+copied into the pending set on a commit and into the active set on
+``cfg.apply``, like the sets themselves, and ``cfg.next_profile_ok`` shows the
+bits of ``cfg.next_set``. The queue reads only these bits, at a push and at a
+start.
+
 Calibration entries beyond ``N`` and pointing angles beyond ``K`` are tied to
 zero in every set, so the small build carries no registers for them, and
 their addresses answer SLVERR.
@@ -125,9 +138,11 @@ of the bus timing table. ``cfg.cycle`` counts every clock from the end of
 reset, so the cycle numbers of the other units and the latency register share
 one time base.
 
-Synthesis of the large build at the slow ASAP7 corner meets the 1.667 ns
-clock (see the synthesis note). The latest paths are the full-circle products
-and the 32-bit increments of the event counters behind their status inputs.
+Synthesis of the large build at the slow ASAP7 corner met the 1.667 ns clock
+before the profile-check products were added, and these have not been
+synthesized yet (see the synthesis note). The latest paths of that run were
+the full-circle products and the 32-bit increments of the event counters
+behind their status inputs.
 
 Verification
 ------------
@@ -144,15 +159,21 @@ register table written from the register map of the interface specification.
 * SLVERR and zero data for unmapped addresses, including the elements beyond
   ``N`` and ``K`` of the small build.
 * Byte strobes, and a write without strobes.
-* Write-one-to-clear, and a hardware set in the exact clock of its clear.
+* Write-one-to-clear, and a hardware set in the exact clock of its clear,
+  including ``ERROR.PROFILE`` and ``IRQ_STATUS.PROFILE``.
 * Interrupt enable and ``irq_o``, the latency and bus error capture.
-* Counters, and an event in the clock of the clear.
+* Counters, and an event in the clock of the clear, including
+  ``CNT_PROFILE``.
 * Descriptor push: the staged fields, every answer, ``PUSH_SEQ`` and the
   push error bits.
 * PPS arm and disarm pulses.
 * Coherent time read across a carry of the low half.
 * Configuration sets: commit and apply, and a commit in the clock of an apply
-  with and without a set already pending.
+  with and without a set already pending. ``MERGE_SEP`` is read back from the
+  working set and compared in the pending and active sets.
+* Profile bits against the testbench's own profile check, over 24 rounds of
+  grids whose window steps are the largest that fit the elevation range or one
+  more, with exact fits and sizes and row counts out of range.
 * A read and a write of one register taken in the same clock, and the response
   delays of the table above.
 * An access in the first clock after reset ends.
@@ -161,4 +182,6 @@ register table written from the register map of the interface specification.
 together, and ``csr_large_random`` with random ordering and delays. The bound
 checker ``fg_csr_chk`` asserts the AXI4-Lite handshake rules, one response
 per request, closed channels in reset, a one-clock push answered in the next
-clock, and that arm and disarm never pulse together.
+clock, that arm and disarm never pulse together, and that
+``cfg.next_profile_ok`` always equals the profile check of ``cfg.next_set``
+computed with whole products.

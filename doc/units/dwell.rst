@@ -36,9 +36,8 @@ that clock. The checks, in order of priority:
        previous clock is taking it
    * - ``PUSH_RANGE``
      - snapshots outside 64 to 65,536, decimation outside 1 to 256, sweeps
-       outside 2 to 8, sources above ``M_MAX``, or the selected profile of
-       ``cfg.next_set`` undefined (``az_count = 0``, ``el_count`` outside 1 to
-       64, ``fine_size`` even or below 3)
+       outside 2 to 8, sources above ``M_MAX``, or the selected profile fails
+       the profile check in ``cfg.next_set`` (``cfg.next_profile_ok``)
    * - ``PUSH_OK``
      - otherwise; ``resp_seq`` is the sequence number that ``slot.alloc`` takes
 
@@ -97,25 +96,38 @@ subset of what it removes once loaded. ``snap.next_time`` steps in the clock a
 beat is presented and ``span`` one clock later, so the check uses ``span - 1``
 in that clock.
 
-Late records
-------------
+Late and profile records
+------------------------
 
 The drain pointer walks the entries behind ``head`` one per clock. A started
 entry is skipped. A rejected one is loaded into the output register of the late
 port, ``error_record(ctx, 1 << FLAG_LATE)`` of kind ``CMPL_LATE`` with the
 descriptor's sequence number, dwell ID, snapshot count and start time, and
-``end_time = 0``. The record is held until ``late.ready``. Late records never
-delay a start, because the live queue has already moved on.
+``end_time = 0``. An entry refused by the profile check at its start carries a
+profile mark and leaves the same way as ``error_record(ctx, 1 <<
+FLAG_PROFILE)`` of kind ``CMPL_PROFILE``. The record is held until
+``late.ready``. These records never delay a start, because the live queue has
+already moved on.
 
 Start and takes
 ---------------
 
 With no dwell running, a beat whose stamp equals the head's start time starts
-the dwell in the clock it is presented. ``cfg.apply`` pulses in that clock, and
-the unit keeps the descriptor and its sequence number. The selected grid
-profile, the thresholds and the pointing angles are read from
-``cfg.active_set``, which holds the set applied at the start until the next
-start.
+the dwell in the clock it is presented, if the head's profile passes the
+profile check in ``cfg.next_set``. ``cfg.apply`` pulses in that clock, and the
+unit keeps the descriptor and its sequence number. The selected grid profile,
+the thresholds and the pointing angles are read from ``cfg.active_set``, which
+holds the set applied at the start until the next start.
+
+The profile check (see the interface specification) is evaluated by the
+register block when a set is written, including its two 7 x 16 products, and
+``cfg.next_profile_ok`` carries one bit per profile of the set a dwell starting
+now would use. The start only selects the head's bit, so the decision keeps
+its timing. A head whose bit is clear is refused on that beat instead: it
+leaves the live queue in that clock, ``cfg.apply`` stays low, no pending set is
+applied, the calibration does not switch and the beat is taken by no dwell.
+``stat.profile_event`` pulses one clock later, and the entry completes as a
+profile record through the drain.
 
 The dwell takes the start beat and then every ``D``-th presented beat,
 counted with a phase counter, so a PPS load during the dwell does not change
@@ -165,63 +177,14 @@ take leaves, with the saturation of the dwell's beats added, and
 Calibration
 -----------
 
-Every presented beat is calibrated behind the start decision by
-``fg_dwell_cal``, so that a new coefficient set takes effect exactly on a
-dwell's first beat (the ingest note gives the reasons for this placement). The
-arithmetic is that of the interface specification. Per channel,
-``re = sat16(floor((I cr - Q ci + 2^15) / 2^16))`` and
-``im = sat16(floor((I ci + Q cr + 2^15) / 2^16))``.
-
-The coefficients come from ``cfg.active_set``, which the register block loads
-from ``cfg.next_set`` when ``cfg.apply`` pulses and resets to 1.0 and 0. The
-operands of a product are registered one clock before it is multiplied. In the
-clock of a start, ``cfg.active_set`` still shows the old set, so the first
-operand of the start beat (the real part) is taken from ``cfg.next_set``. Its
-later operands come from ``cfg.active_set``, which holds the new set from the
-next clock. The start beat and every later beat therefore use the new set, and
-every earlier beat has registered its last operand with the old set by then.
-The operand registers also keep the wires from the register block out of the
-multiplier paths.
-
-Each channel has one 18 x 16 multiplier, time-shared over the four clocks that
-separate two beats at the closest, so the unit holds ``N`` multipliers. The
-multiply is split over two register stages: the coefficient times two unsigned
-6-bit chunks and the signed top 4 bits of the sample, then the sum of the
-three. Products are accumulated exactly in 35 bits, and the rounding constant
-is added with the first product of each part.
-
-.. list-table::
-   :header-rows: 1
-
-   * - clock after the beat is presented
-     - step
-   * - 0
-     - samples and the operands of ``I cr`` registered
-   * - 1
-     - partial products of ``I cr``, operands of ``Q ci``
-   * - 2
-     - partial products of ``Q ci``, sum of ``I cr``, operands of ``I ci``
-   * - 3
-     - partial products of ``I ci``, sum of ``Q ci``, ``real = I cr + 2^15``,
-       operands of ``Q cr``
-   * - 4
-     - partial products of ``Q cr``, sum of ``I ci``, ``real = real - Q ci``
-   * - 5
-     - sum of ``Q cr``, real part rounded and saturated, ``imag = I ci + 2^15``
-   * - 6
-     - ``imag = imag + Q cr``
-   * - 7
-     - imaginary part rounded and saturated, the beat leaves the calibration
-   * - 8
-     - ``take`` and ``closed`` registers
-
-Two beats are at least four clocks apart, so their steps never use a register
-in the same clock. The marks of a beat (take, first, last, bank, and whether it
-lies inside the dwell) travel with it. A saturation of either part on any
-channel of a beat inside the dwell, taken or not, sets ``FLAG_OVERRANGE``.
-
-The calibration holds about 260 registers per channel, including the
-operand registers.
+Every presented beat is calibrated in ingest (see the ingest note). The unit
+announces the head's start time and ``cal.start_ready``, which is
+``start_now`` without the stamp comparison, and ingest switches the
+coefficients on the presented beat whose stamp matches. The marks of each
+beat (take, first, last, bank, and whether it lies inside the dwell) wait seven
+clocks in a shift register for its calibrated samples on ``cal``. A saturation
+of either part on any channel of a beat inside the dwell, taken or not, sets
+``FLAG_OVERRANGE``.
 
 Fixed timing
 ------------
@@ -236,6 +199,8 @@ last snapshot is on ``s_axis``:
      - clocks
    * - ``snap.valid`` of the last beat
      - ``INGEST_LATENCY`` = 4
+   * - ``cal.valid`` of the last beat, from ingest
+     - ``INGEST_LATENCY + 7`` = 11
    * - ``take.last`` and ``closed.valid``
      - ``INGEST_LATENCY + 8`` = 12
    * - ``vec.last`` at the transform output
@@ -246,12 +211,15 @@ Verification
 
 The front-end testbench (``dv/unit/frontend``) drives ``fg_ingest``,
 ``fg_dwell`` and ``fg_rvt`` together, with stubs for the register block and
-the record buffer, in both builds. The register stub applies grid, threshold
-and angle writes at once, and follows the commit rule of the configuration
-sets for the calibration coefficients. A Python golden model written from the
+the record buffer, in both builds. The register stub applies threshold and angle
+writes at once and grid writes from the next clock, and follows the commit
+rule of the configuration sets for the calibration coefficients and for grids
+written to the working set only. It forms the profile bits with its own profile
+check. A Python golden model written from the
 interface specification (``gen_frontend.py``) produces the stimulus and the
 expected push responses, calibrated and transformed takes with their marks,
-closed contexts, late records, and rate-drop and time-load counts. The testbench compares them
+closed contexts, late and profile records, and rate-drop, time-load,
+profile-event and start counts. The testbench compares them
 in order, holds ``late.ready`` low at random, and ends with an empty queue.
 Both checkers are bound in every run.
 
@@ -311,14 +279,29 @@ Both checkers are bound in every run.
      - a pending set dropped by reset, after which a dwell runs at unit gain,
        and a reset in the middle of a calibrated dwell with beats inside the
        calibration
+   * - ``profile_commit``
+     - a commit between push and start that puts the fine window one step
+       outside the elevation range: a profile record, no start, the set stays
+       pending and is applied by a dwell on the next beat; a push refused
+       while that set is active; a refusal in the clock of a commit that would
+       make the profile valid, and a dwell pushed while its first beat is
+       inside ingest that takes the new set
+   * - ``profile_window``
+     - fine and middle windows that fit exactly and one step or one size more,
+       products up to 63 x 65,535, at push and at start
 
 The bound checker ``fg_dwell_chk`` asserts, each as a single clocked
 expression where it can be proved:
 
 * entries are written and consumed in consecutive sequence order, and late
   records leave in increasing order;
-* a dwell starts only when none runs, only on a stamp equal to the head's start
-  time, and never in a clock that removes late entries;
+* a dwell starts or is refused only when none runs, only on a stamp equal to
+  the head's start time, and never in a clock that removes late entries;
+* a head on its own beat with no dwell running starts if its profile bit is
+  set and is refused otherwise, ``cfg.apply`` pulses only on a start, and
+  ``stat.profile_event`` follows a refusal by one clock;
+* a record on the late port is a late record or a profile record, with the
+  matching flag;
 * exactly one take per selected beat, with ``first`` and ``last`` where an
   independent phase model puts them, and ``L`` takes per dwell;
 * ``closed.valid`` with the last take, and the closed start and end times
@@ -327,12 +310,11 @@ expression where it can be proved:
   clock, and ``slot.alloc`` comes with an accepted response and its sequence
   number.
 
-A late record is held until it is taken, and the head makes progress whenever
-the live queue is not empty (a strong property, checked at the end of a run).
-
-The bound checker ``fg_dwell_cal_chk`` asserts that beats enter the calibration
-at least four clocks apart, that the coefficients are constant over the four
-products of a beat and that ``cfg.active_set`` changes only in the clock
-after ``cfg.apply``, to the applied set, that every beat leaves exactly seven clocks later with its marks,
-and that the calibrated samples and the saturation equal a reference computed
-with whole 64-bit products.
+A late record is held until it is taken. In simulation a head that is late by
+the rule of the specification, with its start time below ``snap.next_time``
+plus the beats still to come in the running dwell (from an independent model
+of the takes), must leave the live queue within five clocks: three for the
+stages of the late check and two for the clocks after a start in which the new
+dwell's span is not yet loaded. With the start assertion above, every head
+whose beat has come therefore leaves the queue within a bounded time. A head
+whose start time has not come yet can wait without limit.

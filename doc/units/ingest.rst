@@ -6,8 +6,10 @@ Design
 
 The unit takes snapshot beats from ``s_axis``, drops beats that come too soon,
 stamps every accepted beat with the 64-bit time counter and presents it to the
-dwell sequencer on ``snap`` a fixed number of clocks later. It has no
-backpressure and never stalls. All outputs come from registers.
+dwell sequencer on ``snap`` a fixed number of clocks later. It then calibrates
+every presented beat and returns the calibrated samples on ``cal`` a fixed
+number of clocks after that. It has no backpressure and never stalls. All
+outputs come from registers.
 
 A down counter holds the clocks until the next beat may be accepted. It is
 loaded with 3 on an accept and counts down to 0, so beats four clocks apart are
@@ -63,29 +65,79 @@ The two hold stages do no arithmetic. They keep each beat inside for the three
 clocks that the late check needs (see below), and ``snap`` presents the
 received samples with ``snap.overrange = tuser[1]``.
 
-Placement of the calibration
-----------------------------
+Calibration
+-----------
 
-The per-channel complex calibration does not sit in this unit. It runs in the
-dwell sequencer, behind the start decision (``fg_dwell_cal``, see the dwell
-note), for the following reason.
+The per-channel complex calibration (``fg_ingest_cal``) runs behind the
+output stage. A committed coefficient set must switch exactly at the first beat
+of the dwell that applies it, and whether a beat is that beat is decided only
+in the clock it is presented. Until then the late check may still remove
+descriptors ahead of it, a push may queue a descriptor that starts on it, a
+``CFG_COMMIT`` may change the set and its profile bits, and a PPS load can
+change its stamp up to the clock it is accepted. A switch decided earlier
+would predict a decision that can still change, so the first product of a beat
+is taken in the clock it is presented.
 
-A committed coefficient set must switch exactly at the first beat of the dwell
-that applies it. Whether a beat is that first beat is known only when it
-reaches the sequencer. Until then the late check may still remove descriptors
-ahead of it, a descriptor may be pushed that starts on it, and a PPS load can
-change its stamp up to the clock in which it is accepted. An announcement from
-the sequencer to ingest would have to come before the first product of the
-beat. It would predict a decision that can still change, and a dwell pushed
-while its first beat is in flight would start with the wrong set. Behind the
-decision none of this arises. ``cfg.apply`` pulses in the clock of the start,
-and the calibration takes the start beat's coefficients from the set being
-applied.
+The dwell sequencer announces the start time of the queue head and
+``cal.start_ready``, which is set when no dwell runs, the queue is not empty
+and the head's profile passes the check in ``cfg.next_set``. Both come from
+the sequencer's registers in the same clock. The unit compares the presented
+stamp with the announced start time, and a match on a valid beat with
+``cal.start_ready`` set switches the coefficients. This is exactly the beat on
+which the sequencer starts a dwell, so:
 
-The cost is a longer front end. The take now leaves the sequencer eight clocks
-after ``snap.valid`` instead of one, a fixed seven clocks more, for every beat
-and every configuration. ``INGEST_LATENCY`` keeps its meaning and its value of
-4, because the late check still needs the same time inside this unit.
+* a head removed as late is no longer announced, and a head refused by the
+  profile check is announced as not ready, so neither switches anything;
+* the comparison uses the stamp the beat carries, also after a PPS load
+  between the announcement and the beat;
+* back to back, the running dwell clears its state with its last take, at least
+  four clocks before the next dwell's first beat is presented;
+* a commit in the clock of the start does not reach the set that is applied,
+  in the sequencer or here.
+
+The coefficients come from ``cfg.active_set``, which holds the set applied at
+the last start. In the clock of a start it still shows the old set, so the
+first operand of the start beat (the real part) is taken from
+``cfg.next_set``. Later operands come from ``cfg.active_set``, which holds the
+new set from the next clock. The operand registers also keep the wires from
+the register block out of the multiplier paths.
+
+Per channel, ``re = sat16(floor((I cr - Q ci + 2^15) / 2^16))`` and
+``im = sat16(floor((I ci + Q cr + 2^15) / 2^16))``. Each channel has one
+18 x 16 multiplier, time-shared over the four clocks that separate two beats
+at the closest, so the unit holds ``N`` multipliers. The multiply is split over
+two register stages: the coefficient times two unsigned 6-bit chunks and the
+signed top 4 bits of the sample, then the sum of the three. Products are
+accumulated exactly in 35 bits, and the rounding constant is added with the
+first product of each part.
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock after ``snap.valid``
+     - step
+   * - 0
+     - samples and the operands of ``I cr`` registered
+   * - 1
+     - partial products of ``I cr``, operands of ``Q ci``
+   * - 2
+     - partial products of ``Q ci``, sum of ``I cr``, operands of ``I ci``
+   * - 3
+     - partial products of ``I ci``, sum of ``Q ci``, ``real = I cr + 2^15``,
+       operands of ``Q cr``
+   * - 4
+     - partial products of ``Q cr``, sum of ``I ci``, ``real = real - Q ci``
+   * - 5
+     - sum of ``Q cr``, real part rounded and saturated, ``imag = I ci + 2^15``
+   * - 6
+     - ``imag = imag + Q cr``
+   * - 7
+     - imaginary part rounded and saturated, ``cal.valid``
+
+Two beats are at least four clocks apart, so their steps never use a register
+in the same clock. ``cal.saturated`` is set when either part of any channel
+saturated. The calibration holds about 260 registers per channel, including
+the operand registers.
 
 Next stamp
 ----------
@@ -114,6 +166,10 @@ Ports
      - an accepted beat, ``INGEST_LATENCY`` clocks after the port
    * - ``snap.re``, ``snap.im``
      - the received samples, not calibrated
+   * - ``cal.start_ready``, ``cal.start_time``
+     - from the sequencer: the head can start, and its start time
+   * - ``cal.valid``, ``re``, ``im``, ``saturated``
+     - the calibrated beat, seven clocks after ``snap.valid``
    * - ``snap.gap``, ``snap.overrange``
      - ``tuser[0]`` and ``tuser[1]`` of that beat
    * - ``snap.rate_drop``, ``stat.rate_drop``
@@ -141,4 +197,12 @@ single clocked expression:
 * a presented beat carries the ``snap.next_time`` of the clock before.
 
 It also checks the flags and the rate-drop and time-load pulses against the
-model.
+model, and in simulation that the coefficients switch in exactly the clocks in
+which ``cfg.apply`` pulses.
+
+The bound checker ``fg_ingest_cal_chk`` asserts that beats enter the
+calibration at least four clocks apart, that the coefficients are constant over
+the four products of a beat, that ``cfg.active_set`` changes only in the clock
+after a switch, to the applied set, that every beat leaves exactly seven clocks
+later, and that the calibrated samples and the saturation equal a reference
+computed with whole 64-bit products.
