@@ -43,7 +43,8 @@ module fg_dwell_chk
   input cmpl_kind_e               late_kind,
   input logic       [ FLAG_W-1:0] late_flags,
   input logic                     apply,
-  input logic                     profile_event
+  input logic                     profile_event,
+  input logic                     cal_valid
 );
 
   localparam int unsigned DEPTH = QUEUE_DEPTH;
@@ -59,7 +60,8 @@ module fg_dwell_chk
   logic [     DECIM_W-1:0] model_decim_q;
   logic                    model_select;
   logic                    model_last;
-  logic [TAKE_LATENCY-1:0] select_q;  // delay lines to the take output
+  logic [TAKE_LATENCY-1:0] valid_q;  // delay lines to the take output
+  logic [TAKE_LATENCY-1:0] select_q;
   logic [TAKE_LATENCY-1:0] last_q;
   logic [TAKE_LATENCY-1:0] first_q;
 
@@ -73,10 +75,12 @@ module fg_dwell_chk
       model_left_q   <= '0;
       model_phase_q  <= '0;
       model_decim_q  <= '0;
+      valid_q        <= '0;
       select_q       <= '0;
       last_q         <= '0;
       first_q        <= '0;
     end else begin
+      valid_q  <= {valid_q[TAKE_LATENCY-2:0], snap_valid};
       select_q <= {select_q[TAKE_LATENCY-2:0], model_select};
       last_q   <= {last_q[TAKE_LATENCY-2:0], model_last};
       first_q  <= {first_q[TAKE_LATENCY-2:0], start_now};
@@ -235,6 +239,10 @@ module fg_dwell_chk
     !rst_ni || (take_valid == select_q[TAKE_LATENCY-1] && take_first == first_q[TAKE_LATENCY-1]
                 && take_last == last_q[TAKE_LATENCY-1]));
 
+  // Ingest returns every presented beat calibrated, one clock ahead of the take.
+  a_cal_aligned :
+  assert property (@(posedge clk_i) !rst_ni || cal_valid == valid_q[TAKE_LATENCY-2]);
+
   a_closed_with_last :
   assert property (@(posedge clk_i) !rst_ni || closed_valid == (take_valid && take_last));
 
@@ -360,5 +368,6 @@ bind fg_dwell fg_dwell_chk #(
   .late_kind       (late.kind),
   .late_flags      (late.record.flags),
   .apply           (cfg.apply),
-  .profile_event   (stat.profile_event)
+  .profile_event   (stat.profile_event),
+  .cal_valid       (cal.valid)
 );
