@@ -278,7 +278,8 @@ module fg_dwell
 
   // POINTERS
   // A refused entry is marked for a record like a late one, and its profile
-  // mark selects the kind of that record.
+  // mark selects the kind of that record. The head moves on a start and on a
+  // refusal alike, so its update does not wait for the profile bit.
   logic profile_event_q;
 
   always_ff @(posedge clk_i) begin
@@ -293,7 +294,7 @@ module fg_dwell
       profile_event_q <= 1'b0;
     end else begin
       drain_q         <= drain_q + PTR_W'(drain_emit | drain_skip);
-      head_q          <= head_q + remove_count + PTR_W'(start_now) + PTR_W'(refuse_now);
+      head_q          <= head_q + remove_count + PTR_W'(start_match);
       tail_q          <= tail_q + PTR_W'(push_accept);
       late_event_q    <= remove_count != '0;
       late_count_q    <= remove_count;
