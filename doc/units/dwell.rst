@@ -302,6 +302,7 @@ expression where it can be proved:
   ``stat.profile_event`` follows a refusal by one clock;
 * a record on the late port is a late record or a profile record, with the
   matching flag;
+* ``cal.valid`` follows every ``snap.valid`` by exactly seven clocks;
 * exactly one take per selected beat, with ``first`` and ``last`` where an
   independent phase model puts them, and ``L`` takes per dwell;
 * ``closed.valid`` with the last take, and the closed start and end times
