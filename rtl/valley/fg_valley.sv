@@ -20,17 +20,20 @@ module fg_valley
   localparam int unsigned SETUP_STEPS = WIN_W;  // serial multiply, one bit a clock
   localparam int unsigned SETUP_CLOCKS = SETUP_STEPS + 2;
   localparam int unsigned PLAN_CLOCKS = M_MAX + 3;
+  localparam int unsigned MERGE_CLOCKS = 4 * M_MAX + 3;  // pool read and comparator bank
   localparam int unsigned FINISH_CLOCKS = 3;
   localparam int unsigned DRAIN_CLOCKS = PIPE_LATENCY + 7;  // last point to settled lists
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned EL_W = ANGLE_W + WIN_W + 3;  // signed elevation arithmetic
   localparam int unsigned AZ_W = ANGLE_W + 2;  // signed azimuth arithmetic
-  localparam int unsigned PRODUCTS = 3;
+  localparam int unsigned PRODUCTS = 4;
   localparam int unsigned PRODUCT_W = ANGLE_W + WIN_W;  // step times a window count
   localparam int unsigned WINDOW_W = (M_MAX > 1) ? $clog2(M_MAX) : 1;
   localparam int unsigned WINDOWS = 1 << WINDOW_W;  // window index range, padded
   localparam int unsigned II_W = (SPEC_II > 1) ? $clog2(SPEC_II) : 1;
+  localparam int unsigned DIFF_W = ANGLE_W + 2;  // signed angle differences of the merge
   localparam logic [AZ_W-1:0] CIRCLE = AZ_W'(FULL_CIRCLE);
+  localparam logic [PRODUCT_W-1:0] SEP_LIMIT = PRODUCT_W'(1 << ANGLE_W);  // beyond any difference
 
   // PASSES AND STATES
   typedef enum logic [1:0] {
@@ -46,7 +49,8 @@ module fg_valley
     ST_ISSUE  = 3'd3,
     ST_DRAIN  = 3'd4,
     ST_FINISH = 3'd5,
-    ST_DONE   = 3'd6
+    ST_DONE   = 3'd6,
+    ST_MERGE  = 3'd7
   } state_e;
 
   // Point tag, returned unchanged with the spectrum code.
@@ -117,6 +121,7 @@ module fg_valley
   logic [    EL_W-1:0]                mid_half_q;
   logic [    EL_W-1:0]                mid_top_q;
   logic [ ANGLE_W-1:0]                coarse_az_q;  // first issued coarse column
+  logic [  DIFF_W-1:0]                merge_sep_q;
   logic [AZ_COUNT_W:0]                coarse_cols_q;
   logic [    AZ_W-1:0]                az_back;
 
@@ -128,9 +133,11 @@ module fg_valley
       mul_part_q[0] <= PRODUCT_W'(sub.ctx.grid.el_step);
       mul_part_q[1] <= PRODUCT_W'(sub.ctx.grid.fine_step);
       mul_part_q[2] <= PRODUCT_W'(sub.ctx.grid.mid_step);
+      mul_part_q[3] <= PRODUCT_W'(sub.ctx.grid.fine_step);
       mul_bits_q[0] <= WIN_W'(sub.ctx.grid.el_count - 1'b1);
       mul_bits_q[1] <= sub.ctx.grid.fine_size >> 1;
       mul_bits_q[2] <= sub.ctx.grid.mid_size >> 1;
+      mul_bits_q[3] <= WIN_W'(sub.ctx.thresh.merge_sep);
       el_first_q    <= EL_W'(sub.ctx.grid.el_start);
       if (sub.ctx.grid.full_circle) begin
         coarse_cols_q <= {1'b0, sub.ctx.grid.az_count} + (AZ_COUNT_W + 1)'(2);
@@ -156,6 +163,7 @@ module fg_valley
         el_last_q   <= el_first_q + EL_W'(mul_sum_q[0]);
         fine_half_q <= EL_W'(mul_sum_q[1]);
         mid_half_q  <= EL_W'(mul_sum_q[2]);
+        merge_sep_q <= DIFF_W'((mul_sum_q[3] > SEP_LIMIT) ? SEP_LIMIT : mul_sum_q[3]);
       end
       if (count_q == 1) begin
         fine_top_q <= el_last_q - (fine_half_q << 1);
@@ -405,6 +413,12 @@ module fg_valley
   end
 
   // SPECTRUM STREAM
+  // The pool has settled after the last drain clock of the fine pass, so the
+  // merge reads it from the next clock.
+  logic merge_start;
+
+  assign merge_start = (state_q == ST_DRAIN) && (pass_q == PASS_FINE) && (count_q == 1);
+
   // The spare tag bit returns unread.
   /* verilator lint_off UNUSEDSIGNAL */
   tag_t pval_tag;
@@ -413,7 +427,8 @@ module fg_valley
   assign pval_tag = tag_t'(pval.meta);
 
   fg_valley_scan #(
-    .M_MAX(M_MAX)
+    .M_MAX (M_MAX),
+    .DIFF_W(DIFF_W)
   ) u_scan (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -438,6 +453,8 @@ module fg_valley
     .point_col_first_i(pval_tag.col_first),
     .point_pass_last_i(pval_tag.pass_last),
     .point_row_i      (pval_tag.row),
+    .merge_start_i    (merge_start),
+    .merge_sep_i      (merge_sep_q),
     .coarse_valid_o   (coarse_valid),
     .coarse_az_o      (coarse_az),
     .coarse_el_o      (coarse_el),
@@ -539,8 +556,8 @@ module fg_valley
         ST_DRAIN: begin
           if (count_q == 1) begin
             if (pass_q == PASS_FINE) begin
-              state_q <= ST_FINISH;
-              count_q <= COUNT_W'(FINISH_CLOCKS);
+              state_q <= ST_MERGE;
+              count_q <= COUNT_W'(MERGE_CLOCKS);
             end else begin
               state_q <= ST_PLAN;
               count_q <= COUNT_W'(PLAN_CLOCKS);
@@ -550,6 +567,12 @@ module fg_valley
                 pass_q <= PASS_FINE;
               end
             end
+          end
+        end
+        ST_MERGE: begin
+          if (count_q == 1) begin
+            state_q <= ST_FINISH;
+            count_q <= COUNT_W'(FINISH_CLOCKS);
           end
         end
         ST_FINISH: begin
@@ -576,7 +599,7 @@ module fg_valley
     end
   end
 
-  // The fine list is sorted, so the deep entries form a prefix.
+  // The accepted list is sorted, so the deep entries form a prefix.
   always_ff @(posedge clk_i) begin
     found_q    <= DIM_W'($countones(deep));
     reported_q <= (found_q < sources_max_q) ? found_q : sources_max_q;

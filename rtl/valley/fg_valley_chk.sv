@@ -4,7 +4,9 @@ module fg_valley_chk
 #(
   parameter int unsigned M_MAX        = 6,
   parameter int unsigned SPEC_II      = 1,
-  parameter int unsigned PIPE_LATENCY = 61
+  parameter int unsigned PIPE_LATENCY = 61,
+  parameter int unsigned COUNT_W      = 3,
+  parameter int unsigned ENTRY_W      = PCODE_W + 2 * ANGLE_W + 3  // key over window tag
 ) (
   input logic                        clk_i,
   input logic                        rst_ni,
@@ -15,6 +17,8 @@ module fg_valley_chk
   input logic       [EL_COUNT_W-1:0] el_count,
   input logic       [     WIN_W-1:0] mid_size,
   input logic       [     WIN_W-1:0] fine_size,
+  input logic       [   ANGLE_W-1:0] fine_step,
+  input logic       [     SEP_W-1:0] merge_sep,
   input logic                        stage_busy,
   input logic                        point_valid,
   input logic                        pval_valid,
@@ -24,13 +28,26 @@ module fg_valley_chk
   input logic                        dump_start,
   input logic                        dump_request,
   input logic                        dump_valid,
-  input logic                        dump_last
+  input logic                        dump_last,
+  // valley lists and merge
+  input logic                        coarse_valley,
+  input logic       [AZ_COUNT_W-1:0] coarse_index,
+  input logic       [EL_COUNT_W-1:0] coarse_row,
+  input logic                        pool_insert,
+  input logic                        pool_full,
+  input logic                        merge_reading,
+  input logic                        merge_busy,
+  input logic                        merge_drop,
+  input logic       [   COUNT_W-1:0] kept_count,
+  input logic       [M_MAX-1:0][ENTRY_W-1:0] kept
 );
 
   localparam int unsigned SETUP = 10;  // start clock and setup
   localparam int unsigned DRAIN = PIPE_LATENCY + 7;
   localparam int unsigned PLAN = M_MAX + 3;
+  localparam int unsigned MERGE = 4 * M_MAX + 3;
   localparam int unsigned FINISH = 3;
+  localparam int unsigned CIRCLE = 36000;
 
   logic rst_q;
   logic off;
@@ -53,7 +70,8 @@ module fg_valley_chk
     if (mid_size != '0) begin
       clocks += PLAN + M_MAX * int'(mid_size) * int'(mid_size) * SPEC_II + DRAIN;
     end
-    clocks += PLAN + M_MAX * int'(fine_size) * int'(fine_size) * SPEC_II + DRAIN + FINISH;
+    clocks += PLAN + M_MAX * int'(fine_size) * int'(fine_size) * SPEC_II + DRAIN;
+    clocks += MERGE + FINISH;
     return clocks;
   endfunction
 
@@ -87,6 +105,84 @@ module fg_valley_chk
       flight_q <= {flight_q[PIPE_LATENCY-2:0], point_valid};
     end
   end
+
+  // Grid and separation of the running dwell, captured like the unit does
+  logic            full_circle_q;
+  logic [AZ_COUNT_W-1:0] az_count_q;
+  logic [EL_COUNT_W-1:0] el_count_q;
+  int unsigned     sep_q;
+  logic            sep_zero_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      full_circle_q <= 1'b0;
+      az_count_q    <= '0;
+      el_count_q    <= '0;
+      sep_q         <= 0;
+      sep_zero_q    <= 1'b0;
+    end else if (start && !busy) begin
+      full_circle_q <= full_circle;
+      az_count_q    <= az_count;
+      el_count_q    <= el_count;
+      sep_q         <= int'(merge_sep) * int'(fine_step);
+      sep_zero_q    <= (merge_sep == '0);
+    end
+  end
+
+  function automatic int unsigned kept_az(int i);
+    return int'(kept[i][ENTRY_W-PCODE_W-1-:ANGLE_W]);
+  endfunction
+
+  function automatic int unsigned kept_el(int i);
+    return int'(kept[i][ENTRY_W-PCODE_W-ANGLE_W-1-:ANGLE_W]);
+  endfunction
+
+  function automatic logic [2:0] kept_window(int i);
+    return kept[i][2:0];
+  endfunction
+
+  // Accepted entries ascend by (code, az, el)
+  function automatic logic kept_ordered();
+    for (int i = 1; i < int'(M_MAX); i++) begin
+      if (i < int'(kept_count) && kept[i-1][ENTRY_W-1:3] >= kept[i][ENTRY_W-1:3]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // No two accepted entries within the separation
+  function automatic logic kept_apart();
+    int unsigned az_gap;
+    int unsigned el_gap;
+    for (int i = 0; i < int'(M_MAX); i++) begin
+      for (int j = i + 1; j < int'(M_MAX); j++) begin
+        if (j < int'(kept_count)) begin
+          az_gap = (kept_az(i) > kept_az(j)) ? kept_az(i) - kept_az(j) : kept_az(j) - kept_az(i);
+          if (CIRCLE - az_gap < az_gap) begin
+            az_gap = CIRCLE - az_gap;
+          end
+          el_gap = (kept_el(i) > kept_el(j)) ? kept_el(i) - kept_el(j) : kept_el(j) - kept_el(i);
+          if (az_gap < sep_q && el_gap < sep_q) begin
+            return 1'b0;
+          end
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Two accepted entries from one fine window
+  function automatic logic kept_shared();
+    for (int i = 0; i < int'(M_MAX); i++) begin
+      for (int j = i + 1; j < int'(M_MAX); j++) begin
+        if (j < int'(kept_count) && kept_window(i) == kept_window(j)) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // ISSUE
   if (SPEC_II > 1) begin : g_spacing
@@ -154,6 +250,53 @@ module fg_valley_chk
   a_dump_last :
   assert property (@(posedge clk_i) disable iff (off) dump_valid && dump_last |=> !dump_valid);
 
+  // MERGE
+  a_kept_count :
+  assert property (@(posedge clk_i) disable iff (off) 32'(kept_count) <= M_MAX);
+
+  a_kept_order :
+  assert property (@(posedge clk_i) disable iff (off) kept_ordered());
+
+  a_kept_apart :
+  assert property (@(posedge clk_i) disable iff (off) kept_apart());
+
+  a_pool_settled :
+  assert property (@(posedge clk_i) disable iff (off) merge_reading |-> !pool_insert);
+
+  a_merge_done :
+  assert property (@(posedge clk_i) disable iff (off) result_valid |-> !merge_busy);
+
+  a_merge_busy :
+  assert property (@(posedge clk_i) disable iff (off) merge_busy |-> busy);
+
+  c_merge_drop :
+  cover property (@(posedge clk_i) disable iff (off) merge_drop && !sep_zero_q);
+
+  c_merge_full :
+  cover property (@(posedge clk_i) disable iff (off) result_valid && 32'(kept_count) == M_MAX);
+
+  c_pool_overflow :
+  cover property (@(posedge clk_i) disable iff (off) pool_insert && pool_full);
+
+  c_sep_zero :
+  cover property (@(posedge clk_i) disable iff (off)
+    result_valid && sep_zero_q && kept_count > 1);
+
+  c_cell_pair :
+  cover property (@(posedge clk_i) disable iff (off) result_valid && kept_shared());
+
+  // CORNER VALLEYS
+  c_seam :
+  cover property (@(posedge clk_i) disable iff (off)
+    coarse_valley && full_circle_q && (coarse_index == '0 || coarse_index == az_count_q - 1'b1));
+
+  c_el_low :
+  cover property (@(posedge clk_i) disable iff (off) coarse_valley && coarse_row == '0);
+
+  c_el_high :
+  cover property (@(posedge clk_i) disable iff (off)
+    coarse_valley && coarse_row == el_count_q - 1'b1);
+
   c_dump :
   cover property (@(posedge clk_i) disable iff (off) dump_valid && dump_last);
 
@@ -171,7 +314,8 @@ endmodule
 bind fg_valley fg_valley_chk #(
   .M_MAX       (M_MAX),
   .SPEC_II     (SPEC_II),
-  .PIPE_LATENCY(PIPE_LATENCY)
+  .PIPE_LATENCY(PIPE_LATENCY),
+  .COUNT_W     ($clog2(M_MAX + 1))
 ) u_fg_valley_chk (
   .clk_i         (clk_i),
   .rst_ni        (rst_ni),
@@ -182,6 +326,8 @@ bind fg_valley fg_valley_chk #(
   .el_count      (sub.ctx.grid.el_count),
   .mid_size      (sub.ctx.grid.mid_size),
   .fine_size     (sub.ctx.grid.fine_size),
+  .fine_step     (sub.ctx.grid.fine_step),
+  .merge_sep     (sub.ctx.thresh.merge_sep),
   .stage_busy    (stat.stage_b_busy),
   .point_valid   (point.valid),
   .pval_valid    (pval.valid),
@@ -191,5 +337,16 @@ bind fg_valley fg_valley_chk #(
   .dump_start    (dump.start),
   .dump_request  (dump.request),
   .dump_valid    (dump.valid),
-  .dump_last     (dump.last)
+  .dump_last     (dump.last),
+  .coarse_valley (u_scan.valley_q && u_scan.valley_coarse_q),
+  .coarse_index  (u_scan.valley_index_q),
+  .coarse_row    (u_scan.valley_row_q),
+  .pool_insert   (u_scan.fine_insert),
+  .pool_full     (&u_scan.pool_valid),
+  .merge_reading (u_scan.read_left_q != '0),
+  .merge_busy    (u_scan.read_left_q != '0 || u_scan.cand_valid_q || u_scan.diff_valid_q ||
+                  u_scan.near_valid_q),
+  .merge_drop    (u_scan.near_valid_q && u_scan.conflict),
+  .kept_count    (u_scan.kept_count_q),
+  .kept          (u_scan.kept_q)
 );

@@ -2,7 +2,8 @@
 module fg_valley_scan
   import fg_pkg::*;
 #(
-  parameter int unsigned M_MAX = 6
+  parameter int unsigned M_MAX  = 6,
+  parameter int unsigned DIFF_W = ANGLE_W + 2  // signed angle differences
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -29,6 +30,9 @@ module fg_valley_scan
   input logic point_col_first_i,
   input logic point_pass_last_i,
   input logic [EL_COUNT_W-1:0] point_row_i,
+  // merge of the fine valleys
+  input logic merge_start_i,  // pool is settled from the next clock
+  input logic [DIFF_W-1:0] merge_sep_i,  // 0.01 degree, at most 65536
   // coarse valleys, sorted
   output logic [M_MAX-1:0] coarse_valid_o,
   output logic [M_MAX-1:0][ANGLE_W-1:0] coarse_az_o,
@@ -36,7 +40,7 @@ module fg_valley_scan
   // lowest point of each middle window
   output logic [M_MAX-1:0][ANGLE_W-1:0] mid_az_o,
   output logic [M_MAX-1:0][ANGLE_W-1:0] mid_el_o,
-  // merged fine valleys, sorted
+  // accepted fine valleys, sorted
   output logic [M_MAX-1:0] fine_valid_o,
   output logic [M_MAX-1:0][PCODE_W-1:0] fine_pcode_o,
   output logic [M_MAX-1:0][ANGLE_W-1:0] fine_az_o,
@@ -51,6 +55,18 @@ module fg_valley_scan
   localparam int unsigned WINDOW_W = (M_MAX > 1) ? $clog2(M_MAX) : 1;
   localparam int unsigned WINDOWS = 1 << WINDOW_W;  // window index range, padded
   localparam logic [ANGLE_W-1:0] ZENITH = ANGLE_W'(9000);
+  localparam logic [DIFF_W-1:0] CIRCLE = DIFF_W'(FULL_CIRCLE);
+  localparam int unsigned POOL = 4 * M_MAX;  // merge candidates
+  localparam int unsigned READ_W = $clog2(POOL);
+  localparam int unsigned READS = 1 << READ_W;  // read index range, padded
+  localparam int unsigned REFS = M_MAX + 2;  // accepted entries and two in flight
+  localparam int unsigned COUNT_W = $clog2(M_MAX + 1);
+
+  // Pool entry, ordered by (code, az, el).
+  typedef struct packed {
+    logic [FINE_KEY_W-1:0] key;
+    logic [2:0]            window;
+  } entry_t;
 
   // Column triple of one row: the two buffered columns and the new point.
   typedef struct packed {
@@ -428,13 +444,12 @@ module fg_valley_scan
     assign coarse_el_o[i] = coarse_tag[i][ANGLE_W-1:0];
   end
 
-  // FINE LIST
-  // Windows beyond the coarse valley count run for timing only.
-  logic [  M_MAX-1:0][FINE_KEY_W-1:0] fine_key;
-  // The fine list carries everything in its key and has a dummy tag.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [  M_MAX-1:0][           0:0] fine_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // FINE POOL
+  // Windows beyond the coarse valley count run for timing only. The pool tag
+  // names the window of each valley and is only read by the checker.
+  logic [   POOL-1:0]                 pool_valid;
+  logic [   POOL-1:0][FINE_KEY_W-1:0] pool_key;
+  logic [   POOL-1:0][           2:0] pool_window;
   logic                               fine_insert;
   logic [WINDOWS-1:0]                 coarse_valid;
 
@@ -444,27 +459,176 @@ module fg_valley_scan
                        coarse_valid[WINDOW_W'(valley_window_q)];
 
   fg_valley_list #(
-    .DEPTH  (M_MAX),
+    .DEPTH  (POOL),
     .KEY_W  (FINE_KEY_W),
-    .TAG_W  (1),
+    .TAG_W  (3),
     .MATCH_W(2 * ANGLE_W)
-  ) u_fine_list (
+  ) u_pool (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .clear_i (clear_i),
     .insert_i(fine_insert),
     .dedup_i (1'b1),
     .key_i   ({valley_pcode_q, valley_az_q, valley_el_q}),
-    .tag_i   (1'b0),
-    .valid_o (fine_valid_o),
-    .key_o   (fine_key),
-    .tag_o   (fine_tag)
+    .tag_i   (valley_window_q),
+    .valid_o (pool_valid),
+    .key_o   (pool_key),
+    .tag_o   (pool_window)
   );
 
+  // MERGE READ
+  // The pool is read in order, one entry a clock. Reads past the valid
+  // entries carry no candidate.
+  entry_t    [READS-1:0] pool_all;
+  logic      [READS-1:0] pool_valid_all;
+  logic      [ READ_W:0] read_left_q;
+  logic      [READ_W-1:0] read_index_q;
+  logic                  cand_valid_q;
+  entry_t                cand_q;
+
+  for (genvar i = 0; i < READS; i++) begin : g_read
+    if (i < POOL) begin : g_entry
+      assign pool_all[i]       = '{key: pool_key[i], window: pool_window[i]};
+      assign pool_valid_all[i] = pool_valid[i];
+    end else begin : g_pad
+      assign pool_all[i]       = '0;
+      assign pool_valid_all[i] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      read_left_q  <= '0;
+      cand_valid_q <= 1'b0;
+    end else begin
+      if (merge_start_i) begin
+        read_left_q <= (READ_W + 1)'(POOL);
+      end else if (read_left_q != '0) begin
+        read_left_q <= read_left_q - 1'b1;
+      end
+      cand_valid_q <= (read_left_q != '0) && pool_valid_all[read_index_q];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (merge_start_i) begin
+      read_index_q <= '0;
+    end else if (read_left_q != '0) begin
+      read_index_q <= read_index_q + 1'b1;
+    end
+    cand_q <= pool_all[read_index_q];
+  end
+
+  // SEPARATION LIMITS
+  // Azimuth differences lie within the separation below sep or above
+  // 36000 - sep in magnitude, so the bank compares the raw difference with
+  // four limits formed at the merge start.
+  logic [DIFF_W-1:0] sep_q;
+  logic [DIFF_W-1:0] sep_neg_q;
+  logic [DIFF_W-1:0] far_q;
+  logic [DIFF_W-1:0] far_neg_q;
+
+  always_ff @(posedge clk_i) begin
+    if (merge_start_i) begin
+      sep_q     <= merge_sep_i;
+      sep_neg_q <= '0 - merge_sep_i;
+      far_q     <= CIRCLE - merge_sep_i;
+      far_neg_q <= merge_sep_i - CIRCLE;
+    end
+  end
+
+  // COMPARATOR BANK
+  // A candidate meets the accepted entries as they stand when it leaves the
+  // read register. The two candidates ahead of it decide later, so it is also
+  // compared with them, and their decisions are applied in the last stage.
+  entry_t    [M_MAX-1:0]              kept_q;
+  logic      [COUNT_W-1:0]            kept_count_q;
+  entry_t    [ REFS-1:0]              ref_entry;
+  logic      [ REFS-1:0]              ref_valid;
+  logic      [ REFS-1:0][DIFF_W-1:0]  az_diff_q;
+  logic      [ REFS-1:0][DIFF_W-1:0]  el_diff_q;
+  logic      [ REFS-1:0]              ref_valid_q;
+  logic      [ REFS-1:0]              near_q;
+  logic                               near_valid_q;
+  entry_t                             near_cand_q;
+  logic                               diff_valid_q;
+  entry_t                             diff_cand_q;
+  logic                               accepted_q;  // candidate one ahead
+  logic                               accepted_late_q;  // candidate two ahead
+  logic                               conflict;
+  logic                               accept;
+
+  for (genvar k = 0; k < M_MAX; k++) begin : g_kept_ref
+    assign ref_entry[k] = kept_q[k];
+    assign ref_valid[k] = (COUNT_W'(k) < kept_count_q);
+  end
+
+  assign ref_entry[M_MAX]     = diff_cand_q;
+  assign ref_valid[M_MAX]     = 1'b1;
+  assign ref_entry[M_MAX + 1] = near_cand_q;
+  assign ref_valid[M_MAX + 1] = 1'b1;
+
+  // differences
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < REFS; k++) begin
+      az_diff_q[k] <= DIFF_W'(cand_q.key[2*ANGLE_W-1:ANGLE_W]) -
+                      DIFF_W'(ref_entry[k].key[2*ANGLE_W-1:ANGLE_W]);
+      el_diff_q[k] <= DIFF_W'(cand_q.key[ANGLE_W-1:0]) - DIFF_W'(ref_entry[k].key[ANGLE_W-1:0]);
+    end
+    ref_valid_q <= ref_valid;
+    diff_cand_q <= cand_q;
+  end
+
+  // limits
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < REFS; k++) begin
+      near_q[k] <= ref_valid_q[k] &&
+                   (($signed(az_diff_q[k]) < $signed(sep_q) &&
+                     $signed(az_diff_q[k]) > $signed(sep_neg_q)) ||
+                    $signed(az_diff_q[k]) > $signed(far_q) ||
+                    $signed(az_diff_q[k]) < $signed(far_neg_q)) &&
+                   $signed(el_diff_q[k]) < $signed(sep_q) &&
+                   $signed(el_diff_q[k]) > $signed(sep_neg_q);
+    end
+    near_cand_q <= diff_cand_q;
+  end
+
+  // decision
+  assign conflict = (|near_q[M_MAX-1:0]) || (near_q[M_MAX] && accepted_q) ||
+                    (near_q[M_MAX + 1] && accepted_late_q);
+  assign accept   = near_valid_q && !conflict && (kept_count_q < COUNT_W'(M_MAX));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      diff_valid_q    <= 1'b0;
+      near_valid_q    <= 1'b0;
+      accepted_q      <= 1'b0;
+      accepted_late_q <= 1'b0;
+      kept_count_q    <= '0;
+    end else begin
+      diff_valid_q    <= cand_valid_q;
+      near_valid_q    <= diff_valid_q;
+      accepted_q      <= accept;
+      accepted_late_q <= accepted_q;
+      if (accept) begin
+        kept_count_q <= kept_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < M_MAX; k++) begin
+      if (accept && kept_count_q == COUNT_W'(k)) begin
+        kept_q[k] <= near_cand_q;
+      end
+    end
+  end
+
   for (genvar i = 0; i < M_MAX; i++) begin : g_fine
-    assign fine_pcode_o[i] = fine_key[i][FINE_KEY_W-1:2*ANGLE_W];
-    assign fine_az_o[i]    = fine_key[i][2*ANGLE_W-1:ANGLE_W];
-    assign fine_el_o[i]    = fine_key[i][ANGLE_W-1:0];
+    assign fine_valid_o[i] = (COUNT_W'(i) < kept_count_q);
+    assign fine_pcode_o[i] = kept_q[i].key[FINE_KEY_W-1:2*ANGLE_W];
+    assign fine_az_o[i]    = kept_q[i].key[2*ANGLE_W-1:ANGLE_W];
+    assign fine_el_o[i]    = kept_q[i].key[ANGLE_W-1:0];
   end
 
   // MIDDLE WINDOW MINIMUM

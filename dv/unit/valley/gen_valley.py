@@ -14,6 +14,7 @@ BUILDS = {
 FLAG_ZERO = 7
 FLAG_DETG_LOW = 9
 TARGET_CLOCKS = 18800
+MERGE_SEP = 4  # reset value of the register
 
 
 def paper_grid(**extra):
@@ -34,7 +35,8 @@ def spec(emitters=(), base=vm.PCODE_MAX, mask=0, seed=0):
 
 class Dwell:
     def __init__(self, build, grid, spectrum, rng, automatic=True, sources_max=None,
-                 depth_thresh=0x01000000, flags=0, reset_at=0, gap=3, dump=None):
+                 depth_thresh=0x01000000, flags=0, reset_at=0, gap=3, dump=None,
+                 merge_sep=MERGE_SEP):
         self.build = build
         self.grid = grid
         self.spec = spectrum
@@ -43,6 +45,7 @@ class Dwell:
         self.sources_max = m_max if sources_max is None else sources_max
         self.desc_sources = 0 if automatic else max(1, self.sources_max)
         self.depth_thresh = depth_thresh
+        self.merge_sep = merge_sep
         self.dim = rng.randrange(0, build['n'] // 2 + 4)
         self.noise_form = int(self.dim > build['n'] // 2)
         self.exponent = rng.randrange(0, 40)
@@ -58,7 +61,7 @@ class Dwell:
         self.reset_at = reset_at
         self.gap = gap
 
-        merged, issued, self.stats = vm.search(grid, self.spec, m_max)
+        merged, issued, self.stats = vm.search(grid, self.spec, m_max, merge_sep)
         self.duration = vm.duration(grid, m_max, build['spec_ii'], build['pipe_latency'])
         self.points = len(issued)
         self.checksum = vm.issue_checksum(issued)
@@ -73,10 +76,11 @@ class Dwell:
     def lines(self):
         out = ['%d %d' % (self.reset_at, self.gap),
                ' '.join(str(v) for v in self.grid.fields()),
-               '%d %d %d %d %d %d %d %d %d %d %d %d %d' % (
+               '%d %d %d %d %d %d %d %d %d %d %d %d %d %d' % (
                    self.desc_sources, self.sources_max, self.depth_thresh, self.dim,
                    self.noise_form, self.exponent, self.flags, self.seq, self.dwell_id,
-                   self.snapshots, self.start_time, self.end_time, self.end_cycle),
+                   self.snapshots, self.start_time, self.end_time, self.end_cycle,
+                   self.merge_sep),
                ' '.join(str(v) for v in self.eig),
                '%d %d %d %d' % (self.spec['base'], self.spec['mask'], self.spec['seed'],
                                 len(self.spec['emitters']))]
@@ -195,6 +199,64 @@ def corner_cases(name, build, rng):
     return dwells
 
 
+def merge_cases(name, build, rng):
+    m_max = build['m_max']
+    large = m_max == 6
+    grid = target_grid if large else paper_grid
+    step = grid().fine_step
+    sep = MERGE_SEP * step
+    dwells = []
+
+    def pair(first, second, **extra):
+        return spec([bowl(first[0], first[1], 0x100, 8, 8),
+                     bowl(second[0], second[1], 0x120, 8, 8)], **extra)
+
+    # one emitter with two fine valleys 2 to 5 fine steps apart, with a
+    # separation of six steps
+    for apart in (2, 3, 5):
+        d = Dwell(build, grid(), pair((10000, 2400), (10000 + apart * step, 2400)), rng,
+                  merge_sep=6)
+        assert d.stats['fine'] == 2 and d.stats['dropped'] == 1 and d.count == 1, (
+            d.stats, d.sources)
+        dwells.append(d)
+
+    # two emitters just beyond the separation and just inside it, in azimuth
+    # and in elevation
+    for offset, count in ((sep, 2), (sep - step, 1)):
+        d = Dwell(build, grid(), pair((20000, 2000), (20000 + offset, 2000)), rng)
+        assert d.stats['fine'] == 2 and d.count == count, (d.stats, d.sources)
+        dwells.append(d)
+        d = Dwell(build, grid(), pair((6000, 2000), (6000, 2000 + offset)), rng)
+        assert d.stats['fine'] == 2 and d.count == count, (d.stats, d.sources)
+        dwells.append(d)
+
+    # pairs straddling the 0/360 seam, one inside and one beyond the separation
+    for first, second, count in ((35980, step, 1), (vm.CIRCLE - sep + step, step, 2)):
+        d = Dwell(build, grid(), pair((first, 2400), (second, 2400)), rng)
+        assert d.stats['fine'] == 2 and d.count == count, (d.stats, d.sources)
+        dwells.append(d)
+
+    # MERGE_SEP = 0 keeps both valleys of one emitter
+    d = Dwell(build, grid(), pair((10000, 3000), (10000 + 2 * step, 3000)), rng, merge_sep=0)
+    assert d.stats['fine'] == 2 and d.stats['dropped'] == 0 and d.count == 2, d.stats
+    dwells.append(d)
+
+    # the largest separation drops every valley near an accepted one
+    d = Dwell(build, grid(), pair((10000, 3000), (10000 + 2 * step, 3000)), rng,
+              merge_sep=63, automatic=False)
+    assert d.count == 1, d.stats
+    dwells.append(d)
+
+    # a rippled spectrum overflows the pool, and the merge drops many candidates
+    emitters = [bowl(3000 + 6000 * i, 1000 + 400 * i, 0x1000, 1, 1) for i in range(m_max)]
+    for merge_sep in (MERGE_SEP, 1, 12):
+        d = Dwell(build, grid(), spec(emitters, mask=0xFFFF, seed=7 + merge_sep), rng,
+                  automatic=False, merge_sep=merge_sep)
+        assert d.stats['distinct'] > 4 * m_max and d.stats['pool'] == 4 * m_max, d.stats
+        dwells.append(d)
+    return dwells
+
+
 def random_cases(name, build, rng):
     m_max = build['m_max']
     dwells = []
@@ -245,7 +307,8 @@ def reset_cases(name, build, rng):
     return [first, aborted, after, early, late, after]
 
 
-CASES = {'corners': corner_cases, 'random': random_cases, 'reset': reset_cases}
+CASES = {'corners': corner_cases, 'random': random_cases, 'reset': reset_cases,
+         'merge': merge_cases}
 
 
 def main():

@@ -206,7 +206,7 @@ module tb_fg_valley
   int     fd;
   int     reset_at;
   int     gap;
-  longint dwell_field          [   13];
+  longint dwell_field          [   14];
   longint eig                  [    N];
   int     expect_duration;
   int     expect_points;
@@ -236,7 +236,7 @@ module tb_fg_valley
       got += read_value(value);
       grid_field[i] = int'(value);
     end
-    for (int i = 0; i < 13; i++) begin
+    for (int i = 0; i < 14; i++) begin
       got += read_value(dwell_field[i]);
     end
     for (int i = 0; i < int'(N); i++) begin
@@ -271,7 +271,7 @@ module tb_fg_valley
         got += read_value(expect_source[i][k]);
       end
     end
-    if (got != 2 + 11 + 13 + int'(N) + 4 + 5 * spec_emitters + 8 + 3 * int'(M_MAX)) begin
+    if (got != 2 + 11 + 14 + int'(N) + 4 + 5 * spec_emitters + 8 + 3 * int'(M_MAX)) begin
       $error("case file ends early");
       errors++;
     end
@@ -294,6 +294,7 @@ module tb_fg_valley
     ctx.grid.mid_size       = WIN_W'(grid_field[10]);
     ctx.desc.sources        = SRC_W'(dwell_field[0]);
     ctx.thresh.depth_thresh = FLOOR_W'(dwell_field[2]);
+    ctx.thresh.merge_sep    = SEP_W'(dwell_field[13]);
     ctx.flags               = FLAG_W'(dwell_field[6]);
     ctx.seq                 = SEQ_W'(dwell_field[7]);
     ctx.desc.dwell_id       = ID_W'(dwell_field[8]);

@@ -8,6 +8,7 @@ MASK32 = (1 << 32) - 1
 # Fixed parts of the stage duration, in clocks.
 SETUP_CLOCKS = 9
 DRAIN_EXTRA = 7
+MERGE_EXTRA = 3
 FINISH_CLOCKS = 3
 
 
@@ -132,7 +133,28 @@ def window_valleys(points, code, bottom, top):
     return found
 
 
-def search(grid, spec, m_max):
+def within(first, second, sep):
+    """Two fine valleys (code, az, el) lie within the merge separation."""
+    d = abs(first[1] - second[1])
+    return min(d, CIRCLE - d) < sep and abs(first[2] - second[2]) < sep
+
+
+def merge(found, m_max, sep):
+    """Pool of the lowest distinct valleys, then acceptance in pool order."""
+    pool = sorted(set(found))[:4 * m_max]
+    kept = []
+    dropped = 0
+    for candidate in pool:
+        if len(kept) == m_max:
+            break
+        if any(within(candidate, other, sep) for other in kept):
+            dropped += 1
+            continue
+        kept.append(candidate)
+    return kept, pool, dropped
+
+
+def search(grid, spec, m_max, merge_sep=0):
     """Run the search. Returns the merged list, issue order and statistics."""
     issued = []
     cols = list(range(grid.az_count))
@@ -165,6 +187,7 @@ def search(grid, spec, m_max):
         centres = mid_centres
 
     merged = []
+    origin = {}
     windows_with_valleys = 0
     for w, centre in enumerate(centres):
         az_low, el_low, bottom, top = place_window(grid, centre, grid.fine_size, grid.fine_step)
@@ -177,12 +200,22 @@ def search(grid, spec, m_max):
         found = window_valleys(points, fcode, bottom, top)
         windows_with_valleys += bool(found)
         merged.extend(found)
+        for valley in found:
+            origin.setdefault(valley, w)
 
     unique = sorted(set(merged))
+    kept, pool, dropped = merge(merged, m_max, merge_sep * grid.fine_step)
+    windows = [origin[v] for v in kept]
     stats = dict(coarse=len(coarse), fine=len(merged), duplicates=len(merged) - len(unique),
-                 listed_duplicates=sorted(merged)[:m_max] != unique[:m_max],
-                 windows_with_valleys=windows_with_valleys)
-    return unique[:m_max], issued, stats
+                 listed_duplicates=sorted(merged)[:4 * m_max] != pool,
+                 windows_with_valleys=windows_with_valleys, distinct=len(unique),
+                 pool=len(pool), dropped=dropped,
+                 shared_window=len(set(windows)) < len(windows),
+                 coarse_seam=any(v[1] // grid.el_count in (0, grid.az_count - 1)
+                                 for v in coarse[:m_max]) and bool(grid.full_circle),
+                 coarse_el_edge=any(v[1] % grid.el_count in (0, grid.el_count - 1)
+                                    for v in coarse[:m_max]))
+    return kept, issued, stats
 
 
 def report_count(merged, automatic, sources_max, depth_thresh):
@@ -204,7 +237,7 @@ def duration(grid, m_max, spec_ii, pipe_latency):
     if grid.mid_size:
         total += plan + m_max * grid.mid_size ** 2 * spec_ii + drain
     total += plan + m_max * grid.fine_size ** 2 * spec_ii + drain
-    total += FINISH_CLOCKS
+    total += 4 * m_max + MERGE_EXTRA + FINISH_CLOCKS
     return total
 
 
