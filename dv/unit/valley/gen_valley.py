@@ -137,6 +137,13 @@ def corner_cases(name, build, rng):
     assert d.count == 2 and {d.sources[0][2], d.sources[1][2]} == {0, top_grid.el_end}, d.sources
     dwells.append(d)
 
+    # a valley on the highest row, deeper than the row above it would allow
+    # if the lowest row of the next columns counted as that row
+    d = Dwell(build, top_grid, spec([bowl(20000, top_grid.el_end, 0x10000),
+                                     bowl(20400, 0, 0x100)]), rng)
+    assert d.stats['coarse'] == 2 and d.count == 2, (d.stats, d.sources)
+    dwells.append(d)
+
     # two emitters inside one coarse cell
     d = Dwell(build, grid(), spec([bowl(10040, 1540, 0x100, 8, 8),
                                    bowl(10140, 1460, 0x180, 8, 8)]), rng,
@@ -304,7 +311,14 @@ def reset_cases(name, build, rng):
     early = Dwell(build, grid, spec([bowl(9000, 2000)]), rng, reset_at=3)
     late = Dwell(build, grid, spec([bowl(9000, 2000)]), rng, reset_at=first.duration - 1)
     after = Dwell(build, grid, spec([bowl(17000, 800), bowl(30000, 3200)]), rng, gap=0)
-    return [first, aborted, after, early, late, after]
+    dwells = [first, aborted, after, early, late, after]
+    # resets around the clock in which the last fine point starts the flush,
+    # each followed by a normal dwell
+    for back in range(20, 31):
+        dwells.append(Dwell(build, grid, spec([bowl(9000, 2000)]), rng,
+                            reset_at=first.duration - back))
+        dwells.append(after)
+    return dwells
 
 
 CASES = {'corners': corner_cases, 'random': random_cases, 'reset': reset_cases,
