@@ -11,12 +11,12 @@ completes the result record. It is split in three modules:
 * ``fg_valley`` captures the dwell, runs the schedule, places the windows,
   issues the points and assembles the record;
 * ``fg_valley_scan`` holds the line buffers, the 3x3 valley test, the middle
-  window minimum and the two sorted lists;
-* ``fg_valley_list`` is a sorted list of ``M_MAX`` keys with shift insertion and
+  window minimum, the coarse list, the fine candidate pool and the merge;
+* ``fg_valley_list`` is a sorted list of keys with shift insertion and
   optional removal of duplicate coordinates.
 
 On ``sub.start`` the unit captures the grid profile, the automatic-count mode,
-``DEPTH_THRESH``, ``sources_max`` and every record field of the active bank, so
+``DEPTH_THRESH``, ``MERGE_SEP``, ``sources_max`` and every record field of the active bank, so
 the bank may change once ``sub.busy`` is high. ``sub.busy`` and
 ``stat.stage_b_busy`` are high from the clock after the start up to and
 including the clock of ``result.valid``. A start while busy is ignored, and
@@ -107,12 +107,44 @@ points. An open grid gets one column with no right neighbours, so that its
 last column is tested, and every pass gets one more point to test the top
 row of its last column.
 
-Coarse valleys enter a list sorted by (code, grid index). Fine valleys of the
-windows whose coarse entry is valid enter a list sorted by (code, az, el) that
-drops a point whose coordinates are already listed. In automatic mode the
-reported count ``M`` is the number of fine entries below ``DEPTH_THRESH``,
-and with a fixed count it is the number of fine entries, both limited to
-``sources_max``. Sources ``M`` and above are zero in the record.
+Coarse valleys enter a list of ``M_MAX`` entries sorted by (code, grid
+index). Fine valleys of the windows whose coarse entry is valid enter a pool
+of ``4 M_MAX`` entries sorted by (code, az, el) that drops a point whose
+coordinates are already listed. Each pool entry also carries its window
+number, which only the checker reads, so synthesis removes it.
+
+Merge
+-----
+
+The merge starts in the last drain clock of the fine pass and reads the pool
+in order, one entry a clock, whether or not the entry is valid. A candidate
+passes three registered stages:
+
+* the signed differences of azimuth and elevation to every accepted entry
+  and to the two candidates ahead of it;
+* the comparison of each difference with the separation limits;
+* the decision, which drops the candidate if an accepted entry is near, or
+  if a candidate ahead is near and was accepted in one of the last two
+  clocks, and otherwise appends it to the accepted list while that list
+  holds fewer than ``M_MAX`` entries.
+
+The candidates ahead are compared separately because their decisions are
+not yet in the accepted list when the candidate leaves the read register.
+The accepted list is filled in pool order, so it stays sorted by
+(code, az, el).
+
+The separation ``sep = MERGE_SEP * FINE_STEP`` is formed by the setup
+multiply and limited to 65536, above every possible difference. At the merge
+start the unit registers ``sep``, ``-sep``, ``36000 - sep`` and ``sep -
+36000``. A raw azimuth difference ``d`` is near when ``-sep < d < sep``, or
+``d > 36000 - sep``, or ``d < sep - 36000``, which is the rule
+``min(|d|, 36000 - |d|) < sep`` without an absolute value. The elevation
+difference is near when it lies strictly between ``-sep`` and ``sep``.
+
+In automatic mode the reported count ``M`` is the number of accepted
+entries below ``DEPTH_THRESH``, and with a fixed count it is the number of
+accepted entries, both limited to ``sources_max``. Sources ``M`` and above
+are zero in the record.
 
 Spectrum dump stream
 --------------------
@@ -154,19 +186,21 @@ clocks to the coarse drain for its virtual column.
      - ``SPEC_II M_MAX MID_SIZE^2 + PIPE_LATENCY + 7``
    * - fine pass and drain
      - ``SPEC_II M_MAX FINE_SIZE^2 + PIPE_LATENCY + 7``
+   * - merge
+     - ``4 M_MAX + 3``
    * - count and record
      - 3
 
 Here ``f`` is 1 for a full-circle grid and 0 otherwise. With ``m`` 1 when the
 middle pass runs, ``result.valid`` is high exactly
 
-``T_B = 2 PIPE_LATENCY + M_MAX + 30 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2) + (1 - f) EL_COUNT + m (PIPE_LATENCY + M_MAX + 10 + SPEC_II M_MAX MID_SIZE^2)``
+``T_B = 2 PIPE_LATENCY + 5 M_MAX + 33 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2) + (1 - f) EL_COUNT + m (PIPE_LATENCY + M_MAX + 10 + SPEC_II M_MAX MID_SIZE^2)``
 
 clocks after the clock of ``sub.start``. ``PIPE_LATENCY`` is the number of
 clocks from ``point.valid`` to ``pval.valid`` (61 in the large build and 65 in
 the small build), and the top sets it. The large-build target profile (180
 columns and 46 rows at 2 degrees, six 41 x 41 fine windows at 0.1 degree, no
-middle pass) takes 18,616 clocks, within the 18,800 of the budget.
+middle pass) takes 18,643 clocks, within the 18,800 of the budget.
 
 Limits
 ------
@@ -196,7 +230,8 @@ with a delay line of ``PIPE_LATENCY`` clocks that returns an integer test
 spectrum. The spectrum is the lowest of several bowls, one per emitter, whose
 azimuth width shrinks to zero at the zenith, plus an optional hashed ripple
 that makes many small valleys. The same function in Python drives an
-independent model of the search written from the rules above, which gives
+independent model of the search written from the rules of the
+specification, including its own pool and merge, which gives
 the expected record, the stage duration, the number of issued points, a
 checksum over the issue order, and the count and checksum of the dump codes.
 The testbench also compares every dump code with the test spectrum at the
@@ -208,7 +243,19 @@ The testbench scrambles the bank while the stage runs, and the checker
 ``fg_valley_chk`` asserts the issue spacing, the pipeline latency, busy from
 start to completion, one completion per start, the duration formula, the dump
 start one clock after the stage start, and dump codes only while busy and
-requested.
+requested. For the merge it asserts that at most ``M_MAX`` entries are
+accepted, that the accepted list ascends, that no two accepted entries lie
+within the separation (computed again from the captured ``MERGE_SEP`` and
+``FINE_STEP``), that the pool takes no valley once the merge reads it, and
+that the merge has finished at completion.
+
+Cover points of the checker mark a coarse valley in the first or last
+column of a full circle (``c_seam``), on the lowest and the highest row
+(``c_el_low``, ``c_el_high``), two accepted entries from one fine window
+(``c_cell_pair``), a candidate dropped for separation (``c_merge_drop``), a
+valley offered to a full pool (``c_pool_overflow``), ``M_MAX`` accepted
+entries (``c_merge_full``) and several entries accepted with ``MERGE_SEP =
+0`` (``c_sep_zero``).
 
 .. list-table::
    :header-rows: 1
@@ -222,12 +269,22 @@ requested.
        alone and with a middle pass and a second emitter; two emitters in
        one coarse cell; fewer coarse valleys than ``M_MAX``; all-zero
        spectra in automatic and fixed mode; the middle pass; an open grid with
-       valleys on its first column and in its last corner; the target profile
-       (large build)
+       valleys on its first column and in its last corner; a valley on the
+       highest row with a deeper point on the lowest row two columns to its
+       right; the target profile (large build)
    * - ``valley_small_random``, ``valley_large_random``
      - random emitters, ripple, grids, counts and thresholds; full circles
-       of one and two columns and 3 x 3 fine windows; a merge whose top entries
+       of one and two columns and 3 x 3 fine windows; a pool whose top entries
        hold a duplicate point
    * - ``valley_small_reset``, ``valley_large_reset``
-     - reset in mid-dwell, three clocks after start and one clock before
-       completion, each followed by a normal dwell
+     - reset in mid-dwell, three clocks after start, one clock before
+       completion and in each of the eleven clocks around the start of the
+       fine flush, each followed by a normal dwell
+   * - ``valley_small_merge``, ``valley_large_merge``
+     - two valleys of one emitter 2, 3 and 5 fine steps apart with a
+       separation of six steps; two emitters exactly at the separation and
+       one step inside it, in azimuth and in elevation; pairs across the
+       0/360 seam inside and at the separation; ``MERGE_SEP`` 0 and 63; a
+       separation above 65536, which is limited; a
+       rippled spectrum with about 100 (small) and 1,000 (large) distinct fine
+       valleys, which overflows the pool

@@ -412,13 +412,14 @@ module fg_valley
     end
   end
 
-  // SPECTRUM STREAM
+  // MERGE START
   // The pool has settled after the last drain clock of the fine pass, so the
   // merge reads it from the next clock.
   logic merge_start;
 
   assign merge_start = (state_q == ST_DRAIN) && (pass_q == PASS_FINE) && (count_q == 1);
 
+  // SPECTRUM STREAM
   // The spare tag bit returns unread.
   /* verilator lint_off UNUSEDSIGNAL */
   tag_t pval_tag;

@@ -254,6 +254,13 @@ def merge_cases(name, build, rng):
     assert d.count == 1, d.stats
     dwells.append(d)
 
+    # a separation beyond every difference keeps one valley of two far apart
+    wide = vm.Grid(0, 1000, 36, 0, 1000, 10, 1100, 3)
+    d = Dwell(build, wide, spec([bowl(9000, 3000), bowl(27000, 6000, 0x200)]), rng,
+              automatic=False, merge_sep=63)
+    assert d.stats['fine'] == 2 and d.count == 1, (d.stats, d.sources)
+    dwells.append(d)
+
     # a rippled spectrum overflows the pool, and the merge drops many candidates
     emitters = [bowl(3000 + 6000 * i, 1000 + 400 * i, 0x1000, 1, 1) for i in range(m_max)]
     for merge_sep in (MERGE_SEP, 1, 12):

@@ -351,6 +351,7 @@ module tb_fg_valley
     check("start_time", longint'(record.start_time), dwell_field[10]);
     check("end_time", longint'(record.end_time), dwell_field[11]);
     check("end_cycle", longint'(record.end_cycle), dwell_field[12]);
+    check("dump_beats", longint'(record.dump_beats), 0);
     for (int i = 0; i < int'(N_MAX); i++) begin
       check($sformatf("eig[%0d]", i), longint'(record.eig[i]),
             (i < int'(N)) ? (eig[i] & PCODE_MAX) : 0);
