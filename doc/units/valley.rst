@@ -213,14 +213,14 @@ A full circle of one or two columns is searched as well. Its wrap neighbours
 are then its own columns, so with one column a point meets itself and is
 never a valley.
 
-Synthesis of the unit alone at the slow ASAP7 corner meets 1.667 ns with
-6 ps of slack in its estimate of the layout (42,729 cells, 6,413 square
+Synthesis of the unit alone at the slow ASAP7 corner meets 1.667 ns with 6
+ps of slack in its estimate of the layout (42,729 cells, 6,413 square
 micrometres). Static timing of the netlist reads -119 ps, on the middle
 minimum, the coarse list and the pool, where the select of a 64-bit compare
-drives the enables of about 100 to 1,600 registers before placement buffers it. The
-window span, the top row of the window, the step sizes and the last column
-and row of the running pass are registered off the pass select, and the
-first coarse column is formed during setup from the captured grid, so no
+drives the enables of about 100 to 1,600 registers before placement buffers
+it. The window span, the top row of the window, the step sizes and the last
+column and row of the running pass are registered off the pass select, and
+the first coarse column is formed during setup from the captured grid, so no
 path starts at the pass select or at the bank. The comparisons of the valley
 test, the list and pool insertion and the middle minimum take one clock
 each, and the merge takes one stage each for differences, limits and
