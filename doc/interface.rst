@@ -160,7 +160,7 @@ only the changed fields and a push.
      - snapshots the dwell takes
    * - decimation ``D``
      - 1 to 256
-     - the dwell takes every ``D``-th accepted beat from its first
+     - the dwell takes every ``D``-th accepted beat from its first, so it spans ``(L - 1) D + 1`` beats and ends on its last taken beat
    * - radius ``rho``
      - unsigned, 4 integer and 12 fraction bits
      - array radius in wavelengths
@@ -180,11 +180,17 @@ only the changed fields and a push.
      - 16 bits
      - software's tag, returned on ``res_dwell_id_o`` and in the record
 
-A profile is valid when ``AZ_COUNT >= 1``, ``1 <= EL_COUNT <= 64``,
-``FINE_SIZE`` is odd from 3 to 63, ``MID_SIZE`` is 0 or odd from 3 to 63, and
-each window pass fits the elevation range:
-``(FINE_SIZE - 1) FINE_STEP <= (EL_COUNT - 1) EL_STEP``, and the same for
-``MID_SIZE`` and ``MID_STEP`` when ``MID_SIZE > 0``. The products are exact.
+A profile is valid when all of the following hold. The products and sums are
+exact.
+
+* ``AZ_COUNT >= 1``, ``AZ_STEP >= 1``, ``AZ_START <= 35999`` and
+  ``AZ_COUNT * AZ_STEP <= 36000``, so the coarse grid never overlaps itself.
+* ``1 <= EL_COUNT <= 64``, ``EL_STEP >= 1`` when ``EL_COUNT > 1``, and
+  ``EL_START + (EL_COUNT - 1) EL_STEP <= 9000``.
+* ``FINE_SIZE`` is odd from 3 to 63, ``FINE_STEP >= 1``, and the window fits
+  the elevation range: ``(FINE_SIZE - 1) FINE_STEP <= (EL_COUNT - 1) EL_STEP``.
+* ``MID_SIZE`` is 0, or odd from 3 to 63 with ``MID_STEP >= 1`` and
+  ``(MID_SIZE - 1) MID_STEP <= (EL_COUNT - 1) EL_STEP``.
 
 A push is refused, and enters nothing, when the queue already holds 16
 descriptors (response full), when all 32 record slots are reserved (no slot), or
@@ -827,6 +833,18 @@ elliptically polarized emitter spans two real dimensions after the transform. A
 mean over ``N - M_MAX`` would include signal eigenvalues when ``M_MAX``
 elliptical emitters are present.
 
+The reset ``NOISE_FLOOR`` of 2^16 field units sits about eight times above the
+eigensolver's rounding at full scale (``2^-14`` of a largest eigenvalue near
+2^31), so noise eigenvalues that round to a few units never count as signal.
+It limits the dynamic range of the automatic count to about 37 dB between the
+largest eigenvalue and the weakest emitter that can still be counted, and a
+user who needs more programs a smaller floor.
+
+A dwell whose pointing angles give ``det G0 < 1/16`` (flag 9, for example the
+reset value of every ``ALPHA``, which makes all dipoles parallel) cannot
+separate the two polarization components, and its spectrum has no meaning. It
+completes in fixed time as a no-source record, like a zero or dead dwell.
+
 .. list-table::
    :header-rows: 1
 
@@ -839,7 +857,7 @@ elliptical emitters are present.
    * - fixed count ``Mf``
      - ``Mf``
      - ``q`` clamped to ``[Mf, 2 Mf]``
-   * - zero or dead flag
+   * - zero, dead or det G low flag
      - 0
      - 0
 
@@ -910,8 +928,11 @@ the coarse valley would not contain it (low elevation, linear polarization at
 
 The fine pass runs exactly ``M_MAX`` windows of ``FINE_SIZE x FINE_SIZE`` points
 at ``FINE_STEP``, one per list entry, whether or not the entry holds a valley,
-so the duration never depends on the data. A window is shifted to stay inside
-the elevation range, and wraps in azimuth modulo 36000. Within a window the
+so the duration never depends on the data. A window of size ``S`` and step
+``s`` around a centre at elevation ``c`` has its lowest row at
+``max(EL_START, min(c - (S - 1)/2 s, EL_START + (EL_COUNT - 1) EL_STEP - (S - 1) s))``,
+so it is shifted to stay inside the elevation range. It wraps in azimuth modulo
+36000. Within a window the
 valley rule applies, and a point on a window edge is never a valley unless that
 edge is the elevation range's own edge. The fine valleys of the windows of real
 entries are merged in two steps, so two emitters inside one coarse cell can
@@ -923,9 +944,18 @@ both be reported and one emitter is reported once:
   valley lies within the separation, and at most ``M_MAX`` are accepted. With
   ``sep = MERGE_SEP * FINE_STEP``, two valleys are within the separation when
   ``d_az < sep`` and ``|el_1 - el_2| < sep``, where
-  ``d_az = min(|az_1 - az_2|, 36000 - |az_1 - az_2|)``.
+  ``d_az = min(|az_1 - az_2|, 36000 - |az_1 - az_2|)``. Two valleys that both
+  lie at elevation 9000 are always within the separation, whatever
+  ``MERGE_SEP``, because they are one direction.
 
-``MERGE_SEP = 0`` accepts every distinct pool entry up to ``M_MAX``. The merge
+``MERGE_SEP = 0`` accepts every distinct pool entry up to ``M_MAX``, except
+a second zenith valley. Two emitters closer than the separation in both azimuth
+and elevation are reported as one. The reset value of 4 fine steps (0.8 degree
+at the 0.2-degree fine step of the reference paper's scenario) merges the
+neighbouring valleys that an elliptically polarized emitter can leave, and
+software that must resolve closer emitters programs a smaller value. The
+separation is measured in azimuth and elevation angle, not on the sphere, so
+near the zenith a fixed azimuth separation spans a smaller true angle. The merge
 takes the same number of clocks whatever the data. The accepted valleys, in
 ascending (code, az, el), are the merged list below.
 
