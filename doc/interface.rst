@@ -833,12 +833,13 @@ elliptically polarized emitter spans two real dimensions after the transform. A
 mean over ``N - M_MAX`` would include signal eigenvalues when ``M_MAX``
 elliptical emitters are present.
 
-The reset ``NOISE_FLOOR`` of 2^16 field units sits about eight times above the
-eigensolver's rounding at full scale (``2^-14`` of a largest eigenvalue near
-2^31), so noise eigenvalues that round to a few units never count as signal.
-It limits the dynamic range of the automatic count to about 37 dB between the
-largest eigenvalue and the weakest emitter that can still be counted, and a
-user who needs more programs a smaller floor.
+The largest eigenvalue field of a normalized covariance lies between 2^26 and
+2^31. The reset ``NOISE_FLOOR`` of 2^16 field units lies far above the
+eigensolver's rounding (about ``2^-22`` of the largest eigenvalue with the
+sweep counts that meet the eigenvalue bound), so noise eigenvalues that round
+to a few units never count as signal. With the reset ``AUTO_THRESH`` it limits
+the automatic count to eigenvalues above 2^18 field units, which is about 39 dB
+below full scale. Software that needs a wider range programs a smaller floor.
 
 A dwell whose pointing angles give ``det G0 < 1/16`` (flag 9, for example the
 reset value of every ``ALPHA``, which makes all dipoles parallel) cannot
