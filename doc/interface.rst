@@ -219,8 +219,11 @@ previous dwell's last. A descriptor pushed behind a late one starts on time if
 its first beat arrives at least three clocks after the push.
 
 Removed late descriptors keep their queue entries until their late records are
-written to the record buffer, which takes a clock each. ``LEVELS`` counts them,
-and a push that finds 16 entries in use is refused as full.
+written to the record buffer. A late, profile or overrun record is written one
+beat a clock, so it takes ``B`` clocks, and longer while a result or another
+such record is being written. A run of 16 late records therefore frees its
+entries over about ``16 B`` clocks. ``LEVELS`` counts the entries in use, and
+a push that finds 16 entries in use is refused as full.
 
 At its start a dwell captures its descriptor, its grid profile, the pointing
 angles, the thresholds and the floors, and the calibration. Register writes
@@ -234,7 +237,9 @@ is armed, otherwise the active set). A dwell whose profile is not valid there
 does not start. It completes as a profile record (flag 11), in the same clock
 in which a valid dwell would have started, applies no pending set and switches
 no calibration. It increments ``CNT_PROFILE`` and sets ``ERROR.PROFILE`` and
-``IRQ_STATUS.PROFILE``. The beat is not taken by any dwell.
+``IRQ_STATUS.PROFILE``. The beat is not taken by any dwell. Its queue entry is
+held, and counted in ``LEVELS``, until the profile record is written to the
+record buffer, as for a late record.
 
 Configuration sets
 ~~~~~~~~~~~~~~~~~~
