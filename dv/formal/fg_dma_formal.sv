@@ -109,6 +109,7 @@ module fg_dma_formal
 
   assign cfg.next_set       = '0;
   assign cfg.active_set     = '0;
+  assign cfg.next_profile_ok = '0;
   assign cfg.cycle          = cycle_i;
   assign cfg.ring_enable    = ring_enable_i;
   assign cfg.ring_base      = ring_base_q;

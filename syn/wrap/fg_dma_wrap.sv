@@ -46,6 +46,7 @@ module fg_dma_wrap
   // cfg
   input dwell_cfg_t cfg_next_set_i,
   input dwell_cfg_t cfg_active_set_i,
+  input logic [PROFILES-1:0] cfg_next_profile_ok_i,
   input logic cfg_apply_i,
   input logic [31:0] cfg_cycle_i,
   input logic cfg_ring_enable_i,
@@ -134,6 +135,7 @@ module fg_dma_wrap
 
   assign cfg.next_set = cfg_next_set_i;
   assign cfg.active_set = cfg_active_set_i;
+  assign cfg.next_profile_ok = cfg_next_profile_ok_i;
   assign cfg.apply = cfg_apply_i;
   assign cfg.cycle = cfg_cycle_i;
   assign cfg.ring_enable = cfg_ring_enable_i;

@@ -206,6 +206,7 @@ module tb_fg_dma
   assign cfg.dump_stride = DUMP_STRIDE;
   assign cfg.next_set = '0;
   assign cfg.active_set = '0;
+  assign cfg.next_profile_ok = '0;
   assign cfg.apply = 1'b0;
   assign stat.dwell_active = 1'b0;
   assign stat.late_event = 1'b0;
