@@ -248,13 +248,13 @@ follow whenever the ring and the bus allow and do not enter the latency.
      - 2
 
 Synthesis of the large build alone at the slow ASAP7 corner, with the
-Liberty models of the register files, meets 1.667 ns with 3 ps to spare by
-the estimate (-1 ps by netlist timing) at 13,774 cells. The logic takes
-1,988 square micrometres and the eight macros 2,110 more. The closest paths
-run from the port budget of the constraints: the ring tail into the record
-address and the dump burst count, and an overrun valid into the commit
-pointer increment. The commit bypass is decided per completion port beside
-the arbiter, so the wide record select is off the commit path.
+Liberty models of the register files, meets 1.667 ns with 2 ps to spare by
+the estimate (-1 ps by netlist timing) at 13,787 cells. The logic takes
+1,989 square micrometres and the eight macros 2,110 more. The closest paths
+start at the ring tail port, at the port budget of the constraints, and run
+through the dump's slot check into the packing register and through the ring
+check into the record address. The commit bypass is decided per completion
+port beside the arbiter, so the wide record select is off the commit path.
 
 Verification
 ------------
