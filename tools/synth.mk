@@ -18,6 +18,12 @@ SYNTH_LIBS    := $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
 	OA_RVT_SS_nldm_211120.lib.gz \
 	SEQ_RVT_SS_nldm_220123.lib \
 	SIMPLE_RVT_SS_nldm_211120.lib.gz)
+# The RAM wrapper's register-file macros come last, so that the first library
+# sets the time unit. Their Liberty cells replace the simulation models.
+SYNTH_LIBS    += $(addprefix $(SYNTH_LIB_DIR)/, \
+	fakeregfile_32x46.lib \
+	fakeregfile_64x64.lib \
+	fakeregfile_128x64.lib)
 
 # synth_run TOP FOLDER: synthesize the file list FOLDER/files.f; a build
 # that fails leaves a summary line saying so and the end of its log
