@@ -96,11 +96,19 @@ module fg_csr_chk
     longint rows;
     longint fine;
     longint mid;
+    longint el_step;
     for (int p = 0; p < PROFILES; p++) begin
       rows = longint'(set.grid[p].el_count);
       fine = longint'(set.grid[p].fine_size);
       mid = longint'(set.grid[p].mid_size);
+      el_step = longint'(set.grid[p].el_step);
       valid[p] = set.grid[p].az_count != '0 && rows >= 1 && rows <= longint'(EL_ROWS_MAX)
+          && set.grid[p].az_step != '0 && longint'(set.grid[p].az_start) <= 35999
+          && longint'(set.grid[p].az_count) * longint'(set.grid[p].az_step) <= 36000
+          && (rows == 1 || el_step >= 1)
+          && longint'(set.grid[p].el_start) + (rows - 1) * el_step <= 9000
+          && set.grid[p].fine_step != '0
+          && (mid == 0 || set.grid[p].mid_step != '0)
           && fine % 2 == 1 && fine >= 3 && fine < longint'(EL_ROWS_MAX)
           && (mid == 0 || (mid % 2 == 1 && mid >= 3 && mid < longint'(EL_ROWS_MAX)))
           && (fine - 1) * longint'(set.grid[p].fine_step)

@@ -199,6 +199,12 @@ module fg_csr_sets
   // three clocks apart, so CFG_COMMIT always copies a settled flag.
   logic [PROFILES-1:0][ANGLE_W+4:0] circle_low_q;  // step times count[4:0]
   logic [PROFILES-1:0][ANGLE_W+4:0] circle_high_q;  // step times count[9:5]
+  logic [PROFILES-1:0][AZ_COUNT_W+ANGLE_W-1:0] circle_span;  // step times count
+
+  for (genvar p = 0; p < PROFILES; p++) begin : g_circle_span
+    assign circle_span[p] = (AZ_COUNT_W + ANGLE_W)'(circle_low_q[p])
+        + ((AZ_COUNT_W + ANGLE_W)'(circle_high_q[p]) << 5);
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -209,27 +215,32 @@ module fg_csr_sets
       for (int p = 0; p < PROFILES; p++) begin
         circle_low_q[p] <= working_q.grid[p].az_step * working_q.grid[p].az_count[4:0];
         circle_high_q[p] <= working_q.grid[p].az_step * working_q.grid[p].az_count[9:5];
-        full_circle_q[p] <= ((AZ_COUNT_W + ANGLE_W)'(circle_low_q[p])
-                           + ((AZ_COUNT_W + ANGLE_W)'(circle_high_q[p]) << 5))
-                         == (AZ_COUNT_W + ANGLE_W)'(FULL_CIRCLE);
+        full_circle_q[p] <= circle_span[p] == (AZ_COUNT_W + ANGLE_W)'(FULL_CIRCLE);
       end
     end
   end
 
   // PROFILE CHECK
-  // A profile is valid when its counts and window sizes are in range and
-  // both window passes fit the elevation range. The products are formed
-  // here, in two stages behind the working set like the full-circle flag,
-  // so that the dwell start only selects a settled bit. For an odd size,
-  // size - 1 is the size with bit 0 cleared.
+  // A profile is valid when its starts, steps, counts and window sizes are in
+  // range, the coarse grid neither overlaps itself in azimuth nor passes the
+  // zenith, and both window passes fit the elevation range. The products are
+  // formed here, in two stages behind the working set like the full-circle
+  // flag, so that the dwell start only selects a settled bit. For an odd
+  // size, size - 1 is the size with bit 0 cleared. The elevation top is
+  // checked as the span against the room left above EL_START, which keeps an
+  // adder out of the second stage. EL_STEP >= 1 needs no term of its own,
+  // because a fine window with FINE_STEP >= 1 only fits a span of 2 or more.
   localparam int unsigned SPAN_W = WIN_W + ANGLE_W;
   localparam int unsigned MIN_WINDOW = 3;
+  localparam logic [ANGLE_W-1:0] AZ_START_MAX = ANGLE_W'(FULL_CIRCLE - 1);
+  localparam logic [ANGLE_W-1:0] ZENITH = ANGLE_W'(9000);
 
   logic [PROFILES-1:0]             shape_ok_q;
   logic [PROFILES-1:0]             mid_used_q;
   logic [PROFILES-1:0][SPAN_W-1:0] fine_span_q;
   logic [PROFILES-1:0][SPAN_W-1:0] mid_span_q;
   logic [PROFILES-1:0][SPAN_W-1:0] el_span_q;
+  logic [PROFILES-1:0][ANGLE_W-1:0] el_room_q;  // 9000 - EL_START
   logic [PROFILES-1:0]             working_ok_q;
   logic [PROFILES-1:0]             pending_ok_q;
   logic [PROFILES-1:0]             active_ok_q;
@@ -246,6 +257,7 @@ module fg_csr_sets
       fine_span_q  <= '0;
       mid_span_q   <= '0;
       el_span_q    <= '0;
+      el_room_q    <= '0;
       working_ok_q <= '0;
     end else begin
       for (int p = 0; p < PROFILES; p++) begin
@@ -253,7 +265,13 @@ module fg_csr_sets
                          && working_q.grid[p].el_count <= EL_COUNT_W'(EL_ROWS_MAX)
                          && window_ok(working_q.grid[p].fine_size)
                          && (working_q.grid[p].mid_size == '0
-                             || window_ok(working_q.grid[p].mid_size));
+                             || window_ok(working_q.grid[p].mid_size))
+                         && working_q.grid[p].az_step != '0
+                         && working_q.grid[p].az_start <= AZ_START_MAX
+                         && working_q.grid[p].el_start <= ZENITH
+                         && working_q.grid[p].fine_step != '0
+                         && (working_q.grid[p].mid_size == '0
+                             || working_q.grid[p].mid_step != '0);
         mid_used_q[p] <= working_q.grid[p].mid_size != '0;
         fine_span_q[p] <= SPAN_W'({working_q.grid[p].fine_size[WIN_W-1:1], 1'b0})
                           * SPAN_W'(working_q.grid[p].fine_step);
@@ -261,8 +279,11 @@ module fg_csr_sets
                          * SPAN_W'(working_q.grid[p].mid_step);
         el_span_q[p] <= SPAN_W'(working_q.grid[p].el_count - 1'b1)
                         * SPAN_W'(working_q.grid[p].el_step);
+        el_room_q[p] <= ZENITH - working_q.grid[p].el_start;
         working_ok_q[p] <= shape_ok_q[p] && fine_span_q[p] <= el_span_q[p]
-                           && (!mid_used_q[p] || mid_span_q[p] <= el_span_q[p]);
+                           && (!mid_used_q[p] || mid_span_q[p] <= el_span_q[p])
+                           && el_span_q[p] <= SPAN_W'(el_room_q[p])
+                           && circle_span[p] <= (AZ_COUNT_W + ANGLE_W)'(FULL_CIRCLE);
       end
     end
   end

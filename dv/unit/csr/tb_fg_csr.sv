@@ -757,8 +757,12 @@ module tb_fg_csr
     mid  = longint'(grid.mid_size);
     rows = longint'(grid.el_count);
     if (grid.az_count == 0 || rows < 1 || rows > 64) return 1'b0;
-    if (fine % 2 != 1 || fine < 3 || fine > 63) return 1'b0;
-    if (mid != 0 && (mid % 2 != 1 || mid < 3 || mid > 63)) return 1'b0;
+    if (grid.az_step == 0 || grid.az_start > 35999) return 1'b0;
+    if (longint'(grid.az_count) * longint'(grid.az_step) > 36000) return 1'b0;
+    if (rows > 1 && grid.el_step == 0) return 1'b0;
+    if (longint'(grid.el_start) + (rows - 1) * longint'(grid.el_step) > 9000) return 1'b0;
+    if (fine % 2 != 1 || fine < 3 || fine > 63 || grid.fine_step == 0) return 1'b0;
+    if (mid != 0 && (mid % 2 != 1 || mid < 3 || mid > 63 || grid.mid_step == 0)) return 1'b0;
     if ((fine - 1) * longint'(grid.fine_step) > (rows - 1) * longint'(grid.el_step)) return 1'b0;
     if (mid != 0 && (mid - 1) * longint'(grid.mid_step) > (rows - 1) * longint'(grid.el_step)) begin
       return 1'b0;
@@ -774,27 +778,54 @@ module tb_fg_csr
     return valid;
   endfunction
 
-  // A grid in range whose window steps are the largest that fit the
-  // elevation range, or one more, and sometimes a size at a limit.
+  // A grid whose steps are the largest that stay within the circle, below
+  // the zenith and inside the elevation range, or smaller. Then at most one
+  // term is moved to its edge or one past it.
   function automatic void edge_grid(inout grid_t grid);
     longint span;
+    int room;
     grid.az_count  = 10'($urandom_range(1, 1023));
-    grid.el_count  = 7'($urandom_range(1, 64));
-    grid.el_step   = 16'($urandom_range(0, 1200));
+    grid.az_step   = 16'(36000 / int'(grid.az_count));
+    grid.az_start  = 16'($urandom_range(0, 35999));
+    grid.el_count  = 7'($urandom_range(2, 64));
+    grid.el_start  = 16'($urandom_range(0, 8000));
+    room = (9000 - int'(grid.el_start)) / (int'(grid.el_count) - 1);
+    grid.el_step   = 16'(($urandom_range(0, 2) != 0) ? room : $urandom_range(1, room));
     grid.fine_size = 7'(2 * $urandom_range(1, 31) + 1);
     grid.mid_size  = ($urandom_range(0, 1) != 0) ? 7'd0 : 7'(2 * $urandom_range(1, 31) + 1);
-    case ($urandom_range(0, 5))
+    if ($urandom_range(0, 1) != 0) begin
+      grid.az_step = 16'($urandom_range(1, int'(grid.az_step)));
+    end
+    case ($urandom_range(0, 7))
       0: grid.fine_size = 7'(2 * $urandom_range(32, 63) + 1);
       1: grid.mid_size = 7'(2 * $urandom_range(0, 63));
       2: grid.el_count = 7'($urandom_range(65, 127));
-      3: grid.el_step = 16'(int'(grid.fine_size - 1) * $urandom_range(0, 20));  // exact fit
+      3: grid.el_count = 7'(1);
+      4: begin  // exact fit of the fine window
+        grid.el_step = 16'(int'(grid.fine_size - 1) * $urandom_range(1, 20));
+        grid.el_count = 7'($urandom_range(2, 64));
+        grid.el_start = 16'(0);
+      end
       default: ;
     endcase
     span = longint'(grid.el_count - 1) * longint'(grid.el_step);
-    grid.fine_step = 16'(span / longint'(grid.fine_size - 1) + longint'($urandom_range(0, 1)));
+    grid.fine_step = 16'(span / longint'(grid.fine_size - 1));
     if (grid.mid_size > 1) begin
-      grid.mid_step = 16'(span / longint'(grid.mid_size - 1) + longint'($urandom_range(0, 1)));
+      grid.mid_step = 16'(span / longint'(grid.mid_size - 1));
     end
+    case ($urandom_range(0, 15))
+      0: grid.az_step = 16'(36000 / int'(grid.az_count) + 1);
+      1: grid.az_step = 16'($urandom_range(0, 1));
+      2: grid.az_start = 16'($urandom_range(35999, 36000));
+      3: grid.el_start = 16'(9000 - span + longint'($urandom_range(0, 1)));
+      4: grid.el_step = 16'(int'(grid.el_step) + 1);
+      5: grid.el_step = 16'(0);
+      6: grid.fine_step = 16'(int'(grid.fine_step) + 1);
+      7: grid.fine_step = 16'($urandom_range(0, 1));
+      8: grid.mid_step = 16'(int'(grid.mid_step) + 1);
+      9: grid.mid_step = 16'($urandom_range(0, 1));
+      default: ;
+    endcase
   endfunction
 
   task automatic write_random_set();
@@ -956,7 +987,10 @@ module tb_fg_csr
         grid = model_working.grid[p];
         edge_grid(grid);
         grid.full_circle = (32'(grid.az_step) * 32'(grid.az_count) == 36000);
+        write_check(base + 12'h00, 32'(grid.az_start));
+        write_check(base + 12'h04, 32'(grid.az_step));
         write_check(base + 12'h08, 32'(grid.az_count));
+        write_check(base + 12'h0C, 32'(grid.el_start));
         write_check(base + 12'h10, 32'(grid.el_step));
         write_check(base + 12'h14, 32'(grid.el_count));
         write_check(base + 12'h18, {9'd0, grid.fine_size, grid.fine_step});
@@ -973,6 +1007,179 @@ module tb_fg_csr
       end
     end
     $display("profile checks: %0d of %0d profiles valid", valid_profiles, checked_profiles);
+  endtask
+
+  // Each range of the profile check at its edge, one value inside and one
+  // outside, on profile 2 of a grid that is otherwise valid.
+  task automatic write_grid(input int p, input grid_t grid);
+    logic [11:0] base;
+    base = 12'h100 + 12'(32 * p);
+    grid.full_circle = (32'(grid.az_step) * 32'(grid.az_count) == 36000);
+    write_check(base + 12'h00, 32'(grid.az_start));
+    write_check(base + 12'h04, 32'(grid.az_step));
+    write_check(base + 12'h08, 32'(grid.az_count));
+    write_check(base + 12'h0C, 32'(grid.el_start));
+    write_check(base + 12'h10, 32'(grid.el_step));
+    write_check(base + 12'h14, 32'(grid.el_count));
+    write_check(base + 12'h18, {9'd0, grid.fine_size, grid.fine_step});
+    write_check(base + 12'h1C, {9'd0, grid.mid_size, grid.mid_step});
+    model_working.grid[p] = grid;
+  endtask
+
+  task automatic test_profile_edges();
+    grid_t base;
+    grid_t grid;
+    grid_t cases[$];
+    logic expect_valid[$];
+    base = '0;
+    base.az_start  = 16'd0;
+    base.az_step   = 16'd200;
+    base.az_count  = 10'd180;
+    base.el_start  = 16'd0;
+    base.el_step   = 16'd200;
+    base.el_count  = 7'd46;
+    base.fine_size = 7'd41;
+    base.fine_step = 16'd20;
+    base.mid_size  = 7'd0;
+    base.mid_step  = 16'd0;
+
+    // azimuth product 36000 (250 x 144) and 36001 (259 x 139)
+    grid = base;
+    grid.az_count = 10'd250;
+    grid.az_step = 16'd144;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.az_count = 10'd259;
+    grid.az_step = 16'd139;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+    grid.az_count = 10'd1023;
+    grid.az_step = 16'd35;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.az_step = 16'd36;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+    grid.az_count = 10'd1;
+    grid.az_step = 16'd36000;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.az_step = 16'd36001;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+
+    // azimuth step 1 and 0
+    grid = base;
+    grid.az_count = 10'd1;
+    grid.az_step = 16'd1;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.az_step = 16'd0;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+
+    // azimuth start 35999 and 36000
+    grid = base;
+    grid.az_start = 16'd35999;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.az_start = 16'd36000;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+    grid.az_start = 16'd65535;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+
+    // elevation top 9000 and 9001
+    grid = base;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.el_start = 16'd1;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+    grid = base;
+    grid.el_start = 16'd8998;
+    grid.el_count = 7'd2;
+    grid.el_step = 16'd2;
+    grid.fine_size = 7'd3;
+    grid.fine_step = 16'd1;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.el_step = 16'd3;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+    grid.el_start = 16'd8999;
+    grid.el_step = 16'd1;
+    grid.fine_step = 16'd0;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+    grid.el_start = 16'd9001;
+    grid.el_count = 7'd1;
+    grid.el_step = 16'd0;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+    grid = base;
+    grid.el_start = 16'd65535;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+
+    // elevation step 1 and 0 with two rows
+    grid = base;
+    grid.el_count = 7'd2;
+    grid.el_step = 16'd2;
+    grid.fine_size = 7'd3;
+    grid.fine_step = 16'd1;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.el_step = 16'd0;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+    grid.el_step = 16'd1;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+
+    // fine step 1 and 0
+    grid = base;
+    grid.fine_step = 16'd1;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.fine_step = 16'd0;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+
+    // middle step 1 and 0, and the middle window at its fit
+    grid = base;
+    grid.mid_size = 7'd3;
+    grid.mid_step = 16'd1;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.mid_step = 16'd0;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+    grid.mid_size = 7'd63;
+    grid.mid_step = 16'd145;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.mid_step = 16'd146;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+
+    foreach (cases[i]) begin
+      if (profile_valid(cases[i]) !== expect_valid[i]) begin
+        fail($sformatf("profile edge %0d: testbench check disagrees with the case", i));
+      end
+      write_grid(2, cases[i]);
+      write_check(12'h088, 32'h1);
+      model_pending = model_working;
+      model_armed   = 1'b1;
+      check_sets($sformatf("after profile edge %0d", i));
+      if (cfg.next_profile_ok[2] !== expect_valid[i]) begin
+        fail($sformatf("profile edge %0d: bit %b, expected %b", i, cfg.next_profile_ok[2],
+                       expect_valid[i]));
+      end
+      apply_now();
+      check_sets($sformatf("after profile edge %0d applied", i));
+    end
   endtask
 
   task automatic test_same_register();
@@ -1104,6 +1311,7 @@ module tb_fg_csr
     if (test_case == "all" || test_case == "sets") begin
       test_sets();
       test_profile_check();
+      test_profile_edges();
       test_same_register();
     end
     if (test_case == "all" || test_case == "reset") begin

@@ -215,9 +215,15 @@ class Golden:
         def fits(size, step):
             return (size - 1) * step <= (g['el_count'] - 1) * g['el_step']
         mid = g.get('mid_size', 0)
-        return (g['az_count'] >= 1 and 1 <= g['el_count'] <= EL_ROWS_MAX
+        return (g['az_count'] >= 1 and g['az_step'] >= 1 and g['az_start'] <= 35999
+                and g['az_count'] * g['az_step'] <= 36000
+                and 1 <= g['el_count'] <= EL_ROWS_MAX
+                and (g['el_count'] == 1 or g['el_step'] >= 1)
+                and g['el_start'] + (g['el_count'] - 1) * g['el_step'] <= 9000
                 and g['fine_size'] % 2 == 1 and 3 <= g['fine_size'] < EL_ROWS_MAX
-                and (mid == 0 or (mid % 2 == 1 and 3 <= mid < EL_ROWS_MAX))
+                and g['fine_step'] >= 1
+                and (mid == 0 or (mid % 2 == 1 and 3 <= mid < EL_ROWS_MAX
+                                  and g['mid_step'] >= 1))
                 and fits(g['fine_size'], g['fine_step'])
                 and (mid == 0 or fits(mid, g['mid_step'])))
 
@@ -1042,7 +1048,15 @@ def sc_profile_window(stim, rng):
              dict(el_count=2, el_step=65535, fine_size=3, fine_step=32767),
              dict(el_count=2, el_step=65535, fine_size=3, fine_step=32768),
              dict(el_count=2, el_step=65535, fine_size=3, fine_step=1, mid_size=3,
-                  mid_step=32768)]
+                  mid_step=32768),
+             dict(az_count=250, az_step=144),           # 36000
+             dict(az_count=259, az_step=139),           # 36001
+             dict(az_start=35999),
+             dict(az_start=36000),
+             dict(az_step=0),
+             dict(el_start=8600),                       # top at 9000
+             dict(el_start=8601),
+             dict(fine_step=0, fine_size=3)]
     cycle = 5
     for i, change in enumerate(cases):
         g = dict(base)

@@ -325,8 +325,12 @@ module tb_frontend
     mid  = int'(grid.mid_size);
     rows = int'(grid.el_count);
     if (grid.az_count == 0 || rows < 1 || rows > 64) return 1'b0;
-    if (fine % 2 != 1 || fine < 3 || fine > 63) return 1'b0;
-    if (mid != 0 && (mid % 2 != 1 || mid < 3 || mid > 63)) return 1'b0;
+    if (grid.az_step == 0 || grid.az_start > 35999) return 1'b0;
+    if (longint'(grid.az_count) * longint'(grid.az_step) > 36000) return 1'b0;
+    if (rows > 1 && grid.el_step == 0) return 1'b0;
+    if (longint'(grid.el_start) + longint'(rows - 1) * longint'(grid.el_step) > 9000) return 1'b0;
+    if (fine % 2 != 1 || fine < 3 || fine > 63 || grid.fine_step == 0) return 1'b0;
+    if (mid != 0 && (mid % 2 != 1 || mid < 3 || mid > 63 || grid.mid_step == 0)) return 1'b0;
     if (!window_fits(fine, int'(grid.fine_step), rows, int'(grid.el_step))) return 1'b0;
     if (mid != 0 && !window_fits(mid, int'(grid.mid_step), rows, int'(grid.el_step))) return 1'b0;
     return 1'b1;
