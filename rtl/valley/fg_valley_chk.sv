@@ -166,6 +166,9 @@ module fg_valley_chk
           if (az_gap < sep_q && el_gap < sep_q) begin
             return 1'b0;
           end
+          if (kept_el(i) == 9000 && kept_el(j) == 9000) begin  // one direction
+            return 1'b0;
+          end
         end
       end
     end

@@ -548,6 +548,7 @@ module fg_valley_scan
   logic      [ REFS-1:0][DIFF_W-1:0]  az_diff_q;
   logic      [ REFS-1:0][DIFF_W-1:0]  el_diff_q;
   logic      [ REFS-1:0]              ref_valid_q;
+  logic      [ REFS-1:0]              zenith_pair_q;  // both at elevation 9000
   logic      [ REFS-1:0]              near_q;
   logic                               near_valid_q;
   entry_t                             near_cand_q;
@@ -574,12 +575,16 @@ module fg_valley_scan
       az_diff_q[k] <= DIFF_W'(cand_q.key[2*ANGLE_W-1:ANGLE_W]) -
                       DIFF_W'(ref_entry[k].key[2*ANGLE_W-1:ANGLE_W]);
       el_diff_q[k] <= DIFF_W'(cand_q.key[ANGLE_W-1:0]) - DIFF_W'(ref_entry[k].key[ANGLE_W-1:0]);
+      zenith_pair_q[k] <= cand_q.key[ANGLE_W-1:0] == ZENITH
+                          && ref_entry[k].key[ANGLE_W-1:0] == ZENITH;
     end
     ref_valid_q <= ref_valid;
     diff_cand_q <= cand_q;
   end
 
   // limits
+  // Two zenith valleys are one direction, so they are near whatever the
+  // separation, including 0.
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < REFS; k++) begin
       near_q[k] <= ref_valid_q[k] &&
@@ -588,7 +593,8 @@ module fg_valley_scan
                     $signed(az_diff_q[k]) > $signed(far_q) ||
                     $signed(az_diff_q[k]) < $signed(far_neg_q)) &&
                    $signed(el_diff_q[k]) < $signed(sep_q) &&
-                   $signed(el_diff_q[k]) > $signed(sep_neg_q);
+                   $signed(el_diff_q[k]) > $signed(sep_neg_q) ||
+                   ref_valid_q[k] && zenith_pair_q[k];
     end
     near_cand_q <= diff_cand_q;
   end

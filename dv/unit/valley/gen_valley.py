@@ -261,6 +261,18 @@ def merge_cases(name, build, rng):
     assert d.stats['fine'] == 2 and d.count == 1, (d.stats, d.sources)
     dwells.append(d)
 
+    # a zenith emitter and a second emitter whose fine window also reaches
+    # the zenith: both windows report a zenith valley at their own centre
+    # azimuth, and the second is dropped whatever the separation
+    zenith_grid = vm.Grid(0, 200, 180, 6000, 200, 16, 40, 41)
+    for merge_sep in (MERGE_SEP, 0):
+        d = Dwell(build, zenith_grid, spec([bowl(4000, 9000, 0x40), bowl(22000, 8200, 0x20)]),
+                  rng, merge_sep=merge_sep)
+        zenith = [v for v in d.sources[:d.count] if v[2] == vm.ZENITH]
+        assert d.stats['fine'] == 3 and d.stats['dropped'] == 1, d.stats
+        assert d.count == 2 and len(zenith) == 1, d.sources
+        dwells.append(d)
+
     # a rippled spectrum overflows the pool, and the merge drops many candidates
     emitters = [bowl(3000 + 6000 * i, 1000 + 400 * i, 0x1000, 1, 1) for i in range(m_max)]
     for merge_sep in (MERGE_SEP, 1, 12):

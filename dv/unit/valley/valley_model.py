@@ -135,6 +135,9 @@ def window_valleys(points, code, bottom, top):
 
 def within(first, second, sep):
     """Two fine valleys (code, az, el) lie within the merge separation."""
+    if first[2] == ZENITH and second[2] == ZENITH:
+        # one direction, whatever the separation
+        return True
     d = abs(first[1] - second[1])
     return min(d, CIRCLE - d) < sep and abs(first[2] - second[2]) < sep
 
