@@ -46,6 +46,7 @@ module fg_rank
   localparam int unsigned RECIP_AT = TRIG_CLOCKS - 1;
   localparam int unsigned RECIP_END = RECIP_AT + RECIP_CLOCKS;
   localparam int unsigned HANDOFF_AT = ((FOLD_END > RECIP_END) ? FOLD_END : RECIP_END) + 1;
+  localparam int unsigned DET_LOW_AT = HANDOFF_AT - 1;  // after the fold and det G0
   localparam int unsigned STEP_W = $clog2(HANDOFF_AT + 1);
 
   initial begin
@@ -103,6 +104,7 @@ module fg_rank
   logic decide_now;
   logic recip_start;
   logic release_now;
+  logic det_low_now;
   logic handoff;
 
   assign sum_first   = run_q && step_q == STEP_W'(SUM_AT);
@@ -111,6 +113,7 @@ module fg_rank
   assign decide_now  = run_q && step_q == STEP_W'(DECIDE_AT);
   assign recip_start = run_q && step_q == STEP_W'(RECIP_AT);
   assign release_now = run_q && step_q == STEP_W'(RELEASE_AT);
+  assign det_low_now = run_q && step_q == STEP_W'(DET_LOW_AT);
   assign handoff     = run_q && step_q == STEP_W'(HANDOFF_AT);
 
   // CAPTURE
@@ -301,7 +304,11 @@ module fg_rank
   end
 
   // SOURCE LIMIT AND SUBSPACE DIMENSION
+  // The det G0 flag is known only after the fold has started, so a dwell
+  // whose pointing angles give det G0 < 1/16 is cleared to limit 0 and r = 0
+  // one clock before the handoff, together with its folded columns.
   logic               silent;  // zero or dead dwell
+  logic               det_silent;  // det G0 low, from DET_LOW_AT
   logic               automatic_count;
   logic [COUNT_W-1:0] fixed_count;
   logic [COUNT_W-1:0] limit_count;
@@ -332,6 +339,9 @@ module fg_rank
           dim_q <= DIM_W'(count_q[0]);
         end
       end
+    end else if (det_low_now && det_silent) begin
+      sources_max_q <= '0;
+      dim_q         <= '0;
     end
   end
 
@@ -379,6 +389,8 @@ module fg_rank
   logic                                     det_low;
   logic [      RECIP_W-1:0]                 recip_value;
   logic [RECIP_SHIFT_W-1:0]                 recip_shift_value;
+
+  assign det_silent = ctx_q.flags[FLAG_DETG_LOW] || det_low;
 
   fg_rank_recip #(
     .K(K)
@@ -529,6 +541,9 @@ module fg_rank
       for (int unsigned n = 0; n < K; n++) begin
         bank_col_q[spare][fold_column_q[1]][n][fold_part_q[1]] <= fold_value[n];
       end
+    end
+    if (det_low_now && det_silent) begin
+      bank_col_q[spare] <= '0;
     end
   end
 

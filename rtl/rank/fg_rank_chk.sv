@@ -17,6 +17,8 @@ module fg_rank_chk
   input logic       [  DIM_W-1:0] sub_sources_max,
   input logic                     sub_noise_form,
   input logic       [RECIP_W-1:0] sub_recip,
+  input logic                     sub_det_low,
+  input logic                     sub_col_zero,
   input logic                     overrun_valid,
   input logic                     overrun_ready,
   input cmpl_kind_e               overrun_kind,
@@ -86,6 +88,11 @@ module fg_rank_chk
     sub_start |-> sub_dim <= DIM_W'(2 * M_MAX) && sub_sources_max <= DIM_W'(M_MAX)
       && sub_noise_form == (sub_dim > DIM_W'(K)) && sub_recip[RECIP_W-1]);
 
+  // A dwell with det G0 below 1/16 hands over no source and no subspace.
+  a_det_low_silent :
+  assert property (@(posedge clk_i) disable iff (off)
+    sub_start && sub_det_low |-> sub_sources_max == '0 && sub_dim == '0 && sub_col_zero);
+
   // OVERRUN PORT
   a_overrun_single :
   assert property (@(posedge clk_i) disable iff (off) handoff && sub_busy |-> !pending);
@@ -111,6 +118,9 @@ module fg_rank_chk
   c_noise_form :
   cover property (@(posedge clk_i) disable iff (off) sub_start && sub_noise_form);
 
+  c_det_low :
+  cover property (@(posedge clk_i) disable iff (off) sub_start && sub_det_low);
+
 endmodule
 
 bind fg_rank fg_rank_chk #(
@@ -129,6 +139,8 @@ bind fg_rank fg_rank_chk #(
   .sub_sources_max(sub.sources_max),
   .sub_noise_form (sub.noise_form),
   .sub_recip      (sub.recip),
+  .sub_det_low    (sub.ctx.flags[FLAG_DETG_LOW]),
+  .sub_col_zero   (sub.col == '0),
   .overrun_valid  (overrun.valid),
   .overrun_ready  (overrun.ready),
   .overrun_kind   (overrun.kind),

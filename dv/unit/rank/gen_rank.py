@@ -42,6 +42,21 @@ def trig(alpha):
     return max(-VEC_MAX, min(VEC_MAX, c)), max(-VEC_MAX, min(VEC_MAX, s))
 
 
+DET_LOW_LIMIT = 1 << (2 * VEC_FRAC - 4)  # det G0 of 1/16
+
+
+def gram(alpha):
+    """Gram terms of each element and det G0 with 34 fraction bits."""
+    gcoef = []
+    for c, s in (trig(a) for a in alpha):
+        gcoef.append([max(-VEC_MAX, min(VEC_MAX, round_shift(a * b, VEC_FRAC)))
+                      for a, b in ((c, c), (c, s), (s, s))])
+    g00 = sum(g[0] for g in gcoef)
+    g01 = sum(g[1] for g in gcoef)
+    g11 = sum(g[2] for g in gcoef)
+    return gcoef, g00 * g11 - g01 * g01
+
+
 def expected(n, m_max, dwell):
     k = n // 2
     eig = dwell['eig']
@@ -58,7 +73,13 @@ def expected(n, m_max, dwell):
     q = count(n - 2 * m_max)
     q_limit = count(n - m_max) if dwell['count_rule'] else q
     mf = dwell['sources']
-    if dwell['zero'] or (dwell['flags'] >> FLAG_DEAD) & 1:
+
+    cs = [trig(a) for a in dwell['alpha']]
+    gcoef, det = gram(dwell['alpha'])
+    det_low = 1 if det < DET_LOW_LIMIT else 0
+
+    # a zero, dead or det G low dwell has no source and no subspace
+    if dwell['zero'] or (dwell['flags'] >> FLAG_DEAD) & 1 or det_low:
         sources_max, dim = 0, 0
     elif mf == 0:
         sources_max, dim = min(q_limit, m_max), min(q, 2 * m_max)
@@ -70,7 +91,6 @@ def expected(n, m_max, dwell):
     else:
         ranks = [j if j < dim else None for j in range(k)]
 
-    cs = [trig(a) for a in dwell['alpha']]
     columns = []
     for rank in ranks:
         column = []
@@ -89,15 +109,6 @@ def expected(n, m_max, dwell):
             column.append(parts)
         columns.append(column)
 
-    gcoef = []
-    for c, s in cs:
-        gcoef.append([max(-VEC_MAX, min(VEC_MAX, round_shift(a * b, VEC_FRAC)))
-                      for a, b in ((c, c), (c, s), (s, s))])
-    g00 = sum(g[0] for g in gcoef)
-    g01 = sum(g[1] for g in gcoef)
-    g11 = sum(g[2] for g in gcoef)
-    det = g00 * g11 - g01 * g01
-    det_low = 1 if det < (1 << (2 * VEC_FRAC - 4)) else 0
     flags = dwell['flags'] | (dwell['zero'] << FLAG_ZERO) | (noise_form << FLAG_NOISE_FORM) | \
         (det_low << FLAG_DETG_LOW)
     line = [3, sources_max, dim, noise_form, flags] + ranked
@@ -257,6 +268,29 @@ def case_overrides(n, m_max, rng):
     return case
 
 
+def case_det_low(n, m_max, rng):
+    case = Case(n, m_max, rng)
+    k = n // 2
+    strong = signal_eig(rng, n, 3)
+    # every pointing angle at its reset value, automatic and fixed counts
+    case.dwell(strong, alpha=[0] * k)
+    case.dwell(strong, alpha=[0] * k, sources=m_max)
+    case.dwell(strong, alpha=[0] * k, count_rule=1)
+    # many strong eigenvalues, which would give the noise form
+    large = [rng.randint(1 << 20, 1 << 24) for _ in range(2 * m_max)] + [10] * (n - 2 * m_max)
+    case.dwell(large, alpha=[9000] * k)
+    # a good dwell after a low one, and back to back with a low one behind it
+    case.dwell(strong, alpha=[0, 9000] * (k // 2) + [0] * (k % 2))
+    case.dwell(strong, alpha=[0] * k, gap=1)
+    case.dwell(strong, alpha=[0, 9000] * (k // 2) + [4500] * (k % 2), gap=1)
+    # det G0 just below and just above 1/16: one element tilted by the
+    # smallest angle that reaches 1/16, or 0.01 degree less
+    tilt = next(t for t in range(1, 9000) if gram([0] * (k - 1) + [t])[1] >= DET_LOW_LIMIT)
+    for angle in (tilt - 1, tilt):
+        case.dwell(strong, alpha=[0] * (k - 1) + [angle])
+    return case
+
+
 def case_overrun(n, m_max, rng):
     case = Case(n, m_max, rng)
     case.dwell(signal_eig(rng, n, 2))
@@ -277,6 +311,7 @@ CASES = {
     'counts': case_counts,
     'overrides': case_overrides,
     'overrun': case_overrun,
+    'det_low': case_det_low,
 }
 
 
