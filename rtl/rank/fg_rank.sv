@@ -46,7 +46,7 @@ module fg_rank
   localparam int unsigned RECIP_AT = TRIG_CLOCKS - 1;
   localparam int unsigned RECIP_END = RECIP_AT + RECIP_CLOCKS;
   localparam int unsigned HANDOFF_AT = ((FOLD_END > RECIP_END) ? FOLD_END : RECIP_END) + 1;
-  localparam int unsigned DET_LOW_AT = HANDOFF_AT - 1;  // after the fold and det G0
+  localparam int unsigned DET_LOW_AT = HANDOFF_AT - 2;  // after the fold and det G0
   localparam int unsigned STEP_W = $clog2(HANDOFF_AT + 1);
 
   initial begin
@@ -306,9 +306,11 @@ module fg_rank
   // SOURCE LIMIT AND SUBSPACE DIMENSION
   // The det G0 flag is known only after the fold has started, so a dwell
   // whose pointing angles give det G0 < 1/16 is cleared to limit 0 and r = 0
-  // one clock before the handoff, together with its folded columns.
+  // one clock before the handoff, together with its folded columns. The clear
+  // is registered first because it fans out to every column register.
   logic               silent;  // zero or dead dwell
-  logic               det_silent;  // det G0 low, from DET_LOW_AT
+  logic               det_silent;  // det G0 low, valid at DET_LOW_AT
+  logic               det_clear_q;
   logic               automatic_count;
   logic [COUNT_W-1:0] fixed_count;
   logic [COUNT_W-1:0] limit_count;
@@ -339,7 +341,7 @@ module fg_rank
           dim_q <= DIM_W'(count_q[0]);
         end
       end
-    end else if (det_low_now && det_silent) begin
+    end else if (det_clear_q) begin
       sources_max_q <= '0;
       dim_q         <= '0;
     end
@@ -391,6 +393,14 @@ module fg_rank
   logic [RECIP_SHIFT_W-1:0]                 recip_shift_value;
 
   assign det_silent = ctx_q.flags[FLAG_DETG_LOW] || det_low;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      det_clear_q <= 1'b0;
+    end else begin
+      det_clear_q <= det_low_now && det_silent;
+    end
+  end
 
   fg_rank_recip #(
     .K(K)
@@ -542,7 +552,7 @@ module fg_rank
         bank_col_q[spare][fold_column_q[1]][n][fold_part_q[1]] <= fold_value[n];
       end
     end
-    if (det_low_now && det_silent) begin
+    if (det_clear_q) begin
       bank_col_q[spare] <= '0;
     end
   end
