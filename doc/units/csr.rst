@@ -116,11 +116,16 @@ clocks after a grid write. Writes are at least three clocks apart, so a
 ``CFG_COMMIT`` always copies a settled flag.
 
 The profile check of the interface specification is formed the same way, one
-bit per profile. The first stage registers the range checks of the counts and
-window sizes and the three 7 x 16 products ``(FINE_SIZE - 1) FINE_STEP``,
-``(MID_SIZE - 1) MID_STEP`` and ``(EL_COUNT - 1) EL_STEP``. For an odd size
-``size - 1`` is the size with bit 0 cleared, and an even size fails the range
-check anyway. The second stage compares and registers the bit. The bits are
+bit per profile. The first stage registers the range checks of the counts,
+steps, starts and window sizes, the room ``9000 - EL_START`` and the three
+7 x 16 products ``(FINE_SIZE - 1) FINE_STEP``, ``(MID_SIZE - 1) MID_STEP`` and
+``(EL_COUNT - 1) EL_STEP``. For an odd size ``size - 1`` is the size with bit 0
+cleared, and an even size fails the range check anyway. The second stage
+compares the window spans and the elevation span against the room, compares
+the azimuth product of the full-circle flag with 36000, and registers the bit.
+The azimuth add and compare has the depth of the full-circle compare beside
+it. ``EL_STEP >= 1`` has no term of its own, because a fine window with
+``FINE_STEP >= 1`` fits only an elevation span of 2 or more. The bits are
 copied into the pending set on a commit and into the active set on
 ``cfg.apply``, like the sets themselves, and ``cfg.next_profile_ok`` shows the
 bits of ``cfg.next_set``. The queue reads only these bits, at a push and at a
@@ -139,8 +144,8 @@ reset, so the cycle numbers of the other units and the latency register share
 one time base.
 
 Synthesis of the large build at the slow ASAP7 corner met the 1.667 ns clock
-before the profile-check products were added, and these have not been
-synthesized yet (see the synthesis note). The latest paths of that run were
+before the profile-check products were added, and these and the full range
+terms of the check have not been synthesized yet (see the synthesis note). The latest paths of that run were
 the full-circle products and the 32-bit increments of the event counters
 behind their status inputs.
 
@@ -172,8 +177,14 @@ register table written from the register map of the interface specification.
   with and without a set already pending. ``MERGE_SEP`` is read back from the
   working set and compared in the pending and active sets.
 * Profile bits against the testbench's own profile check, over 24 rounds of
-  grids whose window steps are the largest that fit the elevation range or one
-  more, with exact fits and sizes and row counts out of range.
+  grids whose azimuth, elevation and window steps are the largest that fit or
+  smaller, with one term at a time moved to its edge or one past it, and with
+  exact fits and sizes and row counts out of range.
+* Each range of the profile check one value inside and one outside its edge:
+  ``AZ_COUNT * AZ_STEP`` of 36000 and 36001 (and 35805 and 36828 at 1023
+  columns), ``AZ_STEP`` 1 and 0, ``AZ_START`` 35999 and 36000, an elevation
+  top of 9000 and 9001, ``EL_STEP`` 2, 1 and 0 on two rows, ``FINE_STEP`` and
+  ``MID_STEP`` 1 and 0, and the middle window at its fit and one step over.
 * A read and a write of one register taken in the same clock, and the response
   delays of the table above.
 * An access in the first clock after reset ends.

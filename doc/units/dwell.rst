@@ -120,7 +120,7 @@ the thresholds and the pointing angles are read from ``cfg.active_set``, which
 holds the set applied at the start until the next start.
 
 The profile check (see the interface specification) is evaluated by the
-register block when a set is written, including its two 7 x 16 products, and
+register block when a set is written, including its 7 x 16 products, and
 ``cfg.next_profile_ok`` carries one bit per profile of the set a dwell starting
 now would use. The start only selects the head's bit, so the decision keeps
 its timing. A head whose bit is clear is refused on that beat instead: it
@@ -288,7 +288,9 @@ Both checkers are bound in every run.
        inside ingest that takes the new set
    * - ``profile_window``
      - fine and middle windows that fit exactly and one step or one size more,
-       products up to 63 x 65,535, at push and at start
+       products up to 63 x 65,535, at push and at start, and at push an
+       azimuth product of 36000 and 36001, ``AZ_START`` 35999 and 36000,
+       ``AZ_STEP`` 0, an elevation top of 9000 and 9001 and ``FINE_STEP`` 0
 
 The bound checker ``fg_dwell_chk`` asserts, each as a single clocked
 expression where it can be proved:

@@ -140,6 +140,12 @@ start the unit registers ``sep``, ``-sep``, ``36000 - sep`` and ``sep -
 ``d > 36000 - sep``, or ``d < sep - 36000``, which is the rule
 ``min(|d|, 36000 - |d|) < sep`` without an absolute value. The elevation
 difference is near when it lies strictly between ``-sep`` and ``sep``.
+Two valleys that both lie at elevation 9000 are near whatever ``sep`` is,
+including 0, because they are one direction. Fine windows that reach the
+zenith each report the zenith valley at their own centre azimuth, and only the
+first of these is accepted. The two elevation compares with 9000 are
+registered beside the differences and join the limit stage as one more OR
+term, so the merge keeps its stages.
 
 In automatic mode the reported count ``M`` is the number of accepted
 entries below ``DEPTH_THRESH``, and with a fixed count it is the number of
@@ -250,7 +256,7 @@ start one clock after the stage start, and dump codes only while busy and
 requested. For the merge it asserts that at most ``M_MAX`` entries are
 accepted, that the accepted list ascends, that no two accepted entries lie
 within the separation (computed again from the captured ``MERGE_SEP`` and
-``FINE_STEP``), that the pool takes no valley once the merge reads it, and
+``FINE_STEP``) and no two both at the zenith, that the pool takes no valley once the merge reads it, and
 that the merge has finished at completion.
 
 Cover points of the checker mark a coarse valley in the first or last
@@ -289,6 +295,8 @@ entries (``c_merge_full``) and several entries accepted with ``MERGE_SEP =
        separation of six steps; two emitters exactly at the separation and
        one step inside it, in azimuth and in elevation; pairs across the
        0/360 seam inside and at the separation; ``MERGE_SEP`` 0 and 63; a
-       separation above 65536, which is limited; a
+       separation above 65536, which is limited; a zenith emitter and a
+       second emitter whose fine window also reaches the zenith at another
+       azimuth, with the reset separation and with ``MERGE_SEP = 0``; a
        rippled spectrum with about 100 (small) and 1,000 (large) distinct fine
        valleys, which overflows the pool
