@@ -156,3 +156,91 @@ Second review
        fraction bits are kept from ``W`` through ``num``.
      - ``top_horizon_horizontal``; ``rank_small_random`` (scaling),
        ``spec_small``, ``spec_large``
+
+Third review
+------------
+
+The spectrum code, the merge, the profile check, the place of calibration and
+the record buffer were changed after the second review, and the changed plan
+was reviewed once more in the same way. The first column of each row names the
+change that the case breaks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - Calibration switched by a timestamp match in ingest. A PPS load gives a
+       beat of the running dwell the start stamp of the next descriptor, and
+       the rest of the running dwell is calibrated with the next set. A late
+       head and a commit that lands between the beat's arrival and the start
+       decision break the switch in the same way.
+     - high
+     - The sequencer announces the head only while no dwell runs, from the
+       queue state of the decision clock, and ingest applies the set to a beat
+       after the sequencer has decided on it. The switch is asserted to
+       coincide with the application of the set.
+     - ``frontend_profile_commit_small``, ``frontend_cal_switch_small``;
+       ``top_cal_pps_running``, ``top_cal_late_head``, ``top_cal_commit_race``
+   * - T2
+     - The record buffer in one memory, written a beat a clock. Late records
+       no longer take a clock each, so ``LEVELS`` and a push after a run of
+       late records do not behave as specified.
+     - medium
+     - The specification states that a late, profile or overrun record takes
+       ``B`` clocks and longer while another record is written, and that
+       queue entries are freed only then.
+     - ``dma_large_held_wait``, ``dma_small_held_wait``;
+       ``top_late_records_large``, ``top_pps_late``
+   * - T3
+     - Merge with separation. Two fine windows near the zenith each report a
+       zenith valley at their own centre azimuth, both are accepted, and a
+       zenith emitter is reported twice.
+     - medium
+     - Two valleys at elevation 9000 are always within the separation,
+       whatever ``MERGE_SEP``.
+     - ``valley_small_merge``, ``valley_large_merge``;
+       ``top_zenith_two_windows``
+   * - T4
+     - Pointing angles at their reset value give ``det G0 = 0``, the spectrum
+       is 0/0 everywhere, and automatic mode reports a source at a grid
+       corner.
+     - medium
+     - A dwell with flag 9 completes as a no-source record with ``r = 0``,
+       like a zero or dead dwell.
+     - ``rank_small_det_low``, ``rank_large_det_low``; ``top_alpha_reset``
+   * - T5
+     - Profile check. An elevation grid that reaches past 90 degrees, an
+       azimuth grid that overlaps itself, or a zero fine step passes the
+       check and gives wrong or duplicate valleys.
+     - medium
+     - The profile check includes the angle ranges and non-zero steps, at
+       push and at start.
+     - ``csr_small_all``, ``csr_large_all``, ``frontend_profile_window_small``;
+       ``top_profile_ranges``
+   * - T6
+     - Merge with separation. Two emitters inside one coarse cell closer than
+       the reset separation (0.8 degree at a 0.2-degree fine step) in both
+       angles are reported as one.
+     - low
+     - No change of the rule. The specification states the separation as the
+       resolution of the merge and that software programs a smaller value to
+       resolve closer emitters.
+     - ``valley_small_merge`` (pairs just inside and just beyond the
+       separation); ``top_one_cell``
+   * - T7
+     - The reset ``NOISE_FLOOR`` limits the automatic count, which the
+       specification did not say.
+     - low
+     - The specification states the limit, about 39 dB below full scale.
+     - ``top_reset_defaults_auto``
+
+The reviewers also listed places where a designer and a verifier could read
+the specification differently. We made these exact: the span of a decimated
+dwell, the placement of a window at the edge of the elevation range, and the
+hold time of a refused descriptor's queue entry.
