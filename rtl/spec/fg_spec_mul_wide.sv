@@ -54,15 +54,17 @@ module fg_spec_mul_wide #(
     logic signed [  DIGIT_W:0] a_low;
     logic signed [  DIGIT_W:0] b_low;
     logic signed [   TT_W-1:0] top_top;
-    logic signed [ FULL_W-1:0] middle_d;
+    logic signed [ FULL_W-1:0] first_d;  // low-by-top digit product, or the only low product
+    logic signed [ FULL_W-1:0] second_d;  // top-by-low digit product of a cross product
     logic signed [ FULL_W-1:0] bottom_d;
-    logic signed [ FULL_W-1:0] top_q;
-    logic signed [ FULL_W-1:0] middle_q;
-    logic signed [ FULL_W-1:0] bottom_q;
     logic signed [ FULL_W-1:0] top_full;
-    logic signed [ FULL_W-1:0] middle_full;
+    logic signed [ FULL_W-1:0] first_full;
+    logic signed [ FULL_W-1:0] second_full;
     logic signed [ FULL_W-1:0] bottom_full;
-    logic signed [    P_W-1:0] sum;
+    logic        [ FULL_W-1:0] save_sum;
+    logic        [ FULL_W-1:0] save_carry;
+    logic signed [    P_W-1:0] sum_q;
+    logic signed [    P_W-1:0] carry_q;
 
     assign a_top = a_i[A_W-1:A_W-A_TOP_W];
     assign b_top = SQUARE ? a_i[A_W-1:A_W-B_TOP_W] : b_i[B_W-1:B_W-B_TOP_W];
@@ -106,7 +108,8 @@ module fg_spec_mul_wide #(
       );
 
       if (SQUARE) begin : g_square
-        assign middle_d = FULL_W'(low_top) <<< 1;
+        assign first_d  = FULL_W'(low_top) <<< 1;
+        assign second_d = '0;
       end else begin : g_cross
         logic signed [TL_W-1:0] top_low;
 
@@ -120,7 +123,8 @@ module fg_spec_mul_wide #(
             .p_o  (top_low)
         );
 
-        assign middle_d = FULL_W'(low_top) + FULL_W'(top_low);
+        assign first_d  = FULL_W'(low_top);
+        assign second_d = FULL_W'(top_low);
       end
 
       assign bottom_d = FULL_W'(low_low);
@@ -139,7 +143,8 @@ module fg_spec_mul_wide #(
           .p_o  (low_top)
       );
 
-      assign middle_d = '0;
+      assign first_d  = '0;
+      assign second_d = '0;
       assign bottom_d = FULL_W'(low_top);
 
       logic unused_b_low;
@@ -159,7 +164,8 @@ module fg_spec_mul_wide #(
           .p_o  (top_low)
       );
 
-      assign middle_d = '0;
+      assign first_d  = '0;
+      assign second_d = '0;
       assign bottom_d = FULL_W'(top_low);
 
       logic unused_a_low;
@@ -167,22 +173,34 @@ module fg_spec_mul_wide #(
 
     end
 
-    // MIDDLE DIGIT SUM
-    always_ff @(posedge clk_i) begin
-      top_q    <= FULL_W'(top_top);
-      middle_q <= middle_d;
-      bottom_q <= bottom_d;
+    // CARRY-SAVE COMPRESSION
+    // The digit products are reduced to a sum and a carry word by full adders, so the
+    // register stage holds no carry chain. Each word is truncated before the final add,
+    // which keeps that adder to the kept bits at a cost of less than 2 LSB.
+    assign top_full    = FULL_W'(top_top) <<< TOP_SHIFT;
+    assign first_full  = first_d <<< DIGIT_W;
+    assign second_full = second_d <<< DIGIT_W;
+    assign bottom_full = bottom_d;
+
+    always_comb begin
+      logic [FULL_W-1:0] partial_sum;
+      logic [FULL_W-1:0] partial_carry;
+      partial_sum = top_full ^ first_full ^ bottom_full;
+      partial_carry = ((top_full & first_full) | (top_full & bottom_full) |
+                       (first_full & bottom_full)) << 1;
+      save_sum = partial_sum ^ partial_carry ^ second_full;
+      save_carry = ((partial_sum & partial_carry) | (partial_sum & second_full) |
+                    (partial_carry & second_full)) << 1;
     end
 
-    // Each term is truncated before the final add, so the adder spans only the kept bits.
-    assign top_full    = (top_q <<< TOP_SHIFT) >>> DROP;
-    assign middle_full = (middle_q <<< DIGIT_W) >>> DROP;
-    assign bottom_full = bottom_q >>> DROP;
-    assign sum         = P_W'(top_full + middle_full + bottom_full);
+    always_ff @(posedge clk_i) begin
+      sum_q   <= P_W'($signed(save_sum) >>> DROP);
+      carry_q <= P_W'($signed(save_carry) >>> DROP);
+    end
 
     // FINAL SUM
     always_ff @(posedge clk_i) begin
-      p_o <= sum;
+      p_o <= sum_q + carry_q;
     end
 
   end
