@@ -185,7 +185,7 @@ package fg_pkg;
 
   // Steering terms to spectrum code, in clocks.
   function automatic int unsigned spec_latency(input int unsigned n, input int unsigned spec_ii);
-    return 22 + ((spec_ii > 1) ? 4 : 0) + $clog2(n) + $clog2(n / 2);
+    return 24 + ((spec_ii > 1) ? 4 : 0) + $clog2(n) + $clog2(n / 2);
   endfunction
 
   // Record of a dwell that never reached the search, from its context.

@@ -20,61 +20,89 @@ module fg_spec
   localparam int unsigned WIDE_LATENCY = 4 + int'(SHARE);
   localparam int unsigned W_LEVELS = $clog2(2 * K);
   localparam int unsigned K_LEVELS = $clog2(K);
-  localparam int unsigned H_LATENCY = 1 + NARROW_LATENCY + W_LEVELS + 1 + WIDE_LATENCY + K_LEVELS + 1;
+  localparam int unsigned NORM_LATENCY = 3;  // operands and mask, shift count, shift
+  localparam int unsigned H_LATENCY = 1 + NARROW_LATENCY + W_LEVELS + NORM_LATENCY + WIDE_LATENCY + K_LEVELS + 1;
   localparam int unsigned G_LATENCY = 1 + NARROW_LATENCY + 1 + NARROW_LATENCY + K_LEVELS + 1;
   localparam int unsigned G_DELAY = H_LATENCY - G_LATENCY;
-  localparam int unsigned LATENCY = H_LATENCY + 1 + WIDE_LATENCY + 2 + WIDE_LATENCY + 2;
+  localparam int unsigned DET_LATENCY = H_LATENCY + NORM_LATENCY;
+  localparam int unsigned LATENCY = DET_LATENCY + WIDE_LATENCY + 3 + NARROW_LATENCY + 1;
+  localparam int unsigned SIGMA_DELAY = WIDE_LATENCY + K_LEVELS + 4;
+  localparam int unsigned EXP_A_DELAY = WIDE_LATENCY + 2;
 
   if (LATENCY != spec_latency(N, SPEC_II)) begin : g_latency_match
     $error("fg_spec: spec_latency() does not match the pipeline");
   end
 
   // FORMATS
-  // Fraction bits: products of c, s and columns 34, W 30, H and G terms 32, det operands 30.
+  // Fraction bits: W 34, H, G and A terms 40, numerator 24, before the block shifts.
   localparam int unsigned PROD_W = 2 * VEC_W;
   localparam int unsigned W_SUM_W = PROD_W + W_LEVELS;
-  localparam int unsigned W_SHIFT = 4;
-  localparam int unsigned W_W = 35;
+  localparam int unsigned W_W = 37;  // |W| < 4 for columns of norm at most one
+  localparam int unsigned W_MASK_W = W_W - 1;
   localparam int unsigned SQ_DROP = 28;
   localparam int unsigned H_PROD_W = 2 * W_W - SQ_DROP;
   localparam int unsigned H_SUM_W = H_PROD_W + K_LEVELS;
-  localparam int unsigned TERM_W = H_SUM_W + 2;
+  localparam int unsigned TERM_W = 51;
+  localparam int unsigned TERM_FRAC = 4 * VEC_FRAC - SQ_DROP;
   localparam int unsigned E_W = 20;
   localparam int unsigned GCOEF_W = VEC_W + 1;
-  localparam int unsigned EG_DROP = 19;
+  localparam int unsigned EG_DROP = 2 * VEC_FRAC + VEC_FRAC - TERM_FRAC;
   localparam int unsigned EG_W = E_W + GCOEF_W - EG_DROP;
   localparam int unsigned EG_SUM_W = EG_W + K_LEVELS;
   localparam int unsigned G0_W = GCOEF_W + K_LEVELS;
-  localparam int unsigned G0_SHIFT = 15;
-  localparam int unsigned DET_W = 36;
-  localparam int unsigned DET_SHIFT = 2;
+  localparam int unsigned G0_SHIFT = TERM_FRAC - VEC_FRAC;
+  localparam int unsigned A_MASK_W = TERM_W - 1;
+  localparam int unsigned DET_W = 37;
+  localparam int unsigned DET_DROP = TERM_W - DET_W;
   localparam int unsigned D_W = 2 * DET_W - SQ_DROP;
   localparam int unsigned NUM_RAW_W = D_W + 1;
-  localparam int unsigned NUM_W = 34;  // 30 fraction bits, below 16
-  localparam int unsigned RECIP_TOP_W = 18;
-  localparam int unsigned P_DROP = 17;
-  localparam int unsigned P_W = NUM_W + RECIP_TOP_W + 2 - P_DROP;
-  localparam int unsigned PROD_TOP_W = NUM_W + RECIP_TOP_W - P_DROP;
-  localparam int unsigned CODE_SHIFT = 33;
-  localparam int unsigned EXT_W = PROD_TOP_W + CODE_SHIFT;
+  localparam int unsigned NUM_W = 44;
+  localparam int unsigned NUM_FRAC = 2 * TERM_FRAC - 2 * DET_DROP - SQ_DROP;
+  localparam int unsigned NUM_MANT_W = 19;
+  localparam int unsigned RECIP_TOP_W = 19;
+  localparam int unsigned P_W = NUM_MANT_W + RECIP_TOP_W + 2;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned COUNT_W = 6;
+  localparam int unsigned CODE_EXP_W = 10;  // signed exponent before it is placed in the code
+  localparam int EXP_OFFSET = PCODE_BIAS + (NUM_W - NUM_MANT_W) + (RECIP_W - RECIP_TOP_W) - NUM_FRAC;
   localparam logic signed [PROD_W:0] UNIT = (PROD_W + 1)'(1) <<< (2 * VEC_FRAC);
-  localparam logic signed [E_W-1:0] E_LIMIT = E_W'((1 << (E_W - 1)) - 1);
 
   // COUNTS
   localparam int unsigned W_COUNT = 4 * K * K;
+  localparam int unsigned TRIG_COPIES = K + 1;  // one per W column, one for the squares
   localparam int unsigned TAG_W = 2 * ANGLE_W + META_W;
-  localparam int unsigned TAG_DEPTH = 1 << $clog2(LATENCY / SPEC_II + 2);
+  localparam int unsigned TAG_DEPTH = 1 << $clog2(LATENCY / SPEC_II + 1);
   localparam int unsigned TAG_PTR_W = $clog2(TAG_DEPTH);
 
+  // Leading zeros of the low WIDTH bits of a word, WIDTH when they are all zero.
+  function automatic logic [COUNT_W:0] leading_zeros(input logic [63:0] value, input int unsigned width);
+    logic [COUNT_W:0] count;
+    count = (COUNT_W + 1)'(width);
+    for (int index = 0; index < 64; index++) begin
+      if (index < width && value[index]) begin
+        count = (COUNT_W + 1)'(width - 1 - index);
+      end
+    end
+    return count;
+  endfunction
+
   logic in_valid_q;
-  logic signed [VEC_W-1:0] c_q[K];
-  logic signed [VEC_W-1:0] s_q[K];
+  logic signed [VEC_W-1:0] c_q[TRIG_COPIES][K];
+  logic signed [VEC_W-1:0] s_q[TRIG_COPIES][K];
+  logic [K-1:0][K-1:0][3:0][VEC_W-1:0] col_q;
   logic signed [VEC_W-1:0] w_a[W_COUNT];
   logic signed [VEC_W-1:0] w_b[W_COUNT];
   logic signed [PROD_W-1:0] w_prod[W_COUNT];
   logic w_prod_valid;
   logic signed [W_SUM_W-1:0] w_sum[K][2];
   logic w_valid;
+  logic w_raw_valid_q;
+  logic signed [W_W-1:0] w_raw_q[3*K];
+  logic [W_MASK_W-1:0] w_mask_q;
+  logic w_count_valid_q;
+  logic signed [W_W-1:0] w_hold_q[3*K];
+  logic [SHIFT_W-1:0] sigma_q;
+  logic [SHIFT_W-1:0] sigma_late;
   logic h_in_valid_q;
   logic signed [W_W-1:0] h_in_q[3*K];
   logic signed [H_PROD_W-1:0] h_prod[3*K];
@@ -104,19 +132,31 @@ module fg_spec
   logic signed [TERM_W-1:0] g_plus;
   logic signed [TERM_W-1:0] g_minus;
   logic signed [TERM_W-1:0] g_cross;
+  logic a_valid_q;
+  logic signed [TERM_W-1:0] a_q[3];
+  logic a_count_valid_q;
+  logic signed [TERM_W-1:0] a_hold_q[3];
+  logic [SHIFT_W-1:0] tau_q;
   logic det_valid_q;
   logic signed [DET_W-1:0] det_in_q[3];
+  logic signed [CODE_EXP_W-1:0] exp_a_q;
+  logic signed [CODE_EXP_W-1:0] exp_a_late;
   logic signed [D_W-1:0] det_prod[3];
   logic det_prod_valid;
   logic num_raw_valid_q;
   logic signed [NUM_RAW_W-1:0] num_raw_q;
   logic num_valid_q;
-  logic signed [NUM_W:0] num_q[1];
+  logic [NUM_W-1:0] num_q;
+  logic [COUNT_W-1:0] num_zeros_q;
+  logic mant_valid_q;
+  logic signed [NUM_MANT_W:0] mant_q[1];
+  logic signed [CODE_EXP_W-1:0] exp_b_q;
+  logic signed [CODE_EXP_W-1:0] exp_b_late;
   logic signed [RECIP_TOP_W:0] recip_top[1];
   logic signed [P_W-1:0] p_prod[1];
   logic p_valid;
-  logic ext_valid_q;
-  logic [EXT_W-1:0] ext_q;
+  logic signed [CODE_EXP_W-1:0] code_exp;
+  logic code_zero;
   logic [TAG_W-1:0] tag_mem_q[TAG_DEPTH];
   logic [TAG_PTR_W-1:0] tag_write_q;
   logic [TAG_PTR_W-1:0] tag_read_q;
@@ -133,14 +173,23 @@ module fg_spec
     end
   end
 
-  // Operand registers load on valid only, so they hold while a shared multiplier takes its second product.
+  // Operand registers load on valid only, so they hold while a shared multiplier takes its second
+  // product. Each W column and the squares read their own copy of c and s to keep the fan-out low.
   always_ff @(posedge clk_i) begin
     if (steer.valid) begin
-      for (int element = 0; element < K; element++) begin
-        c_q[element] <= steer.c[element];
-        s_q[element] <= steer.s[element];
+      for (int copy = 0; copy < TRIG_COPIES; copy++) begin
+        for (int element = 0; element < K; element++) begin
+          c_q[copy][element] <= steer.c[element];
+          s_q[copy][element] <= steer.s[element];
+        end
       end
     end
+  end
+
+  // The columns hold still through stage B, and the steering unit delays the first point well
+  // past this register.
+  always_ff @(posedge clk_i) begin
+    col_q <= sub.col;
   end
 
   // W PRODUCTS
@@ -151,8 +200,8 @@ module fg_spec
       for (int trig = 0; trig < 2; trig++) begin
         for (int column = 0; column < K; column++) begin
           for (int element = 0; element < K; element++) begin
-            w_a[((half*2+trig)*K+column)*K+element] = trig == 0 ? c_q[element] : s_q[element];
-            w_b[((half*2+trig)*K+column)*K+element] = sub.col[column][element][2*trig+half];
+            w_a[((half*2+trig)*K+column)*K+element] = trig == 0 ? c_q[column][element] : s_q[column][element];
+            w_b[((half*2+trig)*K+column)*K+element] = col_q[column][element][2*trig+half];
           end
         end
       end
@@ -207,21 +256,56 @@ module fg_spec
       .q_o   (w_valid)
   );
 
-  // H OPERANDS
+  // W BLOCK SHIFT
+  // In the noise form det H is homogeneous of degree 4 in W, so every W of a point is shifted left
+  // by a common sigma that brings the largest W0 or W1 to bit 34. The code exponent takes 4 sigma
+  // back. The sums W0 + W1 keep one bit of headroom. The signal form needs G - H, so sigma is 0.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      h_in_valid_q <= 1'b0;
+      w_raw_valid_q   <= 1'b0;
+      w_count_valid_q <= 1'b0;
+      h_in_valid_q    <= 1'b0;
     end else begin
-      h_in_valid_q <= w_valid;
+      w_raw_valid_q   <= w_valid;
+      w_count_valid_q <= w_raw_valid_q;
+      h_in_valid_q    <= w_count_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (w_valid) begin
-      for (int column = 0; column < K; column++) begin
-        h_in_q[column] <= W_W'(w_sum[column][0] >>> W_SHIFT);
-        h_in_q[K+column] <= W_W'(w_sum[column][1] >>> W_SHIFT);
-        h_in_q[2*K+column] <= W_W'(w_sum[column][0] >>> W_SHIFT) + W_W'(w_sum[column][1] >>> W_SHIFT);
+    logic [W_MASK_W-1:0] mask;
+    mask = '0;
+    for (int column = 0; column < K; column++) begin
+      w_raw_q[column] <= W_W'(w_sum[column][0]);
+      w_raw_q[K+column] <= W_W'(w_sum[column][1]);
+      w_raw_q[2*K+column] <= W_W'(w_sum[column][0]) + W_W'(w_sum[column][1]);
+      for (int half = 0; half < 2; half++) begin
+        mask = mask | (W_MASK_W'(w_sum[column][half]) ^ {W_MASK_W{w_sum[column][half][W_W-1]}});
+      end
+    end
+    w_mask_q <= mask;
+  end
+
+  // The shift count has a reset so that synthesis may copy it for its 3K shifters.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sigma_q <= '0;
+    end else if (sub.noise_form) begin
+      sigma_q <= SHIFT_W'(leading_zeros(64'({w_mask_q[W_MASK_W-1] | w_mask_q[W_MASK_W-2], w_mask_q[W_MASK_W-3:0]}),
+                                        W_MASK_W - 1));
+    end else begin
+      sigma_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    w_hold_q <= w_raw_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_count_valid_q) begin
+      for (int index = 0; index < 3 * K; index++) begin
+        h_in_q[index] <= w_hold_q[index] <<< sigma_q;
       end
     end
   end
@@ -325,8 +409,8 @@ module fg_spec
   // SQUARES OF c AND s
   always_comb begin
     for (int element = 0; element < K; element++) begin
-      sq_in[element]   = c_q[element];
-      sq_in[K+element] = s_q[element];
+      sq_in[element]   = c_q[K][element];
+      sq_in[K+element] = s_q[K][element];
     end
   end
 
@@ -348,7 +432,8 @@ module fg_spec
   );
 
   // UNIT CIRCLE ERROR
-  // c^2 + s^2 - 1 stays within a few LSB of c and s, so 20 bits hold it with margin.
+  // The steering unit keeps c and s within 0.75 LSB of the cosine and sine, so |c^2 + s^2 - 1| is
+  // below 2^-15 and fits 20 bits without saturation. The checker asserts the bound.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       e_valid_q <= 1'b0;
@@ -360,15 +445,7 @@ module fg_spec
   always_ff @(posedge clk_i) begin
     if (sq_valid) begin
       for (int element = 0; element < K; element++) begin
-        logic signed [PROD_W:0] error;
-        error = (PROD_W + 1)'(sq_prod[element]) + (PROD_W + 1)'(sq_prod[K+element]) - UNIT;
-        if (error > (PROD_W + 1)'(E_LIMIT)) begin
-          e_q[element] <= E_LIMIT;
-        end else if (error < -(PROD_W + 1)'(E_LIMIT)) begin
-          e_q[element] <= -E_LIMIT;
-        end else begin
-          e_q[element] <= E_W'(error);
-        end
+        e_q[element] <= E_W'((PROD_W + 1)'(sq_prod[element]) + (PROD_W + 1)'(sq_prod[K+element]) - UNIT);
       end
     end
   end
@@ -433,26 +510,67 @@ module fg_spec
       .q_o  ({g_plus, g_minus, g_cross})
   );
 
-  // DET OPERANDS
+  // A TERMS
+  // The subtraction G - H is exact, so the block shift below keeps deep valleys of the signal form.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      det_valid_q <= 1'b0;
+      a_valid_q       <= 1'b0;
+      a_count_valid_q <= 1'b0;
+      det_valid_q     <= 1'b0;
     end else begin
-      det_valid_q <= h_valid_q;
+      a_valid_q       <= h_valid_q;
+      a_count_valid_q <= a_valid_q;
+      det_valid_q     <= a_count_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (h_valid_q) begin
-      if (sub.noise_form) begin
-        det_in_q[0] <= DET_W'(h_plus_q >>> DET_SHIFT);
-        det_in_q[1] <= DET_W'(h_minus_q >>> DET_SHIFT);
-        det_in_q[2] <= DET_W'(h_cross_q >>> DET_SHIFT);
-      end else begin
-        det_in_q[0] <= DET_W'((g_plus - h_plus_q) >>> DET_SHIFT);
-        det_in_q[1] <= DET_W'((g_minus - h_minus_q) >>> DET_SHIFT);
-        det_in_q[2] <= DET_W'((g_cross - h_cross_q) >>> DET_SHIFT);
+    if (sub.noise_form) begin
+      a_q[0] <= h_plus_q;
+      a_q[1] <= h_minus_q;
+      a_q[2] <= h_cross_q;
+    end else begin
+      a_q[0] <= g_plus - h_plus_q;
+      a_q[1] <= g_minus - h_minus_q;
+      a_q[2] <= g_cross - h_cross_q;
+    end
+  end
+
+  // A BLOCK SHIFT
+  // tau brings the largest A term to bit 35 of the determinant operands.
+  always_ff @(posedge clk_i) begin
+    logic [A_MASK_W-1:0] mask;
+    mask = '0;
+    for (int term = 0; term < 3; term++) begin
+      mask = mask | (A_MASK_W'(a_q[term]) ^ {A_MASK_W{a_q[term][TERM_W-1]}});
+    end
+    if (!rst_ni) begin
+      tau_q <= '0;
+    end else begin
+      tau_q <= SHIFT_W'(leading_zeros(64'(mask), A_MASK_W));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    a_hold_q <= a_q;
+  end
+
+  fg_spec_delay #(
+      .W    (SHIFT_W),
+      .DEPTH(SIGMA_DELAY)
+  ) u_sigma_delay (
+      .clk_i(clk_i),
+      .d_i  (sigma_q),
+      .q_o  (sigma_late)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (a_count_valid_q) begin
+      for (int term = 0; term < 3; term++) begin
+        det_in_q[term] <= DET_W'((a_hold_q[term] <<< tau_q) >>> DET_DROP);
       end
+      exp_a_q <= CODE_EXP_W'(EXP_OFFSET) - (CODE_EXP_W'(sigma_late) <<< 2) - (CODE_EXP_W'(tau_q) <<< 1) -
+          CODE_EXP_W'(sub.recip_shift);
     end
   end
 
@@ -475,14 +593,25 @@ module fg_spec
       .p_o    (det_prod)
   );
 
+  fg_spec_delay #(
+      .W    (CODE_EXP_W),
+      .DEPTH(EXP_A_DELAY)
+  ) u_exp_a_delay (
+      .clk_i(clk_i),
+      .d_i  (exp_a_q),
+      .q_o  (exp_a_late)
+  );
+
   // NUMERATOR
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       num_raw_valid_q <= 1'b0;
       num_valid_q     <= 1'b0;
+      mant_valid_q    <= 1'b0;
     end else begin
       num_raw_valid_q <= det_prod_valid;
       num_valid_q     <= num_raw_valid_q;
+      mant_valid_q    <= num_valid_q;
     end
   end
 
@@ -490,21 +619,26 @@ module fg_spec
     num_raw_q <= ((NUM_RAW_W'(det_prod[0]) - NUM_RAW_W'(det_prod[1])) >>> 2) - NUM_RAW_W'(det_prod[2]);
   end
 
-  // A negative numerator comes only from rounding at a deep valley and is clamped to zero.
+  // A negative numerator comes from rounding where det A is near zero or A is indefinite, and is
+  // clamped to zero. The count is taken from the unclamped value in parallel and is unused then.
   always_ff @(posedge clk_i) begin
-    if (num_raw_valid_q) begin
-      if (num_raw_q < 0) begin
-        num_q[0] <= '0;
-      end else if ((num_raw_q >>> 2) > NUM_RAW_W'({NUM_W{1'b1}})) begin
-        num_q[0] <= (NUM_W + 1)'({NUM_W{1'b1}});
-      end else begin
-        num_q[0] <= (NUM_W + 1)'(num_raw_q >>> 2);
-      end
+    if (num_raw_q < 0) begin
+      num_q <= '0;
+    end else begin
+      num_q <= NUM_W'(num_raw_q);
+    end
+    num_zeros_q <= COUNT_W'(leading_zeros(64'(NUM_W'(num_raw_q)), NUM_W));
+  end
+
+  // MANTISSA
+  always_ff @(posedge clk_i) begin
+    if (num_valid_q) begin
+      mant_q[0] <= {1'b0, NUM_MANT_W'((num_q << num_zeros_q) >> (NUM_W - NUM_MANT_W))};
+      exp_b_q <= exp_a_late - CODE_EXP_W'(num_zeros_q);
     end
   end
 
   // SCALE BY 1/det G0
-  // The top 18 bits of the reciprocal keep P within 2^-17 of its relative value, far inside the bound.
   assign recip_top[0] = {1'b0, sub.recip[RECIP_W-1-:RECIP_TOP_W]};
 
   logic unused_recip;
@@ -512,33 +646,29 @@ module fg_spec
 
   fg_spec_mul_bank #(
       .COUNT (1),
-      .A_W   (NUM_W + 1),
+      .A_W   (NUM_MANT_W + 1),
       .B_W   (RECIP_TOP_W + 1),
-      .DROP  (P_DROP),
+      .DROP  (0),
       .SQUARE(1'b0),
       .SHARE (SHARE)
   ) u_p_bank (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(num_valid_q),
-      .a_i    (num_q),
+      .valid_i(mant_valid_q),
+      .a_i    (mant_q),
       .b_i    (recip_top),
       .valid_o(p_valid),
       .p_o    (p_prod)
   );
 
-  // CODE SHIFT
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      ext_valid_q <= 1'b0;
-    end else begin
-      ext_valid_q <= p_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    ext_q <= {p_prod[0][PROD_TOP_W-1:0], CODE_SHIFT'(0)} >> sub.recip_shift;
-  end
+  fg_spec_delay #(
+      .W    (CODE_EXP_W),
+      .DEPTH(NARROW_LATENCY)
+  ) u_exp_b_delay (
+      .clk_i(clk_i),
+      .d_i  (exp_b_q),
+      .q_o  (exp_b_late)
+  );
 
   // POINT TAG
   always_ff @(posedge clk_i) begin
@@ -549,7 +679,7 @@ module fg_spec
       if (steer.valid) begin
         tag_write_q <= tag_write_q + 1'b1;
       end
-      if (ext_valid_q) begin
+      if (p_valid) begin
         tag_read_q <= tag_read_q + 1'b1;
       end
     end
@@ -561,19 +691,34 @@ module fg_spec
     end
   end
 
-  // OUTPUT
+  // CODE
+  // The product of two mantissas with top bit 18 has its top bit at 36 or 37, and is zero only for
+  // a zero numerator. The fraction is cut from the bits below the top bit.
+  assign code_exp = exp_b_late + (p_prod[0][P_W-3] ? CODE_EXP_W'(P_W - 3) : CODE_EXP_W'(P_W - 4));
+  assign code_zero = !p_prod[0][P_W-3] && !p_prod[0][P_W-4];
+
+  // The checker reads the whole exponent to show that it lands in 1 to 255.
+  logic unused_code_exp;
+  assign unused_code_exp = ^code_exp[CODE_EXP_W-1:PCODE_EXP_W];
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= ext_valid_q;
+      out_valid_q <= p_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ext_valid_q) begin
-      pcode_q <= |ext_q[EXT_W-1:PCODE_W] ? '1 : ext_q[PCODE_W-1:0];
-      tag_q   <= tag_mem_q[tag_read_q];
+    if (p_valid) begin
+      if (p_prod[0][P_W-3]) begin
+        pcode_q <= {code_exp[PCODE_EXP_W-1:0], p_prod[0][P_W-4-:PCODE_FRAC_W]};
+      end else if (code_zero) begin
+        pcode_q <= '0;
+      end else begin
+        pcode_q <= {code_exp[PCODE_EXP_W-1:0], p_prod[0][P_W-5-:PCODE_FRAC_W]};
+      end
+      tag_q <= tag_mem_q[tag_read_q];
     end
   end
 

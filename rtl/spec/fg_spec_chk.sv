@@ -2,12 +2,19 @@
 module fg_spec_chk
   import fg_pkg::*;
 #(
-    parameter int unsigned SPEC_II = 1,
-    parameter int unsigned LATENCY = 29
+    parameter int unsigned N          = 16,
+    parameter int unsigned SPEC_II    = 1,
+    parameter int unsigned LATENCY    = 31,
+    parameter int unsigned CODE_EXP_W = 10
 ) (
-    input logic               clk_i,
-    input logic               rst_ni,
-    input logic               steer_valid,
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              steer_valid,
+    input logic        [N/2-1:0][VEC_W-1:0]  steer_c,
+    input logic        [N/2-1:0][VEC_W-1:0]  steer_s,
+    input logic                              code_valid,
+    input logic                              code_zero,
+    input logic signed [   CODE_EXP_W-1:0]   code_exponent,
     input logic [ANGLE_W-1:0] steer_az,
     input logic [ANGLE_W-1:0] steer_el,
     input logic [ META_W-1:0] steer_meta,
@@ -18,7 +25,10 @@ module fg_spec_chk
     input logic [ META_W-1:0] pval_meta
 );
 
+  localparam int unsigned K = N / 2;
   localparam int unsigned TAG_W = 2 * ANGLE_W + META_W;
+  localparam longint UNIT = longint'(1) << (2 * VEC_FRAC);
+  localparam longint CIRCLE_LIMIT = longint'(1) << 19;  // c^2 + s^2 - 1 in 20 bits, 34 fraction bits
 
   logic [LATENCY-1:0] valid_history_q;
   logic [TAG_W-1:0] tag_history_q[LATENCY];
@@ -59,6 +69,24 @@ module fg_spec_chk
                    pval_valid |-> {pval_az, pval_el, pval_meta} == tag_history_q[LATENCY-1])
   else $error("spectrum value tag differs from its point");
 
+  // UNIT CIRCLE
+  for (genvar element = 0; element < K; element++) begin : g_circle
+    longint circle_error;
+
+    assign circle_error = longint'($signed(steer_c[element])) * longint'($signed(steer_c[element])) +
+        longint'($signed(steer_s[element])) * longint'($signed(steer_s[element])) - UNIT;
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     steer_valid |-> circle_error >= -CIRCLE_LIMIT && circle_error < CIRCLE_LIMIT)
+    else $error("c^2 + s^2 - 1 of element %0d outside 20 bits", element);
+  end
+
+  // CODE RANGE
+  // The code exponent must land in 1 to 255 before it is cut to 8 bits.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   code_valid && !code_zero |-> code_exponent >= 1 && code_exponent <= 255)
+  else $error("spectrum code exponent %0d outside 1 to 255", code_exponent);
+
   // KNOWN VALUES
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(pval_valid))
   else $error("spectrum valid unknown");
@@ -71,18 +99,25 @@ module fg_spec_chk
 endmodule
 
 bind fg_spec fg_spec_chk #(
-    .SPEC_II(SPEC_II),
-    .LATENCY(LATENCY)
+    .N         (N),
+    .SPEC_II   (SPEC_II),
+    .LATENCY   (LATENCY),
+    .CODE_EXP_W(CODE_EXP_W)
 ) u_spec_chk (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .steer_valid(steer.valid),
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .steer_valid  (steer.valid),
+    .steer_c      (steer.c),
+    .steer_s      (steer.s),
+    .code_valid   (p_valid),
+    .code_zero    (code_zero),
+    .code_exponent(code_exp),
     .steer_az   (steer.az),
     .steer_el   (steer.el),
     .steer_meta (steer.meta),
-    .pval_valid (pval.valid),
-    .pval_pcode (pval.pcode),
-    .pval_az    (pval.az),
-    .pval_el    (pval.el),
-    .pval_meta  (pval.meta)
+    .pval_valid   (pval.valid),
+    .pval_pcode   (pval.pcode),
+    .pval_az      (pval.az),
+    .pval_el      (pval.el),
+    .pval_meta    (pval.meta)
 );
