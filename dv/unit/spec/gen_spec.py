@@ -11,6 +11,12 @@ EVEC_FRAC = 22
 VEC_MAX = (1 << VEC_FRAC) - 1
 TRIG_SCALE = 1 << (VEC_FRAC + 8)  # exact c and s are written with 8 extra fraction bits
 CODE_MAX = (1 << 32) - 1
+PCODE_BIAS = 160
+TRIG_ERROR = 2.0 ** -VEC_FRAC  # one LSB, above the steering unit's 0.75 LSB
+REL_BOUND = 2.0 ** -16
+FLOOR_SQUARE = 2.0 ** -32
+FLOOR_LINEAR = 2.0 ** -33
+W_LIMIT = 3.99  # W, and W0 + W1, stay inside the 37-bit format with 34 fraction bits
 
 
 def trig17(value):
@@ -87,25 +93,65 @@ def pointing(alpha):
     return gcoef, recip, shift
 
 
-def spectrum(columns, gcoef, recip, shift, noise_form, c, s):
-    half = len(c)
+def quadratic_forms(columns, gcoef, noise_form):
+    """Matrices S_ij with A_ij = z^T S_ij z, z = (c, s), and the vectors u that give W."""
+    half = columns.shape[0]
     x = columns.astype(float) / (1 << VEC_FRAC)
     g = np.array(gcoef, dtype=float) / (1 << VEC_FRAC)
-    w = np.zeros((half, 2))
+    u = np.zeros((half, 2, 2 * half))
     for k in range(half):
-        w[k][0] = sum(x[k][n][0] * c[n] + x[k][n][2] * s[n] for n in range(half))
-        w[k][1] = sum(x[k][n][1] * c[n] + x[k][n][3] * s[n] for n in range(half))
-    h = w.T @ w
-    g0 = np.array([[g[:, 0].sum(), g[:, 1].sum()], [g[:, 1].sum(), g[:, 2].sum()]])
-    a = h if noise_form else g0 - h
+        u[k][0] = np.concatenate([x[k, :, 0], x[k, :, 2]])
+        u[k][1] = np.concatenate([x[k, :, 1], x[k, :, 3]])
+    forms = {}
+    for i, j, part in ((0, 0, 0), (1, 1, 2), (0, 1, 1)):
+        h = sum(0.5 * (np.outer(u[k][i], u[k][j]) + np.outer(u[k][j], u[k][i])) for k in range(half))
+        if noise_form:
+            forms[(i, j)] = h
+        else:
+            forms[(i, j)] = np.diag(np.concatenate([g[:, part], g[:, part]])) - h
+    return u, forms
+
+
+def spectrum(dwell, c, s):
+    """P from the specification in float64, and the bound on the distance of the code from it."""
+    u, forms = dwell['u'], dwell['forms']
+    z = np.concatenate([c, s])
+    a = np.zeros((2, 2))
+    dev = np.zeros((2, 2))
+    for (i, j), form in forms.items():
+        a[i][j] = a[j][i] = z @ form @ z
+        dev[i][j] = dev[j][i] = 2 * TRIG_ERROR * np.abs(form @ z).sum() + \
+            TRIG_ERROR ** 2 * dwell['form_size'][(i, j)]
+    scale = dwell['recip'] * 2.0 ** -dwell['shift']
     num = max(a[0][0] * a[1][1] - a[0][1] * a[1][0], 0.0)
-    return num * recip * 2.0 ** -shift
+    # rounding of c and s, as a change of each A term and its effect on det A
+    trig = abs(a[0][0]) * dev[1][1] + abs(a[1][1]) * dev[0][0] + 2 * abs(a[0][1]) * dev[0][1] + \
+        dev[0][0] * dev[1][1] + dev[0][1] ** 2
+    size = abs(a[0][0]) + abs(a[1][1]) + abs(a[0][1]) + dev[0][0] + dev[1][1] + dev[0][1]
+    floor = FLOOR_SQUARE * size ** 2 + (0.0 if dwell['noise_form'] else FLOOR_LINEAR * size)
+    p = num * scale
+    bound = REL_BOUND * p + (1 + REL_BOUND) * (trig + floor) * scale
+    w = np.array([[u[k][0] @ z, u[k][1] @ z] for k in range(len(u))])
+    return p, bound, w
 
 
-def code_bounds(p):
-    """Reference code and the allowed distance from it, in codes."""
-    tol = 2.0 ** -20 + 2.0 ** -10 * p
-    return min(int(round(p * 2.0 ** 32)), 1 << 40), int(math.ceil(tol * 2.0 ** 32)) + 1
+def pcode(p):
+    """Spectrum code of P by the specification, fraction truncated."""
+    if p <= 0.0:
+        return 0
+    mantissa, exponent = math.frexp(p)
+    code_exp = exponent - 1 + PCODE_BIAS
+    if code_exp < 1:
+        return 0
+    if code_exp > 255:
+        return CODE_MAX
+    fraction = int(math.floor((2.0 * mantissa - 1.0) * (1 << 24)))
+    return code_exp << 24 | fraction
+
+
+def code_bounds(p, bound):
+    """Reference code and the lowest and highest code within the bound."""
+    return pcode(p), pcode(p - bound), pcode(p + bound)
 
 
 def make_dwell(rng, n_elements, kind, spacing, rho_code=None):
@@ -116,18 +162,21 @@ def make_dwell(rng, n_elements, kind, spacing, rho_code=None):
     rho = rho_code / 4096.0
     emitters = []
     noise_form = 0
+    columns = None
     if kind == 'random':
         dim = int(rng.integers(1, half + 1))
         basis, _ = np.linalg.qr(rng.normal(size=(n_elements, n_elements)))
         vectors = [basis[:, k] for k in range(dim)]
-    elif kind in ('steer', 'noise'):
-        count = int(rng.integers(1, 4)) if kind == 'steer' else int(rng.integers(2, 4))
-        covariance = np.eye(n_elements) * 0.01
+    elif kind in ('steer', 'noise', 'steer_deep', 'noise_deep'):
+        count = int(rng.integers(2, 4)) if kind.startswith('noise') else int(rng.integers(1, 4))
+        # 20 dB or, for the deep kinds, 60 to 80 dB per element
+        floor = 10.0 ** -rng.uniform(6, 8) if kind.endswith('deep') else 0.01
+        covariance = np.eye(n_elements) * floor
         for _ in range(count):
             az = int(rng.integers(0, 36000))
             el = int(rng.integers(0, 9001))
             gamma = rng.uniform(0, math.pi / 2)
-            eta = rng.uniform(-math.pi, math.pi)
+            eta = rng.uniform(-math.pi, math.pi) if rng.random() < 0.7 else 0.0
             field = np.array([math.cos(gamma), math.sin(gamma) * np.exp(1j * eta)])
             emitters.append((az, el))
             for y in dipole_snapshots(n_elements, rho, alpha, az, el, field):
@@ -136,28 +185,57 @@ def make_dwell(rng, n_elements, kind, spacing, rho_code=None):
         order = np.argsort(values)[::-1]
         basis = basis[:, order]
         dim = 2 * count
-        if kind == 'noise':
+        if kind.startswith('noise'):
             dim = max(dim, half + 1)
         if dim <= half:
             vectors = [basis[:, k] for k in range(dim)]
         else:
             noise_form = 1
             vectors = [basis[:, k] for k in range(dim, n_elements)]
+    elif kind == 'indefinite':
+        # One column of norm 1.1 along the steering of a point makes G - H indefinite there, so
+        # det A < 0 and the numerator clamp acts.
+        az = int(rng.integers(0, 36000))
+        el = int(rng.integers(0, 4501))
+        emitters.append((az, el))
+        c, s = element_phases(n_elements, rho, az, el)
+        gamma = rng.normal(size=2)
+        along = [math.cos(math.radians(alpha[n] / 100.0)) * gamma[0] +
+                 math.sin(math.radians(alpha[n] / 100.0)) * gamma[1] for n in range(half)]
+        vector = np.array([c[n] * along[n] for n in range(half)] + [s[n] * along[n] for n in range(half)])
+        vectors = [1.1 * vector / np.linalg.norm(vector)]
+    elif kind == 'rank_one':
+        # Columns with no sine parts give W1 = 0 exactly, so det H = 0 with W nonzero.
+        noise_form = 1
+        vectors = []
+        columns = np.zeros((half, half, 4), dtype=np.int64)
+        for k in range(half // 2 + 1):
+            values = rng.normal(size=2 * half)
+            values *= 0.9 / np.linalg.norm(values)
+            for n in range(half):
+                columns[k][n][0] = int(round(values[n] * (1 << VEC_FRAC)))
+                columns[k][n][2] = int(round(values[half + n] * (1 << VEC_FRAC)))
     elif kind == 'zero_signal':
         vectors = []
     else:
         noise_form = 1
         vectors = []
-    columns = fold(vectors, alpha, half)
+    if columns is None:
+        columns = fold(vectors, alpha, half)
     gcoef, recip, shift = pointing(alpha)
+    u, forms = quadratic_forms(columns, gcoef, noise_form)
+    dwell = dict(alpha=alpha, rho=rho_code, noise_form=noise_form, columns=columns, gcoef=gcoef,
+                 recip=recip, shift=shift, u=u, forms=forms,
+                 form_size={key: np.abs(form).sum() for key, form in forms.items()})
     points = []
     targets = list(emitters)
-    for _ in range(spacing['points']):
+    while len(points) < spacing['points']:
         choice = rng.random()
         if targets and choice < 0.3:
             az0, el0 = targets[int(rng.integers(0, len(targets)))]
-            az = (az0 + int(rng.integers(-300, 301))) % 36000
-            el = min(max(el0 + int(rng.integers(-300, 301)), 0), 9000)
+            spread = 300 if rng.random() < 0.5 else 5
+            az = (az0 + int(rng.integers(-spread, spread + 1))) % 36000
+            el = min(max(el0 + int(rng.integers(-spread, spread + 1)), 0), 9000)
         elif choice < 0.4:
             az = int(rng.integers(0, 36000))
             el = int(rng.choice([0, 9000, int(rng.integers(0, 50)), int(rng.integers(8950, 9001))]))
@@ -166,23 +244,30 @@ def make_dwell(rng, n_elements, kind, spacing, rho_code=None):
             el = int(rng.integers(0, 9001))
         if targets and rng.random() < 0.1:
             az, el = targets[int(rng.integers(0, len(targets)))]
+        c, s = element_phases(n_elements, rho, az, el)
+        p, bound, w = spectrum(dwell, c, s)
+        if max(np.abs(w).max(), np.abs(w.sum(axis=1)).max()) > W_LIMIT:
+            assert kind == 'indefinite', 'W outside its format in a %s dwell' % kind
+            continue
         meta = int(rng.integers(0, 1 << 16))
         gap = spacing['ii'] - 1 + (0 if rng.random() < 0.7 else int(rng.integers(0, 4)))
-        c, s = element_phases(n_elements, rho, az, el)
-        p = spectrum(columns, gcoef, recip, shift, noise_form, c, s)
-        low, high = code_bounds(p)
+        reference, low, high = code_bounds(p, bound)
+        if kind == 'rank_one':
+            # det H is exactly zero in any arithmetic that keeps W1 = 0, so the code must be 0
+            low = high = 0
         trig = []
         for n in range(half):
             trig += [int(round(c[n] * TRIG_SCALE)), int(round(s[n] * TRIG_SCALE))]
-        points.append((az, el, meta, gap, low, high, trig))
-    return dict(alpha=alpha, rho=rho_code, noise_form=noise_form, columns=columns, gcoef=gcoef,
-                recip=recip, shift=shift, points=points)
+        points.append((az, el, meta, gap, reference, low, high, trig))
+    dwell['points'] = points
+    return dwell
 
 
 def write_build(path, n_elements, spec_ii, seed, dwell_count, points_per_dwell, radii=None):
     rng = np.random.default_rng(seed)
     half = n_elements // 2
-    kinds = ['random', 'steer', 'noise', 'steer', 'zero_signal', 'random', 'zero_noise', 'steer']
+    kinds = ['random', 'steer', 'noise', 'noise_deep', 'zero_signal', 'steer_deep', 'zero_noise',
+             'indefinite', 'rank_one', 'steer']
     with open(path, 'w') as out:
         out.write('%d\n' % dwell_count)
         for index in range(dwell_count):
@@ -193,9 +278,9 @@ def write_build(path, n_elements, spec_ii, seed, dwell_count, points_per_dwell, 
                                             dwell['shift'], len(dwell['points'])))
             out.write(' '.join(str(int(v)) for v in dwell['columns'].flatten()) + '\n')
             out.write(' '.join(str(int(v)) for g in dwell['gcoef'] for v in g) + '\n')
-            for az, el, meta, gap, low, high, trig in dwell['points']:
-                out.write('%d %d %d %d %d %d %s\n' % (az, el, meta, gap, low, high,
-                                                      ' '.join(str(v) for v in trig)))
+            for az, el, meta, gap, reference, low, high, trig in dwell['points']:
+                out.write('%d %d %d %d %d %d %d %s\n' % (az, el, meta, gap, reference, low, high,
+                                                         ' '.join(str(v) for v in trig)))
             assert dwell['columns'].shape == (half, half, 4)
 
 
@@ -208,11 +293,11 @@ def main():
     if 'sweep' in name:
         # steering accuracy over the whole radius range, smallest to largest Q4.12 code
         radii = [1, 2048, 4096, 5243, 16384, 40000, 65535, 3000]
-        write_build(os.path.join(work, 'spec_16.txt'), 16, 1, 1603, 8, 5000, radii)
-        write_build(os.path.join(work, 'spec_10.txt'), 10, 2, 1004, 8, 5000, radii)
+        write_build(os.path.join(work, 'spec_16.txt'), 16, 1, 1603, 10, 4000, radii)
+        write_build(os.path.join(work, 'spec_10.txt'), 10, 2, 1004, 10, 4000, radii)
     else:
-        write_build(os.path.join(work, 'spec_16.txt'), 16, 1, 1601, 8, 500)
-        write_build(os.path.join(work, 'spec_10.txt'), 10, 2, 1002, 8, 500)
+        write_build(os.path.join(work, 'spec_16.txt'), 16, 1, 1601, 10, 500)
+        write_build(os.path.join(work, 'spec_10.txt'), 10, 2, 1002, 10, 500)
 
 
 if __name__ == '__main__':

@@ -7,12 +7,13 @@ module tb_fg_spec #(
 
   localparam int unsigned K = N / 2;
   localparam int unsigned STEER_LATENCY = 32;
-  localparam int unsigned SPEC_LATENCY = SPEC_II == 1 ? 29 : 33;
+  localparam int unsigned SPEC_LATENCY = SPEC_II == 1 ? 31 : 35;
   localparam int unsigned MAX_POINTS = 1 << 16;
   localparam int unsigned TRIG_EXTRA = 8;  // extra fraction bits of the exact c and s
   localparam int TRIG_BOUND = 3 << (TRIG_EXTRA - 2);  // 0.75 LSB
   localparam int TRIG_LIMIT = ((1 << (VEC_W - 1)) - 1) << TRIG_EXTRA;
-  localparam longint CODE_MAX = (longint'(1) << PCODE_W) - 1;
+  localparam longint DEEP_CODE = longint'(150) << PCODE_FRAC_W;  // P = 2^-10
+  localparam longint DEEPEST_CODE = longint'(100) << PCODE_FRAC_W;  // P = 2^-60
   localparam int unsigned REPORT_LIMIT = 10;
   localparam int unsigned RESET_CLOCKS = 3;
 
@@ -55,12 +56,20 @@ module tb_fg_spec #(
   logic [ANGLE_W-1:0] exp_el[MAX_POINTS];
   logic [META_W-1:0] exp_meta[MAX_POINTS];
   longint exp_code[MAX_POINTS];
-  longint exp_tol[MAX_POINTS];
+  longint exp_low[MAX_POINTS];
+  longint exp_high[MAX_POINTS];
   int exp_trig[MAX_POINTS][2*K];
   int unsigned errors;
   int trig_worst;
   real code_worst;  // distance from the reference as a share of the bound
   int unsigned deep_points;
+  int unsigned deepest_points;
+  int unsigned zero_points;
+  int unsigned ordered_pairs;
+  longint last_code;
+  longint last_low;
+  longint last_high;
+  bit last_known;
 
   // CLOCK
   initial begin
@@ -120,16 +129,18 @@ module tb_fg_spec #(
   endtask
 
   // SPECTRUM MONITOR
+  // The code must lie between the codes of the bound's ends. When the bounds of two successive
+  // points do not overlap, their codes must be in the same order as the references.
   task automatic check_pval();
     longint code;
     longint reference;
-    longint distance;
+    longint share;
     if (pval_seen >= issued) begin
       fail("spectrum value with no point issued");
       return;
     end
     code = longint'(pval.pcode);
-    reference = exp_code[pval_seen] > CODE_MAX ? CODE_MAX : exp_code[pval_seen];
+    reference = exp_code[pval_seen];
     if (cycle - issue_cycle[pval_seen] != STEER_LATENCY + SPEC_LATENCY) begin
       fail($sformatf("spectrum latency %0d", cycle - issue_cycle[pval_seen] - STEER_LATENCY));
     end
@@ -137,23 +148,41 @@ module tb_fg_spec #(
         pval.meta != exp_meta[pval_seen]) begin
       fail($sformatf("spectrum tag of point %0d", pval_seen));
     end
-    distance = code - reference;
-    distance = distance < 0 ? -distance : distance;
-    if (distance > exp_tol[pval_seen]) begin
+    if (code != 0 && pval.pcode[PCODE_W-1-:PCODE_EXP_W] == '0) begin
+      fail($sformatf("point %0d code %08h has exponent 0", pval_seen, pval.pcode));
+    end
+    if (code < exp_low[pval_seen] || code > exp_high[pval_seen]) begin
       fail($sformatf(
-           "point %0d az %0d el %0d code %0d, reference %0d, bound %0d",
+           "point %0d az %0d el %0d code %08h, reference %08h, allowed %08h to %08h",
            pval_seen,
            pval.az,
            pval.el,
            code,
-           exp_code[pval_seen],
-           exp_tol[pval_seen]
+           reference,
+           exp_low[pval_seen],
+           exp_high[pval_seen]
            ));
     end
-    if (real'(distance) / real'(exp_tol[pval_seen]) > code_worst) begin
-      code_worst = real'(distance) / real'(exp_tol[pval_seen]);
+    share = code >= reference ? exp_high[pval_seen] - reference : reference - exp_low[pval_seen];
+    if (share > 0) begin
+      share = (code >= reference ? code - reference : reference - code) * 1000 / share;
+      if (real'(share) / 1000.0 > code_worst) code_worst = real'(share) / 1000.0;
     end
-    if (exp_code[pval_seen] < (longint'(1) << 22)) deep_points++;
+    if (last_known && last_high < exp_low[pval_seen]) begin
+      ordered_pairs++;
+      if (!(last_code <= code)) fail($sformatf("point %0d out of order with the one before", pval_seen));
+    end
+    if (last_known && exp_high[pval_seen] < last_low) begin
+      ordered_pairs++;
+      if (!(code <= last_code)) fail($sformatf("point %0d out of order with the one before", pval_seen));
+    end
+    last_known = 1'b1;
+    last_code = code;
+    last_low = exp_low[pval_seen];
+    last_high = exp_high[pval_seen];
+    if (reference != 0 && reference < DEEP_CODE) deep_points++;
+    if (reference != 0 && reference < DEEPEST_CODE) deepest_points++;
+    if (exp_high[pval_seen] == 0) zero_points++;
     pval_seen++;
   endtask
 
@@ -213,6 +242,7 @@ module tb_fg_spec #(
     repeat (RESET_CLOCKS) @(negedge clk);
     steer_seen = issued;
     pval_seen = issued;
+    last_known = 1'b0;
     rst_n = 1'b1;
   endtask
 
@@ -227,7 +257,8 @@ module tb_fg_spec #(
       meta = META_W'(read_number(fd));
       gap = 32'(read_number(fd));
       exp_code[issued] = read_number(fd);
-      exp_tol[issued] = read_number(fd);
+      exp_low[issued] = read_number(fd);
+      exp_high[issued] = read_number(fd);
       // Saturation at +-(2^17 - 1) is part of the format, so the reference is clamped too.
       for (int part = 0; part < 2 * K; part++) begin
         exp_trig[issued][part] = 32'(read_number(fd));
@@ -271,6 +302,10 @@ module tb_fg_spec #(
     trig_worst = 0;
     code_worst = 0.0;
     deep_points = 0;
+    deepest_points = 0;
+    zero_points = 0;
+    ordered_pairs = 0;
+    last_known = 1'b0;
     rst_n = 1'b0;
     reset_mid = $test$plusargs("reset_mid");
     if (!$value$plusargs("work=%s", work)) work = ".";
@@ -311,9 +346,10 @@ module tb_fg_spec #(
       end
     end
     $fclose(fd);
-    $display(
-        "points %0d (%0d below P = 2^-10), worst c/s error %0.3f LSB, worst code error %0.3f of the bound",
-        issued, deep_points, real'(trig_worst) / real'(1 << TRIG_EXTRA), code_worst);
+    $display("points %0d (%0d below P = 2^-10, %0d below 2^-60, %0d exactly zero), %0d ordered pairs",
+             issued, deep_points, deepest_points, zero_points, ordered_pairs);
+    $display("worst c/s error %0.3f LSB, worst code error %0.3f of the bound",
+             real'(trig_worst) / real'(1 << TRIG_EXTRA), code_worst);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
