@@ -244,6 +244,8 @@ def make_dwell(rng, n_elements, kind, spacing, rho_code=None):
             el = int(rng.integers(0, 9001))
         if targets and rng.random() < 0.1:
             az, el = targets[int(rng.integers(0, len(targets)))]
+        if spacing['axis'] or rng.random() < 0.02:
+            az = int(rng.choice([9000, 27000]))
         c, s = element_phases(n_elements, rho, az, el)
         p, bound, w = spectrum(dwell, c, s)
         if max(np.abs(w).max(), np.abs(w.sum(axis=1)).max()) > W_LIMIT:
@@ -263,7 +265,7 @@ def make_dwell(rng, n_elements, kind, spacing, rho_code=None):
     return dwell
 
 
-def write_build(path, n_elements, spec_ii, seed, dwell_count, points_per_dwell, radii=None):
+def write_build(path, n_elements, spec_ii, seed, dwell_count, points_per_dwell, radii=None, axis=False):
     rng = np.random.default_rng(seed)
     half = n_elements // 2
     kinds = ['random', 'steer', 'noise', 'noise_deep', 'zero_signal', 'steer_deep', 'zero_noise',
@@ -273,7 +275,7 @@ def write_build(path, n_elements, spec_ii, seed, dwell_count, points_per_dwell, 
         for index in range(dwell_count):
             kind = kinds[index % len(kinds)]
             rho_code = radii[index % len(radii)] if radii else None
-            dwell = make_dwell(rng, n_elements, kind, dict(points=points_per_dwell, ii=spec_ii), rho_code)
+            dwell = make_dwell(rng, n_elements, kind, dict(points=points_per_dwell, ii=spec_ii, axis=axis), rho_code)
             out.write('%d %d %d %d %d\n' % (dwell['rho'], dwell['noise_form'], dwell['recip'],
                                             dwell['shift'], len(dwell['points'])))
             out.write(' '.join(str(int(v)) for v in dwell['columns'].flatten()) + '\n')
@@ -290,7 +292,12 @@ def main():
         # a relative work folder is named from the project root, and we run inside it
         work = '.'
     name = os.path.basename(os.path.abspath(work))
-    if 'sweep' in name:
+    if 'axis' in name:
+        # every point at 90 or 270 degrees, over the whole radius range
+        radii = [65535, 61000, 40000, 16384, 5243, 4096, 2048, 30000, 52000, 65000]
+        write_build(os.path.join(work, 'spec_16.txt'), 16, 1, 1605, 10, 500, radii, axis=True)
+        write_build(os.path.join(work, 'spec_10.txt'), 10, 2, 1006, 10, 500, radii, axis=True)
+    elif 'sweep' in name:
         # steering accuracy over the whole radius range, smallest to largest Q4.12 code
         radii = [1, 2048, 4096, 5243, 16384, 40000, 65535, 3000]
         write_build(os.path.join(work, 'spec_16.txt'), 16, 1, 1603, 10, 4000, radii)

@@ -66,6 +66,7 @@ module tb_fg_spec #(
   int unsigned deepest_points;
   int unsigned zero_points;
   int unsigned ordered_pairs;
+  int unsigned axis_points;
   longint last_code;
   longint last_low;
   longint last_high;
@@ -124,6 +125,16 @@ module tb_fg_spec #(
              error_s
              ));
       end
+    end
+    // At 90 and 270 degrees x = 0 exactly, so elements n and K - n have the same phase bit for bit.
+    if (steer.az == ANGLE_W'(9000) || steer.az == ANGLE_W'(27000)) begin
+      for (int element = 1; element < K; element++) begin
+        if (steer.c[element] != steer.c[K-element] || steer.s[element] != steer.s[K-element]) begin
+          fail($sformatf("point %0d az %0d el %0d: elements %0d and %0d differ", steer_seen, steer.az,
+                         steer.el, element, K - element));
+        end
+      end
+      axis_points++;
     end
     steer_seen++;
   endtask
@@ -305,6 +316,7 @@ module tb_fg_spec #(
     deepest_points = 0;
     zero_points = 0;
     ordered_pairs = 0;
+    axis_points = 0;
     last_known = 1'b0;
     rst_n = 1'b0;
     reset_mid = $test$plusargs("reset_mid");
@@ -348,8 +360,8 @@ module tb_fg_spec #(
     $fclose(fd);
     $display("points %0d (%0d below P = 2^-10, %0d below 2^-60, %0d exactly zero), %0d ordered pairs",
              issued, deep_points, deepest_points, zero_points, ordered_pairs);
-    $display("worst c/s error %0.3f LSB, worst code error %0.3f of the bound",
-             real'(trig_worst) / real'(1 << TRIG_EXTRA), code_worst);
+    $display("worst c/s error %0.3f LSB, worst code error %0.3f of the bound, %0d points at 90 or 270 degrees",
+             real'(trig_worst) / real'(1 << TRIG_EXTRA), code_worst, axis_points);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
