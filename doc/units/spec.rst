@@ -15,15 +15,21 @@ Per point, with ``X`` the ``K`` folded subspace columns and ``c_n``, ``s_n``
 from the steering unit, the unit computes:
 
 * ``W = X^T D``, that is ``W_k0 = sum_n X_kn0 c_n + X_kn2 s_n`` and
-  ``W_k1 = sum_n X_kn1 c_n + X_kn3 s_n``;
+  ``W_k1 = sum_n X_kn1 c_n + X_kn3 s_n``, exactly;
+* in the noise form, a block shift of ``W`` by ``sigma`` bits (below);
 * ``H = W^T W`` from three squares per column,
   ``H00 = sum W_k0^2``, ``H11 = sum W_k1^2`` and
   ``2 H01 = sum (W_k0 + W_k1)^2 - H00 - H11``;
 * ``G = G0 + sum_n e_n g_n`` with ``e_n = c_n^2 + s_n^2 - 1`` and ``g_n`` the
   pointing coefficients, which equals ``sum_n (c_n^2 + s_n^2) g_n`` exactly;
 * ``A = G - H`` in the signal form and ``A = H`` in the noise form;
+* a block shift of the three terms ``A00 + A11``, ``A00 - A11`` and ``A01`` by
+  ``tau`` bits;
 * ``num = det A = ((A00 + A11)^2 - (A00 - A11)^2) / 4 - A01^2``, clamped at 0;
-* ``pcode = min(floor(num * recip * 2^(32 - recip_shift)), 2^32 - 1)``.
+* the spectrum code of ``num * recip * 2^-recip_shift``, formed from a 19-bit
+  mantissa of ``num``, the top 19 bits of ``recip`` and an exponent that
+  collects ``sigma``, ``tau``, the position of the leading one of ``num`` and
+  ``recip_shift``.
 
 Writing ``H`` and ``det A`` as sums of squares lets every wide product use the
 squaring form of the multiplier, which needs three digit products instead of
@@ -31,11 +37,41 @@ four. The correction form of ``G`` keeps its products narrow, because ``e_n``
 is within a few LSB of zero. ``G0`` and the coefficient sums ``g00 + g11``,
 ``g00 - g11`` and ``g01`` are constant over a dwell and are registered from the
 bank two clocks after it changes, long before the first point reaches them.
+The columns are registered inside the unit for the same reason.
+
+Block shifts
+~~~~~~~~~~~~
+
+A fixed-point code loses every valley below its step, and a floating code is
+only as good as the numerator behind it. We keep range in two places, because
+the two forms lose precision in different ways.
+
+* In the noise form a valley is a point where ``W`` is small (circular and
+  elliptical emitters) or nearly of rank one (linear emitters). ``det H`` is
+  homogeneous of degree 4 in ``W``, so every ``W`` of the point is shifted left
+  by a common ``sigma`` (0 to 35) that brings the largest ``|W_k0|`` or
+  ``|W_k1|`` to bit 34 of its 37-bit word. The sums ``W_k0 + W_k1`` are formed
+  before the shift and keep one bit of headroom. The exponent takes back
+  ``4 sigma``.
+* In the signal form ``H`` is close to ``G`` at a valley, so ``W`` cannot be
+  scaled. ``W`` is kept exact with 34 fraction bits, the squares keep 40
+  fraction bits, and ``G - H`` is an exact subtraction. The scaling of the
+  columns by ``1 - 2^-13`` keeps the smallest eigenvalue of ``G - H`` near
+  ``2^-12`` of that of ``G``, so 40 fraction bits leave more than 20 bits
+  below the deepest signal-form valley.
+
+After the subtraction the three ``A`` terms of the point are shifted left by a
+common ``tau`` (2 to 50) that brings the largest to bit 49 of the 51-bit word,
+and the top 37 bits are the determinant operands. The exponent takes back
+``2 tau``. Both shift counts are leading-zero counts of the OR of the terms'
+magnitudes (one's complement), each in a stage of its own, and the shifts
+follow in the next stage.
 
 Number formats
 --------------
 
-No step keeps fewer than 28 fraction bits from ``W`` through ``num``.
+Fraction bits are counted before the shifts. In the noise form ``H``, ``A``
+and ``num`` carry ``2 sigma``, ``2 sigma`` and ``4 sigma + 2 tau`` more.
 
 .. list-table::
    :header-rows: 1
@@ -47,35 +83,113 @@ No step keeps fewer than 28 fraction bits from ``W`` through ``num``.
      - 36
      - 34
    * - ``W_k0``, ``W_k1``, ``W_k0 + W_k1``
-     - 35
-     - 30
+     - 37
+     - 34
    * - squares of ``W`` (truncated)
-     - 42
-     - 32
-   * - ``e_n``, saturated
+     - 46
+     - 40
+   * - ``e_n``
      - 20
      - 34
-   * - ``H`` and ``G`` terms
-     - 47
-     - 32
-   * - ``A00 + A11``, ``A00 - A11``, ``A01``
-     - 36
-     - 30
-   * - squares of ``A`` (truncated)
+   * - ``H``, ``G`` and ``A`` terms
+     - 51
+     - 40
+   * - determinant operands
+     - 37
+     - ``40 + tau - 14``
+   * - squares of the operands (truncated)
+     - 46
+     - ``52 + 2 tau - 28``
+   * - ``num``, clamped
      - 44
-     - 32
-   * - ``num``, clamped and saturated below 16
-     - 34
-     - 30
-
-The scale uses the top 18 bits of ``recip``. This changes ``P`` by less than
-``2^-17`` of its value, far inside the bound of the specification, and keeps
-the last product to two digit products. A shift of 68 bits places the code and
-saturates it. With ``recip_shift < 2`` every nonzero ``num`` saturates.
+     - ``24 + 2 tau``
+   * - mantissa of ``num``, top of ``recip``
+     - 19, 19
+     - none
+   * - their product
+     - 40
+     - none
 
 The width of ``W`` assumes columns of norm at most one, as the ranking unit
-writes them. The saturation of ``e_n`` at ``+-2^-15`` is never reached with the
-steering unit's accuracy (``|e_n| < 2^-16``).
+writes them: then ``|W_k0|`` and ``|W_k1|`` are below ``sqrt(K)`` and
+``|W_k0 + W_k1|`` below ``sqrt(2K)``, both under 4. ``e_n`` is not saturated,
+because the steering unit keeps ``c_n`` and ``s_n`` within one LSB of the
+cosine and sine, which bounds ``|e_n|`` by about ``2^-15.4``, inside the 20-bit
+range of ``+-2^-15``. The checker asserts this bound on every point.
+
+Spectrum code
+~~~~~~~~~~~~~
+
+With ``lz`` the leading zeros of the 44-bit ``num``, the 19-bit mantissa
+``m`` is ``num`` shifted left by ``lz`` and cut to its top 19 bits, and
+``r = recip[31:13]``. Their product lies in ``[2^36, 2^38)``, and its top bit
+``L`` is 36 or 37. The code is
+
+``E = L + 174 - lz - 4 sigma - 2 tau - recip_shift``
+
+with the fraction taken as the 24 bits below bit ``L`` (truncated). A zero
+``num`` gives the product 0 and the code 0. The constant is
+``160 + (44 - 19) + (32 - 19) - 24``.
+
+Range of the code
+~~~~~~~~~~~~~~~~~
+
+The largest ``num`` is below ``2^42`` for any input, since every determinant
+operand is below ``2^36`` in magnitude, and the ``A`` terms are below ``2^48``,
+so ``tau >= 2``. With ``lz >= 1``, ``sigma >= 0`` and ``recip_shift >= 0`` the
+exponent is at most ``37 + 174 - 1 - 4 = 206``, so ``P < 2^47``.
+
+For the smallest nonzero ``P`` we need ``recip_shift <= 36``. This holds
+because ``det G0 <= (K/2)^2 <= 16`` (up to the rounding of ``g_n``) and the
+ranking unit chooses the smallest shift that sets the top bit of ``recip``
+(``D <= 4`` gives 0).
+
+* Signal form: ``sigma = 0``, ``tau <= 50`` and ``lz <= 43`` give
+  ``E >= 36 + 174 - 43 - 100 - 36 = 31``.
+* Noise form: after the shift the largest ``W_k0`` or ``W_k1`` is at least
+  ``2^34`` (in units of ``2^-34``), so ``H00 + H11`` is at least ``2^40`` in its
+  own units and ``tau <= 9``. When ``4 sigma + 2 tau <= 111`` the exponent is
+  at least ``36 + 174 - 43 - 111 - 36 = 20``. Otherwise ``sigma >= 24``, and
+  ``W`` has at least ``sigma`` trailing zeros after its shift. Then every
+  truncation from the squares of ``W`` through the squares of the operands
+  drops only zeros, so ``num`` equals ``2^(4 sigma + 2 tau - 112)`` times the
+  determinant of the integer Gram matrix of ``W``, which is at least 1 when it
+  is not 0. Hence ``lz <= 155 - 4 sigma - 2 tau`` and ``E >= 19``.
+
+Every nonzero code therefore has ``19 <= E <= 206``, that is
+``2^-141 <= P < 2^47``, inside the ``2^-159`` to ``2^96`` of the format. The
+checker asserts ``1 <= E <= 255`` before the exponent is cut to 8 bits. The
+bias and width of the format need no change.
+
+Accuracy
+~~~~~~~~
+
+Against a float64 evaluation with the same folded columns and exact ``c_n``
+and ``s_n``, the code meets
+
+``|P_hw - P_ref| <= 2^-16 P_ref + (1 + 2^-16) (T + F) / det G0``
+
+with ``P_hw`` the value of the code and, with ``A`` from the float64
+evaluation:
+
+* ``T``, the effect of the steering terms. Each ``A_ij`` is a quadratic form
+  ``z^T S_ij z`` of ``z = (c, s)``. With ``delta = 2^-17`` (the steering unit's
+  error is below one LSB, and exactly one LSB where it saturates at 1),
+  ``d_ij = 2 delta ||S_ij z||_1 + delta^2 sum |S_ij|`` and
+  ``T = |A00| d11 + |A11| d00 + 2 |A01| d01 + d00 d11 + d01^2``.
+* ``F``, the floor of the arithmetic. With
+  ``t = |A00| + |A11| + |A01| + d00 + d11 + d01``, ``F = 2^-32 t^2`` in the
+  noise form and ``F = 2^-32 t^2 + 2^-33 t`` in the signal form.
+
+The relative term covers the 19-bit mantissas (``2^-18`` each), the truncated
+fraction and the reciprocal. The ``t^2`` term covers the truncation of the
+determinant operands to 37 bits (``1.5 2^-35 t^2``), and the ``t`` term the
+absolute error of ``G - H`` (``K`` truncated squares and products of
+``2^-40`` each). In the noise form the errors of ``H`` scale with
+``2^-2 sigma``, so there is no absolute floor. A valley of a linear emitter in
+the noise form is the weakest case: its depth relative to ``t^2`` is the
+ratio of the two eigenvalues of ``H``, and below about ``2^-28`` the floor
+exceeds ``2^-4`` of ``P``.
 
 Multipliers
 -----------
@@ -83,9 +197,11 @@ Multipliers
 Every multiplier is split over two register stages. ``fg_spec_mul`` forms the
 partial products of the first operand with 5-bit chunks of the second in one
 stage and adds them in the next. Operands wider than 20 bits are cut into
-17-bit digits (``fg_spec_mul_wide``), whose digit products are added in two more
-stages, each term truncated before the add. No adder is wider than 47 bits,
-and each wide adder has its own stage.
+17-bit digits (``fg_spec_mul_wide``), whose digit products take two more
+stages: full adders reduce them to a sum and a carry word, each truncated to
+the kept bits before the register, and the last stage adds the two words. The
+truncation costs less than 2 LSB of the product. No adder is wider than 51
+bits, and each wide adder has its own stage.
 
 ``fg_spec_mul_bank`` holds the products of one step. With ``SPEC_II = 2`` each
 multiplier serves two products of the bank, the first in the clock in which
@@ -116,35 +232,36 @@ one clock in a register. This adds one clock to each bank.
      - 24
      - 15
      - 8
-   * - squares of ``W`` (35 bits, three digit products each)
+   * - squares of ``W`` (37 bits, three digit products each)
      - 24
      - 72
      - 15
      - 24
-   * - squares of ``A`` (36 bits, three digit products each)
+   * - squares of the determinant operands (37 bits, three digit products
+       each)
      - 3
      - 9
      - 3
      - 6
-   * - ``num * recip`` (35 x 19, two digit products)
+   * - mantissa times ``recip`` (20 x 20)
      - 1
-     - 2
      - 1
-     - 2
+     - 1
+     - 1
    * - total
      - 324
-     - 379
+     - 378
      - 144
-     - 95
+     - 94
 
-The small build without sharing would need 181 multipliers, so sharing keeps
+The small build without sharing would need 180 multipliers, so sharing keeps
 52% of them.
 
 Pipeline and timing
 -------------------
 
 Let ``s = 1`` when ``SPEC_II = 2`` and 0 otherwise, ``LW = ceil(log2(2K))`` and
-``LK = ceil(log2 K)``. A bank of 18-bit products takes ``2 + s`` clocks, a bank
+``LK = ceil(log2 K)``. A bank of narrow products takes ``2 + s`` clocks, a bank
 of wide products ``4 + s``, and each adder-tree level one clock.
 
 .. list-table::
@@ -159,7 +276,11 @@ of wide products ``4 + s``, and each adder-tree level one clock.
    * - ``LW``
      - sums to ``W``
    * - 1
-     - operands ``W_k0``, ``W_k1``, ``W_k0 + W_k1``
+     - ``W_k0``, ``W_k1``, ``W_k0 + W_k1`` and the OR of the magnitudes
+   * - 1
+     - ``sigma``
+   * - 1
+     - shift by ``sigma`` into the operand registers
    * - ``4 + s``
      - squares of ``W``
    * - ``LK``
@@ -167,39 +288,49 @@ of wide products ``4 + s``, and each adder-tree level one clock.
    * - 1
      - ``H`` terms
    * - 1
-     - ``A`` terms (``G`` arrives here through an alignment delay of
-       ``LW + 2`` clocks)
+     - ``A`` terms (``G`` arrives here through an alignment delay)
+   * - 1
+     - ``tau``
+   * - 1
+     - shift by ``tau`` into the operand registers, exponent part
    * - ``4 + s``
-     - squares of ``A``
-   * - 2
-     - ``num``, then clamp and saturation
-   * - ``4 + s``
+     - squares of the determinant operands
+   * - 1
+     - ``num``
+   * - 1
+     - clamp, leading zeros of ``num``
+   * - 1
+     - mantissa, exponent part
+   * - ``2 + s``
      - product with ``recip``
-   * - 2
-     - shift, then saturation to the code
+   * - 1
+     - code
 
 The latency from ``steer.valid`` to ``pval.valid`` is
 
-``T_spec = 22 + 4 s + ceil(log2(2K)) + ceil(log2 K)``
+``T_spec = 24 + 4 s + ceil(log2(2K)) + ceil(log2 K)``
 
-which is 29 clocks in the large build and 33 in the small build. With the
-steering unit's 32 clocks, a point issued on ``point`` returns on ``pval`` 61
-clocks later in the large build and 65 in the small build. The azimuth,
-elevation and tag wait in a register FIFO of
-``2^ceil(log2(floor(T_spec / SPEC_II) + 2))`` entries (32 in both builds),
-written on ``steer.valid`` and read when the code is registered.
+which is 31 clocks in the large build and 35 in the small build. With the
+steering unit's 32 clocks, a point issued on ``point`` returns on ``pval`` 63
+clocks later in the large build and 67 in the small build. ``sigma`` and the
+exponent parts travel in delay lines beside the data. The azimuth, elevation
+and tag wait in a register FIFO of ``2^ceil(log2(floor(T_spec / SPEC_II) + 1))``
+entries (32 in both builds), written on ``steer.valid`` and read when the code
+is registered.
 
 Points must be at least ``SPEC_II`` clocks apart. The checker asserts it,
 because a closer point would overwrite the operands of a shared multiplier.
 
-Synthesis of the two units together, flat, at the slow corner with a 1,667 ps
-clock and without layout, estimated a slack of +24 ps for the large build
-(448,000 cells, 63,900 um^2) and +9 ps for the small build (174,000 cells,
-25,300 um^2). The worst paths are the first multiplier stage behind the operand
-registers of ``c_n`` and ``s_n``, which feed 16 multipliers each in the large
-build, and the operand select of the shared multipliers in the small build.
-Chunks of 6 bits missed the clock by 139 ps in the large build, and chunks of 4
-bits took 14% more area.
+The steering terms are registered in ``K + 1`` copies, one for each column of
+``W`` and one for the squares, so that no register drives more than the two
+multipliers of its column. The columns are registered inside the unit. The
+shift counts have a reset so that synthesis may copy them.
+
+Synthesis of the unit alone at the large build (``make synth-spec``), at the
+slow corner with a 1,667 ps clock, estimated a slack of 0 ps (407,531 cells,
+62,622 um^2). The latest path is the first stage of a multiplier of the ``W``
+bank behind a copy of ``s_n``. The static timing of the netlist reads -251 ps,
+behind a bit of the registered columns.
 
 Verification
 ------------
@@ -208,18 +339,25 @@ The testbench ``dv/unit/spec`` connects ``fg_steer`` and ``fg_spec`` and drives
 the bank and the points itself. A generator writes, for each dwell, the folded
 columns, pointing coefficients, ``recip`` and ``recip_shift`` built from the
 specification's rules, and for each point the float64 spectrum with exact
-``c_n`` and ``s_n``. Each dwell is one of:
+``c_n`` and ``s_n``, the bound above and the codes of ``P - bound`` and
+``P + bound`` by the specification's formula. Each dwell is one of:
 
 * random orthonormal subspaces of dimension 1 to ``K``;
 * the eigenvectors of a covariance of one to three emitters with random
-  direction and elliptical polarization, in the signal form, or in the noise
-  form when ``2M > K``;
-* a forced noise form with ``r = K + 1`` or more;
-* all-zero columns in the signal form (``P`` near 1, the code saturates) and in
-  the noise form (``P = 0``).
+  direction and elliptical, circular or linear polarization at 20 dB per
+  element, in the signal form, or in the noise form when ``2M > K``;
+* the same at 60 to 80 dB per element (deep valleys), in the signal form and
+  in a forced noise form with ``r = K + 1`` or more;
+* a column of norm 1.1 along the steering of one point, so that ``G - H`` is
+  indefinite near it and the numerator clamp acts;
+* noise-form columns without sine parts, so that ``W_k1 = 0`` and
+  ``det H = 0`` exactly while ``W`` is not zero (the code must be 0);
+* all-zero columns in the signal form (``P`` near 1) and in the noise form
+  (``P = 0``).
 
-Points are random, at the elevation edges, within three degrees of an emitter,
-or exactly on it. About a quarter of them have ``P < 2^-10``.
+Points are random, at the elevation edges, within three degrees or 0.05
+degree of an emitter, or exactly on it, and 2% of them at an azimuth of 90 or
+270 degrees.
 
 .. list-table::
    :header-rows: 1
@@ -229,25 +367,34 @@ or exactly on it. About a quarter of them have ``P < 2^-10``.
      - content
    * - ``spec_large``, ``spec_small``
      - large, small
-     - 8 dwells of 500 points, back-to-back at ``SPEC_II`` and with gaps
+     - 10 dwells of 500 points, back-to-back at ``SPEC_II`` and with gaps
    * - ``spec_large_reset``, ``spec_small_reset``
      - large, small
      - as above, with a reset in mid-traffic in two dwells and a point in the
        first clock after it
+   * - ``spec_large_axis``, ``spec_small_axis``
+     - large, small
+     - 10 dwells of 500 points, every one at an azimuth of 90 or 270 degrees,
+       over radii from 0.5 to ``16 - 2^-12`` wavelengths
    * - ``spec_large_sweep``, ``spec_small_sweep`` (long list)
      - large, small
-     - 8 dwells of 5,000 points over eight radii from ``2^-12`` to
+     - 10 dwells of 4,000 points over eight radii from ``2^-12`` to
        ``16 - 2^-12`` wavelengths
 
-Every code must lie within ``2^-20 + 2^-10 P`` of the float64 value (plus one
-code for the floor). Every output must arrive exactly at the latency, in order,
-with its azimuth, elevation and tag. The worst code error seen was 0.07 of the
-bound. After a reset no output of a point from before it may appear.
+Every code must lie between the two bounding codes, and a nonzero code must
+have ``E >= 1``. When the bounds of two successive points do not overlap,
+their codes must be in the order of the float64 values. Every output must
+arrive exactly at the latency, in order, with its azimuth, elevation and tag.
+After a reset no output of a point from before it may appear. In
+``spec_large`` 30 points (61 in ``spec_small``) have ``P < 2^-60``, and 1,000
+must read exactly 0. The worst code error seen was 0.72 of the bound, at the
+zenith, where every ``c_n`` saturates one LSB below 1.
 
-The reset tests of both builds were also run by hand in Verilator, and in the
-main simulator with the registers of either unit started from random two-state
-values. All passed. These runs are not in the test lists.
+The reset tests of both builds were run by hand before the floating code, in
+Verilator and in the main simulator with the registers of either unit started
+from random two-state values. They have not been repeated since.
 
 ``fg_spec_chk`` asserts the fixed latency, the passed azimuth, elevation and
-tag, the spacing of inputs and outputs when ``SPEC_II = 2``, and known outputs
-while valid.
+tag, the spacing of inputs and outputs when ``SPEC_II = 2``, known outputs
+while valid, ``|c_n^2 + s_n^2 - 1| < 2^-15`` on every point, and an exponent
+of 1 to 255 before it is cut to 8 bits.

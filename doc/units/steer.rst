@@ -92,7 +92,8 @@ Pipeline and timing
 Every multiplier is split over two register stages (``fg_spec_mul``, operand
 chunks of 5 bits in the first stage and their sum in the second). Products of
 operands wider than 20 bits are built from 17-bit digits and take two more
-stages (``fg_spec_mul_wide``).
+stages (``fg_spec_mul_wide``): full adders reduce the digit products to a sum
+and a carry word before the register, and the last stage adds the two.
 
 .. list-table::
    :header-rows: 1
@@ -118,6 +119,11 @@ stages (``fg_spec_mul_wide``).
 The latency is fixed at 32 clocks in both builds: ``steer.valid`` is high
 exactly 32 clocks after ``point.valid``.
 
+Synthesis of the unit alone (``make synth-steer``) at the slow corner with a
+1,667 ps clock estimated a slack of +1 ps (72,048 cells, 10,942 um^2). The
+latest path is the first stage of a multiplier in the phase lookup. The
+static timing of the netlist reads -240 ps.
+
 The unit uses 102 two-stage multipliers in the large build and 76 in the small
 build. Five of them, the sine products of the elevation lookup, have unread
 outputs and are removed by synthesis. The offset-in-radians and element products
@@ -138,8 +144,11 @@ Verification
 The testbench ``dv/unit/spec`` drives ``fg_steer`` and ``fg_spec`` together
 (see ``doc/units/spec.rst``). For this unit it checks every ``c_n`` and ``s_n``
 against the float64 value within 0.75 LSB, and checks the latency and the
-passed tag of every point. The long test list adds the radius sweep that gives
-the accuracy figure above.
+passed tag of every point. At an azimuth of 90 or 270 degrees ``x`` is exactly
+0, so elements ``n`` and ``K - n`` must have the same ``c`` and ``s`` bit for
+bit. The axis tests put every point there, over the whole radius range, which
+exercises the quadrant fold at its edges. The long test list adds the radius
+sweep that gives the accuracy figure above.
 
 ``fg_steer_chk`` asserts that the output valid follows the input valid by
 exactly the latency, that azimuth, elevation and tag are passed along, that
