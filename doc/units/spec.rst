@@ -386,13 +386,15 @@ have ``E >= 1``. When the bounds of two successive points do not overlap,
 their codes must be in the order of the float64 values. Every output must
 arrive exactly at the latency, in order, with its azimuth, elevation and tag.
 After a reset no output of a point from before it may appear. In
-``spec_large`` 30 points (61 in ``spec_small``) have ``P < 2^-60``, and 1,000
-must read exactly 0. The worst code error seen was 0.72 of the bound, at the
-zenith, where every ``c_n`` saturates one LSB below 1.
+``spec_large`` 100 points (160 in ``spec_small``) have ``P < 2^-60``, and 1,000
+must read exactly 0. The worst code error seen was 0.74 of the bound, in
+``spec_small_sweep``. The largest errors that we looked at were at the zenith,
+where every ``c_n`` saturates one LSB below 1 and the term ``T`` dominates.
 
-The reset tests of both builds were run by hand before the floating code, in
-Verilator and in the main simulator with the registers of either unit started
-from random two-state values. They have not been repeated since.
+The reset tests of both builds were also run by hand in the main simulator
+with the registers of both units started from random two-state values, and
+passed. These runs are not in the test lists. The Verilator runs of the reset
+tests have not been repeated since the floating code.
 
 ``fg_spec_chk`` asserts the fixed latency, the passed azimuth, elevation and
 tag, the spacing of inputs and outputs when ``SPEC_II = 2``, known outputs
