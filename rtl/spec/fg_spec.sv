@@ -75,7 +75,8 @@ module fg_spec
   localparam int unsigned TAG_PTR_W = $clog2(TAG_DEPTH);
 
   // Leading zeros of the low WIDTH bits of a word, WIDTH when they are all zero.
-  function automatic logic [COUNT_W:0] leading_zeros(input logic [63:0] value, input int unsigned width);
+  function automatic logic [COUNT_W:0] leading_zeros(input logic [63:0] value,
+                                                     input int unsigned width);
     logic [COUNT_W:0] count;
     count = (COUNT_W + 1)'(width);
     for (int index = 0; index < 64; index++) begin
@@ -291,8 +292,8 @@ module fg_spec
     if (!rst_ni) begin
       sigma_q <= '0;
     end else if (sub.noise_form) begin
-      sigma_q <= SHIFT_W'(leading_zeros(64'({w_mask_q[W_MASK_W-1] | w_mask_q[W_MASK_W-2], w_mask_q[W_MASK_W-3:0]}),
-                                        W_MASK_W - 1));
+      sigma_q <= SHIFT_W'(leading_zeros(64'({w_mask_q[W_MASK_W-1] | w_mask_q[W_MASK_W-2],
+                                             w_mask_q[W_MASK_W-3:0]}), W_MASK_W - 1));
     end else begin
       sigma_q <= '0;
     end
@@ -634,7 +635,7 @@ module fg_spec
   always_ff @(posedge clk_i) begin
     if (num_valid_q) begin
       mant_q[0] <= {1'b0, NUM_MANT_W'((num_q << num_zeros_q) >> (NUM_W - NUM_MANT_W))};
-      exp_b_q <= exp_a_late - CODE_EXP_W'(num_zeros_q);
+      exp_b_q   <= exp_a_late - CODE_EXP_W'(num_zeros_q);
     end
   end
 
@@ -694,7 +695,7 @@ module fg_spec
   // CODE
   // The product of two mantissas with top bit 18 has its top bit at 36 or 37, and is zero only for
   // a zero numerator. The fraction is cut from the bits below the top bit.
-  assign code_exp = exp_b_late + (p_prod[0][P_W-3] ? CODE_EXP_W'(P_W - 3) : CODE_EXP_W'(P_W - 4));
+  assign code_exp  = exp_b_late + (p_prod[0][P_W-3] ? CODE_EXP_W'(P_W - 3) : CODE_EXP_W'(P_W - 4));
   assign code_zero = !p_prod[0][P_W-3] && !p_prod[0][P_W-4];
 
   // The checker reads the whole exponent to show that it lands in 1 to 255.

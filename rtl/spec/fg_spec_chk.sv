@@ -7,22 +7,22 @@ module fg_spec_chk
     parameter int unsigned LATENCY    = 31,
     parameter int unsigned CODE_EXP_W = 10
 ) (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input logic                              steer_valid,
-    input logic        [N/2-1:0][VEC_W-1:0]  steer_c,
-    input logic        [N/2-1:0][VEC_W-1:0]  steer_s,
-    input logic                              code_valid,
-    input logic                              code_zero,
-    input logic signed [   CODE_EXP_W-1:0]   code_exponent,
-    input logic [ANGLE_W-1:0] steer_az,
-    input logic [ANGLE_W-1:0] steer_el,
-    input logic [ META_W-1:0] steer_meta,
-    input logic               pval_valid,
-    input logic [PCODE_W-1:0] pval_pcode,
-    input logic [ANGLE_W-1:0] pval_az,
-    input logic [ANGLE_W-1:0] pval_el,
-    input logic [ META_W-1:0] pval_meta
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic                                    steer_valid,
+    input logic        [       N/2-1:0][VEC_W-1:0] steer_c,
+    input logic        [       N/2-1:0][VEC_W-1:0] steer_s,
+    input logic                                    code_valid,
+    input logic                                    code_zero,
+    input logic signed [CODE_EXP_W-1:0]            code_exponent,
+    input logic        [   ANGLE_W-1:0]            steer_az,
+    input logic        [   ANGLE_W-1:0]            steer_el,
+    input logic        [    META_W-1:0]            steer_meta,
+    input logic                                    pval_valid,
+    input logic        [   PCODE_W-1:0]            pval_pcode,
+    input logic        [   ANGLE_W-1:0]            pval_az,
+    input logic        [   ANGLE_W-1:0]            pval_el,
+    input logic        [    META_W-1:0]            pval_meta
 );
 
   localparam int unsigned K = N / 2;
@@ -71,10 +71,13 @@ module fg_spec_chk
 
   // UNIT CIRCLE
   for (genvar element = 0; element < K; element++) begin : g_circle
+    logic signed [VEC_W-1:0] c_value;
+    logic signed [VEC_W-1:0] s_value;
     longint circle_error;
 
-    assign circle_error = longint'($signed(steer_c[element])) * longint'($signed(steer_c[element])) +
-        longint'($signed(steer_s[element])) * longint'($signed(steer_s[element])) - UNIT;
+    assign c_value = steer_c[element];
+    assign s_value = steer_s[element];
+    assign circle_error = longint'(c_value) * longint'(c_value) + longint'(s_value) * longint'(s_value) - UNIT;
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      steer_valid |-> circle_error >= -CIRCLE_LIMIT && circle_error < CIRCLE_LIMIT)
@@ -112,9 +115,9 @@ bind fg_spec fg_spec_chk #(
     .code_valid   (p_valid),
     .code_zero    (code_zero),
     .code_exponent(code_exp),
-    .steer_az   (steer.az),
-    .steer_el   (steer.el),
-    .steer_meta (steer.meta),
+    .steer_az     (steer.az),
+    .steer_el     (steer.el),
+    .steer_meta   (steer.meta),
     .pval_valid   (pval.valid),
     .pval_pcode   (pval.pcode),
     .pval_az      (pval.az),

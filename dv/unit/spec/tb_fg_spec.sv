@@ -130,8 +130,14 @@ module tb_fg_spec #(
     if (steer.az == ANGLE_W'(9000) || steer.az == ANGLE_W'(27000)) begin
       for (int element = 1; element < K; element++) begin
         if (steer.c[element] != steer.c[K-element] || steer.s[element] != steer.s[K-element]) begin
-          fail($sformatf("point %0d az %0d el %0d: elements %0d and %0d differ", steer_seen, steer.az,
-                         steer.el, element, K - element));
+          fail($sformatf(
+               "point %0d az %0d el %0d: elements %0d and %0d differ",
+               steer_seen,
+               steer.az,
+               steer.el,
+               element,
+               K - element
+               ));
         end
       end
       axis_points++;
@@ -181,16 +187,18 @@ module tb_fg_spec #(
     end
     if (last_known && last_high < exp_low[pval_seen]) begin
       ordered_pairs++;
-      if (!(last_code <= code)) fail($sformatf("point %0d out of order with the one before", pval_seen));
+      if (!(last_code <= code))
+        fail($sformatf("point %0d out of order with the one before", pval_seen));
     end
     if (last_known && exp_high[pval_seen] < last_low) begin
       ordered_pairs++;
-      if (!(code <= last_code)) fail($sformatf("point %0d out of order with the one before", pval_seen));
+      if (!(code <= last_code))
+        fail($sformatf("point %0d out of order with the one before", pval_seen));
     end
     last_known = 1'b1;
-    last_code = code;
-    last_low = exp_low[pval_seen];
-    last_high = exp_high[pval_seen];
+    last_code  = code;
+    last_low   = exp_low[pval_seen];
+    last_high  = exp_high[pval_seen];
     if (reference != 0 && reference < DEEP_CODE) deep_points++;
     if (reference != 0 && reference < DEEPEST_CODE) deepest_points++;
     if (exp_high[pval_seen] == 0) zero_points++;
@@ -358,10 +366,12 @@ module tb_fg_spec #(
       end
     end
     $fclose(fd);
-    $display("points %0d (%0d below P = 2^-10, %0d below 2^-60, %0d exactly zero), %0d ordered pairs",
-             issued, deep_points, deepest_points, zero_points, ordered_pairs);
-    $display("worst c/s error %0.3f LSB, worst code error %0.3f of the bound, %0d points at 90 or 270 degrees",
-             real'(trig_worst) / real'(1 << TRIG_EXTRA), code_worst, axis_points);
+    $display(
+        "points %0d (%0d below P = 2^-10, %0d below 2^-60, %0d exactly zero), %0d ordered pairs",
+        issued, deep_points, deepest_points, zero_points, ordered_pairs);
+    $display(
+        "worst c/s error %0.3f LSB, worst code error %0.3f of the bound, %0d points at 90 or 270 degrees",
+        real'(trig_worst) / real'(1 << TRIG_EXTRA), code_worst, axis_points);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
