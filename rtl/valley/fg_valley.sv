@@ -5,7 +5,7 @@ module fg_valley
   parameter int unsigned N            = 16,
   parameter int unsigned M_MAX        = 6,
   parameter int unsigned SPEC_II      = 1,
-  parameter int unsigned PIPE_LATENCY = 61   // point to pval, steering and spectrum
+  parameter int unsigned PIPE_LATENCY = 63   // point to pval, steering and spectrum
 ) (
   input logic              clk_i,
   input logic              rst_ni,

@@ -4,7 +4,7 @@ module fg_valley_chk
 #(
   parameter int unsigned M_MAX        = 6,
   parameter int unsigned SPEC_II      = 1,
-  parameter int unsigned PIPE_LATENCY = 61,
+  parameter int unsigned PIPE_LATENCY = 63,
   parameter int unsigned COUNT_W      = 3,
   parameter int unsigned ENTRY_W      = PCODE_W + 2 * ANGLE_W + 3  // key over window tag
 ) (
