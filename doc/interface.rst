@@ -907,9 +907,20 @@ the code never underflows to zero and never saturates. Comparisons of codes
 (the valley test, the lists, ``DEPTH_THRESH``) are unsigned integer
 comparisons.
 
-The code is held to a relative error of ``2^-12`` of a float64 evaluation with
-the same folded columns and exact ``c_n`` and ``s_n``, plus the effect of
-rounding ``c_n`` and ``s_n`` to 17 fraction bits.
+The decoded code ``P_hw`` is held to a float64 evaluation ``P_ref`` with the
+same folded columns and exact ``c_n`` and ``s_n`` (and the rounded ``g`` terms
+of ``G``) by
+
+``|P_hw - P_ref| <= 2^-16 P_ref + (1 + 2^-16) (T + F) / det G0``.
+
+Write ``z = (c, s)`` and each entry of the determinant's matrix ``A`` (``G - H``
+in the signal form, ``H`` in the noise form) as ``A_ij = z^T S_ij z``. With
+``delta = 2^-17`` (one LSB of ``c_n`` and ``s_n``),
+``d_ij = 2 delta |S_ij z|_1 + delta^2 sum|S_ij|``, the rounding term is
+``T = |A_00| d_11 + |A_11| d_00 + 2 |A_01| d_01 + d_00 d_11 + d_01^2``. With
+``t = |A_00| + |A_11| + |A_01| + d_00 + d_11 + d_01``, the arithmetic floor is
+``F = 2^-32 t^2`` in the noise form and ``F = 2^-32 t^2 + 2^-33 t`` in the
+signal form.
 
 Search
 ~~~~~~
@@ -999,7 +1010,7 @@ count ``S`` and its grid profile:
      - span
      - clocks
    * - ``T_front``
-     - last beat to the covariance handoff (ingest 4, dwell and calibration 8,
+     - last beat to the covariance handoff (ingest 4, calibration 7, dwell 1,
        transform 2, covariance ``11 + ceil(log2 N)``)
      - 29 in both builds
    * - ``T_A``
@@ -1012,11 +1023,11 @@ count ``S`` and its grid profile:
      - completion to ``res_strobe_o``
      - 1
 
-With ``PL = 54 + 4 (SPEC_II - 1) + ceil(log2 N) + ceil(log2 K)`` (61 in the large
-build, 65 in the small), ``f = 1`` for a full-circle grid and ``m = 1`` when the
+With ``PL = 56 + 4 (SPEC_II - 1) + ceil(log2 N) + ceil(log2 K)`` (63 in the large
+build, 67 in the small), ``f = 1`` for a full-circle grid and ``m = 1`` when the
 middle pass runs,
 
-``T_B = 2 PL + M_MAX + 30 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2)
+``T_B = 2 PL + 5 M_MAX + 33 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2)
 + (1 - f) EL_COUNT + m (PL + M_MAX + 10 + SPEC_II M_MAX MID_SIZE^2)``.
 
 In the large build's target configuration (six sweeps, azimuth 0 to 358 degrees
