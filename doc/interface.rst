@@ -314,6 +314,11 @@ to the slot, whole beats from the start of the grid. It is 0 when no dump was
 requested or the dump was not written, and the full count
 ``ceil(AZ_COUNT EL_COUNT / 4)`` when the dump was not cut.
 
+The cut point is exact. When ``m_axi_awready`` stays low from the dwell's
+stage B start until after its last coarse code, a dump that is written holds
+exactly ``min(64, ceil(AZ_COUNT EL_COUNT / 4))`` beats, and the record's
+dump-beats field reads that count.
+
 Dump bursts share the write channels with records under the same rules:
 write data in address order and never before its address, at most four
 bursts outstanding, and responses in order. A dump burst has ``awlen`` 0 to 15
