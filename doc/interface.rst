@@ -723,7 +723,7 @@ dwell.
      - a beat of the dwell had ``tuser[1]`` or saturated in calibration
    * - 4
      - time load
-     - the counter was loaded from PPS during the dwell
+     - the counter was loaded from PPS during the dwell, including a load that gives the dwell's first beat its stamp
    * - 5
      - rate
      - a beat was dropped for spacing during the dwell
