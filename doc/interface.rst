@@ -229,6 +229,14 @@ At its start a dwell captures its descriptor, its grid profile, the pointing
 angles, the thresholds and the floors, and the calibration. Register writes
 never affect a dwell that has started.
 
+A dwell starts in the clock in which its first beat reaches the sequencer,
+four clocks after the beat is accepted on ``s_axis``. A register write takes
+effect at the end of the clock after the later of its address and data
+handshakes, and its response is valid one clock after that. A ``CFG_COMMIT``
+whose later handshake is at most two clocks after the first beat's acceptance
+therefore applies to that dwell, and one that comes later waits for the next
+start.
+
 The push checks the profile against the configuration set that a dwell
 starting then would use. A ``CFG_COMMIT`` between the push and the start can
 change that set, so the profile is checked again on the beat on which the dwell
