@@ -45,10 +45,12 @@ FLAG_ZERO = 7
 FLAG_DUMP_CUT = 8
 FLAG_DETG_LOW = 9
 FLAG_NOISE_FORM = 10
+FLAG_PROFILE = 11
 
 CMPL_RESULT = 0
 CMPL_LATE = 1
 CMPL_OVERRUN = 2
+CMPL_PROFILE = 3
 
 TUSER_GAP = 1
 TUSER_OVERRANGE = 2
@@ -170,6 +172,21 @@ class StageTiming:
     stage_a: int  # handoff to stage B start request
     stage_b: int  # stage B start to result
     margin: int = 0  # closer decisions are reported as margins
+
+
+def profile_valid(grid):
+    """The profile check of a push and of a dwell start."""
+    def window(size, step):
+        return size % 2 == 1 and 3 <= size <= 63 and \
+            (size - 1) * step <= (grid.el_count - 1) * grid.el_step
+    return (grid.az_count >= 1 and 1 <= grid.el_count <= 64
+            and window(grid.fine_size, grid.fine_step)
+            and (grid.mid_size == 0 or window(grid.mid_size, grid.mid_step)))
+
+
+def dump_beats(grid):
+    """Beats of a whole coarse-spectrum dump."""
+    return -(-grid.az_count * grid.el_count // 4)
 
 
 def check_descriptor(build, desc):
@@ -368,6 +385,7 @@ class Dwell:
     desc: Descriptor
     first_seq: int = 0
     late: bool = False
+    refused: bool = False  # profile not valid at the start beat
     takes: List[Accepted] = field(default_factory=list)
     flags: int = 0
     end_time: int = 0
@@ -441,7 +459,16 @@ def run_dwells(build, trace, descriptors, cfg, first_seq=0):
             queue.append(waiting.pop(0))
         reject(beat.counter + remaining())
         if active is None and queue and queue[0].desc.start_time == beat.stamp:
-            active = queue.pop(0)
+            head = queue.pop(0)
+            grid = config_of(cfg, head).grids[head.desc.profile]
+            if not profile_valid(grid):
+                # The head completes as a profile record and the beat goes to no dwell.
+                head.refused = True
+                head.end_clock = beat.clock
+                head.end_line = beat.line
+                done.append(head)
+                continue
+            active = head
             position = 0
         if active is not None:
             if position % active.desc.decim == 0:
@@ -968,6 +995,7 @@ class Expected:
     angle_tol: int = 0
     eig_tol: int = 0
     margins: List[str] = field(default_factory=list)
+    dump_beats: int = 0
 
 
 @dataclass
@@ -1072,6 +1100,9 @@ def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref')
         if dwell.late:
             records.append(error_expected(dwell, CMPL_LATE, FLAG_LATE))
             continue
+        if dwell.refused:
+            records.append(error_expected(dwell, CMPL_PROFILE, FLAG_PROFILE))
+            continue
         close = False
         if timing is not None:
             stages = timing(dwell) if callable(timing) else timing
@@ -1091,7 +1122,10 @@ def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref')
                     records[-1].margins = ['stage timing'] if close else []
                     continue
             stage_b_free = request + stages.stage_b
-        expected, a, search = process_result(build, dwell, config_of(cfg, dwell), mode)
+        dwell_cfg = config_of(cfg, dwell)
+        expected, a, search = process_result(build, dwell, dwell_cfg, mode)
+        if dwell.desc.dump:
+            expected.dump_beats = dump_beats(dwell_cfg.grids[dwell.desc.profile])
         if close:
             expected.margins.append('stage timing')
         records.append(expected)
@@ -1287,7 +1321,7 @@ def parse_expected_line(build, line):
 # A line holds either one fg_pkg::record_t as packed hex, or the B beats of a record in memory
 # as 32-digit hex words, beat 0 first.
 RECORD_LAYOUT = [
-    ('end_cycle', 32, 1), ('eig', 32, N_LIMIT), ('depth', 32, M_LIMIT), ('el', 16, M_LIMIT),
+    ('end_cycle', 32, 1), ('dump_beats', 16, 1), ('eig', 32, N_LIMIT), ('depth', 32, M_LIMIT), ('el', 16, M_LIMIT),
     ('az', 16, M_LIMIT), ('end_time', 64, 1), ('start_time', 64, 1), ('snapshots', 17, 1),
     ('exponent', 6, 1), ('dim', 4, 1), ('sources', 4, 1), ('flags', 16, 1), ('dwell_id', 16, 1),
     ('seq', 32, 1)]
@@ -1333,7 +1367,8 @@ def decode_memory(build, words):
         return (value >> low) & ((1 << width) - 1)
     fields = dict(seq=bits(0, 32), dwell_id=bits(32, 16), flags=bits(48, 16),
                   sources=bits(64, 4), dim=bits(68, 4), exponent=bits(72, 6),
-                  snapshots=bits(80, 17), start_time=bits(128, 64), end_time=bits(192, 64))
+                  snapshots=bits(80, 17), dump_beats=bits(112, 16), start_time=bits(128, 64),
+                  end_time=bits(192, 64))
     fields['az'], fields['el'], fields['depth'] = [], [], []
     for j in range(build.m_max):
         low = 256 + 64 * j
@@ -1348,7 +1383,8 @@ def decode_memory(build, words):
 def encode_memory(build, fields):
     value = fields['seq'] | fields['dwell_id'] << 32 | fields['flags'] << 48 | \
         fields['sources'] << 64 | fields['dim'] << 68 | fields['exponent'] << 72 | \
-        fields['snapshots'] << 80 | fields['start_time'] << 128 | fields['end_time'] << 192
+        fields['snapshots'] << 80 | fields.get('dump_beats', 0) << 112 | \
+        fields['start_time'] << 128 | fields['end_time'] << 192
     for j in range(build.m_max):
         low = 256 + 64 * j
         value |= fields['az'][j] << low | fields['el'][j] << (low + 16) | \
@@ -1370,8 +1406,8 @@ def decode_record(build, line):
 def expected_fields(build, record):
     fields = dict(seq=record.seq, dwell_id=record.dwell_id, flags=record.flags,
                   sources=record.sources, dim=record.dim, exponent=record.exponent,
-                  snapshots=record.snapshots, start_time=record.start_time,
-                  end_time=record.end_time)
+                  snapshots=record.snapshots, dump_beats=record.dump_beats,
+                  start_time=record.start_time, end_time=record.end_time)
     pad = build.m_max - record.sources
     fields['az'] = list(record.az) + [0] * pad
     fields['el'] = list(record.el) + [0] * pad
@@ -1386,7 +1422,8 @@ def compare_record(build, expected, actual):
     exact = [('seq', expected.seq), ('dwell_id', expected.dwell_id), ('flags', expected.flags),
              ('sources', expected.sources), ('dim', expected.dim),
              ('exponent', expected.exponent), ('snapshots', expected.snapshots),
-             ('start_time', expected.start_time), ('end_time', expected.end_time)]
+             ('start_time', expected.start_time), ('end_time', expected.end_time),
+             ('dump_beats', expected.dump_beats)]
     for name, value in exact:
         if actual[name] != value:
             problems.append('%s %d, expected %d' % (name, actual[name], value))
