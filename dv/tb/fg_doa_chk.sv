@@ -58,6 +58,8 @@ module fg_doa_chk
   localparam int unsigned DUMP_LEN_MAX = 15;  // awlen of a spectrum dump burst
   localparam int unsigned LEN_DEPTH = 8;
   localparam int unsigned LEN_PTR_W = 3;
+  localparam logic [AXIL_ADDR_W-1:0] REG_RING_LOG2_SIZE = 12'h098;
+  localparam logic [AXIL_ADDR_W-1:0] REG_RING_TAIL = 12'h0A0;
 
   // HANDSHAKES
   logic axil_aw_fire;
@@ -142,7 +144,60 @@ module fg_doa_chk
     end
   end
 
+  // RING OCCUPANCY SEEN FROM THE PORTS
+  // Commits since reset give the sequence number of the next commit, and the
+  // ring registers are followed through the register writes.
+  logic [AXIL_ADDR_W-1:0] write_addr;
+  logic [AXIL_DATA_W-1:0] write_data;
+  logic [            3:0] write_strb;
+  logic                   write_addr_held;
+  logic                   write_data_held;
+  logic [    COUNT_W-1:0] commits;
+  logic [    COUNT_W-1:0] ring_tail;
+  logic [            4:0] ring_log2;
+  logic                   ring_full;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      write_addr_held <= 1'b0;
+      write_data_held <= 1'b0;
+      commits         <= '0;
+      ring_tail       <= '0;
+      ring_log2       <= '0;
+    end else begin
+      if (axil_aw_fire) begin
+        write_addr      <= s_axil_awaddr_i;
+        write_addr_held <= 1'b1;
+      end
+      if (axil_w_fire) begin
+        write_data      <= s_axil_wdata_i;
+        write_strb      <= s_axil_wstrb_i;
+        write_data_held <= 1'b1;
+      end
+      if (axil_b_fire) begin
+        write_addr_held <= 1'b0;
+        write_data_held <= 1'b0;
+        if (s_axil_bresp_o == 2'b00 && write_addr_held && write_data_held &&
+            write_strb == 4'hF) begin
+          if (write_addr[11:2] == REG_RING_TAIL[11:2]) ring_tail <= write_data;
+          if (write_addr[11:2] == REG_RING_LOG2_SIZE[11:2]) ring_log2 <= write_data[4:0];
+        end
+      end
+      commits <= commits + COUNT_W'(res_strobe_o);
+    end
+  end
+
+  assign ring_full = ring_log2 <= 5'd16 && commits - ring_tail >= (COUNT_W'(1) << ring_log2);
+
   // verible-verilog-format: off
+  // RING FULL WHILE DWELLS ARRIVE
+  c_ring_full_commit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && res_strobe_o && ring_full);
+
+  c_ring_full_result :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    rst_ni && res_strobe_o && !res_error_o && ring_full);
+
   // REGISTER SLAVE
   // Each antecedent also holds the sampled reset, because disable iff sees
   // the reset after the edge that releases it.

@@ -1,6 +1,17 @@
 -F ../../rtl/fg_doa_common.f
 ../../rtl/top/fg_doa_small.sv
 ../../rtl/top/fg_doa_large.sv
+../../rtl/ingest/fg_ingest_chk.sv
+../../rtl/dwell/fg_dwell_chk.sv
+../../rtl/dwell/fg_dwell_cal_chk.sv
+../../rtl/cov/fg_cov_chk.sv
+../../rtl/jacobi/fg_jacobi_chk.sv
+../../rtl/rank/fg_rank_chk.sv
+../../rtl/steer/fg_steer_chk.sv
+../../rtl/spec/fg_spec_chk.sv
+../../rtl/valley/fg_valley_chk.sv
+../../rtl/dma/fg_dma_chk.sv
+../../rtl/csr/fg_csr_chk.sv
 fg_doa_chk.sv
 fg_tb_axil.sv
 fg_tb_axi_mem.sv

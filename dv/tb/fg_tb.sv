@@ -20,6 +20,9 @@ module fg_tb
   localparam logic [11:0] REG_DUMP_BASE_LO = 12'h0A8;
   localparam logic [11:0] REG_DUMP_BASE_HI = 12'h0AC;
   localparam logic [11:0] REG_DUMP_STRIDE = 12'h0B0;
+  localparam logic [11:0] REG_BUS_ERR_ADDR_LO = 12'h0C0;
+  localparam logic [11:0] REG_BUS_ERR_ADDR_HI = 12'h0C4;
+  localparam logic [11:0] REG_BUS_ERR_INFO = 12'h0C8;
 
   // CLOCK, RESET AND TIME
   logic clk;
@@ -233,7 +236,9 @@ module fg_tb
   fg_tb_records #(
     .N    (N),
     .M_MAX(M_MAX)
-  ) u_records ();
+  ) u_records (
+    .clk_i(clk)
+  );
 
   // RESULT STROBE AND LATENCY
   always @(posedge clk) begin
@@ -274,13 +279,16 @@ module fg_tb
     logic [AXI_DATA_W-1:0] beat[B];
     longint unsigned first_beat;
     int unsigned slot;
+    int unsigned dump_beats;
+    bit dump_in_order;
     u_axil.read(REG_RING_HEAD, head, resp);
     check_okay("RING_HEAD read", resp);
     while (reader_tail != head && reader_on) begin
       slot    = int'(reader_tail & ((32'd1 << ring_log2) - 1));
       first_beat = ring_first_beat + 64'(slot) * 64'(RECORD_BYTES / 16);
       for (int unsigned i = 0; i < B; i++) beat[i] = u_mem.read_beat(first_beat + 64'(i));
-      u_records.check_memory(reader_tail, beat);
+      dump_beats = u_mem.dump_written(slot, dump_in_order);
+      u_records.check_memory(reader_tail, beat, dump_beats, dump_in_order);
       repeat (reader_delay) @(posedge clk);
       reader_tail++;
       u_mem.free_slot(slot);
@@ -383,6 +391,30 @@ module fg_tb
     $fclose(handle);
     $display("TB_INFO dump of seq %0d: %0d codes, %0d outside their range", seq, count, wrong);
     if (wrong != 0) u_records.errors++;
+  endtask
+
+  // Compare the bus-error capture registers with the first error response
+  // that the memory model sent.
+  task automatic check_bus_error();
+    logic [31:0] info;
+    if (!u_mem.first_error_seen) begin
+      $display("TB_ERROR no error response was sent");
+      u_records.errors++;
+      return;
+    end
+    u_axil.read_check(REG_BUS_ERR_ADDR_LO, u_mem.first_error_addr[31:0], '1, 2'b00);
+    u_axil.read_check(REG_BUS_ERR_ADDR_HI, 32'(u_mem.first_error_addr[39:32]), '1, 2'b00);
+    if (!u_mem.first_error_id_known) begin
+      $display("TB_ERROR first error at 0x%010h: the dwell ID was never written",
+               u_mem.first_error_addr);
+      u_records.errors++;
+      return;
+    end
+    info = {14'd0, u_mem.first_error_resp, u_mem.first_error_id};
+    u_axil.read_check(REG_BUS_ERR_INFO, info, '1, 2'b00);
+    $display("TB_INFO first error response %0d at 0x%010h, dwell ID %0d%s", u_mem.first_error_resp,
+             u_mem.first_error_addr, u_mem.first_error_id,
+             u_mem.first_error_dump_slot >= 0 ? " (dump burst)" : "");
   endtask
 
   // RESET
@@ -560,6 +592,7 @@ module fg_tb
           apply_reset(count, arg != 0);
         end
         "bp": void'($fscanf(handle, "%d %d %d", u_mem.aw_stall, u_mem.w_stall, u_mem.b_stall));
+        "check_bus_error": check_bus_error();
         "err": begin
           void'($fscanf(handle, "%d %h", arg, resp));
           u_mem.error_of[arg] = resp;

@@ -36,6 +36,7 @@ module fg_tb_axi_mem
     logic [1:0]      resp;
     longint unsigned due;        // cycle from which the response may be sent
     int              dump_slot;
+    logic [AXI_ADDR_W-1:0] addr;
   } response_t;
 
   // PORTS
@@ -67,6 +68,20 @@ module fg_tb_axi_mem
   longint unsigned dump_stride;
   int unsigned dump_open[int unsigned];  // dump bursts of a slot without a response
 
+  // DUMP BEATS WRITTEN SINCE EACH SLOT WAS FREED
+  bit dump_hit[longint unsigned];  // slot * 2^24 + beat index
+  int unsigned dump_distinct[int unsigned];
+  int unsigned dump_top[int unsigned];  // highest beat index + 1
+  bit dump_again[int unsigned];  // a beat written twice
+
+  // FIRST ERROR RESPONSE
+  bit first_error_seen;
+  logic [AXI_ADDR_W-1:0] first_error_addr;
+  logic [1:0] first_error_resp;
+  int first_error_dump_slot;  // -1 when it hit a record burst
+  logic [15:0] first_error_id;  // from the record's beat 0, once written
+  bit first_error_id_known;
+
   // STORAGE AND COUNTS
   logic [AXI_DATA_W-1:0] mem[longint unsigned];
   burst_t address_queue[$];
@@ -94,6 +109,7 @@ module fg_tb_axi_mem
     errors          = 0;
     max_outstanding = 0;
     cycle           = 0;
+    first_error_seen = 1'b0;
     awready_q       = 1'b0;
     wready_q        = 1'b0;
     bvalid_q        = 1'b0;
@@ -175,6 +191,39 @@ module fg_tb_axi_mem
 
   function automatic void free_slot(input int unsigned slot);
     slot_written[slot] = 1'b0;
+    forget_dump(slot);
+  endfunction
+
+  function automatic void forget_dump(input int unsigned slot);
+    if (dump_top.exists(slot))
+      for (int unsigned i = 0; i < dump_top[slot]; i++)
+        if (dump_hit.exists(64'(slot) << 24 | 64'(i))) dump_hit.delete(64'(slot) << 24 | 64'(i));
+    dump_distinct[slot] = 0;
+    dump_top[slot] = 0;
+    dump_again[slot] = 1'b0;
+  endfunction
+
+  function automatic void note_dump_beat(input int unsigned slot, input longint unsigned index);
+    longint unsigned key;
+    key = 64'(slot) << 24 | index;
+    if (!dump_distinct.exists(slot)) forget_dump(slot);
+    if (dump_hit.exists(key)) dump_again[slot] = 1'b1;
+    else begin
+      dump_hit[key] = 1'b1;
+      dump_distinct[slot]++;
+    end
+    if (index + 1 > 64'(dump_top[slot])) dump_top[slot] = int'(index + 1);
+  endfunction
+
+  // Dump beats of a slot since it was freed, and whether they are exactly
+  // beats 0 up, once each.
+  function automatic int unsigned dump_written(input int unsigned slot, output bit in_order);
+    if (!dump_distinct.exists(slot)) begin
+      in_order = 1'b1;
+      return 0;
+    end
+    in_order = !dump_again[slot] && dump_top[slot] == dump_distinct[slot];
+    return dump_distinct[slot];
   endfunction
 
   function automatic void clear();
@@ -182,6 +231,11 @@ module fg_tb_axi_mem
     response_queue.delete();
     slot_written.delete();
     dump_open.delete();
+    dump_hit.delete();
+    dump_distinct.delete();
+    dump_top.delete();
+    dump_again.delete();
+    first_error_seen = 1'b0;
     beat_in_burst = 0;
   endfunction
 
@@ -225,6 +279,16 @@ module fg_tb_axi_mem
           end else begin
             burst = address_queue[0];
             mem[64'(burst.addr[AXI_ADDR_W-1:4])+64'(beat_in_burst)] = wdata_i;
+            if (burst.dump_slot >= 0)
+              note_dump_beat(burst.dump_slot,
+                             (64'(burst.addr) - 64'(dump_base) - 64'(burst.dump_slot) * dump_stride)
+                             / 16 + 64'(beat_in_burst));
+            else if (beat_in_burst == 0 && first_error_seen && !first_error_id_known &&
+                     first_error_dump_slot >= 0 && ring_slot(burst.addr) == first_error_dump_slot)
+            begin
+              first_error_id = wdata_i[47:32];
+              first_error_id_known = 1'b1;
+            end
             if (wstrb_i !== '1) begin
               $display("TB_ERROR memory: partial strobes 0x%04h", wstrb_i);
               errors++;
@@ -242,6 +306,7 @@ module fg_tb_axi_mem
               delay = ($urandom % 100) < b_stall ? $urandom % RESP_DELAY_MAX : 0;
               response.due = cycle + 1 + 64'(delay);
               response.dump_slot = burst.dump_slot;
+              response.addr = burst.addr;
               response_queue.push_back(response);
             end
           end
@@ -250,6 +315,17 @@ module fg_tb_axi_mem
         // response
         if (bvalid_q && bready_i) begin
           if (response_queue[0].dump_slot >= 0) dump_open[response_queue[0].dump_slot]--;
+          if (response_queue[0].resp != 2'b00 && !first_error_seen) begin
+            first_error_seen = 1'b1;
+            first_error_addr = response_queue[0].addr;
+            first_error_resp = response_queue[0].resp;
+            first_error_dump_slot = response_queue[0].dump_slot;
+            first_error_id_known = 1'b0;
+            if (response_queue[0].dump_slot < 0) begin
+              first_error_id = mem[64'(response_queue[0].addr[AXI_ADDR_W-1:4])][47:32];
+              first_error_id_known = 1'b1;
+            end
+          end
           void'(response_queue.pop_front());
           bursts_done++;
         end

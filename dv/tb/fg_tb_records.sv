@@ -5,7 +5,9 @@ module fg_tb_records
 #(
   parameter int unsigned N     = 10,
   parameter int unsigned M_MAX = 3
-) ();
+) (
+  input logic clk_i
+);
 
   localparam int unsigned B = record_beats(N, M_MAX);
   localparam int unsigned EIG_BEAT = 2 + (M_MAX + 1) / 2;
@@ -17,6 +19,16 @@ module fg_tb_records
   localparam int unsigned CHECK_EIG = 3;
   localparam int unsigned CHECK_LATENCY = 4;
   localparam int unsigned CHECK_ZERO = 5;  // every field not checked above is zero
+
+  // DUMP CHECK
+  localparam int unsigned DUMP_EXACT = 0;  // the count is the expected one
+  localparam int unsigned DUMP_CUT_ALLOWED = 1;  // a cut or unwritten dump is allowed
+  localparam int unsigned DUMP_CUT_REQUIRED = 2;  // the dump must be cut or not written
+
+  // CORNER CASES OF THE REQUIREMENTS, TAGGED BY THE GENERATOR
+  localparam int unsigned TAG_ONE_CELL = 0;  // two sources in one coarse cell
+  localparam int unsigned TAG_SEAM = 1;  // a source within a coarse step of azimuth 0
+  localparam int unsigned TAG_EL_EDGE = 2;  // a source on an edge of the elevation range
 
   typedef struct {
     int unsigned     kind;                 // completion kind
@@ -35,6 +47,9 @@ module fg_tb_records
     int unsigned     checks;
     int unsigned     angle_tol;
     longint unsigned eig_tol;
+    int unsigned     dump_beats;           // whole dump, or 0 without a dump
+    int unsigned     dump_mode;
+    int unsigned     tags;
     logic [15:0]     az[M_LIMIT];
     logic [15:0]     el[M_LIMIT];
     logic [31:0]     depth_low[M_LIMIT];   // spectrum code range of the source
@@ -54,6 +69,61 @@ module fg_tb_records
   int miss_limit = -1;  // sources allowed off by more than the angle tolerance, -1 for none
   int unsigned misses = 0;
 
+  // COVER EVENTS
+  // Each is high for one clock after a record that passed its checks.
+  logic seen_one_cell = 1'b0;
+  logic seen_seam = 1'b0;
+  logic seen_el_edge = 1'b0;
+  logic seen_all_zero = 1'b0;
+  logic seen_dead = 1'b0;
+  logic seen_profile = 1'b0;
+  logic seen_dump_cut = 1'b0;
+  logic seen_dump_whole = 1'b0;
+  bit event_one_cell;
+  bit event_seam;
+  bit event_el_edge;
+  bit event_all_zero;
+  bit event_dead;
+  bit event_profile;
+  bit event_dump_cut;
+  bit event_dump_whole;
+
+  always @(posedge clk_i) begin
+    seen_one_cell   <= event_one_cell;
+    seen_seam       <= event_seam;
+    seen_el_edge    <= event_el_edge;
+    seen_all_zero   <= event_all_zero;
+    seen_dead       <= event_dead;
+    seen_profile    <= event_profile;
+    seen_dump_cut   <= event_dump_cut;
+    seen_dump_whole <= event_dump_whole;
+    event_one_cell   = 1'b0;
+    event_seam       = 1'b0;
+    event_el_edge    = 1'b0;
+    event_all_zero   = 1'b0;
+    event_dead       = 1'b0;
+    event_profile    = 1'b0;
+    event_dump_cut   = 1'b0;
+    event_dump_whole = 1'b0;
+  end
+
+  c_one_cell_pair :
+  cover property (@(posedge clk_i) seen_one_cell);
+  c_seam_valley :
+  cover property (@(posedge clk_i) seen_seam);
+  c_el_edge_valley :
+  cover property (@(posedge clk_i) seen_el_edge);
+  c_all_zero_input :
+  cover property (@(posedge clk_i) seen_all_zero);
+  c_dead_channel :
+  cover property (@(posedge clk_i) seen_dead);
+  c_profile_record :
+  cover property (@(posedge clk_i) seen_profile);
+  c_dump_cut :
+  cover property (@(posedge clk_i) seen_dump_cut);
+  c_dump_whole :
+  cover property (@(posedge clk_i) seen_dump_whole);
+
   // LOADING
   task automatic load(input string path);
     int        handle;
@@ -68,7 +138,7 @@ module fg_tb_records
     forever begin
       count = $fscanf(
           handle,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
           record.kind,
           record.seq,
           record.dwell_id,
@@ -84,9 +154,12 @@ module fg_tb_records
           record.group,
           record.checks,
           record.angle_tol,
-          record.eig_tol
+          record.eig_tol,
+          record.dump_beats,
+          record.dump_mode,
+          record.tags
       );
-      if (count != 16) break;
+      if (count != 19) break;
       for (int unsigned j = 0; j < M_MAX; j++)
       void'($fscanf(
           handle,
@@ -134,8 +207,12 @@ module fg_tb_records
   endfunction
 
   // MEMORY RECORD
+  // The memory model gives the dump beats written to the record's dump slot
+  // since the slot was last freed, and whether they are exactly beats 0 to
+  // written - 1, once each.
   function automatic void check_memory(input logic [31:0] seq,
-                                       input logic [AXI_DATA_W-1:0] beat[B]);
+                                       input logic [AXI_DATA_W-1:0] beat[B],
+                                       input int unsigned dump_written, input bit dump_in_order);
     expected_t                    want;
     logic        [AXI_DATA_W-1:0] zero_mask     [      B];
     logic        [          31:0] value;
@@ -145,6 +222,8 @@ module fg_tb_records
     longint                       difference;
     int unsigned                  errors_before;
     int unsigned                  misses_before;
+    int unsigned                  count;
+    bit                           cut;
     errors_before = errors;
     misses_before = misses;
     if (next_record >= expected.size()) begin
@@ -159,6 +238,7 @@ module fg_tb_records
     for (int unsigned i = 0; i < B; i++) zero_mask[i] = '1;
     zero_mask[0][77:0] = '0;
     zero_mask[0][96:80] = '0;
+    zero_mask[0][127:112] = '0;
     zero_mask[1] = '0;
     for (int unsigned j = 0; j < M_MAX; j++) zero_mask[2+j/2][64*(j%2)+:64] = '0;
     for (int unsigned k = 0; k < N; k++) zero_mask[EIG_BEAT+k/4][32*(k%4)+:32] = '0;
@@ -172,6 +252,29 @@ module fg_tb_records
       same(where, "start time", 64'(beat[1][63:0]), 64'(want.start_time));
       same(where, "end time", 64'(beat[1][127:64]), 64'(want.end_time));
       same(where, "exponent", 64'(beat[0][77:72]), 64'(want.exponent));
+    end
+
+    // spectrum dump: the count in the record against the beats found in memory
+    count = int'(beat[0][127:112]);
+    cut = beat[0][48+FLAG_DUMP_CUT];
+    if (want.checks[CHECK_HEADER]) begin
+      if (count != dump_written || !dump_in_order)
+        fail($sformatf("%s: dump beats %0d in the record, %0d written to memory%s", where, count,
+                       dump_written, dump_in_order ? "" : ", not beats 0 up once each"));
+      if (want.dump_mode == DUMP_EXACT) begin
+        same(where, "dump beats", 64'(count), 64'(want.dump_beats));
+      end else if (want.dump_mode == DUMP_CUT_REQUIRED) begin
+        if (!cut || count >= want.dump_beats)
+          fail($sformatf("%s: dump cut flag %0b with %0d of %0d beats, a cut expected", where,
+                         cut, count, want.dump_beats));
+        $display("TB_INFO %s: dump cut after %0d of %0d beats", where, count, want.dump_beats);
+      end else begin
+        if (count > want.dump_beats)
+          fail($sformatf("%s: dump beats %0d of %0d", where, count, want.dump_beats));
+        if (cut != (count < want.dump_beats))
+          fail($sformatf("%s: dump cut flag %0b with %0d of %0d beats", where, cut, count,
+                         want.dump_beats));
+      end
     end
 
     // counts
@@ -248,6 +351,21 @@ module fg_tb_records
           fail($sformatf("%s in unused bits", text));
         end
       end
+    end
+
+    // cover events
+    if (errors == errors_before && misses == misses_before) begin
+      event_one_cell = want.tags[TAG_ONE_CELL];
+      event_seam = want.tags[TAG_SEAM];
+      event_el_edge = want.tags[TAG_EL_EDGE];
+      event_all_zero = want.kind == int'(CMPL_RESULT) && beat[0][48+FLAG_ZERO] &&
+          beat[0][67:64] == 4'd0 && beat[0][77:72] == 6'd0;
+      for (int unsigned k = 0; k < N; k++)
+        if (beat[EIG_BEAT+k/4][32*(k%4)+:32] != 32'd0) event_all_zero = 1'b0;
+      event_dead = want.kind == int'(CMPL_RESULT) && beat[0][48+FLAG_DEAD];
+      event_profile = want.kind == int'(CMPL_PROFILE) && beat[0][48+FLAG_PROFILE];
+      event_dump_cut = want.dump_beats != 0 && cut;
+      event_dump_whole = want.dump_beats != 0 && !cut && count == want.dump_beats;
     end
   endfunction
 

@@ -15,11 +15,11 @@ REG = dict(
     PUSH_SEQ=0x040, LEVELS=0x044, TIME_LO=0x050, TIME_HI=0x054, PPS_TIME_LO=0x058,
     PPS_TIME_HI=0x05C, PPS_ARM=0x060, AUTO_THRESH=0x070, NOISE_FLOOR=0x074,
     SIGNAL_FLOOR=0x078, DEAD_FLOOR=0x07C, DEPTH_THRESH=0x080, COUNT_RULE=0x084,
-    CFG_COMMIT=0x088, RING_BASE_LO=0x090, RING_BASE_HI=0x094, RING_LOG2_SIZE=0x098,
+    CFG_COMMIT=0x088, MERGE_SEP=0x08C, RING_BASE_LO=0x090, RING_BASE_HI=0x094, RING_LOG2_SIZE=0x098,
     RING_HEAD=0x09C, RING_TAIL=0x0A0, RING_ISSUE=0x0A4, DUMP_BASE_LO=0x0A8,
     DUMP_BASE_HI=0x0AC, DUMP_STRIDE=0x0B0, BUS_ERR_ADDR_LO=0x0C0, BUS_ERR_ADDR_HI=0x0C4,
     BUS_ERR_INFO=0x0C8, CNT_PUSH_REFUSED=0x0D0, CNT_LATE=0x0D4, CNT_OVERRUN=0x0D8,
-    CNT_RATE_DROP=0x0DC, CNT_RECORDS=0x0E0, CNT_BUS_ERR=0x0E4)
+    CNT_RATE_DROP=0x0DC, CNT_RECORDS=0x0E0, CNT_BUS_ERR=0x0E4, CNT_PROFILE=0x0E8)
 GRID_BASE = 0x100
 GRID_PITCH = 0x20
 GRID_REGS = ['AZ_START', 'AZ_STEP', 'AZ_COUNT', 'EL_START', 'EL_STEP', 'EL_COUNT', 'FINE',
@@ -27,8 +27,9 @@ GRID_REGS = ['AZ_START', 'AZ_STEP', 'AZ_COUNT', 'EL_START', 'EL_STEP', 'EL_COUNT
 ALPHA_BASE = 0x200
 CAL_BASE = 0x300
 
-ERROR_BITS = dict(PUSH_FULL=0, PUSH_NO_SLOT=1, PUSH_RANGE=2, LATE=3, OVERRUN=4, BUS=5, RATE=6)
-IRQ_BITS = dict(RECORD=0, LATE=1, OVERRUN=2, BUS=3, PUSH=4, RATE=5)
+ERROR_BITS = dict(PUSH_FULL=0, PUSH_NO_SLOT=1, PUSH_RANGE=2, LATE=3, OVERRUN=4, BUS=5, RATE=6,
+                  PROFILE=7)
+IRQ_BITS = dict(RECORD=0, LATE=1, OVERRUN=2, BUS=3, PUSH=4, RATE=5, PROFILE=6)
 PUSH_OK, PUSH_FULL, PUSH_NO_SLOT, PUSH_RANGE = 0, 1, 2, 3
 PUSH_DONE = 1 << 8
 
@@ -42,6 +43,18 @@ CHECK_EIG = 1 << 3
 CHECK_LATENCY = 1 << 4
 CHECK_ZERO = 1 << 5
 CHECK_ALL = 0x3F
+
+# DUMP CHECK OF THE RECORD CHECKER
+DUMP_EXACT = 0
+DUMP_CUT_ALLOWED = 1
+DUMP_CUT_REQUIRED = 2
+
+# CORNER-CASE TAGS, FOR THE CHECKER'S COVER POINTS
+TAG_ONE_CELL = 1 << 0
+TAG_SEAM = 1 << 1
+TAG_EL_EDGE = 1 << 2
+
+MERGE_SEP_RESET = 4
 
 # Clock budget of one result, generous, for the watchdog.
 RESULT_CLOCKS = {'small': 60000, 'large': 90000}
@@ -129,6 +142,11 @@ class TopTest:
         self.expect_at = 0  # script line where the expected records are loaded
         self.drops = 0  # beats dropped for spacing
         self.checks = CHECK_ALL  # checks of every record that follows
+        self.dump_mode = DUMP_EXACT
+        self.dump_modes = {}  # seq -> dump check, where it differs from dump_mode
+        self.tags = {}  # seq -> corner-case tags
+        self.merge_sep = MERGE_SEP_RESET  # working value
+        self.profile_checks = False  # read the profile counter even when it is 0
 
     def reset(self, clocks, scramble=False):
         """Reset in mid-traffic: what was expected before it is dropped."""
@@ -136,6 +154,8 @@ class TopTest:
         self.beats = []
         self.records = []
         self.line_of = {}
+        self.tags = {}
+        self.merge_sep = MERGE_SEP_RESET
         self.pushed = 0
         self.drops = 0
         self.expect_at = len(self.script.lines)
@@ -148,6 +168,9 @@ class TopTest:
                 s.wr(GRID_BASE + GRID_PITCH * profile + 4 * index, value)
         for k, value in enumerate(cfg.alpha):
             s.wr(ALPHA_BASE + 4 * k, value)
+        for n, (real, imaginary) in enumerate(cfg.cal or []):
+            s.wr(CAL_BASE + 8 * n, real & 0x3FFFF)
+            s.wr(CAL_BASE + 8 * n + 4, imaginary & 0x3FFFF)
         t = cfg.thresh
         s.wr(REG['AUTO_THRESH'], t.auto_thresh)
         s.wr(REG['NOISE_FLOOR'], t.noise_floor)
@@ -155,6 +178,12 @@ class TopTest:
         s.wr(REG['DEAD_FLOOR'], t.dead_floor)
         s.wr(REG['DEPTH_THRESH'], t.depth_thresh)
         s.wr(REG['COUNT_RULE'], t.count_rule)
+        # MERGE_SEP is written only when it changes, so that a test that keeps
+        # the reset value needs no access to it.
+        merge_sep = getattr(t, 'merge_sep', MERGE_SEP_RESET)
+        if merge_sep != self.merge_sep:
+            s.wr(REG['MERGE_SEP'], merge_sep)
+            self.merge_sep = merge_sep
         if commit:
             s.wr(REG['CFG_COMMIT'], 1)
 
@@ -256,11 +285,12 @@ class TopTest:
         for record in records:
             if record.kind == fm.CMPL_RESULT:
                 dwell = details[record.seq][0]
+                dwell_cfg = fm.config_of(cfg, dwell) if cfg is not None else None
                 if dwell.desc.sweeps < CONVERGED_SWEEPS and cfg is not None:
                     # Below six sweeps the specification's eigenvalue bound does
                     # not hold, so the eigenvalues are taken from the model's
                     # Jacobi solver with the dwell's own sweep count.
-                    jacobi = fm.stage_a(self.build, dwell, cfg, solver='jacobi')
+                    jacobi = fm.stage_a(self.build, dwell, dwell_cfg, solver='jacobi')
                     record.eig = list(jacobi.ranked.eig_sorted)
                 self.line_of[record.seq] = dwell.end_line
                 own = checks
@@ -270,17 +300,24 @@ class TopTest:
                     own &= ~(CHECK_COUNTS | CHECK_SOURCES)
                     print('seq %d: decision near its threshold (%s), counts and sources not checked'
                           % (record.seq, ', '.join(sorted(set(record.margins)))))
-                self.records.append((record, self.group_of(dwell.desc, cfg), own))
+                if own & CHECK_SOURCES and cfg is not None:
+                    self.tags[record.seq] = corner_tags(record,
+                                                        dwell_cfg.grids[dwell.desc.profile])
+                self.records.append((record, self.group_of(dwell.desc, dwell_cfg), own))
                 self.clock_budget += RESULT_CLOCKS[self.build.name]
             else:
                 self.records.append((record, 0, checks & ~CHECK_LATENCY))
 
     def expected_line(self, record, group, checks):
         last = self.line_of.get(record.seq, 0xFFFFFFFF)
-        words = [record.kind, record.seq, record.dwell_id, record.flags, 0xFFFF,
+        # A dump cut is left to the checker, which holds it against the count.
+        dump_mode = self.dump_modes.get(record.seq, self.dump_mode)
+        flag_mask = 0xFFFF & ~(1 << fm.FLAG_DUMP_CUT if dump_mode == DUMP_CUT_ALLOWED else 0)
+        words = [record.kind, record.seq, record.dwell_id, record.flags, flag_mask,
                  record.sources, record.dim, record.exponent, record.snapshots,
                  record.start_time, record.end_time, last, group, checks, record.angle_tol,
-                 record.eig_tol]
+                 record.eig_tol, record.dump_beats, dump_mode,
+                 self.tags.get(record.seq, 0)]
         words = ['%x' % w for w in words]
         for m in range(self.build.m_max):
             if m < record.sources:
@@ -301,7 +338,8 @@ class TopTest:
         s = self.script
         lates = sum(1 for r, _, _ in self.records if r.kind == fm.CMPL_LATE)
         overruns = sum(1 for r, _, _ in self.records if r.kind == fm.CMPL_OVERRUN)
-        results = len(self.records) - lates - overruns
+        profiles = sum(1 for r, _, _ in self.records if r.kind == fm.CMPL_PROFILE)
+        results = len(self.records) - lates - overruns - profiles
         if results:
             s.add('latency')
         if counters:
@@ -309,18 +347,18 @@ class TopTest:
             s.rd(REG['CNT_OVERRUN'], overruns)
             s.rd(REG['CNT_RECORDS'], len(self.records))
             s.rd(REG['CNT_RATE_DROP'], self.drops)
-            error = ((1 << ERROR_BITS['LATE'] if lates else 0)
-                     | (1 << ERROR_BITS['OVERRUN'] if overruns else 0)
-                     | (1 << ERROR_BITS['RATE'] if self.drops else 0))
-            mask = (1 << ERROR_BITS['LATE']) | (1 << ERROR_BITS['OVERRUN']) \
-                | (1 << ERROR_BITS['RATE'])
+            events = dict(LATE=lates, OVERRUN=overruns, RATE=self.drops)
+            # The profile counter and bits are read by the tests that refuse a
+            # profile, and by the register tests.
+            if profiles or self.profile_checks:
+                s.rd(REG['CNT_PROFILE'], profiles)
+                events['PROFILE'] = profiles
+            error = sum(1 << ERROR_BITS[name] for name, count in events.items() if count)
+            mask = sum(1 << ERROR_BITS[name] for name in events)
             s.rd(REG['ERROR'], error, mask)
-            irq = ((1 << IRQ_BITS['RECORD'] if self.records else 0)
-                   | (1 << IRQ_BITS['LATE'] if lates else 0)
-                   | (1 << IRQ_BITS['OVERRUN'] if overruns else 0)
-                   | (1 << IRQ_BITS['RATE'] if self.drops else 0))
-            mask = (1 << IRQ_BITS['RECORD']) | (1 << IRQ_BITS['LATE']) \
-                | (1 << IRQ_BITS['OVERRUN']) | (1 << IRQ_BITS['RATE'])
+            events['RECORD'] = len(self.records)
+            irq = sum(1 << IRQ_BITS[name] for name, count in events.items() if count)
+            mask = sum(1 << IRQ_BITS[name] for name in events)
             s.rd(REG['IRQ_STATUS'], irq, mask)
             s.rd(REG['RING_HEAD'], len(self.records))
             s.rd(REG['RING_ISSUE'], len(self.records))
@@ -338,6 +376,22 @@ class TopTest:
         self.script.save(self.work)
         print('%s: %d lines, %d records, clock budget %d'
               % (test_name(self.work), len(self.beats), len(self.records), self.clock_budget))
+
+
+def corner_tags(record, grid):
+    """Corner cases of the requirements that an expected result shows."""
+    tags = 0
+    sources = list(zip(record.az[:record.sources], record.el[:record.sources]))
+    for index, (az, el) in enumerate(sources):
+        for other_az, other_el in sources[index + 1:]:
+            if fm.angle_distance(az, other_az) < grid.az_step and \
+                    abs(el - other_el) < grid.el_step:
+                tags |= TAG_ONE_CELL
+        if grid.full_circle and fm.angle_distance(az, 0) <= grid.az_step:
+            tags |= TAG_SEAM
+        if el in (grid.el_min, grid.el_max):
+            tags |= TAG_EL_EDGE
+    return tags
 
 
 def emitter_samples(build, cfg, emitters, count, snr_db, seed, amplitude=3000.0, rho=3072):

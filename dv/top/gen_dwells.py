@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import copy
 import os
 import sys
 
@@ -245,6 +246,47 @@ def overrun(work):
     timing = fm.StageTiming(handoff=20, stage_a=2300, stage_b=8700)
     standard(test, cfg)
     test.run_case(beats, descriptors, cfg, timing=timing)
+    finish(test)
+
+
+def overrun_from_formula(work):
+    """Overruns placed by the specification's stage durations: a dwell whose handoff finds
+    the search stage busy, one that finds the eigen stage busy, between two results."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    grid = cfg.grids[0]
+    margin = 1000
+    timing = stage_timing(build, grid, margin)
+    probe = fm.Dwell(0, fm.Descriptor(0, 0, 64, sweeps=2))
+    stage_a, stage_b = timing(probe).stage_a, timing(probe).stage_b
+    if stage_b < stage_a + 2 * margin + 1000 or stage_a < 2 * margin + 200:
+        raise SystemExit('stage durations leave no room for both overruns')
+    first = 64
+    first_end = 1 + 4 * (first - 1)
+    search_start = first_end + 29 + stage_a
+    # the second dwell hands off after the first has left the eigen stage
+    second_handoff = search_start + margin + 500
+    second = (second_handoff - 29 - first_end) // 4
+    # the third hands off in the middle of the second's eigen stage
+    third = stage_a // 8
+    fourth = 256
+    beats = lines(build, cfg, first + second + third, 22) \
+        + lines(build, cfg, fourth, 21, stage_a + stage_b + SPACING[build.name])
+    descriptors = [
+        fm.Descriptor(dwell_id=0x60, start_time=0, snapshots=first, sources=1, sweeps=2),
+        fm.Descriptor(dwell_id=0x61, start_time=first, snapshots=second, sources=1, sweeps=2),
+        fm.Descriptor(dwell_id=0x62, start_time=first + second, snapshots=third, sources=1,
+                      sweeps=2),
+        fm.Descriptor(dwell_id=0x63, start_time=first + second + third, snapshots=fourth,
+                      sources=1, sweeps=2),
+    ]
+    standard(test, cfg)
+    records, _, _ = test.run_case(beats, descriptors, cfg, timing=timing)
+    kinds = [r.kind for r in records]
+    if kinds != [fm.CMPL_RESULT, fm.CMPL_OVERRUN, fm.CMPL_OVERRUN, fm.CMPL_RESULT] or \
+            any('stage timing' in r.margins for r in records):
+        raise SystemExit('overruns not where they were placed: %s' % kinds)
     finish(test)
 
 
@@ -580,6 +622,212 @@ def dump(work):
     test.save()
 
 
+def window_grids(build):
+    """Profiles whose fine (1) and middle (2) windows span the elevation range exactly."""
+    base = fm.Grid(az_start=0, az_step=600, az_count=60, el_start=600, el_step=300, el_count=8,
+                   fine_step=20, fine_size=9)
+    fine = fm.Grid(az_start=0, az_step=600, az_count=60, el_start=600, el_step=300, el_count=8,
+                   fine_step=350, fine_size=7)
+    middle = fm.Grid(az_start=0, az_step=600, az_count=60, el_start=600, el_step=300,
+                     el_count=8, mid_step=525, mid_size=5, fine_step=50, fine_size=9)
+    return [base, fine, middle, base]
+
+
+def variant(cfg, profile, **fields):
+    changed = copy.deepcopy(cfg)
+    for name, value in fields.items():
+        setattr(changed.grids[profile], name, value)
+    return changed
+
+
+def profile_check(work):
+    """Profile checks at push and at start: windows that span the elevation range exactly
+    run, windows one step past it are refused at push, and a commit between push and start
+    that makes a profile invalid gives a profile record in place of the dwell."""
+    build = ft.build_of(work)
+    inside = ft.config(build)
+    inside.grids = window_grids(build)
+    if not all(fm.profile_valid(g) for g in inside.grids):
+        raise SystemExit('a window grid is not valid')
+    fine_step_out = variant(inside, 1, fine_step=351)
+    fine_size_out = variant(inside, 1, fine_size=9)
+    mid_step_out = variant(inside, 2, mid_step=526)
+    mid_size_out = variant(inside, 2, mid_size=7)
+    for cfg, profile in ((fine_step_out, 1), (fine_size_out, 1), (mid_step_out, 2),
+                         (mid_size_out, 2)):
+        if fm.profile_valid(cfg.grids[profile]):
+            raise SystemExit('an outside variant is valid')
+    # The later sets carry other coefficients, so a dwell shows by its eigenvalues
+    # which set it used.
+    _, fine_size_out.cal = channel_errors(build, 51)
+    _, mid_size_out.cal = channel_errors(build, 52)
+
+    test = ft.TopTest(work, build)
+    test.profile_checks = True
+    s = test.script
+    s.add('jitter', 20)
+    test.ring(4)
+    test.reader(True)
+    spacing = SPACING[build.name]
+    emitters = [fm.Emitter(az=140.0, el=30.0, gamma=40.0, eta=20.0)]
+    length = 128
+
+    def block(seed, delay):
+        return lines(build, inside, length, seed, first_delay=delay, emitters=emitters)
+
+    # at push: one step past the range is refused, for each window and both fields
+    refused = fm.Descriptor(dwell_id=0xF0, start_time=1 << 40, snapshots=64, sources=1,
+                            sweeps=4)
+    for cfg, profile in ((fine_step_out, 1), (mid_step_out, 2), (fine_size_out, 1),
+                         (mid_size_out, 2)):
+        test.program(cfg)
+        refused.profile = profile
+        test.push(refused, resp=ft.PUSH_RANGE)
+    s.rd(REG['ERROR'], 1 << ft.ERROR_BITS['PUSH_RANGE'], 1 << ft.ERROR_BITS['PUSH_RANGE'])
+    s.rd(REG['CNT_PUSH_REFUSED'], 4)
+    s.rd(REG['CNT_PROFILE'], 0)
+
+    # the windows that fit exactly run, with their valleys near the range edges
+    test.program(inside)
+    beats = block(60, 1) + block(61, spacing)
+    descriptors = [fm.Descriptor(dwell_id=0xF1, start_time=0, snapshots=length, sources=1,
+                                 sweeps=6, profile=1),
+                   fm.Descriptor(dwell_id=0xF2, start_time=length, snapshots=length,
+                                 sources=1, sweeps=6, profile=2)]
+    sets = [inside, inside]
+    for desc in descriptors:
+        test.push(desc)
+    test.stream(beats)
+
+    # at start: fine window one step long, after a commit between push and start
+    third = len(beats)
+    beats += block(62, spacing)
+    later = [fm.Descriptor(dwell_id=0xF3, start_time=2 * length, snapshots=length, sources=1,
+                           sweeps=6, profile=1, push_at=third),
+             # the same start: the refused dwell's beat goes to no dwell, so this is late
+             fm.Descriptor(dwell_id=0xF4, start_time=2 * length, snapshots=length, sources=1,
+                           sweeps=6, profile=0, push_at=third)]
+    for desc in later:
+        test.push(desc)
+    test.program(fine_size_out)
+    s.rd(REG['CFG_COMMIT'], 1)
+    test.stream(beats[third:])
+    # the refused dwell applied no set
+    s.rd(REG['CFG_COMMIT'], 1)
+    s.rd(REG['STATUS'], 1 << 4, 1 << 4)
+    s.rd(REG['CNT_PROFILE'], 1)
+    s.rd(REG['ERROR'], 1 << ft.ERROR_BITS['PROFILE'], 1 << ft.ERROR_BITS['PROFILE'])
+    s.rd(REG['IRQ_STATUS'], 1 << ft.IRQ_BITS['PROFILE'], 1 << ft.IRQ_BITS['PROFILE'])
+    descriptors += later
+    sets += [fine_size_out, fine_size_out]
+
+    # the next dwell applies the pending set
+    fifth = len(beats)
+    beats += block(63, spacing)
+    desc = fm.Descriptor(dwell_id=0xF5, start_time=3 * length, snapshots=length, sources=1,
+                         sweeps=6, profile=0, push_at=fifth)
+    test.push(desc)
+    test.stream(beats[fifth:])
+    s.rd(REG['CFG_COMMIT'], 0)
+    descriptors.append(desc)
+    sets.append(fine_size_out)
+
+    # at start: middle window one step long, then a dwell on the next beat, with the
+    # fine window spanning the range exactly
+    sixth = len(beats)
+    beats += block(64, spacing) + block(65, 4)
+    test.program(inside)
+    late = [fm.Descriptor(dwell_id=0xF6, start_time=4 * length, snapshots=length, sources=1,
+                          sweeps=6, profile=2, push_at=sixth),
+            fm.Descriptor(dwell_id=0xF7, start_time=4 * length + 1, snapshots=length,
+                          sources=1, sweeps=6, profile=1, push_at=sixth)]
+    for desc in late:
+        test.push(desc)
+    test.program(mid_size_out)
+    s.rd(REG['PUSH_SEQ'], 6)
+    test.stream(beats[sixth:], wait=False)
+    descriptors += late
+    sets += [mid_size_out, mid_size_out]
+
+    records, details, trace = fm.run_case(build, beats, descriptors, sets)
+    kinds = [r.kind for r in records]
+    want = [fm.CMPL_RESULT, fm.CMPL_RESULT, fm.CMPL_PROFILE, fm.CMPL_LATE, fm.CMPL_RESULT,
+            fm.CMPL_PROFILE, fm.CMPL_RESULT]
+    if kinds != want:
+        raise SystemExit('records %s, planned %s' % (kinds, want))
+    test.expect(records, details, cfg=sets)
+    test.drops += len(trace.drops)
+    test.wait_all()
+    test.final_checks()
+    s.rd(REG['CNT_PUSH_REFUSED'], 4)
+    test.save()
+
+
+def dump_cut(work):
+    """Spectrum dumps under a write stall that the testbench holds past the FIFO, with the
+    ring full, and on a free bus. Every record's dump-beat count is held against the beats
+    found in its dump slot."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    s = test.script
+    emitters = [fm.Emitter(az=60.0, el=12.0)]
+    spacing = SPACING[build.name]
+    blocks = [lines(build, cfg, 256, 28 + i, 1 if i == 0 else spacing, emitters=emitters)
+              for i in range(5)]
+    beats = [beat for block in blocks for beat in block]
+    descriptors = [fm.Descriptor(dwell_id=0xC0 + i, start_time=256 * i, snapshots=256,
+                                 sources=1, sweeps=6, dump=1) for i in range(5)]
+    records, details, trace = fm.run_case(build, beats, descriptors, cfg)
+    for seq in (0, 2, 4):
+        dwell, stage_a, _ = details[seq]
+        ranges = dump_ranges(build, cfg, dwell, stage_a)
+        with open(os.path.join(work, 'dump%d.txt' % seq), 'w') as handle:
+            handle.write('%d\n' % len(ranges))
+            handle.writelines('%x %x\n' % pair for pair in ranges)
+
+    points = max(g.az_count * g.el_count for g in cfg.grids)
+    s.add('jitter', 20)
+    test.program(cfg)
+    # a ring of one record, so that a single unread record fills it
+    test.ring(0)
+    test.dump(4096 * -(-points // 1024))
+    test.reader(True)
+    for desc in descriptors:
+        test.push(desc)
+    # whole dump on a free bus
+    test.stream(blocks[0])
+    s.add('wait_records', 1)
+    s.add('check_dump', '0', 'dump0.txt')
+    # address and data channels stalled from the end of the snapshots until long after
+    # the coarse pass, so the FIFO fills and the dump is cut
+    test.stream(blocks[1])
+    s.add('bp', 100, 100, 0)
+    s.add('wait', 2 * spacing)
+    s.add('bp', 0, 0, 0)
+    s.add('wait_records', 2)
+    # with the reader stopped, the third record fills the ring when the fourth dwell's
+    # coarse pass starts, so the fourth dump is not written
+    test.reader(False)
+    test.stream(blocks[2])
+    test.stream(blocks[3])
+    s.add('wait_strobes', 4)
+    s.add('wait', 2000)
+    s.add('check_dump', '2', 'dump2.txt')
+    test.reader(True)
+    s.add('wait_records', 4)
+    # whole dump into the reused slot
+    test.stream(blocks[4], wait=False)
+    test.expect(records, details, cfg=cfg)
+    test.dump_modes = {1: ft.DUMP_CUT_REQUIRED, 3: ft.DUMP_CUT_REQUIRED}
+    for seq in test.dump_modes:
+        records[seq].flags |= 1 << fm.FLAG_DUMP_CUT
+    test.wait_all()
+    s.add('check_dump', '4', 'dump4.txt')
+    test.final_checks()
+    test.save()
+
+
 def ring_slow(work):
     """Ring of four, slow tail, random backpressure on every write channel."""
     build = ft.build_of(work)
@@ -728,6 +976,15 @@ TESTS = {
     'top_reset_traffic': reset_traffic,
     'top_large_target': large_target,
     'top_random_init': paper,
+    'top_ring_full_large': ring_full,
+    'top_bus_error_large': bus_error,
+    'top_overrun_large': overrun_from_formula,
+    'top_reset_traffic_large': reset_traffic,
+    'top_random_init_large': late_one,
+    'top_profile_start': profile_check,
+    'top_profile_start_large': profile_check,
+    'top_dump_cut': dump_cut,
+    'top_dump_cut_large': dump_cut,
 }
 
 

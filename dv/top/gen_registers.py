@@ -11,9 +11,9 @@ ACCESS = {
     'BUILD': ('RO', None, 0xFFFF0FFF),
     'CTRL': ('RW', 0, 0x1),
     'STATUS': ('RO', 0, 0x1F),
-    'ERROR': ('W1C', 0, 0x7F),
-    'IRQ_STATUS': ('W1C', 0, 0x3F),
-    'IRQ_ENABLE': ('RW', 0, 0x3F),
+    'ERROR': ('W1C', 0, 0xFF),
+    'IRQ_STATUS': ('W1C', 0, 0x7F),
+    'IRQ_ENABLE': ('RW', 0, 0x7F),
     'LATENCY': ('RO', 0, 0xFFFFFFFF),
     'DESC_START_LO': ('RW', 0, 0xFFFFFFFF),
     'DESC_START_HI': ('RW', 0, 0xFFFFFFFF),
@@ -31,11 +31,12 @@ ACCESS = {
     'PPS_TIME_HI': ('RW', 0, 0xFFFFFFFF),
     'PPS_ARM': ('ARM', 0, 0x1),
     'AUTO_THRESH': ('RW', 0x400, 0xFFFF),
-    'NOISE_FLOOR': ('RW', 1, 0xFFFFFFFF),
+    'NOISE_FLOOR': ('RW', 0x10000, 0xFFFFFFFF),
     'SIGNAL_FLOOR': ('RW', 1, 0xFFFFFFFF),
     'DEAD_FLOOR': ('RW', 0, 0xFFFF),
-    'DEPTH_THRESH': ('RW', 0x01000000, 0xFFFFFFFF),
+    'DEPTH_THRESH': ('RW', 0x98000000, 0xFFFFFFFF),
     'COUNT_RULE': ('RW', 0, 0x1),
+    'MERGE_SEP': ('RW', 4, 0x3F),
     'CFG_COMMIT': ('COMMIT', 0, 0x1),
     'RING_BASE_LO': ('RW', 0, 0xFFFFFF00),
     'RING_BASE_HI': ('RW', 0, 0xFF),
@@ -55,6 +56,7 @@ ACCESS = {
     'CNT_RATE_DROP': ('RC', 0, 0xFFFFFFFF),
     'CNT_RECORDS': ('RC', 0, 0xFFFFFFFF),
     'CNT_BUS_ERR': ('RC', 0, 0xFFFFFFFF),
+    'CNT_PROFILE': ('RC', 0, 0xFFFFFFFF),
 }
 GRID_MASKS = [0xFFFF, 0xFFFF, 0x3FF, 0xFFFF, 0xFFFF, 0x7F, 0x7FFFFF, 0x7FFFFF]
 PATTERNS = [0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 0x00000000]
@@ -145,7 +147,7 @@ def access_types(s, build):
     s.add('irq', 0)
     s.wr(REG['IRQ_ENABLE'], 1 << ft.IRQ_BITS['PUSH'])
     s.add('irq', 1)
-    s.wr(REG['ERROR'], 0x7F & ~(1 << ft.ERROR_BITS['PUSH_RANGE']))
+    s.wr(REG['ERROR'], 0xFF & ~(1 << ft.ERROR_BITS['PUSH_RANGE']))
     s.rd(REG['ERROR'], 1 << ft.ERROR_BITS['PUSH_RANGE'])
     s.wr(REG['ERROR'], 1 << ft.ERROR_BITS['PUSH_RANGE'])
     s.rd(REG['ERROR'], 0)
@@ -155,6 +157,17 @@ def access_types(s, build):
     s.wr(REG['IRQ_ENABLE'], 0)
     s.rd(REG['LEVELS'], 0x200000)
     s.rd(REG['PUSH_SEQ'], 0)
+    # fields in range, but every grid profile at its reset value is not valid
+    s.wr(REG['DESC_SNAPSHOTS'], 64)
+    s.wr(REG['DESC_PUSH'], 1)
+    s.rd(REG['DESC_PUSH'], ft.PUSH_DONE | ft.PUSH_RANGE, 0x107)
+    s.rd(REG['CNT_PUSH_REFUSED'], 1)
+    s.rd(REG['ERROR'], 1 << ft.ERROR_BITS['PUSH_RANGE'])
+    s.rd(REG['CNT_PROFILE'], 0)
+    s.wr(REG['CNT_PUSH_REFUSED'], 0)
+    s.wr(REG['ERROR'], 1 << ft.ERROR_BITS['PUSH_RANGE'])
+    s.wr(REG['IRQ_STATUS'], 1 << ft.IRQ_BITS['PUSH'])
+    s.rd(REG['LEVELS'], 0x200000)
     # writes without byte strobes do nothing
     s.wrx(REG['DESC_PUSH'], 1, 0x0, RESP_OKAY)
     s.rd(REG['CNT_PUSH_REFUSED'], 0)
@@ -204,7 +217,7 @@ def first_access(s, build):
     s.rd(REG['DESC_ID'], 0xBEEF)
     # state written before a reset is gone after it
     s.wr(REG['AUTO_THRESH'], 0x1234)
-    s.wr(REG['IRQ_ENABLE'], 0x3F)
+    s.wr(REG['IRQ_ENABLE'], 0x7F)
     s.wr(REG['RING_LOG2_SIZE'], 3)
     s.add('reset', 1, 0)
     s.rd(REG['AUTO_THRESH'], 0x400)

@@ -1,0 +1,587 @@
+#!/usr/bin/env python3
+import copy
+import os
+import sys
+from dataclasses import dataclass, field
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import fg_top as ft  # noqa: E402
+from fg_top import fm, gc, REG  # noqa: E402
+
+SEEDS = {'top_random_traffic': 7101, 'top_random_traffic_large': 7202}
+DWELLS = {'small': 60, 'large': 50}
+T_FRONT = 29
+MARGIN = 2500  # clocks between a stage handoff and the end of the busy stage
+ACCESS_CLOCKS = 12  # rough length of one register access, for the pauses
+HANDOFF_RETRIES = 40
+
+
+# CONFIGURATION SETS
+def random_grid(rng):
+    if rng.random() < 0.1:
+        # the deepest elevation range, on a narrow sector
+        el_step, el_count = 100, 64
+        el_start = int(rng.integers(0, 27)) * 100
+        az_step, az_count = int(rng.choice([300, 500])), int(rng.integers(4, 9))
+        az_start = int(rng.integers(0, 360)) * 100
+    else:
+        el_step = int(rng.choice([200, 300, 400, 500, 800]))
+        el_count = int(rng.integers(3, 11))
+        top = 9000 - (el_count - 1) * el_step
+        el_start = int(rng.integers(0, max(1, top // 100) + 1)) * 100
+        if rng.random() < 0.6:
+            az_step = int(rng.choice([400, 600, 900, 1200, 1800, 3600]))
+            az_count = 36000 // az_step
+            az_start = int(rng.integers(0, az_step))
+        else:
+            az_step = int(rng.choice([200, 300, 500, 700]))
+            az_count = int(rng.integers(4, 31))
+            az_start = int(rng.integers(0, 360)) * 100
+    span = (el_count - 1) * el_step
+    fine_step = int(rng.choice([10, 20, 25, 40, 50, 100]))
+    sizes = [size for size in range(3, 16, 2) if (size - 1) * fine_step <= span]
+    fine_size = int(rng.choice(sizes))
+    mid_step = mid_size = 0
+    if rng.random() < 0.3:
+        mid_step = fine_step * int(rng.choice([2, 3, 4]))
+        sizes = [size for size in range(3, 10, 2) if (size - 1) * mid_step <= span]
+        if sizes:
+            mid_size = int(rng.choice(sizes))
+        else:
+            mid_step = 0
+    return fm.Grid(az_start=az_start, az_step=az_step, az_count=az_count, el_start=el_start,
+                   el_step=el_step, el_count=el_count, mid_step=mid_step, mid_size=mid_size,
+                   fine_step=fine_step, fine_size=fine_size)
+
+
+def random_set(rng, build):
+    cfg = gc.config(build)
+    cfg.grids = [random_grid(rng) for _ in range(4)]
+    turn = int(rng.integers(0, 360)) * 100
+    cfg.alpha = [(a + turn) % fm.FULL_CIRCLE for a in cfg.alpha]
+    cfg.thresh.auto_thresh = int(rng.integers(640, 1025))
+    cfg.thresh.count_rule = int(rng.random() < 0.2)
+    if hasattr(cfg.thresh, 'merge_sep'):
+        cfg.thresh.merge_sep = int(rng.integers(0, 7))
+    gain = rng.uniform(0.92, 1.08, build.n) * np.exp(1j * np.radians(rng.uniform(-8, 8, build.n)))
+    cfg.cal = [(int(round(g.real * 65536)), int(round(g.imag * 65536))) for g in gain]
+    return cfg
+
+
+def outside_variant(cfg, profile, rng):
+    """The set with one window of a profile one step past the elevation range."""
+    broken = copy.deepcopy(cfg)
+    grid = broken.grids[profile]
+    span = (grid.el_count - 1) * grid.el_step
+    if grid.mid_size and rng.random() < 0.5:
+        grid.mid_step = span // (grid.mid_size - 1) + 1
+    else:
+        grid.fine_step = span // (grid.fine_size - 1) + 1
+    assert not fm.profile_valid(grid)
+    return broken
+
+
+# STAGE DURATIONS FROM THE SPECIFICATION'S LATENCY FORMULA
+def stage_a_clocks(build, sweeps):
+    return (build.n * (build.n + 1) // 2 + sweeps * (build.n - 1) * (build.n + 97) + 1
+            + 72 * build.k + 78)
+
+
+def stage_b_clocks(build, grid):
+    full = int(grid.full_circle)
+    middle = int(grid.mid_size > 0)
+    pipeline = (54 + 4 * (build.spec_ii - 1) + (build.n - 1).bit_length()
+                + (build.k - 1).bit_length())
+    return (2 * pipeline + build.m_max + 30
+            + build.spec_ii * ((grid.az_count + 2 * full) * grid.el_count
+                               + build.m_max * grid.fine_size ** 2)
+            + (1 - full) * grid.el_count
+            + middle * (pipeline + build.m_max + 10
+                        + build.spec_ii * build.m_max * grid.mid_size ** 2))
+
+
+# PLAN
+@dataclass
+class Action:
+    kind: str
+    args: tuple = ()
+    order: int = 0
+
+
+@dataclass
+class Plan:
+    build: fm.Build
+    rng: np.random.Generator
+    beats: list = field(default_factory=list)
+    actions: dict = field(default_factory=dict)  # line -> actions before its beat
+    concurrent: dict = field(default_factory=dict)  # line -> accesses while it plays
+    pushes: list = field(default_factory=list)  # (line, order, descriptor, set index)
+    refused: list = field(default_factory=list)  # (line, order, descriptor)
+    commits: list = field(default_factory=list)  # (line, order, set index)
+    arms: list = field(default_factory=list)  # (line, pending)
+    pulses: list = field(default_factory=list)  # (line, offset)
+    sets: list = field(default_factory=list)
+    intended: dict = field(default_factory=dict)  # dwell ID -> first line
+    order: int = 0
+
+    def act(self, line, kind, *args):
+        self.order += 1
+        self.actions.setdefault(line, []).append(Action(kind, args, self.order))
+
+    def events(self, upto=None):
+        clocks = fm.line_clocks(self.beats)
+        events = [fm.Event(clocks[line] - 1, fm.EVENT_ARM, value) for line, value in self.arms
+                  if upto is None or line < upto]
+        events += [fm.Event(clocks[line] + offset, fm.EVENT_PPS) for line, offset in self.pulses
+                   if upto is None or line < upto]
+        return sorted(events, key=lambda e: (e.clock, e.kind))
+
+    def stamps(self, with_pulses=True):
+        """Stamp of every accepted line, and the counter after the stream."""
+        events = self.events() if with_pulses else \
+            [e for e in self.events() if e.kind != fm.EVENT_PPS]
+        trace = fm.run_ingest(self.beats, events)
+        return {a.line: a.stamp for a in trace.accepted}, trace
+
+    def set_at(self, line, order):
+        """Configuration set of a dwell starting, or a push, at a line."""
+        index = 0
+        for commit_line, commit_order, set_index in self.commits:
+            if (commit_line, commit_order) < (line, order):
+                index = set_index
+        return index
+
+    def pause_clocks(self, line):
+        clocks = 0
+        for action in self.actions.get(line, []):
+            clocks += ACCESS_CLOCKS * dict(commit=60, push=10, arm=4, reads=4, time=3,
+                                           invalid=60).get(action.kind, 0)
+            if action.kind == 'time':
+                clocks += 10
+        return clocks
+
+
+def scene(rng, build, cfg, profile, count):
+    grid = cfg.grids[profile]
+    emitters = []
+    for index in range(count):
+        if grid.full_circle:
+            az = rng.uniform(0, 360)
+        else:
+            az = (grid.az_start + rng.uniform(0.1, 0.9) * (grid.az_count - 1) * grid.az_step) \
+                / 100.0
+        el = (grid.el_min + rng.uniform(0.15, 0.85) * (grid.el_max - grid.el_min)) / 100.0
+        if index and grid.full_circle:
+            az = (emitters[0].az + rng.uniform(60, 300)) % 360
+        emitters.append(fm.Emitter(az=az % 360, el=el, gamma=float(rng.uniform(10, 80)),
+                                   eta=float(rng.uniform(-90, 90)),
+                                   power_db=float(rng.uniform(0, 6))))
+    return emitters
+
+
+def dwell_beats(plan, cfg, desc, delay, kind):
+    """Stimulus lines of one dwell: its snapshots with decimation, flags and drops."""
+    build, rng = plan.build, plan.rng
+    count = (desc.snapshots - 1) * desc.decim + 1
+    if kind == 'zero':
+        re = np.zeros((count, build.n), dtype=np.int64)
+        im = np.zeros((count, build.n), dtype=np.int64)
+        over = np.zeros(count, dtype=bool)
+    else:
+        emitters = scene(rng, build, cfg, desc.profile, max(1, desc.sources) if desc.sources
+                         else int(rng.integers(1, 3)))
+        amplitude = 24000.0 if kind == 'overrange' else float(rng.uniform(1500, 4000))
+        x = fm.synthesize(build, desc.rho, cfg.alpha, emitters, count,
+                          float(rng.uniform(20, 30)), amplitude, rng)
+        re, im, over = fm.quantize_samples(x)
+        if kind == 'dead':
+            channel = int(rng.integers(0, build.n))
+            re[:, channel] = 0
+            im[:, channel] = 0
+    gaps = set(int(g) for g in rng.integers(0, count, 2)) if kind == 'gap' else ()
+    beats = fm.beats_from_samples(re, im, over, first_delay=delay, gaps=gaps)
+    if kind == 'rate' and count > 8:
+        # a beat dropped for spacing, between two taken ones
+        at = int(rng.integers(2, count - 1))
+        early = int(rng.integers(1, 4))
+        extra = fm.Beat(early, int(rng.integers(0, 4)), beats[at].re.copy(), beats[at].im.copy())
+        beats[at + 1].delay = fm.BEAT_SPACING - early
+        beats.insert(at + 1, extra)
+    return beats
+
+
+def random_descriptor(plan, cfg, dwell_id):
+    build, rng = plan.build, plan.rng
+    roll = rng.random()
+    snapshots = int(rng.integers(64, 257)) if roll < 0.7 else \
+        int(rng.integers(257, 1025)) if roll < 0.95 else int(rng.integers(1025, 2049))
+    roll = rng.random()
+    decim = 1 if roll < 0.65 else int(rng.integers(2, 5)) if roll < 0.9 else \
+        int(rng.integers(5, 17))
+    valid = [p for p in range(4) if fm.profile_valid(cfg.grids[p])]
+    return fm.Descriptor(
+        dwell_id=dwell_id, start_time=0, snapshots=snapshots, decim=decim,
+        rho=int(rng.choice([3072, 2048, 3500])), profile=int(rng.choice(valid)),
+        sources=int(rng.integers(1, min(3, build.m_max) + 1)) if rng.random() < 0.5 else 0,
+        sweeps=int(rng.integers(2, 9)), dump=int(rng.random() < 0.3))
+
+
+def idle_clocks(build, cfg):
+    return stage_a_clocks(build, 8) + max(stage_b_clocks(build, g) for g in cfg.grids) + MARGIN
+
+
+def plan_traffic(name, build):
+    rng = np.random.default_rng(SEEDS[name])
+    plan = Plan(build, rng)
+    plan.sets.append(random_set(rng, build))
+    current = 0
+    dwell_id = 0x1000
+    kinds = ['normal'] * 10 + ['gap', 'rate', 'overrange', 'dead', 'zero']
+    special = {4: 'zero', 9: 'dead', 14: 'overrange', 19: 'rate', 24: 'gap'}
+    made = 0
+    wide_decimation = build.name == 'small'
+    while made < DWELLS[build.name]:
+        first = len(plan.beats)
+        size = int(rng.integers(1, 5))
+        # a new set for the episode, committed ahead of its pushes
+        if made and rng.random() < 0.35:
+            plan.sets.append(random_set(rng, build))
+            current = len(plan.sets) - 1
+            plan.act(first, 'commit', current)
+            plan.commits.append((first, plan.order, current))
+        cfg = plan.sets[current]
+        # A backward or forward load on an idle beat ahead of the episode, while the
+        # queue is empty. The episode's descriptors are pushed after it.
+        loaded = made and rng.random() < 0.15
+        if loaded:
+            _, trace = plan.stamps()
+            pending = max(0, trace.next_time + int(rng.integers(-50000, 50000)))
+            if rng.random() < 0.3:
+                pending += 1 << 32
+            plan.act(first, 'arm', pending)
+            plan.arms.append((first, pending))
+            plan.pulses.append((first, 0))
+            zero = np.zeros(build.n, dtype=np.int64)
+            plan.beats.append(fm.Beat(idle_clocks(build, cfg), 0, zero, zero.copy()))
+            first += 1
+        episode = []
+        for index in range(size):
+            desc = random_descriptor(plan, cfg, dwell_id)
+            dwell_id += 1
+            if wide_decimation and made == 30:
+                desc.snapshots, desc.decim = 64, 256
+                wide_decimation = False
+            if index == 0 and loaded:
+                delay = int(rng.integers(100, 3000))
+            elif index == 0:
+                delay = idle_clocks(build, cfg) + int(rng.integers(0, 3000)) if made else 1
+            else:
+                roll = rng.random()
+                delay = fm.BEAT_SPACING if roll < 0.25 else int(rng.integers(4, 1500)) \
+                    if roll < 0.4 else int(rng.integers(2000, 12000)) if roll < 0.7 \
+                    else idle_clocks(build, cfg)
+            kind = special.get(made, kinds[int(rng.integers(0, len(kinds)))])
+            line = len(plan.beats)
+            plan.beats += dwell_beats(plan, cfg, desc, delay, kind)
+            plan.intended[desc.dwell_id] = line
+            episode.append((desc, line, kind))
+            made += 1
+        # a forward load inside the episode makes the dwells pushed ahead of it late
+        pulse_line = None
+        if size > 1 and not loaded and rng.random() < 0.25:
+            desc, line, _ = episode[int(rng.integers(0, size - 1))]
+            pulse_line = line + int(rng.integers(1, desc.snapshots))
+            if plan.beats[pulse_line].delay < fm.BEAT_SPACING:
+                pulse_line += 1
+            plan.act(first, 'arm', 0)  # value fixed below
+            arm_action = plan.actions[first][-1]
+        # pushes: at the episode's start, or at a split inside the previous dwell
+        for index, (desc, line, _) in enumerate(episode):
+            if index and rng.random() < 0.35:
+                before, before_line, _ = episode[index - 1]
+                push_line = before_line + int(rng.integers(1, max(2, before.snapshots // 2)))
+                while plan.beats[push_line].delay < fm.BEAT_SPACING:
+                    push_line += 1
+            else:
+                push_line = first
+            plan.act(push_line, 'push', desc)
+            plan.pushes.append((push_line, plan.order, desc))
+        # a push that the profile check refuses
+        if rng.random() < 0.15:
+            invalid = copy.deepcopy(plan.sets[current])
+            profile = int(rng.integers(0, 4))
+            refused = fm.Descriptor(dwell_id=0xEE00 + made, start_time=1 << 40, snapshots=64,
+                                    profile=profile, sources=1, sweeps=4)
+            plan.sets.append(outside_variant(invalid, profile, rng))
+            current = len(plan.sets) - 1
+            plan.act(first, 'commit', current)
+            plan.commits.append((first, plan.order, current))
+            plan.act(first, 'push_refused', refused)
+            plan.refused.append(refused)
+            plan.sets.append(copy.deepcopy(cfg))
+            current = len(plan.sets) - 1
+            plan.act(first, 'commit', current)
+            plan.commits.append((first, plan.order, current))
+        # a commit between push and start that makes one dwell's profile invalid
+        if rng.random() < 0.2:
+            desc, line, _ = episode[-1]
+            plan.sets.append(outside_variant(plan.sets[current], desc.profile, rng))
+            current = len(plan.sets) - 1
+            commit_line = max(p for p, _, d in plan.pushes if d is desc)
+            plan.act(commit_line, 'commit', current)
+            plan.commits.append((commit_line, plan.order, current))
+        # a late push: its start passed before it is queued
+        if rng.random() < 0.25:
+            desc, line, _ = episode[-1]
+            late_line = line + int(rng.integers(1, desc.snapshots))
+            while plan.beats[late_line].delay < fm.BEAT_SPACING:
+                late_line += 1
+            late = random_descriptor(plan, cfg, dwell_id)
+            dwell_id += 1
+            late.start_time = -1  # the stamp of the dwell's first line, set below
+            plan.act(late_line, 'push', late)
+            plan.pushes.append((late_line, plan.order, late))
+            plan.intended[late.dwell_id] = line
+        # accesses while the stream plays, and reads at a pause
+        desc, line, _ = episode[0]
+        if desc.snapshots * desc.decim > 600 and rng.random() < 0.5:
+            plan.concurrent.setdefault(line + 1, []).append('reads')
+        if rng.random() < 0.3:
+            plan.act(first, 'time')
+        if rng.random() < 0.3:
+            plan.act(first, 'bp', int(rng.integers(0, 60)), int(rng.integers(0, 60)),
+                     int(rng.integers(0, 60)))
+        if rng.random() < 0.3:
+            plan.act(first, 'reader', int(rng.integers(0, 400)), int(rng.integers(5, 100)))
+        # start times: software's view at the time of each push
+        with_load, _ = plan.stamps()
+        if pulse_line is not None:
+            without, trace = plan.stamps()
+            pending = max(without[line] for _, line, _ in episode) + 70000 + \
+                int(rng.integers(200, 20000))
+            arm_action.args = (pending,)
+            plan.arms.append((first, pending))
+            plan.pulses.append((pulse_line, int(rng.integers(0, 3))))
+            with_load, _ = plan.stamps()
+        for push_line, _, desc in plan.pushes:
+            if desc.dwell_id in plan.intended and plan.intended[desc.dwell_id] >= first:
+                known = without if pulse_line is not None and push_line <= pulse_line \
+                    else with_load
+                desc.start_time = known[plan.intended[desc.dwell_id]]
+    return plan
+
+
+def descriptors_in_order(plan):
+    """Accepted pushes in push order. A push whose profile is not valid in the set that
+    a dwell starting then would use is refused."""
+    pushes = []
+    for line, order, desc in sorted(plan.pushes, key=lambda item: (item[0], item[1])):
+        if fm.profile_valid(plan.sets[plan.set_at(line, order)].grids[desc.profile]):
+            desc.push_at = line
+            pushes.append((line, order, desc))
+        else:
+            plan.refused.append(desc)
+    return [desc for _, _, desc in pushes], pushes
+
+
+def set_list(plan, descriptors, pushes):
+    """The set of every descriptor: the one committed last before its start, or its push."""
+    sets = []
+    for (line, order, desc) in pushes:
+        start = plan.intended.get(desc.dwell_id, line)
+        if start >= line:
+            sets.append(plan.sets[plan.set_at(start, 1 << 30)])
+        else:
+            sets.append(plan.sets[plan.set_at(line, order)])
+    return sets
+
+
+def pause_before(plan):
+    total = 0
+    table = []
+    for line in sorted(plan.actions):
+        total += plan.pause_clocks(line)
+        table.append((line, total))
+
+    def before(line):
+        value = 0
+        for split, total in table:
+            if split <= line:
+                value = total
+        return value
+    return before
+
+
+def timing_function(plan, sets, before):
+    build = plan.build
+
+    def timing(dwell):
+        cfg = sets[dwell.seq]
+        return fm.StageTiming(handoff=T_FRONT + before(dwell.end_line),
+                              stage_a=stage_a_clocks(build, dwell.desc.sweeps),
+                              stage_b=stage_b_clocks(build, cfg.grids[dwell.desc.profile]),
+                              margin=MARGIN)
+    return timing
+
+
+def close_handoffs(plan, descriptors, sets, events, timing):
+    """Dwells whose stage handoff falls within the margin of a busy stage's end."""
+    trace = fm.run_ingest(plan.beats, events)
+    dwells = fm.run_dwells(plan.build, trace, descriptors, sets)
+    close = []
+    a_free = b_free = None
+    for dwell in dwells:
+        if dwell.late or dwell.refused:
+            continue
+        stages = timing(dwell)
+        handoff = dwell.end_clock + stages.handoff
+        if a_free is not None:
+            if abs(handoff - a_free) <= MARGIN:
+                close.append(dwell)
+            if handoff < a_free:
+                continue
+        request = handoff + stages.stage_a
+        a_free = request
+        if b_free is not None:
+            if abs(request - b_free) <= MARGIN:
+                close.append(dwell)
+            if request < b_free:
+                continue
+        b_free = request + stages.stage_b
+    return close, dwells, trace
+
+
+def settle_handoffs(plan, descriptors, sets):
+    """Move dwells away from every close stage decision by lengthening the gap ahead."""
+    for _ in range(HANDOFF_RETRIES):
+        events = plan.events()
+        timing = timing_function(plan, sets, pause_before(plan))
+        close, dwells, trace = close_handoffs(plan, descriptors, sets, events, timing)
+        if not close:
+            return dwells, trace, events, timing
+        for dwell in close:
+            first = dwell.takes[0].line
+            plan.beats[first].delay += 2 * MARGIN + 1
+    raise SystemExit('stage handoffs stay close to their decisions')
+
+
+def emit(work, plan):
+    build = plan.build
+    descriptors, pushes = descriptors_in_order(plan)
+    sets = set_list(plan, descriptors, pushes)
+    dwells, trace, events, timing = settle_handoffs(plan, descriptors, sets)
+    for dwell in dwells:
+        if not dwell.late and not dwell.refused and \
+                dwell.takes[0].line != plan.intended[dwell.desc.dwell_id]:
+            raise SystemExit('dwell %x starts on line %d, not %d'
+                             % (dwell.desc.dwell_id, dwell.takes[0].line,
+                                plan.intended[dwell.desc.dwell_id]))
+    # descriptors still queued at the end are flushed by a load past all of them
+    flush = None
+    if len(dwells) < len(descriptors):
+        flush = max(d.start_time for d in descriptors) + 1000
+        events = events + [fm.Event(fm.line_clocks(plan.beats)[-1] + 20, fm.EVENT_ARM, flush),
+                           fm.Event(fm.line_clocks(plan.beats)[-1] + 40, fm.EVENT_PPS)]
+    records, details, trace = fm.run_case(build, plan.beats, descriptors, sets, events,
+                                          timing=timing)
+    if len(records) != len(descriptors):
+        raise SystemExit('%d records for %d descriptors' % (len(records), len(descriptors)))
+    for record in records:
+        if 'stage timing' in record.margins:
+            raise SystemExit('seq %d: stage handoff close to its decision' % record.seq)
+
+    test = ft.TopTest(work, build)
+    test.profile_checks = True
+    test.dump_mode = ft.DUMP_CUT_ALLOWED
+    s = test.script
+    rng = plan.rng
+    s.add('jitter', 20)
+    s.add('bp', 20, 20, 20)
+    test.program(plan.sets[0])
+    ring_log2 = 2 if build.name == 'small' else 3
+    test.ring(ring_log2)
+    points = max(g.az_count * g.el_count for c in plan.sets for g in c.grids)
+    test.dump(4096 * -(-points // 1024))
+    test.reader(True, delay=int(rng.integers(0, 200)), poll=int(rng.integers(10, 80)))
+    s.wr(REG['IRQ_ENABLE'], 0x7F)
+    errors = sorted(set(int(e) for e in rng.integers(0, len(records), 4)))
+    for ordinal in errors:
+        s.add('err', ordinal, ft.RESP_SLVERR if ordinal % 2 else ft.RESP_DECERR)
+    for line, offset in plan.pulses:
+        s.add('pps_beat', line, offset)
+
+    splits = sorted(set(plan.actions) | set(plan.concurrent) | {0})
+    for index, line in enumerate(splits):
+        for action in sorted(plan.actions.get(line, []), key=lambda a: a.order):
+            if action.kind == 'commit':
+                s.note('set %d' % action.args[0])
+                test.program(plan.sets[action.args[0]])
+            elif action.kind == 'push' and action.args[0] in plan.refused:
+                test.push(action.args[0], resp=ft.PUSH_RANGE)
+            elif action.kind == 'push':
+                test.push(action.args[0])
+            elif action.kind == 'push_refused':
+                test.push(action.args[0], resp=ft.PUSH_RANGE)
+            elif action.kind == 'arm':
+                test.arm_pps(action.args[0])
+            elif action.kind == 'time':
+                s.add('wait', 10)
+                counter = next(a.counter for a in trace.accepted if a.line >= line) \
+                    if line < len(plan.beats) else trace.next_time
+                s.rd(REG['TIME_LO'], counter & 0xFFFFFFFF)
+                s.rd(REG['TIME_HI'], counter >> 32)
+            elif action.kind == 'bp':
+                s.add('bp', *action.args)
+            elif action.kind == 'reader':
+                test.reader(True, delay=action.args[0], poll=action.args[1])
+        end = splits[index + 1] if index + 1 < len(splits) else len(plan.beats)
+        if end <= line:
+            continue
+        if line in plan.concurrent:
+            test.stream(plan.beats[line:end], wait=False)
+            cfg = plan.sets[0]
+            s.rd(REG['BUILD'], 0x46470000 | (build.m_max << 8) | build.n)
+            s.rd(REG['IRQ_ENABLE'], 0x7F)
+            s.rd(REG['CTRL'], 1)
+            s.wr(REG['DESC_ID'], 0x5A5A)
+            s.rd(REG['DESC_ID'], 0x5A5A)
+            s.rd(REG['PUSH_SEQ'], test.pushed - 1)
+            del cfg
+            s.add('wait_stream')
+        else:
+            test.stream(plan.beats[line:end])
+    if flush is not None:
+        s.add('wait', 20)
+        test.arm_pps(flush)
+        s.add('pps')
+    test.expect(records, details, cfg=sets)
+    test.drops += len(trace.drops)
+    test.clock_budget += sum(plan.pause_clocks(line) for line in plan.actions) + 200000
+    test.wait_all()
+    test.final_checks()
+    s.rd(REG['CNT_PUSH_REFUSED'], len(plan.refused))
+    s.rd(REG['CNT_BUS_ERR'], len(errors))
+    bits = (1 << ft.ERROR_BITS['BUS']) | (1 << ft.ERROR_BITS['PUSH_RANGE'])
+    s.rd(REG['ERROR'], (1 << ft.ERROR_BITS['BUS']) |
+         ((1 << ft.ERROR_BITS['PUSH_RANGE']) if plan.refused else 0), bits)
+    s.add('check_bus_error')
+    s.add('irq', 1)
+    summary = {}
+    for record in records:
+        summary[record.kind] = summary.get(record.kind, 0) + 1
+    print('records by kind (result, late, overrun, profile): %s, refused pushes %d, sets %d'
+          % ([summary.get(k, 0) for k in range(4)], len(plan.refused), len(plan.sets)))
+    test.save()
+
+
+def main(work):
+    name = ft.test_name(work)
+    build = ft.build_of(work)
+    emit(work, plan_traffic(name, build))
+    return 0
+
+
+if __name__ == '__main__':
+    sys.exit(main(sys.argv[1]))
