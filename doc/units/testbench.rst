@@ -11,7 +11,9 @@ with bus-functional models and runs in the simulator and in Verilator
 ``fg_tb_large`` each instantiate ``fg_tb`` with the build's ``N`` and
 ``M_MAX``, and ``fg_tb`` instantiates the matching wrapper. The file list is
 ``dv/tb/fg_tb.f``. It also brings in ``fg_doa_chk``, which is bound to
-``fg_doa`` and checks the port protocols.
+``fg_doa`` and checks the port protocols, and the checker of every unit
+(``rtl/*/fg_*_chk.sv``), each bound to its unit by its own file, so that the
+unit assertions and cover points run under top-level traffic.
 
 A test is a command file, ``script.txt``, that a Python generator writes into
 the test's work folder together with the snapshot stimulus and the expected
@@ -89,6 +91,9 @@ it can fall in the clock of a beat.
    * - ``check_dump``
      - seq, file
      - compare the dump slot of a record with a file of code ranges
+   * - ``check_bus_error``
+     -
+     - compare ``BUS_ERR_*`` with the first error response the memory model sent
    * - ``reader``
      - on, delay, poll
      - ring reader on or off, clocks per record before it is freed, clocks between head polls
@@ -148,8 +153,27 @@ expected record, exactly once and in order:
   model's range, which covers the specification's spectrum bound;
 * every eigenvalue field within the model's tolerance, ``2^-14`` of the largest
   eigenvalue plus one;
-* every bit that no field covers is zero.
+* every bit that no field covers is zero;
+* the dump-beat count against the dump slot in memory (below).
 
+The memory model notes every dump beat written to a slot since the slot was
+last freed. The record's dump-beat count must equal the number of beats
+found there, and they must be exactly beats 0 up to the count less one, each
+written once. A record without a dump must find its slot untouched. Each
+expected record also says how its count is judged:
+
+* exact: the count is the model's, the whole grid when a dump was requested
+  and 0 otherwise;
+* cut allowed: the count is at most the whole grid, and the dump-cut flag is
+  set exactly when it is less (for random traffic, where the ring state at the
+  coarse pass is not predicted);
+* cut required: the flag is set and the count is less than the whole grid.
+
+The exact cut point of the FIFO under a stall is not yet specified, so the
+count under a stall is only held against memory. ``top_dump_cut`` prints it.
+
+Late, overrun and profile records are compared in the same way as results,
+with their other fields zero. ``res_error_o`` must be set for all three.
 ``res_strobe_o`` is compared with the same list. Every clock with the strobe
 high is one commit, so commits in consecutive clocks count separately. Each
 must carry the next record's dwell ID, and ``res_error_o`` must be set exactly
@@ -195,6 +219,49 @@ Some expectations need care:
 * The testbench cannot set the block's registers, so a random start state is
   an option of the simulator. ``+scramble_reset`` drives random inputs during
   the first reset instead.
+
+Cover points
+~~~~~~~~~~~~
+
+The corner cases of the requirements are concurrent cover properties, so
+that the coverage report of the simulator shows each hit. The generator tags
+an expected result from the model and the grid, and the record checker fires
+the cover point one clock after a tagged record passed every check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - hit when
+     - hit by
+   * - ``c_one_cell_pair``
+     - two reported sources closer than one coarse step in azimuth and in elevation
+     - ``top_one_cell``
+   * - ``c_seam_valley``
+     - a source on a full-circle grid within one coarse step of azimuth 0
+     - ``top_seam``
+   * - ``c_el_edge_valley``
+     - a source on the lowest or highest elevation of the grid
+     - ``top_el_edge``
+   * - ``c_all_zero_input``
+     - a result with the zero flag, exponent 0, no source and all eigenvalues 0
+     - ``top_all_zero``
+   * - ``c_dead_channel``
+     - a result with the dead flag
+     - ``top_dead_channel``
+   * - ``c_profile_record``
+     - a profile record
+     - ``top_profile_start``
+   * - ``c_dump_whole``, ``c_dump_cut``
+     - a dump written whole, and one cut or not written
+     - ``top_dump``, ``top_dump_cut``
+   * - ``c_ring_full_commit``, ``c_ring_full_result``
+     - a commit, and a result commit, while the ring holds ``2^RING_LOG2_SIZE``
+       unfreed records, seen from ``res_strobe_o`` and the register writes
+     - ``top_ring_full``, ``top_random_traffic``
+
+The last two are in ``fg_doa_chk``, which follows ``RING_TAIL`` and
+``RING_LOG2_SIZE`` through the register port and counts commits.
 
 ``fg_doa_chk`` holds the port assertions:
 
@@ -308,6 +375,54 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
      - a linear emitter polarized at 45 degrees, at azimuth 91 and elevation 9 degrees, on radial dipoles, with 41x41 fine windows at 0.1 degree: found with a 21x21 middle pass at 0.5 degree, and missed without one, as by the float64 model
    * - ``top_horizon_horizontal``
      - a horizontally polarized emitter at elevation 5 degrees on radial dipoles, ``rho = 0.5``, 8,192 snapshots at 30 dB, fixed count 1, 0.2 degree fine step
+   * - ``top_random_traffic``, ``top_random_traffic_large``
+     - random traffic on a fixed seed (below)
+   * - ``top_profile_start``, ``top_profile_start_large``
+     - fine and middle windows that span the elevation range exactly run, windows one step past it (step or size) are refused at push, and a commit between push and start that makes the profile invalid gives a profile record, leaves the set pending and takes no beat (a descriptor with the same start is late, one on the next beat starts)
+   * - ``top_dump_cut``, ``top_dump_cut_large``
+     - a whole dump, a dump cut by a write stall the testbench holds far past the FIFO, a dump not written because the ring of one record is full, and whole dumps into reused slots
+   * - ``top_ring_full_large``, ``top_bus_error_large``, ``top_reset_traffic_large``, ``top_random_init_large``
+     - the tests of the same name on the large build (the random start runs ``top_late_one``)
+   * - ``top_overrun_large``
+     - an overrun at each handoff, placed by the specification's stage durations at least 1,000 clocks clear of each decision
+
+Random traffic
+~~~~~~~~~~~~~~
+
+``gen_random.py`` plans about 60 dwells (50 in the large build) from a fixed
+seed, in episodes of one to four dwells. Each draws:
+
+* a configuration set for the episode (random grid profiles over the legal
+  range, full circle or sector, up to 64 elevation rows, windows up to the
+  range, with and without a middle pass, pointing angles, thresholds and
+  calibration), committed ahead of its pushes;
+* descriptors with ``L`` from 64 to 2,048, decimation from 1 to 16 (one dwell
+  of 64 snapshots at 256 in the small build), automatic or fixed count, 2 to 8
+  sweeps, dump on or off;
+* gaps between dwells: back to back, short enough to overrun, or idle;
+* pushes at the episode start or inside the previous dwell, pushes that are
+  late when queued, pushes refused by the profile check, and commits between
+  push and start that make a profile invalid;
+* PPS loads on an idle beat ahead of an episode (backward and forward, some
+  above 2^32), and forward loads inside an episode that make the dwells pushed
+  ahead of them late;
+* all-zero and dead-channel dwells, gaps, overrange, and beats dropped for
+  spacing;
+* write backpressure, reader speed, reads of ``TIME_LO`` and ``TIME_HI`` at a
+  pause, and register reads and writes while the stream plays.
+
+Four bursts get SLVERR or DECERR. The ring has four records (eight in the
+large build), so records are held while it is full. Every record is checked in
+order against the model, with its timestamps and latency group, and at the end
+every counter, ``ERROR``, ``IRQ_STATUS``, ``irq_o`` and the bus-error capture.
+
+The dump cut is allowed and held against memory, because whether a dump is
+written depends on the ring at its coarse pass. Stage durations come from the
+specification's latency formula, and the pauses of the testbench are counted
+into the handoff. A dwell whose handoff falls within 2,500 clocks of a busy
+stage's end is moved later until none does. Gap and overrange flags are put
+only on beats that the dwell takes, because the specification does not say
+whether a skipped beat flags its dwell.
 
 The long measurements are in ``dv/top/tests_long.txt`` (``make test-long``):
 

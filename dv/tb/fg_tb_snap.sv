@@ -13,6 +13,7 @@ module fg_tb_snap
 
   longint unsigned cycle;
   int unsigned beats_driven;  // beats handed to the port since the start
+  int unsigned beats_started;  // beats the replay has put on the port
   longint unsigned beat_cycle[int unsigned];  // clock in which each beat was sampled
   int pps_offset[int unsigned];  // PPS pulse at this many clocks after a beat
   bit playing;
@@ -23,6 +24,7 @@ module fg_tb_snap
   initial begin
     cycle        = 0;
     beats_driven = 0;
+    beats_started = 0;
     playing      = 1'b0;
     from_file    = 1'b0;
     abort        = 1'b0;
@@ -82,7 +84,10 @@ module fg_tb_snap
         gap--;
       end
       if (abort) break;
-      beat = beats_driven;
+      // The replay keeps its own count, because the monitor counts the previous
+      // beat on the same edge when two beats come in consecutive clocks.
+      beat = beats_started;
+      beats_started++;
       tvalid_o  <= 1'b1;
       tdata_o   <= data;
       tuser_o   <= user;
@@ -91,7 +96,7 @@ module fg_tb_snap
         if (pps_offset[beat] == 0) pps_o <= 1'b1;
         else
           fork
-            pulse_after(pps_offset[beat] - 1);
+            pulse_after(pps_offset[beat]);
           join_none
       end
       @(posedge clk_i);
@@ -106,6 +111,7 @@ module fg_tb_snap
   // Number beats from zero again, after a reset in mid-traffic.
   function automatic void restart();
     beats_driven = 0;
+    beats_started = 0;
     beat_cycle.delete();
     pps_offset.delete();
   endfunction

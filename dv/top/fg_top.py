@@ -288,10 +288,9 @@ class TopTest:
                 dwell_cfg = fm.config_of(cfg, dwell) if cfg is not None else None
                 if dwell.desc.sweeps < CONVERGED_SWEEPS and cfg is not None:
                     # Below six sweeps the specification's eigenvalue bound does
-                    # not hold, so the eigenvalues are taken from the model's
-                    # Jacobi solver with the dwell's own sweep count.
-                    jacobi = fm.stage_a(self.build, dwell, dwell_cfg, solver='jacobi')
-                    record.eig = list(jacobi.ranked.eig_sorted)
+                    # not hold, so the whole result is taken from the model run
+                    # with its Jacobi solver at the dwell's own sweep count.
+                    follow_jacobi(self.build, record, dwell, dwell_cfg)
                 self.line_of[record.seq] = dwell.end_line
                 own = checks
                 if record.margins:
@@ -376,6 +375,25 @@ class TopTest:
         self.script.save(self.work)
         print('%s: %d lines, %d records, clock budget %d'
               % (test_name(self.work), len(self.beats), len(self.records), self.clock_budget))
+
+
+def follow_jacobi(build, record, dwell, cfg):
+    """Replace the eigen, count and source fields of an expected result with those of
+    the model's Jacobi solver at the dwell's sweep count."""
+    original = fm.stage_a
+
+    def jacobi_stage_a(build, dwell, cfg, solver='eigh'):
+        return original(build, dwell, cfg, solver='jacobi')
+    fm.stage_a = jacobi_stage_a
+    try:
+        jacobi, _, _ = fm.process_result(build, dwell, cfg)
+    finally:
+        fm.stage_a = original
+    for name in ('flags', 'sources', 'dim', 'az', 'el', 'depth', 'eig', 'eig_tol', 'margins'):
+        setattr(record, name, getattr(jacobi, name))
+    # The specification bounds no spectrum code below six sweeps, so any code passes.
+    record.depth_low = [0] * record.sources
+    record.depth_high = [fm.PCODE_MAX] * record.sources
 
 
 def corner_tags(record, grid):

@@ -12,6 +12,11 @@ from fg_top import fm, gc, REG  # noqa: E402
 # Idle clocks ahead of a dwell, longer than either stage of the build.
 SPACING = {'small': 20000, 'large': 40000}
 
+# Seed offsets of the tests that run on both builds, chosen so that no expected
+# record has a decision near its threshold.
+SEED_BASE = {'small': 0, 'large': 200}
+DUMP_SEEDS = {'small': 28, 'large': 800}
+
 
 def samples(build, cfg, count, seed, emitters=None, snr_db=20.0, amplitude=3000.0):
     if emitters is None:
@@ -672,8 +677,10 @@ def profile_check(work):
     emitters = [fm.Emitter(az=140.0, el=30.0, gamma=40.0, eta=20.0)]
     length = 128
 
+    seeds = SEED_BASE[build.name]
+
     def block(seed, delay):
-        return lines(build, inside, length, seed, first_delay=delay, emitters=emitters)
+        return lines(build, inside, length, seeds + seed, first_delay=delay, emitters=emitters)
 
     # at push: one step past the range is refused, for each window and both fields
     refused = fm.Descriptor(dwell_id=0xF0, start_time=1 << 40, snapshots=64, sources=1,
@@ -773,7 +780,8 @@ def dump_cut(work):
     s = test.script
     emitters = [fm.Emitter(az=60.0, el=12.0)]
     spacing = SPACING[build.name]
-    blocks = [lines(build, cfg, 256, 28 + i, 1 if i == 0 else spacing, emitters=emitters)
+    blocks = [lines(build, cfg, 256, DUMP_SEEDS[build.name] + i, 1 if i == 0 else spacing,
+                    emitters=emitters)
               for i in range(5)]
     beats = [beat for block in blocks for beat in block]
     descriptors = [fm.Descriptor(dwell_id=0xC0 + i, start_time=256 * i, snapshots=256,

@@ -10,7 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fg_top as ft  # noqa: E402
 from fg_top import fm, gc, REG  # noqa: E402
 
-SEEDS = {'top_random_traffic': 7101, 'top_random_traffic_large': 7202}
+SEEDS = {'top_random_traffic': 7101, 'top_random_traffic_large': 7202, 'old_random_traffic': 7101, 'old_random_traffic_large': 7202}
 DWELLS = {'small': 60, 'large': 50}
 T_FRONT = 29
 MARGIN = 2500  # clocks between a stage handoff and the end of the busy stage
@@ -184,6 +184,10 @@ def scene(rng, build, cfg, profile, count):
 def dwell_beats(plan, cfg, desc, delay, kind):
     """Stimulus lines of one dwell: its snapshots with decimation, flags and drops."""
     build, rng = plan.build, plan.rng
+    if kind == 'overrange':
+        # Saturated samples would fall on skipped beats too, and whether a skipped
+        # beat flags its dwell is left open by the specification.
+        desc.decim = 1
     count = (desc.snapshots - 1) * desc.decim + 1
     if kind == 'zero':
         re = np.zeros((count, build.n), dtype=np.int64)
@@ -200,7 +204,8 @@ def dwell_beats(plan, cfg, desc, delay, kind):
             channel = int(rng.integers(0, build.n))
             re[:, channel] = 0
             im[:, channel] = 0
-    gaps = set(int(g) for g in rng.integers(0, count, 2)) if kind == 'gap' else ()
+    gaps = set(int(g) * desc.decim for g in rng.integers(0, desc.snapshots, 2)) \
+        if kind == 'gap' else ()
     beats = fm.beats_from_samples(re, im, over, first_delay=delay, gaps=gaps)
     if kind == 'rate' and count > 8:
         # a beat dropped for spacing, between two taken ones
