@@ -10,7 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fg_top as ft  # noqa: E402
 from fg_top import fm, gc, REG  # noqa: E402
 
-SEEDS = {'top_random_traffic': 7101, 'top_random_traffic_large': 7202, 'old_random_traffic': 7101, 'old_random_traffic_large': 7202}
+SEEDS = {'top_random_traffic': 7101, 'top_random_traffic_large': 7202}
 DWELLS = {'small': 60, 'large': 50}
 T_FRONT = 29
 MARGIN = 2500  # clocks between a stage handoff and the end of the busy stage
