@@ -378,7 +378,7 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
    * - ``top_random_traffic``, ``top_random_traffic_large``
      - random traffic on a fixed seed (below)
    * - ``top_profile_start``, ``top_profile_start_large``
-     - fine and middle windows that span the elevation range exactly run, windows one step past it (step or size) are refused at push, and a commit between push and start that makes the profile invalid gives a profile record, leaves the set pending and takes no beat (a descriptor with the same start is late, one on the next beat starts)
+     - fine and middle windows that span the elevation range exactly run, windows one step past it (0.01 degree of step, or two points of size) are refused at push, and a commit between push and start that makes either window one step too wide gives a profile record, leaves the set pending and takes no beat (a descriptor with the same start is late, one on the next beat starts with the pending set)
    * - ``top_dump_cut``, ``top_dump_cut_large``
      - a whole dump, a dump cut by a write stall the testbench holds far past the FIFO, a dump not written because the ring of one record is full, and whole dumps into reused slots
    * - ``top_ring_full_large``, ``top_bus_error_large``, ``top_reset_traffic_large``, ``top_random_init_large``

@@ -752,13 +752,34 @@ def profile_check(work):
         test.push(desc)
     test.program(mid_size_out)
     s.rd(REG['PUSH_SEQ'], 6)
-    test.stream(beats[sixth:], wait=False)
+    test.stream(beats[sixth:])
     descriptors += late
     sets += [mid_size_out, mid_size_out]
+
+    # at start: each window one step (0.01 degree) too wide, each followed by a dwell
+    # on the next beat
+    for seed, profile, other, broken in ((66, 1, 2, fine_step_out), (68, 2, 0, mid_step_out)):
+        split = len(beats)
+        beats += block(seed, spacing) + block(seed + 1, 4)
+        stamp = fm.run_ingest(beats).accepted[split].stamp
+        ident = 0xF0 + len(descriptors) + 1
+        pair = [fm.Descriptor(dwell_id=ident, start_time=stamp, snapshots=length, sources=1,
+                              sweeps=6, profile=profile, push_at=split),
+                fm.Descriptor(dwell_id=ident + 1, start_time=stamp + 1, snapshots=length,
+                              sources=1, sweeps=6, profile=other, push_at=split)]
+        if profile == 1:
+            test.program(inside)
+        for desc in pair:
+            test.push(desc)
+        test.program(broken)
+        test.stream(beats[split:], wait=profile == 1)
+        descriptors += pair
+        sets += [broken, broken]
 
     records, details, trace = fm.run_case(build, beats, descriptors, sets)
     kinds = [r.kind for r in records]
     want = [fm.CMPL_RESULT, fm.CMPL_RESULT, fm.CMPL_PROFILE, fm.CMPL_LATE, fm.CMPL_RESULT,
+            fm.CMPL_PROFILE, fm.CMPL_RESULT, fm.CMPL_PROFILE, fm.CMPL_RESULT,
             fm.CMPL_PROFILE, fm.CMPL_RESULT]
     if kinds != want:
         raise SystemExit('records %s, planned %s' % (kinds, want))
