@@ -173,15 +173,17 @@ The exact cut point of the FIFO under a stall is not yet specified, so the
 count under a stall is only held against memory. ``top_dump_cut`` prints it.
 
 Late, overrun and profile records are compared in the same way as results,
-with their other fields zero. ``res_error_o`` must be set for all three.
+with their other fields zero.
+
 ``res_strobe_o`` is compared with the same list. Every clock with the strobe
 high is one commit, so commits in consecutive clocks count separately. Each
 must carry the next record's dwell ID, and ``res_error_o`` must be set exactly
-for late and overrun records. For a result, the latency is the clock of its
-strobe minus the clock of the beat of its last snapshot (the model gives the
-beat). All results of one configuration (sweep count and grid profile values)
-must have the same latency, and the ``latency`` command compares ``LATENCY``
-with the latency of the last result.
+for late, overrun and profile records. The clock of their commit is not
+checked. For a result, the latency is the clock of its strobe minus the clock
+of the beat of its last snapshot (the model gives the beat). All results of
+one configuration (sweep count and grid profile values) must have the same
+latency, and the ``latency`` command compares ``LATENCY`` with the latency of
+the last result.
 
 The memory model refuses a burst outside the ring, off a slot boundary, or to a
 slot that software has not freed since it was last written, and checks the
@@ -201,8 +203,10 @@ Some expectations need care:
   threshold to call, the record's ``M``, ``r`` and sources are not checked, and
   the generator says so. The default tests use seeds that have no such record.
 * Below six sweeps the specification does not bound the eigenvalue error, so
-  for such a dwell the expected eigenvalues come from the model's Jacobi solver
-  run with the dwell's own sweep count, under the same tolerance.
+  such a result comes from the model run with its Jacobi solver at the dwell's
+  own sweep count: eigenvalues under the same tolerance, ``M``, ``r`` and the
+  source angles. The specification bounds no spectrum code there, so the codes
+  of such a result are not checked.
 * The emitter scenes of ``gen_emitters.py`` expect the float64 model's
   estimate for every source (the accuracy run's float64 model), with the code
   range of the specification's spectrum around that point. ``M`` and ``r``
