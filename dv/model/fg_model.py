@@ -1321,8 +1321,8 @@ def parse_expected_line(build, line):
 # A line holds either one fg_pkg::record_t as packed hex, or the B beats of a record in memory
 # as 32-digit hex words, beat 0 first.
 RECORD_LAYOUT = [
-    ('end_cycle', 32, 1), ('dump_beats', 16, 1), ('eig', 32, N_LIMIT), ('depth', 32, M_LIMIT), ('el', 16, M_LIMIT),
-    ('az', 16, M_LIMIT), ('end_time', 64, 1), ('start_time', 64, 1), ('snapshots', 17, 1),
+    ('end_cycle', 32, 1), ('dump_beats', 16, 1), ('eig', 32, N_LIMIT), ('depth', 32, M_LIMIT),
+    ('el', 16, M_LIMIT), ('az', 16, M_LIMIT), ('end_time', 64, 1), ('start_time', 64, 1), ('snapshots', 17, 1),
     ('exponent', 6, 1), ('dim', 4, 1), ('sources', 4, 1), ('flags', 16, 1), ('dwell_id', 16, 1),
     ('seq', 32, 1)]
 RECORD_BITS = sum(width * count for _, width, count in RECORD_LAYOUT)

@@ -156,8 +156,8 @@ class Plan:
     def pause_clocks(self, line):
         clocks = 0
         for action in self.actions.get(line, []):
-            clocks += ACCESS_CLOCKS * dict(commit=60, push=10, arm=4, reads=4, time=3,
-                                           invalid=60).get(action.kind, 0)
+            clocks += ACCESS_CLOCKS * dict(commit=60, push=10, push_refused=10, arm=4,
+                                           time=3).get(action.kind, 0)
             if action.kind == 'time':
                 clocks += 10
         return clocks
@@ -546,14 +546,12 @@ def emit(work, plan):
             continue
         if line in plan.concurrent:
             test.stream(plan.beats[line:end], wait=False)
-            cfg = plan.sets[0]
             s.rd(REG['BUILD'], 0x46470000 | (build.m_max << 8) | build.n)
             s.rd(REG['IRQ_ENABLE'], 0x7F)
             s.rd(REG['CTRL'], 1)
             s.wr(REG['DESC_ID'], 0x5A5A)
             s.rd(REG['DESC_ID'], 0x5A5A)
             s.rd(REG['PUSH_SEQ'], test.pushed - 1)
-            del cfg
             s.add('wait_stream')
         else:
             test.stream(plan.beats[line:end])
