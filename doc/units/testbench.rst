@@ -393,7 +393,7 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
 Random traffic
 ~~~~~~~~~~~~~~
 
-``gen_random.py`` plans about 60 dwells (50 in the large build) from a fixed
+``gen_random.py`` plans 60 dwells (80 in the large build) from a fixed
 seed, in episodes of one to four dwells. Each draws:
 
 * a configuration set for the episode (random grid profiles over the legal
