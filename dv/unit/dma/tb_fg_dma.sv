@@ -51,6 +51,10 @@ module tb_fg_dma
   int min_held;
   int min_interleaved;
   int min_dump_errors;
+  int cut_exact;  // a dump stalled through its whole stream writes exactly the FIFO depth
+  int profile_pct;  // late port completions sent as profile records
+  int min_held_wait;  // longest wait of a held completion, in clocks
+  int min_ahead;  // results completing behind a younger completed slot
 
   initial begin
     records = 300;
@@ -78,6 +82,10 @@ module tb_fg_dma
     min_overflow = 0;
     min_complete = 0;
     min_held = 0;
+    cut_exact = 0;
+    profile_pct = 0;
+    min_held_wait = 0;
+    min_ahead = 0;
     min_interleaved = 0;
     min_dump_errors = 0;
     void'($value$plusargs("records=%d", records));
@@ -106,6 +114,10 @@ module tb_fg_dma
     void'($value$plusargs("min_held=%d", min_held));
     void'($value$plusargs("min_interleaved=%d", min_interleaved));
     void'($value$plusargs("min_dump_errors=%d", min_dump_errors));
+    void'($value$plusargs("cut_exact=%d", cut_exact));
+    void'($value$plusargs("profile_pct=%d", profile_pct));
+    void'($value$plusargs("min_held_wait=%d", min_held_wait));
+    void'($value$plusargs("min_ahead=%d", min_ahead));
   end
 
   // CLOCK AND RESET
@@ -194,6 +206,7 @@ module tb_fg_dma
   assign cfg.dump_stride = DUMP_STRIDE;
   assign cfg.next_set = '0;
   assign cfg.active_set = '0;
+  assign cfg.next_profile_ok = '0;
   assign cfg.apply = 1'b0;
   assign stat.dwell_active = 1'b0;
   assign stat.late_event = 1'b0;
@@ -226,6 +239,7 @@ module tb_fg_dma
     place(image, 0, 68, 4, 64'(record.dim));
     place(image, 0, 72, 6, 64'(record.exponent));
     place(image, 0, 80, 17, 64'(record.snapshots));
+    place(image, 0, 112, 16, 64'(record.dump_beats));
     place(image, 1, 0, 64, record.start_time);
     place(image, 1, 64, 64, record.end_time);
     for (int j = 0; j < int'(M_MAX); j++) begin
@@ -291,6 +305,7 @@ module tb_fg_dma
   int dump_b_q[MAX_RECORDS];  // responses
   logic [31:0] dump_last_b_q[MAX_RECORDS];
   bit record_issued_q[MAX_RECORDS];
+  bit stalled_through_q[MAX_RECORDS];  // the bus was stalled until after the last code
   int dump_index_seq[int];  // dump slot index to the dwell that may write it
 
   // Outcome counts
@@ -302,6 +317,7 @@ module tb_fg_dma
   int dumps_held;
   int dumps_interleaved;
   int dump_errors;
+  int exact_checks;
 
   // Bursts in address order, for the response check
   typedef struct {
@@ -386,6 +402,7 @@ module tb_fg_dma
         dump_beats_q[alloc_count]    = 0;
         dump_b_q[alloc_count]        = 0;
         record_issued_q[alloc_count] = 1'b0;
+        stalled_through_q[alloc_count] = 1'b0;
         if ($urandom_range(0, 99) < result_pct) begin
           kinds_q[alloc_count] = KIND_RESULT;
         end else begin
@@ -403,18 +420,24 @@ module tb_fg_dma
   // The three held ports complete reserved slots in random order. A result
   // completes only when every older slot has committed, as in the pipeline,
   // where a result follows the last late or overrun completion by thousands
-  // of clocks.
+  // of clocks. Results are at least a record's beat count apart, far less
+  // than the shortest stage B.
   logic result_valid;
+  logic [31:0] last_result_cycle;
   record_t result_record;
   logic [2:0] port_valid;
   record_t port_record[3];
   int port_seq[3];
+  logic late_profile;
+  int port_wait[3];  // clocks the presented completion has waited
+  int held_wait_max;
+  int results_ahead;
 
   assign result.valid = result_valid;
   assign result.kind = CMPL_RESULT;
   assign result.record = result_record;
   assign late.valid = port_valid[0];
-  assign late.kind = CMPL_LATE;
+  assign late.kind = late_profile ? CMPL_PROFILE : CMPL_LATE;
   assign late.record = port_record[0];
   assign overrun_a.valid = port_valid[1];
   assign overrun_a.kind = CMPL_OVERRUN;
@@ -444,6 +467,10 @@ module tb_fg_dma
     if (!rst_n) begin
       result_valid <= 1'b0;
       port_valid   <= '0;
+      last_result_cycle = '0;
+      late_profile <= 1'b0;
+      held_wait_max = 0;
+      results_ahead = 0;
       oldest_open = 0;
       overrun_accepted = 0;
       for (int port = 0; port < 3; port++) begin
@@ -459,6 +486,12 @@ module tb_fg_dma
         end
       end
       for (int port = 0; port < 3; port++) begin
+        if (port_valid[port] && !port_ready(port)) begin
+          port_wait[port]++;
+          if (port_wait[port] > held_wait_max) begin
+            held_wait_max = port_wait[port];
+          end
+        end
         if (port_valid[port] && port_ready(port)) begin
           completed_q[port_seq[port]] = 1'b1;
           completed_cycle_q[port_seq[port]] = cycle;
@@ -476,15 +509,23 @@ module tb_fg_dma
       if (oldest_open < alloc_count && kinds_q[oldest_open] == KIND_RESULT
           && (dump_pct == 0 || dump_streamed_q[oldest_open])
           && commit_count == oldest_open && !result_valid
+          && cycle - last_result_cycle >= BEATS
           && ($urandom_range(
               0, 99
           ) < present_pct)) begin
         record_t record;
         record = records_q[oldest_open];
         record.end_cycle = cycle - $urandom_range(0, 40000);
+        for (int seq = oldest_open + 1; seq < alloc_count; seq++) begin
+          if (completed_q[seq]) begin
+            results_ahead++;
+            break;
+          end
+        end
         records_q[oldest_open] = record;
         result_valid  <= 1'b1;
         result_record <= record;
+        last_result_cycle = cycle + 1;
       end
       for (int port = 0; port < 3; port++) begin
         if (port_valid[port] && port_ready(port)) begin
@@ -503,8 +544,12 @@ module tb_fg_dma
             int pick;
             pick = candidates[$urandom_range(0, candidates.size()-1)];
             port_seq[port] = pick;
+            port_wait[port] = 0;
             port_valid[port]  <= 1'b1;
             port_record[port] <= records_q[pick];
+            if (port == 0) begin
+              late_profile <= ($urandom_range(0, 99) < profile_pct);
+            end
           end
         end
       end
@@ -793,6 +838,28 @@ module tb_fg_dma
              ));
       end
     end
+    // The FIFO holds exactly 64 beats and nothing drains it while awready
+    // is low, so a stall through the whole stream leaves exactly 64 beats,
+    // and the slot beyond them untouched.
+    if (cut_exact != 0 && stalled_through_q[seq]) begin
+      int expected_beats;
+      expected_beats = (dump_total_q[seq] < 64) ? dump_total_q[seq] : 64;
+      exact_checks++;
+      if (dump_beats_q[seq] != expected_beats) begin
+        fail($sformatf("dump %0d stalled through its stream wrote %0d beats, expected %0d", seq,
+                       dump_beats_q[seq], expected_beats));
+      end
+      if (seq < (1 << ring_log2)) begin
+        for (int beat = expected_beats; beat < dump_total_q[seq]; beat++) begin
+          longint key;
+          key = longint'({24'd0, dump_slot_addr(seq) >> 4}) + longint'(beat);
+          if (u_mem.mem.exists(key)) begin
+            fail($sformatf("dump %0d beat %0d written beyond the cut", seq, beat));
+            break;
+          end
+        end
+      end
+    end
     for (int beat = 0; beat < dump_beats_q[seq]; beat++) begin
       longint key;
       logic [AXI_DATA_W-1:0] seen;
@@ -878,6 +945,7 @@ module tb_fg_dma
           dump_sent++;
           dump_delay = dump_ii - 1;
           if (dump_sent == dump_codes_q[dump_streaming]) begin
+            stalled_through_q[dump_streaming] = (stall_left > 2);
             dump_streamed_q[dump_streaming] = 1'b1;
             dump_streaming = -1;
           end
@@ -946,6 +1014,10 @@ module tb_fg_dma
         record = records_q[checked_count];
         if (dump_cut(checked_count)) begin
           record.flags[FLAG_DUMP_CUT] = 1'b1;
+        end
+        record.dump_beats = '0;
+        if (dump_started_q[checked_count] && dump_request_q[checked_count]) begin
+          record.dump_beats = DUMP_BEATS_W'(dump_beats_q[checked_count]);
         end
         expected = expected_image(record);
         check_dump(checked_count);
@@ -1034,11 +1106,16 @@ module tb_fg_dma
     $display("dumps requested %0d: complete %0d, cut %0d, %s %0d, %s %0d", dumps_requested,
              dumps_complete, dumps_overflow, "skipped for the ring", dumps_skipped,
              "skipped behind the previous dump", dumps_busy);
+    $display("held completion waited up to %0d clocks, %0d results behind a younger completion",
+             held_wait_max, results_ahead);
+    $display("dumps with an exact cut check %0d", exact_checks);
     $display("records held for their dump %0d, %s %0d, %s %0d", dumps_held,
              "records between dump bursts", dumps_interleaved, "dump error responses", dump_errors);
     if (dumps_skipped < min_skipped || dumps_overflow < min_overflow
         || dumps_complete < min_complete || dumps_held < min_held
-        || dumps_interleaved < min_interleaved || dump_errors < min_dump_errors) begin
+        || dumps_interleaved < min_interleaved || dump_errors < min_dump_errors
+        || held_wait_max < min_held_wait || results_ahead < min_ahead
+        || (cut_exact != 0 && exact_checks < min_overflow)) begin
       fail("a dump outcome this test must reach was not reached");
     end
   endtask
