@@ -169,8 +169,10 @@ expected record also says how its count is judged:
   coarse pass is not predicted);
 * cut required: the flag is set and the count is less than the whole grid.
 
-The exact cut point of the FIFO under a stall is not yet specified, so the
-count under a stall is only held against memory. ``top_dump_cut`` prints it.
+With the address channel held low from before a dwell's coarse pass until
+after its last code, the record path writes exactly ``min(G, 64)`` beats of a
+grid of ``G`` beats. ``top_dump_cut`` expects that count, so a FIFO one beat
+shorter or longer fails it.
 
 Late, overrun and profile records are compared in the same way as results,
 with their other fields zero.
@@ -384,7 +386,7 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
    * - ``top_profile_start``, ``top_profile_start_large``
      - fine and middle windows that span the elevation range exactly run, windows one step past it (0.01 degree of step, or two points of size) are refused at push, and a commit between push and start that makes either window one step too wide gives a profile record, leaves the set pending and takes no beat (a descriptor with the same start is late, one on the next beat starts with the pending set)
    * - ``top_dump_cut``, ``top_dump_cut_large``
-     - a whole dump, a dump cut by a write stall the testbench holds far past the FIFO, a dump not written because the ring of one record is full, and whole dumps into reused slots
+     - a whole dump, a dump cut by a write stall the testbench holds from before the coarse pass until long after it (exactly 64 beats written), a dump not written because the ring of one record is full, and whole dumps into reused slots
    * - ``top_ring_full_large``, ``top_bus_error_large``, ``top_reset_traffic_large``, ``top_random_init_large``
      - the tests of the same name on the large build (the random start runs ``top_late_one``)
    * - ``top_overrun_large``

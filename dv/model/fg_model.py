@@ -176,10 +176,14 @@ class StageTiming:
 
 def profile_valid(grid):
     """The profile check of a push and of a dwell start."""
+    span = (grid.el_count - 1) * grid.el_step
+
     def window(size, step):
-        return size % 2 == 1 and 3 <= size <= 63 and \
-            (size - 1) * step <= (grid.el_count - 1) * grid.el_step
-    return (grid.az_count >= 1 and 1 <= grid.el_count <= 64
+        return size % 2 == 1 and 3 <= size <= 63 and step >= 1 and (size - 1) * step <= span
+    return (grid.az_count >= 1 and grid.az_step >= 1 and grid.az_start <= FULL_CIRCLE - 1
+            and grid.az_count * grid.az_step <= FULL_CIRCLE
+            and 1 <= grid.el_count <= 64 and (grid.el_step >= 1 or grid.el_count == 1)
+            and grid.el_start + span <= 9000
             and window(grid.fine_size, grid.fine_step)
             and (grid.mid_size == 0 or window(grid.mid_size, grid.mid_step)))
 

@@ -17,6 +17,8 @@ SPACING = {'small': 20000, 'large': 40000}
 SEED_BASE = {'small': 0, 'large': 200}
 DUMP_SEEDS = {'small': 28, 'large': 800}
 
+DUMP_FIFO_BEATS = 64
+
 
 def samples(build, cfg, count, seed, emitters=None, snr_db=20.0, amplitude=3000.0):
     if emitters is None:
@@ -652,6 +654,8 @@ def profile_check(work):
     build = ft.build_of(work)
     inside = ft.config(build)
     inside.grids = window_grids(build)
+    # every set writes its whole calibration, because the sets below differ in it
+    inside.cal = [(1 << 16, 0)] * build.n
     if not all(fm.profile_valid(g) for g in inside.grids):
         raise SystemExit('a window grid is not valid')
     fine_step_out = variant(inside, 1, fine_step=351)
@@ -847,10 +851,13 @@ def dump_cut(work):
     s.add('wait_records', 4)
     # whole dump into the reused slot
     test.stream(blocks[4], wait=False)
+    # With the address channel held from before the coarse pass until after its
+    # last code, the record path states that exactly the FIFO's 64 beats are
+    # written. The dump that finds its slot taken writes none.
     test.expect(records, details, cfg=cfg)
-    test.dump_modes = {1: ft.DUMP_CUT_REQUIRED, 3: ft.DUMP_CUT_REQUIRED}
-    for seq in test.dump_modes:
+    for seq, written in ((1, DUMP_FIFO_BEATS), (3, 0)):
         records[seq].flags |= 1 << fm.FLAG_DUMP_CUT
+        records[seq].dump_beats = min(written, records[seq].dump_beats)
     test.wait_all()
     s.add('check_dump', '4', 'dump4.txt')
     test.final_checks()
