@@ -264,7 +264,7 @@ the cover point one clock after a tagged record passed every check.
    * - ``c_ring_full_commit``, ``c_ring_full_result``
      - a commit, and a result commit, while the ring holds ``2^RING_LOG2_SIZE``
        unfreed records, seen from ``res_strobe_o`` and the register writes
-     - ``top_ring_full``, ``top_random_traffic``
+     - ``top_ring_full``, ``top_dump_cut``
 
 The last two are in ``fg_doa_chk``, which follows ``RING_TAIL`` and
 ``RING_LOG2_SIZE`` through the register port and counts commits.
@@ -418,7 +418,7 @@ seed, in episodes of one to four dwells. Each draws:
   pause, and register reads and writes while the stream plays.
 
 Four bursts get SLVERR or DECERR. The ring has four records (eight in the
-large build), so records are held while it is full. Every record is checked in
+large build), and the reader's delay per record changes during the run. Every record is checked in
 order against the model, with its timestamps and latency group, and at the end
 every counter, ``ERROR``, ``IRQ_STATUS``, ``irq_o`` and the bus-error capture.
 
