@@ -418,9 +418,10 @@ seed, in episodes of one to four dwells. Each draws:
   pause, and register reads and writes while the stream plays.
 
 Four bursts get SLVERR or DECERR. The ring has four records (eight in the
-large build), and the reader's delay per record changes during the run. Every record is checked in
-order against the model, with its timestamps and latency group, and at the end
-every counter, ``ERROR``, ``IRQ_STATUS``, ``irq_o`` and the bus-error capture.
+large build), and the reader's delay per record changes during the run. Every
+record is checked in order against the model, with its timestamps and latency
+group, and at the end every counter, ``ERROR``, ``IRQ_STATUS``, ``irq_o`` and
+the bus-error capture.
 
 The dump cut is allowed and held against memory, because whether a dump is
 written depends on the ring at its coarse pass. Stage durations come from the
