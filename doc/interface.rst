@@ -754,6 +754,10 @@ dwell.
      - profile
      - the dwell's profile was not valid in its configuration set at its start
 
+The gap and overrange flags look at every accepted beat from the dwell's first
+snapshot to its last, taken or not, including a saturation in calibration. The
+dead-channel test looks at the beats that the dwell takes.
+
 Late, overrun and profile records carry the sequence number, dwell ID, flags,
 ``L`` and the start time. An overrun record also carries the end time. Their
 other fields are zero. ``res_error_o`` is set for all three.

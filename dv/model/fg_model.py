@@ -399,19 +399,23 @@ class Dwell:
     im: Optional[np.ndarray] = None
 
 
-def dwell_flags(takes, trace, thresh, n, saturated):
+def dwell_flags(takes, trace, thresh, n, cal):
+    """Gap and overrange look at every accepted beat of the dwell's span, taken or not, and
+    a PPS load in the clock of the first beat counts as a load during the dwell."""
     flags = 0
     start_clock, end_clock = takes[0].clock, takes[-1].clock
-    for beat in takes:
+    span = [b for b in trace.accepted if start_clock <= b.clock <= end_clock]
+    for beat in span:
         if beat.tuser & TUSER_GAP:
             flags |= 1 << FLAG_GAP
         if beat.tuser & TUSER_OVERRANGE:
             flags |= 1 << FLAG_OVERRANGE
+    _, _, saturated = calibrate([b.re for b in span], [b.im for b in span], cal)
     if saturated.any():
         flags |= 1 << FLAG_OVERRANGE
     if any(start_clock <= c <= end_clock for c in trace.drops):
         flags |= 1 << FLAG_RATE
-    if any(start_clock < c <= end_clock for c, _ in trace.loads):
+    if any(start_clock <= c <= end_clock for c, _ in trace.loads):
         flags |= 1 << FLAG_TIME_LOAD
     re = np.array([b.re for b in takes])
     im = np.array([b.im for b in takes])
@@ -461,7 +465,7 @@ def run_dwells(build, trace, descriptors, cfg, first_seq=0):
         beat = item
         while waiting and waiting[0].desc.push_at <= beat.line:
             queue.append(waiting.pop(0))
-        reject(beat.counter + remaining())
+        reject(beat.stamp + remaining())
         if active is None and queue and queue[0].desc.start_time == beat.stamp:
             head = queue.pop(0)
             grid = config_of(cfg, head).grids[head.desc.profile]
@@ -480,10 +484,10 @@ def run_dwells(build, trace, descriptors, cfg, first_seq=0):
             position += 1
             if len(active.takes) == active.desc.snapshots:
                 dwell_cfg = config_of(cfg, active)
-                active.re, active.im, saturated = calibrate(
+                active.re, active.im, _ = calibrate(
                     [b.re for b in active.takes], [b.im for b in active.takes], dwell_cfg.cal)
                 active.flags = dwell_flags(active.takes, trace, dwell_cfg.thresh, build.n,
-                                           saturated)
+                                           dwell_cfg.cal)
                 active.end_time = active.takes[-1].stamp
                 active.end_clock = active.takes[-1].clock
                 active.end_line = active.takes[-1].line
