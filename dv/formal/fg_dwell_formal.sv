@@ -179,6 +179,18 @@ module fg_dwell_formal
     return next_seq - SEQ_W'(PTR_W'(u_dwell.tail_q - position));
   endfunction
 
+  // Entries are checked by their place in the buffer, which keeps the
+  // solver away from indexing the queue by a pointer.
+  logic [DEPTH-1:0] held;  // drain to tail
+  logic [DEPTH-1:0] drained;  // drain to head
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      held[i] = {1'b0, IDX_W'(IDX_W'(i) - u_dwell.drain_idx)} < PTR_W'(u_dwell.tail_q - u_dwell.drain_q);
+      drained[i] = held[i] && !u_dwell.live[i];
+    end
+  end
+
   // TRACKED DESCRIPTOR
   // An arbitrary sequence number, fixed from the start, stands for every
   // accepted push at once. Its ghost flags restart when the number is
@@ -188,6 +200,13 @@ module fg_dwell_formal
   always_ff @(posedge clk_i) begin
     track_q <= track_q;
   end
+
+  logic accepted_q;
+  logic started_q;
+  logic rejected_q;
+  logic late_out_q;
+  logic closed_q;
+  logic live;
 
   logic accept_track;
   logic start_track;
@@ -201,13 +220,6 @@ module fg_dwell_formal
                      && (track_q - u_dwell.head_entry.seq) < SEQ_W'(u_dwell.remove_count);
   assign late_track = late.valid && late.ready && late.record.seq == track_q;
   assign close_track = closed.valid && closed.ctx.seq == track_q;
-
-  logic accepted_q;
-  logic started_q;
-  logic rejected_q;
-  logic late_out_q;
-  logic closed_q;
-  logic live;
 
   assign live = accepted_q && !closed_q && !late_out_q;
 
@@ -245,15 +257,14 @@ module fg_dwell_formal
   logic in_late;
 
   always_comb begin
-    logic [PTR_W-1:0] position;
     in_live  = 1'b0;
     in_drain = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
-      position = u_dwell.drain_q + PTR_W'(i);
-      if (PTR_W'(i) < PTR_W'(u_dwell.tail_q - u_dwell.drain_q) && seq_at(position) == track_q) begin
-        if (PTR_W'(i) >= PTR_W'(u_dwell.head_q - u_dwell.drain_q)) begin
+      if (u_dwell.queue_q[i].seq == track_q) begin
+        if (u_dwell.live[i]) begin
           in_live = 1'b1;
-        end else if (u_dwell.late_mark_q[position[IDX_W-1:0]]) begin
+        end
+        if (drained[i] && u_dwell.late_mark_q[i]) begin
           in_drain = 1'b1;
         end
       end
@@ -273,59 +284,21 @@ module fg_dwell_formal
       a_close_once : assert (!close_track || (live && started_q));
       a_queued : assert (!(live && !started_q && !rejected_q) || in_live);
       a_late_waiting : assert (!(live && rejected_q) || in_drain || in_late);
-      a_queue_limit : assert (push.level <= 5'(DEPTH));
+      a_queue_limit : assert (PTR_W'(push.level) <= PTR_W'(DEPTH));
     end
   end
 
-  // LATE RECORD ORDER
-  // Ages count accepted pushes since a number was reserved, saturating well
-  // above the queue depth. Each late record must be younger than the last.
-  localparam int unsigned AGE_W = 7;  // above SLOTS
-  localparam logic [AGE_W-1:0] AGE_CAP = '1;
-
-  logic [AGE_W-1:0] late_age_q;
-  logic [SEQ_W-1:0] late_age_full;
-  logic [AGE_W-1:0] late_age;
-
-  assign late_age_full = next_seq - late.record.seq;
-  assign late_age = late_age_full < SEQ_W'(AGE_CAP) ? AGE_W'(late_age_full) : AGE_CAP;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      late_age_q <= AGE_CAP;
-    end else if (late.valid && late.ready) begin
-      late_age_q <= late_age + AGE_W'(u_dwell.push_accept && late_age != AGE_CAP);
-    end else if (late_age_q != AGE_CAP && u_dwell.push_accept) begin
-      late_age_q <= late_age_q + 1'b1;
-    end
-  end
-
-  always_comb begin
-    if (checking && late.valid && late.ready) begin
-      a_late_in_push_order : assert (late_age < late_age_q);
-    end
-  end
-
-  // CLOSING ORDER
-  // The dwell that closes is the last one that reached its last take, and
-  // that one is the last one started.
+  // ORDER
+  // Late records leave in push order and the dwell that closes is the last
+  // one started. Both are properties of the queue checker, whose ghost state
+  // the invariants below use.
+  logic [6:0]       late_age_q;  // pushes since the last late record was reserved
   logic [SEQ_W-1:0] run_seq_q;
   logic [SEQ_W-1:0] closing_seq_q;
 
-  always_ff @(posedge clk_i) begin
-    if (u_dwell.start_now) begin
-      run_seq_q <= u_dwell.head_entry.seq;
-    end
-    if (u_dwell.last_now) begin
-      closing_seq_q <= run_seq_q;
-    end
-  end
-
-  always_comb begin
-    if (checking && closed.valid) begin
-      a_closed_last_started : assert (closed.ctx.seq == closing_seq_q);
-    end
-  end
+  assign late_age_q    = u_dwell.u_dwell_queue_chk.late_age_q;
+  assign run_seq_q     = u_dwell.u_dwell_queue_chk.run_seq_q;
+  assign closing_seq_q = u_dwell.u_dwell_queue_chk.closing_seq_q;
 
   // STRENGTHENING FOR INDUCTION
   function automatic logic desc_in_range(input desc_t desc);
@@ -342,30 +315,33 @@ module fg_dwell_formal
     live_unmarked = 1'b1;
     live_in_range = 1'b1;
     for (int i = 0; i < DEPTH; i++) begin
-      if (PTR_W'(i) < PTR_W'(u_dwell.tail_q - u_dwell.drain_q)
-          && u_dwell.queue_q[IDX_W'(u_dwell.drain_idx + IDX_W'(i))].seq
-          != seq_at(
-          u_dwell.drain_q + PTR_W'(i)
-        )) begin
+      if (held[i] && u_dwell.queue_q[i].seq
+          != next_seq - SEQ_W'({1'b0, IDX_W'(u_dwell.tail_q[IDX_W-1:0] - IDX_W'(i) - 1'b1)}) - 1'b1) begin
         consecutive = 1'b0;
       end
-      if (PTR_W'(i) >= PTR_W'(u_dwell.head_q - u_dwell.drain_q)
-          && PTR_W'(i) < PTR_W'(u_dwell.tail_q - u_dwell.drain_q)
-          && u_dwell.late_mark_q[IDX_W'(u_dwell.drain_idx + IDX_W'(i))]) begin
+      if (u_dwell.live[i] && u_dwell.late_mark_q[i]) begin
         live_unmarked = 1'b0;
       end
-      if (PTR_W'(i) >= PTR_W'(u_dwell.head_q - u_dwell.drain_q)
-          && PTR_W'(i) < PTR_W'(u_dwell.tail_q - u_dwell.drain_q)
-          && !desc_in_range(
-          u_dwell.queue_q[IDX_W'(u_dwell.drain_idx+IDX_W'(i))].desc
-        )) begin
+      if (u_dwell.live[i] && !desc_in_range(u_dwell.queue_q[i].desc)) begin
         live_in_range = 1'b0;
       end
     end
   end
 
   always_comb begin
-    if (checking) begin
+    if (!first_q) begin
+      a_response_state : assert (u_dwell.resp_valid_q == u_dwell.u_dwell_chk.push_valid_q);
+      a_alloc_state :
+      assert (u_dwell.alloc_q == (u_dwell.resp_valid_q && u_dwell.resp_q == PUSH_OK)
+              && (!u_dwell.alloc_q || u_dwell.resp_seq_q == alloc_ptr_q));
+      a_late_hold_state :
+      assert (!u_dwell.u_dwell_chk.late_wait_q
+              || (u_dwell.late_valid_q
+                  && u_dwell.late_seq_q == u_dwell.u_dwell_chk.late_wait_seq_q));
+      a_pointers :
+      assert (PTR_W'(u_dwell.tail_q - u_dwell.drain_q) <= PTR_W'(DEPTH)
+              && PTR_W'(u_dwell.tail_q - u_dwell.head_q)
+              <= PTR_W'(u_dwell.tail_q - u_dwell.drain_q));
       a_consecutive : assert (consecutive);
       a_live_unmarked : assert (live_unmarked);
       a_live_in_range : assert (live_in_range);
@@ -393,14 +369,61 @@ module fg_dwell_formal
   end
 
   // SPAN ABSTRACTION
-  // The job cuts span_q and span_less_q free, because relating the span to
-  // (L - 1) * D asks the solvers to prove a multiplier. The only fact the
-  // queue relies on, a zero span while no dwell runs, is assumed here.
+  // The induction jobs cut span_q and span_less_q free, because relating the
+  // span to (L - 1) * D asks the solvers to prove a multiplier. The only fact
+  // the queue relies on, a zero span while no dwell runs, is assumed there.
+  // The progress job keeps the real span and checks that fact instead.
   always_comb begin
+`ifdef PROGRESS
+    if (checking) begin
+      a_span_idle : assert (u_dwell.active_q || u_dwell.span_q == '0);
+    end
+`else
     if (!u_dwell.active_q) begin
       assume (u_dwell.span_q == '0);
     end
     assume (u_dwell.span_less_q == u_dwell.span_q - 1'b1);
+`endif
+  end
+
+  // LATE CHECK
+  // A late mark compares an entry with the bound of two clocks back. A beat
+  // that can start a dwell finds that bound at or below its stamp, because
+  // no dwell ran in the clock the bound was formed.
+  logic [TIME_W-1:0] earliest_prev_q;
+  logic              span_zero_q = 1'b0;  // the last clock saw span 0 or reset
+  logic              span_zero_prev_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    earliest_prev_q  <= u_dwell.earliest_q;
+    span_zero_q      <= !rst_ni || !u_dwell.active_q;
+    span_zero_prev_q <= rst_ni && span_zero_q;
+  end
+
+  logic late_marks_match;
+
+  always_comb begin
+    late_marks_match = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (u_dwell.checked_q[i] && u_dwell.live[i]
+          && u_dwell.late_q[i] != (u_dwell.queue_q[i].desc.start_time < earliest_prev_q)) begin
+        late_marks_match = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!first_q) begin
+      a_late_marks : assert (late_marks_match);
+      a_bound_idle :
+      assert (!span_zero_q || u_dwell.earliest_q == '0 || u_dwell.earliest_q == next_time_q[0]);
+      a_bound_idle_prev :
+      assert (!span_zero_prev_q || earliest_prev_q == '0 || earliest_prev_q == next_time_q[1]);
+      a_idle_quiet :
+      assert (u_dwell.active_q || quiet_q < 3'(SPACING - 1) || span_zero_q);
+      a_idle_start :
+      assert (u_dwell.active_q || quiet_q != 3'(SPACING) || reset_q || span_zero_prev_q);
+    end
   end
 
   // RUNNING DWELL
@@ -485,7 +508,7 @@ module fg_dwell_formal
   end
 
   always_comb begin
-    if (checking) begin
+    if (!first_q) begin
       a_takes_running : assert (takes_running == takes_expected);
       if (closing) begin
         a_takes_closing :
@@ -552,6 +575,48 @@ module fg_dwell_formal
     end
   end
 
+`ifdef PROGRESS
+  // PROGRESS ENVIRONMENT
+  // No PPS load, so stamps count up by one per beat, and every push starts
+  // at most START_WINDOW snapshots after the time counter. A head then leaves
+  // within that many beats, which the depth of the job covers. Dwells are
+  // kept short so that the span fits the narrow time of the small package.
+  localparam int unsigned START_WINDOW = 6;
+  localparam int unsigned MAX_SNAPSHOTS = 66;
+  localparam int unsigned MAX_DECIM = 2;
+
+  logic [TIME_W-1:0] count_q;  // stamp of the next beat
+
+  always_ff @(posedge clk_i) begin
+    if (snap_valid_i) begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    assume (!count_q[TIME_W-1]);
+    assume (!snap_flags_i[3]);
+    assume (next_time_i == count_q + TIME_W'(snap_valid_i));
+    if (snap_valid_i) begin
+      assume (snap_stamp_i == count_q);
+    end
+    if (push_valid_i) begin
+      assume (push_desc_i.start_time <= next_time_i + TIME_W'(START_WINDOW));
+      assume (push_desc_i.snapshots <= LEN_W'(MAX_SNAPSHOTS));
+      assume (push_desc_i.decim <= DECIM_W'(MAX_DECIM));
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      c_start_after_wait :
+      cover (u_dwell.start_now && u_dwell.u_dwell_queue_chk.wait_same
+             && u_dwell.u_dwell_queue_chk.wait_beats_q >= TIME_W'(2));
+      c_reject_after_wait : cover (stat.late_event && u_dwell.active_q);
+    end
+  end
+
+`endif
   // REACHABILITY
   always_comb begin
     if (checking) begin

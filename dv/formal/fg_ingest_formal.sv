@@ -94,35 +94,6 @@ module fg_ingest_formal
     end
   end
 
-  // CONTRACT WITH THE DWELL SEQUENCER
-  // snap.next_time shows the stamp of a beat for the three clocks before the
-  // beat is presented. The late check of the dwell sequencer relies on it,
-  // and the queue proofs assume it.
-  logic [2:0][TIME_W-1:0] next_time_q;
-
-  always_ff @(posedge clk_i) begin
-    next_time_q <= {next_time_q[1:0], snap.next_time};
-  end
-
-  logic [2:0] settled_q;  // clocks out of reset, saturating at three
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      settled_q <= '0;
-    end else if (settled_q != 3'd3) begin
-      settled_q <= settled_q + 1'b1;
-    end
-  end
-
-  always_comb begin
-    if (!first_q && rst_ni && snap.valid && settled_q == 3'd3) begin
-      a_next_time_settled :
-      assert (next_time_q[0] == snap.time_stamp
-                                    && next_time_q[1] == snap.time_stamp
-                                    && next_time_q[2] == snap.time_stamp);
-    end
-  end
-
   // REACHABILITY
   logic [2:0] beats_q;  // accepted beats since reset, saturating
   logic       load_beat_q;  // a load met an accepted beat

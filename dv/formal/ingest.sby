@@ -12,7 +12,7 @@ cover: depth 24
 smtbmc yices
 
 [script]
-read_slang -DFORMAL --top fg_ingest_formal fg_pkg.sv fg_snap_if.sv fg_time_if.sv fg_cfg_if.sv fg_stat_if.sv fg_ingest.sv fg_ingest_chk.sv fg_ingest_formal.sv
+read_slang -DFORMAL --top fg_ingest_formal fg_pkg.sv fg_snap_if.sv fg_time_if.sv fg_cfg_if.sv fg_stat_if.sv fg_ingest.sv fg_ingest_chk.sv fg_ingest_time_chk.sv fg_ingest_formal.sv
 prep -top fg_ingest_formal
 
 [files]
@@ -23,4 +23,5 @@ $FG_RTL/if/fg_cfg_if.sv
 $FG_RTL/if/fg_stat_if.sv
 $FG_RTL/ingest/fg_ingest.sv
 $FG_RTL/ingest/fg_ingest_chk.sv
+$FG_RTL/ingest/fg_ingest_time_chk.sv
 fg_ingest_formal.sv

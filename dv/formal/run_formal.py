@@ -17,9 +17,10 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 
 
 def read_tasks(path):
-    """Task names of a job file with the mode and depth of each."""
+    """Task names of a job file with the mode, depth and engine of each."""
     tasks = []
     options = {}
+    engines = {}
     section = None
     with open(path) as handle:
         for raw in handle:
@@ -36,11 +37,15 @@ def read_tasks(path):
                 scope, _, rest = line.rpartition(': ')
                 key, _, value = (rest if scope else line).partition(' ')
                 options.setdefault(scope or '*', {})[key] = value.strip()
+            elif section == 'engines':
+                scope, _, rest = line.rpartition(': ')
+                engines.setdefault(scope or '*', []).append(rest if scope else line)
     result = []
     for task in tasks or ['']:
         merged = dict(options.get('*', {}))
         merged.update(options.get(task, {}))
-        result.append((task, merged.get('mode', 'bmc'), int(merged.get('depth', '20'))))
+        engine = ', '.join(engines.get(task, engines.get('*', ['?'])))
+        result.append((task, merged.get('mode', 'bmc'), int(merged.get('depth', '20')), engine))
     return result
 
 
@@ -51,6 +56,27 @@ def export_rtl(rev, build):
                              stdout=subprocess.PIPE, check=True)
     subprocess.run(['tar', '-x', '-C', target], input=archive.stdout, check=True)
     return os.path.join(target, 'rtl')
+
+
+# Package values of the small size, at which the queue is proved by
+# induction. Jobs read the copy through FG_SMALL_PKG.
+SMALL_PACKAGE = (('QUEUE_DEPTH', 4), ('SLOTS', 8), ('SLOT_W', 3), ('SEQ_W', 8), ('TIME_W', 16))
+
+
+def small_package(rtl, build):
+    """Copy the shared package with the small size and return its folder."""
+    with open(os.path.join(rtl, 'pkg', 'fg_pkg.sv')) as handle:
+        text = handle.read()
+    for name, value in SMALL_PACKAGE:
+        pattern = r'(localparam int unsigned %s = )\d+;' % name
+        text, count = re.subn(pattern, r'\g<1>%d;' % value, text)
+        if count != 1:
+            raise SystemExit('package value %s found %d times, expected once' % (name, count))
+    folder = os.path.join(build, 'pkg-small')
+    os.makedirs(folder, exist_ok=True)
+    with open(os.path.join(folder, 'fg_pkg.sv'), 'w') as handle:
+        handle.write(text)
+    return folder
 
 
 def covered(workdir):
@@ -66,7 +92,16 @@ def covered(workdir):
     return reached, total
 
 
-def run_task(job, task, mode, depth, build, env, timeout):
+def assertions(workdir):
+    """Assert statements in the model that the solvers checked."""
+    path = os.path.join(workdir, 'model', 'design_prep.il')
+    if not os.path.exists(path):
+        return 0
+    with open(path) as handle:
+        return len(re.findall(r'^\s*cell \$(?:assert|check) ', handle.read(), re.MULTILINE))
+
+
+def run_task(job, task, mode, depth, engine, build, env, timeout):
     name = os.path.splitext(os.path.basename(job))[0] + ('_' + task if task else '')
     workdir = os.path.join(build, name)
     command = ['sby', '-f', '-d', workdir, job] + ([task] if task else [])
@@ -90,14 +125,20 @@ def run_task(job, task, mode, depth, build, env, timeout):
             words = handle.read().split()
         status = words[0] if words else 'ERROR'
     passed = code == 0 and status == 'PASS'
+    count = assertions(workdir)
     if mode == 'prove':
-        what = 'proved' if passed else 'not proved (%s)' % status
+        method = 'by PDR' if engine.startswith('abc pdr') else 'by k-induction of depth %d' % depth
+        what = ('%d assertions proved %s' % (count, method)) if passed else (
+            'not proved (%s), undecided counts as a failure' % status)
+        passed = passed and count > 0
     elif mode == 'cover':
         reached, total = covered(workdir)
         what = '%d of %d cover statements reached within depth %d' % (reached, total, depth)
         passed = passed and total > 0 and reached == total
     else:
-        what = ('bounded at depth %d' % depth) if passed else ('failed (%s)' % status)
+        what = ('%d assertions hold for %d clocks from reset (bounded, not a proof)' % (count, depth)
+                if passed else 'failed (%s)' % status)
+        passed = passed and count > 0
     return passed, '%s %-24s %s, %.0f s' % ('PASS' if passed else 'FAIL', name, what, seconds)
 
 
@@ -116,22 +157,23 @@ def main():
     env = dict(os.environ)
     exported = export_rtl(args.rev, build) if args.rev else None
     env['FG_RTL'] = exported or os.path.join(ROOT, 'rtl')
+    env['FG_SMALL_PKG'] = small_package(env['FG_RTL'], build)
     env.setdefault('TMPDIR', '/tmp')
 
     work = []
     for job in sorted(glob.glob(os.path.join(HERE, '*.sby'))):
         base = os.path.splitext(os.path.basename(job))[0]
-        for task, mode, depth in read_tasks(job):
+        for task, mode, depth, engine in read_tasks(job):
             name = base + ('_' + task if task else '')
             if args.only and base not in args.only and name not in args.only:
                 continue
-            work.append((job, task, mode, depth))
+            work.append((job, task, mode, depth, engine))
 
     passed = 0
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_task, job, task, mode, depth, build, env, args.timeout)
-                   for job, task, mode, depth in work]
+        futures = [pool.submit(run_task, job, task, mode, depth, engine, build, env, args.timeout)
+                   for job, task, mode, depth, engine in work]
         for future in futures:
             ok, line = future.result()
             print(line, flush=True)

@@ -15,7 +15,9 @@
 ../../../rtl/dwell/fg_dwell.sv
 ../../../rtl/rvt/fg_rvt.sv
 ../../../rtl/ingest/fg_ingest_chk.sv
+../../../rtl/ingest/fg_ingest_time_chk.sv
 ../../../rtl/dwell/fg_dwell_chk.sv
+../../../rtl/dwell/fg_dwell_queue_chk.sv
 ../../../rtl/dwell/fg_dwell_cal_chk.sv
 tb_frontend.sv
 tb_frontend_small.sv
