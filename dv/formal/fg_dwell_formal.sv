@@ -577,11 +577,10 @@ module fg_dwell_formal
 
 `ifdef PROGRESS
   // PROGRESS ENVIRONMENT
-  // No PPS load, so stamps count up by one per beat, and every push starts
-  // at most START_WINDOW snapshots after the time counter. A head then leaves
-  // within that many beats, which the depth of the job covers. Dwells are
-  // kept short so that the span fits the narrow time of the small package.
-  localparam int unsigned START_WINDOW = 6;
+  // No PPS load, so stamps count up by one per beat and the time never wraps.
+  // Dwells are short and decimate by at most two, which keeps the span in
+  // the narrow time of the small package and its products simple for the
+  // solvers.
   localparam int unsigned MAX_SNAPSHOTS = 66;
   localparam int unsigned MAX_DECIM = 2;
 
@@ -601,9 +600,67 @@ module fg_dwell_formal
       assume (snap_stamp_i == count_q);
     end
     if (push_valid_i) begin
-      assume (push_desc_i.start_time <= next_time_i + TIME_W'(START_WINDOW));
       assume (push_desc_i.snapshots <= LEN_W'(MAX_SNAPSHOTS));
       assume (push_desc_i.decim <= DECIM_W'(MAX_DECIM));
+    end
+  end
+
+  // Span of the running dwell, for induction. Decimation is 1 or 2 here, so
+  // the products stay simple for the solvers.
+  localparam int unsigned SPAN_W = LEN_W - 1 + DECIM_W;
+  localparam int unsigned SPLIT = (LEN_W - 1) / 2;
+
+  logic [SPAN_W-1:0] span_left;  // beats up to the last take
+
+  assign span_left = SPAN_W'(u_dwell.takes_left_q - 1'b1) * SPAN_W'(u_dwell.entry_q.desc.decim)
+                   + SPAN_W'(u_dwell.phase_q) + 1'b1;
+
+  always_comb begin
+    if (!first_q) begin
+      a_span_less : assert (u_dwell.span_less_q == u_dwell.span_q - 1'b1);
+      a_span_loading :
+      assert (!(u_dwell.span_load_q || u_dwell.span_add_q)
+              || (u_dwell.active_q && u_dwell.span_q == '0 && quiet_q < 3'(SPACING - 1)
+                  && u_dwell.takes_left_q == u_dwell.entry_q.desc.snapshots - 1'b1
+                  && u_dwell.phase_q == DECIM_W'(u_dwell.entry_q.desc.decim - 1'b1)));
+      a_span_parts :
+      assert (!u_dwell.span_add_q
+              || (SPAN_W'(u_dwell.span_low_q)
+                  == SPAN_W'(u_dwell.takes_left_q[SPLIT-1:0]) * SPAN_W'(u_dwell.entry_q.desc.decim)
+                  && SPAN_W'(u_dwell.span_high_q)
+                  == SPAN_W'(u_dwell.takes_left_q[LEN_W-2:SPLIT])
+                  * SPAN_W'(u_dwell.entry_q.desc.decim)));
+      a_span_running :
+      assert (!u_dwell.active_q || u_dwell.span_load_q || u_dwell.span_add_q
+              || u_dwell.span_q == span_left);
+      a_running_short :
+      assert (!u_dwell.active_q || (u_dwell.entry_q.desc.snapshots <= LEN_W'(MAX_SNAPSHOTS)
+                                    && u_dwell.entry_q.desc.decim <= DECIM_W'(MAX_DECIM)));
+    end
+  end
+
+  logic queued_short;
+
+  always_comb begin
+    queued_short = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (held[i] && (u_dwell.queue_q[i].desc.snapshots > LEN_W'(MAX_SNAPSHOTS)
+                      || u_dwell.queue_q[i].desc.decim > DECIM_W'(MAX_DECIM))) begin
+        queued_short = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!first_q) begin
+      a_queued_short : assert (queued_short);
+      a_wait_count :
+      assert (!u_dwell.u_dwell_queue_chk.wait_valid_q
+              || u_dwell.u_dwell_queue_chk.wait_first_q
+              + u_dwell.u_dwell_queue_chk.wait_beats_q + 1'b1 == count_q);
+      a_wait_first :
+      assert (!u_dwell.u_dwell_queue_chk.wait_valid_q
+              || u_dwell.u_dwell_queue_chk.wait_first_q < count_q);
     end
   end
 
@@ -612,7 +669,7 @@ module fg_dwell_formal
       c_start_after_wait :
       cover (u_dwell.start_now && u_dwell.u_dwell_queue_chk.wait_same
              && u_dwell.u_dwell_queue_chk.wait_beats_q >= TIME_W'(2));
-      c_reject_after_wait : cover (stat.late_event && u_dwell.active_q);
+      c_late_while_running : cover (stat.late_event && u_dwell.active_q);
     end
   end
 

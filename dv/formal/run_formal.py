@@ -19,8 +19,10 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 def read_tasks(path):
     """Task names of a job file with the mode, depth and engine of each."""
     tasks = []
+    tags = {}
     options = {}
     engines = {}
+    small = set()
     section = None
     with open(path) as handle:
         for raw in handle:
@@ -32,19 +34,32 @@ def read_tasks(path):
                 section = header.group(1)
                 continue
             if section == 'tasks':
-                tasks.append(line.split()[0])
+                names, _, labels = line.partition(':')
+                for name in names.split():
+                    tasks.append(name)
+                    tags[name] = set(labels.split()) | {name}
             elif section == 'options':
                 scope, _, rest = line.rpartition(': ')
                 key, _, value = (rest if scope else line).partition(' ')
-                options.setdefault(scope or '*', {})[key] = value.strip()
+                for name in scope.split() or ['*']:
+                    options.setdefault(name, {})[key] = value.strip()
             elif section == 'engines':
                 scope, _, rest = line.rpartition(': ')
-                engines.setdefault(scope or '*', []).append(rest if scope else line)
+                for name in scope.split() or ['*']:
+                    engines.setdefault(name, []).append(rest if scope else line)
+            elif section == 'files' and 'FG_SMALL_PKG' in line:
+                scope, _, rest = line.rpartition(': ')
+                small.update(scope.split() if scope else ['*'])
     result = []
     for task in tasks or ['']:
+        labels = tags.get(task, set())
         merged = dict(options.get('*', {}))
-        merged.update(options.get(task, {}))
-        engine = ', '.join(engines.get(task, engines.get('*', ['?'])))
+        for label in labels:
+            merged.update(options.get(label, {}))
+        found = [line for label in sorted(labels) for line in engines.get(label, [])]
+        engine = ', '.join(found or engines.get('*', ['?']))
+        if small & (labels | {'*'}):
+            engine += ', small size'
         result.append((task, merged.get('mode', 'bmc'), int(merged.get('depth', '20')), engine))
     return result
 
@@ -81,15 +96,23 @@ def small_package(rtl, build):
 
 def covered(workdir):
     """Reached and total cover statements of a cover task."""
-    reached = 0
-    total = 0
+    reached = set()
     log = os.path.join(workdir, 'logfile.txt')
     if os.path.exists(log):
         with open(log) as handle:
             text = handle.read()
-        reached = len(set(re.findall(r'reached cover statement (\S+)', text)))
-        total = reached + len(set(re.findall(r'unreached cover statement (\S+)', text)))
-    return reached, total
+        # The summary lists only the first few traces, so the engine's own
+        # lines are read as well.
+        reached.update(name.rsplit('.', 1)[-1] for name in
+                       re.findall(r'\breached cover statement (\S+)', text))
+        reached.update(name.rsplit('.', 1)[-1] for name in
+                       re.findall(r'Reached cover statement in step \d+ at \S+: (\S+)', text))
+    total = 0
+    model = os.path.join(workdir, 'model', 'design_prep.il')
+    if os.path.exists(model):
+        with open(model) as handle:
+            total = len(re.findall(r'^\s*cell \$cover ', handle.read(), re.MULTILINE))
+    return len(reached), total
 
 
 def assertions(workdir):
@@ -126,9 +149,10 @@ def run_task(job, task, mode, depth, engine, build, env, timeout):
         status = words[0] if words else 'ERROR'
     passed = code == 0 and status == 'PASS'
     count = assertions(workdir)
+    size = ' at the small size' if engine.endswith('small size') else ''
     if mode == 'prove':
         method = 'by PDR' if engine.startswith('abc pdr') else 'by k-induction of depth %d' % depth
-        what = ('%d assertions proved %s' % (count, method)) if passed else (
+        what = ('%d assertions proved %s%s' % (count, method, size)) if passed else (
             'not proved (%s), undecided counts as a failure' % status)
         passed = passed and count > 0
     elif mode == 'cover':
@@ -136,7 +160,8 @@ def run_task(job, task, mode, depth, engine, build, env, timeout):
         what = '%d of %d cover statements reached within depth %d' % (reached, total, depth)
         passed = passed and total > 0 and reached == total
     else:
-        what = ('%d assertions hold for %d clocks from reset (bounded, not a proof)' % (count, depth)
+        what = ('%d assertions hold for %d clocks from reset%s (bounded, not a proof)'
+                % (count, depth, size)
                 if passed else 'failed (%s)' % status)
         passed = passed and count > 0
     return passed, '%s %-24s %s, %.0f s' % ('PASS' if passed else 'FAIL', name, what, seconds)

@@ -271,8 +271,8 @@ module fg_dwell_queue_chk
   always_ff @(posedge clk_i) begin
     if (!rst_ni || snap_time_load) begin
       wait_valid_q <= 1'b0;
-    end else if (snap_valid && head_checked) begin
-      wait_valid_q <= 1'b1;
+    end else if (snap_valid) begin
+      wait_valid_q <= head_checked;
       wait_seq_q   <= head_seq;
       if (wait_same) begin
         wait_beats_q <= wait_beats_q + 1'b1;
