@@ -292,7 +292,7 @@ module fg_dwell_formal
   // Late records leave in push order and the dwell that closes is the last
   // one started. Both are properties of the queue checker, whose ghost state
   // the invariants below use.
-  logic [6:0]       late_age_q;  // pushes since the last late record was reserved
+  logic [      6:0] late_age_q;  // pushes since the last late record was reserved
   logic [SEQ_W-1:0] run_seq_q;
   logic [SEQ_W-1:0] closing_seq_q;
 
@@ -419,8 +419,7 @@ module fg_dwell_formal
       assert (!span_zero_q || u_dwell.earliest_q == '0 || u_dwell.earliest_q == next_time_q[0]);
       a_bound_idle_prev :
       assert (!span_zero_prev_q || earliest_prev_q == '0 || earliest_prev_q == next_time_q[1]);
-      a_idle_quiet :
-      assert (u_dwell.active_q || quiet_q < 3'(SPACING - 1) || span_zero_q);
+      a_idle_quiet : assert (u_dwell.active_q || quiet_q < 3'(SPACING - 1) || span_zero_q);
       a_idle_start :
       assert (u_dwell.active_q || quiet_q != 3'(SPACING) || reset_q || span_zero_prev_q);
     end

@@ -5,31 +5,31 @@ module fg_dwell_queue_chk
   parameter int unsigned DEPTH = 16,
   parameter int unsigned PTR_W = 5
 ) (
-  input logic                    clk_i,
-  input logic                    rst_ni,
-  input logic                    snap_valid,
-  input logic       [TIME_W-1:0] snap_stamp,
-  input logic                    snap_time_load,
-  input logic                    active,
-  input logic                    start_now,
-  input logic                    last_now,
-  input logic       [ SEQ_W-1:0] head_seq,
-  input logic       [TIME_W-1:0] head_start,
-  input logic       [ PTR_W-1:0] drain_ptr,
-  input logic       [ PTR_W-1:0] head_ptr,
-  input logic       [ PTR_W-1:0] tail_ptr,
-  input logic       [ DEPTH-1:0] live_mask,
-  input logic       [ DEPTH-1:0] late_mark,
-  input logic       [ PTR_W-1:0] remove_count,
-  input logic                    push_accept,
-  input logic       [ SEQ_W-1:0] push_seq,
-  input logic                    slot_alloc,
-  input logic       [ SEQ_W-1:0] slot_next_seq,
-  input logic                    late_valid,
-  input logic                    late_ready,
-  input logic       [ SEQ_W-1:0] late_seq,
-  input logic                    closed_valid,
-  input logic       [ SEQ_W-1:0] closed_seq
+  input logic              clk_i,
+  input logic              rst_ni,
+  input logic              snap_valid,
+  input logic [TIME_W-1:0] snap_stamp,
+  input logic              snap_time_load,
+  input logic              active,
+  input logic              start_now,
+  input logic              last_now,
+  input logic [ SEQ_W-1:0] head_seq,
+  input logic [TIME_W-1:0] head_start,
+  input logic [ PTR_W-1:0] drain_ptr,
+  input logic [ PTR_W-1:0] head_ptr,
+  input logic [ PTR_W-1:0] tail_ptr,
+  input logic [ DEPTH-1:0] live_mask,
+  input logic [ DEPTH-1:0] late_mark,
+  input logic [ PTR_W-1:0] remove_count,
+  input logic              push_accept,
+  input logic [ SEQ_W-1:0] push_seq,
+  input logic              slot_alloc,
+  input logic [ SEQ_W-1:0] slot_next_seq,
+  input logic              late_valid,
+  input logic              late_ready,
+  input logic [ SEQ_W-1:0] late_seq,
+  input logic              closed_valid,
+  input logic [ SEQ_W-1:0] closed_seq
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
@@ -48,10 +48,10 @@ module fg_dwell_queue_chk
   // One row per number in use, from its accepted push to its late record
   // or closed context. The proofs follow one arbitrary number instead, which
   // stands for all of them.
-  logic [ ROWS-1:0]            used_q;
-  logic [ ROWS-1:0]            started_q;
-  logic [ ROWS-1:0]            rejected_q;
-  logic [ ROWS-1:0][SEQ_W-1:0] row_seq_q;
+  logic [ROWS-1:0]            used_q;
+  logic [ROWS-1:0]            started_q;
+  logic [ROWS-1:0]            rejected_q;
+  logic [ROWS-1:0][SEQ_W-1:0] row_seq_q;
 
   function automatic logic [ROWS-1:0] rows_of(input logic [ROWS-1:0] used,
                                               input logic [ROWS-1:0][SEQ_W-1:0] row_seq,
@@ -63,21 +63,21 @@ module fg_dwell_queue_chk
     return hit;
   endfunction
 
-  logic [ ROWS-1:0] push_rows;
-  logic [ ROWS-1:0] start_rows;
-  logic [ ROWS-1:0] reject_rows;
-  logic [ ROWS-1:0] late_rows;
-  logic [ ROWS-1:0] closed_rows;
-  logic [ ROWS-1:0] free_row;  // lowest unused row
-  logic             rejects_waiting;  // every removed number was waiting in the queue
+  logic [ROWS-1:0] push_rows;
+  logic [ROWS-1:0] start_rows;
+  logic [ROWS-1:0] reject_rows;
+  logic [ROWS-1:0] late_rows;
+  logic [ROWS-1:0] closed_rows;
+  logic [ROWS-1:0] free_row;  // lowest unused row
+  logic            rejects_waiting;  // every removed number was waiting in the queue
 
   always_comb begin
     logic [ROWS-1:0] hit;
     logic            found;
-    push_rows   = rows_of(used_q, row_seq_q, push_seq);
-    start_rows  = rows_of(used_q, row_seq_q, head_seq);
-    late_rows   = rows_of(used_q, row_seq_q, late_seq);
-    closed_rows = rows_of(used_q, row_seq_q, closed_seq);
+    push_rows       = rows_of(used_q, row_seq_q, push_seq);
+    start_rows      = rows_of(used_q, row_seq_q, head_seq);
+    late_rows       = rows_of(used_q, row_seq_q, late_seq);
+    closed_rows     = rows_of(used_q, row_seq_q, closed_seq);
 
     hit             = '0;
     reject_rows     = '0;
@@ -166,17 +166,16 @@ module fg_dwell_queue_chk
   assert property (@(posedge clk_i) !rst_ni || rejects_waiting);
 
   a_start_or_reject :
-  assert property (@(posedge clk_i)
-    !rst_ni || !start_now || (start_rows & reject_rows) == '0);
+  assert property (@(posedge clk_i) !rst_ni || !start_now || (start_rows & reject_rows) == '0);
 
-  a_one_way : assert property (@(posedge clk_i) !rst_ni || !both_ways);
+  a_one_way :
+  assert property (@(posedge clk_i) !rst_ni || !both_ways);
 
   a_late_once :
   assert property (@(posedge clk_i) !rst_ni || !late_taken || (late_rows & rejected_q) != '0);
 
   a_close_once :
-  assert property (@(posedge clk_i)
-    !rst_ni || !closed_valid || (closed_rows & started_q) != '0);
+  assert property (@(posedge clk_i) !rst_ni || !closed_valid || (closed_rows & started_q) != '0);
 
   // WHERE A NUMBER WAITS
   a_queued :

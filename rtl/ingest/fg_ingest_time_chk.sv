@@ -43,8 +43,7 @@ module fg_ingest_time_chk
   // The late check of the dwell sequencer compares against snap.next_time
   // three clocks ahead of the beat, so the stamp must already show then.
   a_next_time_settled :
-  assert property (@(posedge clk_i)
-    !rst_ni || !snap_valid || age_q != AGE_W'(SETTLE) || settled);
+  assert property (@(posedge clk_i) !rst_ni || !snap_valid || age_q != AGE_W'(SETTLE) || settled);
 
 endmodule
 
