@@ -213,14 +213,18 @@ as that beat can no longer come, so the wait is set by the start time alone:
   is presented leaves the live queue, by its start or by late rejection, no
   later than the beat stamped with its start time ``S``, so it sees at most
   ``S - s`` further beats (``a_head_wait``);
-* a head whose start time falls before the running dwell's last take plus one
-  is late and is gone within three clocks of the step of ``snap.next_time``
-  that makes it late, which is before the next beat.
+* a head that has been in the queue for two clocks, seen at a beat presented
+  six or more clocks after the running dwell started, has a start time at or
+  above the stamp of the beat after that dwell's last take
+  (``a_head_after_running``). One that falls inside the running dwell is
+  therefore rejected before that beat, as soon as the late check sees the
+  span.
 
 ``a_head_on_time`` is proved in ``dwell_prove`` with every other queue
-property. ``a_head_wait`` needs the real span, so ``dwell_progress`` keeps
-the span logic of the design and adds invariants that tie the span to the
-running dwell's remaining takes and phase. To keep the products simple for
+property. ``a_head_wait`` and ``a_head_after_running`` need the real span,
+so ``dwell_progress`` keeps the span logic of the design and adds invariants
+that tie the span to the running dwell's remaining takes and phase and to the
+clocks since its start. To keep the products simple for
 the solvers, this task restricts the environment:
 
 * no PPS load, so stamps count up by one per beat, and the time does not

@@ -37,9 +37,9 @@ opt_clean
 # proves the order itself instead (a_late_in_push_order,
 # a_closed_last_started).
 chformal -assert -remove c:*a_late_in_order c:*a_closed_seq_started
-# The bounded wait of a head needs the real span, which only the progress
-# tasks keep.
-cut_span: chformal -assert -remove c:*a_head_wait
+# The bounded wait of a head and its start after a running dwell need the
+# real span, which only the progress tasks keep.
+cut_span: chformal -assert -remove c:*a_head_wait c:*a_head_after_running
 cut_span: cutpoint w:u_dwell.span_q w:u_dwell.span_less_q
 
 [files]

@@ -632,6 +632,13 @@ module fg_dwell_formal
       a_span_running :
       assert (!u_dwell.active_q || u_dwell.span_load_q || u_dwell.span_add_q
               || u_dwell.span_q == span_left);
+      a_since_load :
+      assert (u_dwell.span_load_q == (u_dwell.u_dwell_queue_chk.since_start_q == 3'd1));
+      a_since_add :
+      assert (u_dwell.span_add_q == (u_dwell.u_dwell_queue_chk.since_start_q == 3'd2));
+      a_since_quiet :
+      assert (u_dwell.u_dwell_queue_chk.since_start_q >= 3'(SPACING)
+              || (u_dwell.active_q && quiet_q == u_dwell.u_dwell_queue_chk.since_start_q));
       a_running_short :
       assert (!u_dwell.active_q || (u_dwell.entry_q.desc.snapshots <= LEN_W'(MAX_SNAPSHOTS)
                                     && u_dwell.entry_q.desc.decim <= DECIM_W'(MAX_DECIM)));

@@ -5,31 +5,34 @@ module fg_dwell_queue_chk
   parameter int unsigned DEPTH = 16,
   parameter int unsigned PTR_W = 5
 ) (
-  input logic              clk_i,
-  input logic              rst_ni,
-  input logic              snap_valid,
-  input logic [TIME_W-1:0] snap_stamp,
-  input logic              snap_time_load,
-  input logic              active,
-  input logic              start_now,
-  input logic              last_now,
-  input logic [ SEQ_W-1:0] head_seq,
-  input logic [TIME_W-1:0] head_start,
-  input logic [ PTR_W-1:0] drain_ptr,
-  input logic [ PTR_W-1:0] head_ptr,
-  input logic [ PTR_W-1:0] tail_ptr,
-  input logic [ DEPTH-1:0] live_mask,
-  input logic [ DEPTH-1:0] late_mark,
-  input logic [ PTR_W-1:0] remove_count,
-  input logic              push_accept,
-  input logic [ SEQ_W-1:0] push_seq,
-  input logic              slot_alloc,
-  input logic [ SEQ_W-1:0] slot_next_seq,
-  input logic              late_valid,
-  input logic              late_ready,
-  input logic [ SEQ_W-1:0] late_seq,
-  input logic              closed_valid,
-  input logic [ SEQ_W-1:0] closed_seq
+  input logic               clk_i,
+  input logic               rst_ni,
+  input logic               snap_valid,
+  input logic [ TIME_W-1:0] snap_stamp,
+  input logic               snap_time_load,
+  input logic               active,
+  input logic [  LEN_W-1:0] takes_left,
+  input logic [DECIM_W-1:0] phase,
+  input logic [DECIM_W-1:0] decim,
+  input logic               start_now,
+  input logic               last_now,
+  input logic [  SEQ_W-1:0] head_seq,
+  input logic [ TIME_W-1:0] head_start,
+  input logic [  PTR_W-1:0] drain_ptr,
+  input logic [  PTR_W-1:0] head_ptr,
+  input logic [  PTR_W-1:0] tail_ptr,
+  input logic [  DEPTH-1:0] live_mask,
+  input logic [  DEPTH-1:0] late_mark,
+  input logic [  PTR_W-1:0] remove_count,
+  input logic               push_accept,
+  input logic [  SEQ_W-1:0] push_seq,
+  input logic               slot_alloc,
+  input logic [  SEQ_W-1:0] slot_next_seq,
+  input logic               late_valid,
+  input logic               late_ready,
+  input logic [  SEQ_W-1:0] late_seq,
+  input logic               closed_valid,
+  input logic [  SEQ_W-1:0] closed_seq
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
@@ -257,6 +260,32 @@ module fg_dwell_queue_chk
   assert property (@(posedge clk_i)
     !rst_ni || !snap_valid || active || !head_checked || head_start >= snap_stamp);
 
+  // While a dwell runs, a checked head must start after its last take. The
+  // late check sees the span from the third clock after the start, so the
+  // rule holds from the sixth clock on.
+  localparam int unsigned LEFT_W = LEN_W + DECIM_W;
+  localparam int unsigned SPAN_SEEN = 6;
+
+  logic [       2:0] since_start_q;  // clocks since the last start, saturating
+  logic [LEFT_W-1:0] beats_left;  // this beat and the later ones up to the last take
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      since_start_q <= 3'(SPAN_SEEN);
+    end else if (start_now) begin
+      since_start_q <= 3'd1;
+    end else if (since_start_q != 3'(SPAN_SEEN)) begin
+      since_start_q <= since_start_q + 1'b1;
+    end
+  end
+
+  assign beats_left = LEFT_W'(takes_left - 1'b1) * LEFT_W'(decim) + LEFT_W'(phase) + 1'b1;
+
+  a_head_after_running :
+  assert property (@(posedge clk_i)
+    !rst_ni || !snap_valid || !active || !head_checked || since_start_q != 3'(SPAN_SEEN)
+    || head_start >= snap_stamp + TIME_W'(beats_left));
+
   // Without a time load the stamps of two beats differ by one, so a head
   // waits at most its start time minus the stamp of the first beat it saw.
   logic              wait_valid_q;
@@ -299,6 +328,9 @@ bind fg_dwell fg_dwell_queue_chk #(
   .snap_stamp    (snap.time_stamp),
   .snap_time_load(snap.time_load),
   .active        (active_q),
+  .takes_left    (takes_left_q),
+  .phase         (phase_q),
+  .decim         (entry_q.desc.decim),
   .start_now     (start_now),
   .last_now      (last_now),
   .head_seq      (head_entry.seq),
