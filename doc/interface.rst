@@ -160,7 +160,7 @@ only the changed fields and a push.
      - snapshots the dwell takes
    * - decimation ``D``
      - 1 to 256
-     - the dwell takes every ``D``-th accepted beat from its first
+     - the dwell takes every ``D``-th accepted beat from its first, so it spans ``(L - 1) D + 1`` beats and ends on its last taken beat
    * - radius ``rho``
      - unsigned, 4 integer and 12 fraction bits
      - array radius in wavelengths
@@ -180,11 +180,17 @@ only the changed fields and a push.
      - 16 bits
      - software's tag, returned on ``res_dwell_id_o`` and in the record
 
-A profile is valid when ``AZ_COUNT >= 1``, ``1 <= EL_COUNT <= 64``,
-``FINE_SIZE`` is odd from 3 to 63, ``MID_SIZE`` is 0 or odd from 3 to 63, and
-each window pass fits the elevation range:
-``(FINE_SIZE - 1) FINE_STEP <= (EL_COUNT - 1) EL_STEP``, and the same for
-``MID_SIZE`` and ``MID_STEP`` when ``MID_SIZE > 0``. The products are exact.
+A profile is valid when all of the following hold. The products and sums are
+exact.
+
+* ``AZ_COUNT >= 1``, ``AZ_STEP >= 1``, ``AZ_START <= 35999`` and
+  ``AZ_COUNT * AZ_STEP <= 36000``, so the coarse grid never overlaps itself.
+* ``1 <= EL_COUNT <= 64``, ``EL_STEP >= 1`` when ``EL_COUNT > 1``, and
+  ``EL_START + (EL_COUNT - 1) EL_STEP <= 9000``.
+* ``FINE_SIZE`` is odd from 3 to 63, ``FINE_STEP >= 1``, and the window fits
+  the elevation range: ``(FINE_SIZE - 1) FINE_STEP <= (EL_COUNT - 1) EL_STEP``.
+* ``MID_SIZE`` is 0, or odd from 3 to 63 with ``MID_STEP >= 1`` and
+  ``(MID_SIZE - 1) MID_STEP <= (EL_COUNT - 1) EL_STEP``.
 
 A push is refused, and enters nothing, when the queue already holds 16
 descriptors (response full), when all 32 record slots are reserved (no slot), or
@@ -213,12 +219,23 @@ previous dwell's last. A descriptor pushed behind a late one starts on time if
 its first beat arrives at least three clocks after the push.
 
 Removed late descriptors keep their queue entries until their late records are
-written to the record buffer, which takes a clock each. ``LEVELS`` counts them,
-and a push that finds 16 entries in use is refused as full.
+written to the record buffer. A late, profile or overrun record is written one
+beat a clock, so it takes ``B`` clocks, and longer while a result or another
+such record is being written. A run of 16 late records therefore frees its
+entries over about ``16 B`` clocks. ``LEVELS`` counts the entries in use, and
+a push that finds 16 entries in use is refused as full.
 
 At its start a dwell captures its descriptor, its grid profile, the pointing
 angles, the thresholds and the floors, and the calibration. Register writes
 never affect a dwell that has started.
+
+A dwell starts in the clock in which its first beat reaches the sequencer,
+four clocks after the beat is accepted on ``s_axis``. A register write takes
+effect at the end of the clock after the later of its address and data
+handshakes, and its response is valid one clock after that. A ``CFG_COMMIT``
+whose later handshake is at most two clocks after the first beat's acceptance
+therefore applies to that dwell, and one that comes later waits for the next
+start.
 
 The push checks the profile against the configuration set that a dwell
 starting then would use. A ``CFG_COMMIT`` between the push and the start can
@@ -228,7 +245,9 @@ is armed, otherwise the active set). A dwell whose profile is not valid there
 does not start. It completes as a profile record (flag 11), in the same clock
 in which a valid dwell would have started, applies no pending set and switches
 no calibration. It increments ``CNT_PROFILE`` and sets ``ERROR.PROFILE`` and
-``IRQ_STATUS.PROFILE``. The beat is not taken by any dwell.
+``IRQ_STATUS.PROFILE``. The beat is not taken by any dwell. Its queue entry is
+held, and counted in ``LEVELS``, until the profile record is written to the
+record buffer, as for a late record.
 
 Configuration sets
 ~~~~~~~~~~~~~~~~~~
@@ -302,6 +321,11 @@ The record's dump-beats field holds the number of dump beats that were written
 to the slot, whole beats from the start of the grid. It is 0 when no dump was
 requested or the dump was not written, and the full count
 ``ceil(AZ_COUNT EL_COUNT / 4)`` when the dump was not cut.
+
+The cut point is exact. When ``m_axi_awready`` stays low from the dwell's
+stage B start until after its last coarse code, a dump that is written holds
+exactly ``min(64, ceil(AZ_COUNT EL_COUNT / 4))`` beats, and the record's
+dump-beats field reads that count.
 
 Dump bursts share the write channels with records under the same rules:
 write data in address order and never before its address, at most four
@@ -707,7 +731,7 @@ dwell.
      - a beat of the dwell had ``tuser[1]`` or saturated in calibration
    * - 4
      - time load
-     - the counter was loaded from PPS during the dwell
+     - the counter was loaded from PPS during the dwell, including a load that gives the dwell's first beat its stamp
    * - 5
      - rate
      - a beat was dropped for spacing during the dwell
@@ -827,6 +851,19 @@ elliptically polarized emitter spans two real dimensions after the transform. A
 mean over ``N - M_MAX`` would include signal eigenvalues when ``M_MAX``
 elliptical emitters are present.
 
+The largest eigenvalue field of a normalized covariance lies between 2^26 and
+2^31. The reset ``NOISE_FLOOR`` of 2^16 field units lies far above the
+eigensolver's rounding (about ``2^-22`` of the largest eigenvalue with the
+sweep counts that meet the eigenvalue bound), so noise eigenvalues that round
+to a few units never count as signal. With the reset ``AUTO_THRESH`` it limits
+the automatic count to eigenvalues above 2^18 field units, which is about 39 dB
+below full scale. Software that needs a wider range programs a smaller floor.
+
+A dwell whose pointing angles give ``det G0 < 1/16`` (flag 9, for example the
+reset value of every ``ALPHA``, which makes all dipoles parallel) cannot
+separate the two polarization components, and its spectrum has no meaning. It
+completes in fixed time as a no-source record, like a zero or dead dwell.
+
 .. list-table::
    :header-rows: 1
 
@@ -839,7 +876,7 @@ elliptical emitters are present.
    * - fixed count ``Mf``
      - ``Mf``
      - ``q`` clamped to ``[Mf, 2 Mf]``
-   * - zero or dead flag
+   * - zero, dead or det G low flag
      - 0
      - 0
 
@@ -883,9 +920,20 @@ the code never underflows to zero and never saturates. Comparisons of codes
 (the valley test, the lists, ``DEPTH_THRESH``) are unsigned integer
 comparisons.
 
-The code is held to a relative error of ``2^-12`` of a float64 evaluation with
-the same folded columns and exact ``c_n`` and ``s_n``, plus the effect of
-rounding ``c_n`` and ``s_n`` to 17 fraction bits.
+The decoded code ``P_hw`` is held to a float64 evaluation ``P_ref`` with the
+same folded columns and exact ``c_n`` and ``s_n`` (and the rounded ``g`` terms
+of ``G``) by
+
+``|P_hw - P_ref| <= 2^-16 P_ref + (1 + 2^-16) (T + F) / det G0``.
+
+Write ``z = (c, s)`` and each entry of the determinant's matrix ``A`` (``G - H``
+in the signal form, ``H`` in the noise form) as ``A_ij = z^T S_ij z``. With
+``delta = 2^-17`` (one LSB of ``c_n`` and ``s_n``),
+``d_ij = 2 delta |S_ij z|_1 + delta^2 sum|S_ij|``, the rounding term is
+``T = |A_00| d_11 + |A_11| d_00 + 2 |A_01| d_01 + d_00 d_11 + d_01^2``. With
+``t = |A_00| + |A_11| + |A_01| + d_00 + d_11 + d_01``, the arithmetic floor is
+``F = 2^-32 t^2`` in the noise form and ``F = 2^-32 t^2 + 2^-33 t`` in the
+signal form.
 
 Search
 ~~~~~~
@@ -910,8 +958,11 @@ the coarse valley would not contain it (low elevation, linear polarization at
 
 The fine pass runs exactly ``M_MAX`` windows of ``FINE_SIZE x FINE_SIZE`` points
 at ``FINE_STEP``, one per list entry, whether or not the entry holds a valley,
-so the duration never depends on the data. A window is shifted to stay inside
-the elevation range, and wraps in azimuth modulo 36000. Within a window the
+so the duration never depends on the data. A window of size ``S`` and step
+``s`` around a centre at elevation ``c`` has its lowest row at
+``max(EL_START, min(c - (S - 1)/2 s, EL_START + (EL_COUNT - 1) EL_STEP - (S - 1) s))``,
+so it is shifted to stay inside the elevation range. It wraps in azimuth modulo
+36000. Within a window the
 valley rule applies, and a point on a window edge is never a valley unless that
 edge is the elevation range's own edge. The fine valleys of the windows of real
 entries are merged in two steps, so two emitters inside one coarse cell can
@@ -923,9 +974,18 @@ both be reported and one emitter is reported once:
   valley lies within the separation, and at most ``M_MAX`` are accepted. With
   ``sep = MERGE_SEP * FINE_STEP``, two valleys are within the separation when
   ``d_az < sep`` and ``|el_1 - el_2| < sep``, where
-  ``d_az = min(|az_1 - az_2|, 36000 - |az_1 - az_2|)``.
+  ``d_az = min(|az_1 - az_2|, 36000 - |az_1 - az_2|)``. Two valleys that both
+  lie at elevation 9000 are always within the separation, whatever
+  ``MERGE_SEP``, because they are one direction.
 
-``MERGE_SEP = 0`` accepts every distinct pool entry up to ``M_MAX``. The merge
+``MERGE_SEP = 0`` accepts every distinct pool entry up to ``M_MAX``, except
+a second zenith valley. Two emitters closer than the separation in both azimuth
+and elevation are reported as one. The reset value of 4 fine steps (0.8 degree
+at the 0.2-degree fine step of the reference paper's scenario) merges the
+neighbouring valleys that an elliptically polarized emitter can leave, and
+software that must resolve closer emitters programs a smaller value. The
+separation is measured in azimuth and elevation angle, not on the sphere, so
+near the zenith a fixed azimuth separation spans a smaller true angle. The merge
 takes the same number of clocks whatever the data. The accepted valleys, in
 ascending (code, az, el), are the merged list below.
 
@@ -963,7 +1023,7 @@ count ``S`` and its grid profile:
      - span
      - clocks
    * - ``T_front``
-     - last beat to the covariance handoff (ingest 4, dwell and calibration 8,
+     - last beat to the covariance handoff (ingest 4, calibration 7, dwell 1,
        transform 2, covariance ``11 + ceil(log2 N)``)
      - 29 in both builds
    * - ``T_A``
@@ -976,11 +1036,11 @@ count ``S`` and its grid profile:
      - completion to ``res_strobe_o``
      - 1
 
-With ``PL = 54 + 4 (SPEC_II - 1) + ceil(log2 N) + ceil(log2 K)`` (61 in the large
-build, 65 in the small), ``f = 1`` for a full-circle grid and ``m = 1`` when the
+With ``PL = 56 + 4 (SPEC_II - 1) + ceil(log2 N) + ceil(log2 K)`` (63 in the large
+build, 67 in the small), ``f = 1`` for a full-circle grid and ``m = 1`` when the
 middle pass runs,
 
-``T_B = 2 PL + M_MAX + 30 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2)
+``T_B = 2 PL + 5 M_MAX + 33 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2)
 + (1 - f) EL_COUNT + m (PL + M_MAX + 10 + SPEC_II M_MAX MID_SIZE^2)``.
 
 In the large build's target configuration (six sweeps, azimuth 0 to 358 degrees
