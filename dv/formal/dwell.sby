@@ -25,8 +25,8 @@ cover: smtbmc yices
 progress_cover: smtbmc yices
 
 [script]
-cut_span: read_slang -DFORMAL --top fg_dwell_formal fg_pkg.sv fg_snap_if.sv fg_cfg_if.sv fg_stat_if.sv fg_push_if.sv fg_slot_if.sv fg_take_if.sv fg_ctx_if.sv fg_cmpl_if.sv fg_dwell_cal_lane.sv fg_dwell_cal.sv fg_dwell.sv fg_dwell_chk.sv fg_dwell_queue_chk.sv fg_dwell_formal.sv
-real_span: read_slang -DFORMAL -DPROGRESS --top fg_dwell_formal fg_pkg.sv fg_snap_if.sv fg_cfg_if.sv fg_stat_if.sv fg_push_if.sv fg_slot_if.sv fg_take_if.sv fg_ctx_if.sv fg_cmpl_if.sv fg_dwell_cal_lane.sv fg_dwell_cal.sv fg_dwell.sv fg_dwell_chk.sv fg_dwell_queue_chk.sv fg_dwell_formal.sv
+cut_span: read_slang -DFORMAL --top fg_dwell_formal fg_pkg.sv fg_snap_if.sv fg_cfg_if.sv fg_stat_if.sv fg_push_if.sv fg_slot_if.sv fg_take_if.sv fg_ctx_if.sv fg_cmpl_if.sv fg_cal_if.sv fg_dwell.sv fg_dwell_chk.sv fg_dwell_queue_chk.sv fg_dwell_formal.sv
+real_span: read_slang -DFORMAL -DPROGRESS --top fg_dwell_formal fg_pkg.sv fg_snap_if.sv fg_cfg_if.sv fg_stat_if.sv fg_push_if.sv fg_slot_if.sv fg_take_if.sv fg_ctx_if.sv fg_cmpl_if.sv fg_cal_if.sv fg_dwell.sv fg_dwell_chk.sv fg_dwell_queue_chk.sv fg_dwell_formal.sv
 prep -top fg_dwell_formal
 flatten
 memory_map
@@ -53,8 +53,7 @@ $FG_RTL/if/fg_slot_if.sv
 $FG_RTL/if/fg_take_if.sv
 $FG_RTL/if/fg_ctx_if.sv
 $FG_RTL/if/fg_cmpl_if.sv
-$FG_RTL/dwell/fg_dwell_cal_lane.sv
-$FG_RTL/dwell/fg_dwell_cal.sv
+$FG_RTL/if/fg_cal_if.sv
 $FG_RTL/dwell/fg_dwell.sv
 $FG_RTL/dwell/fg_dwell_chk.sv
 $FG_RTL/dwell/fg_dwell_queue_chk.sv

@@ -5,20 +5,23 @@ module fg_dwell_formal
   parameter int unsigned N     = 10,
   parameter int unsigned M_MAX = 3
 ) (
-  input logic                    clk_i,
-  input logic                    rst_ni,
-  input logic                    snap_valid_i,
-  input logic       [TIME_W-1:0] snap_stamp_i,
-  input logic       [TIME_W-1:0] next_time_i,
-  input logic       [       3:0] snap_flags_i,
-  input logic       [  N*32-1:0] snap_data_i,
-  input dwell_cfg_t              next_set_i,
-  input dwell_cfg_t              active_set_i,
-  input logic       [      31:0] cycle_i,
-  input logic                    push_valid_i,
-  input desc_t                   push_desc_i,
-  input logic                    retire_i,
-  input logic                    late_ready_i
+  input logic                      clk_i,
+  input logic                      rst_ni,
+  input logic                      snap_valid_i,
+  input logic       [  TIME_W-1:0] snap_stamp_i,
+  input logic       [  TIME_W-1:0] next_time_i,
+  input logic       [         3:0] snap_flags_i,
+  input logic       [    N*32-1:0] snap_data_i,
+  input dwell_cfg_t                next_set_i,
+  input dwell_cfg_t                active_set_i,
+  input logic       [        31:0] cycle_i,
+  input logic                      push_valid_i,
+  input desc_t                     push_desc_i,
+  input logic                      retire_i,
+  input logic                      late_ready_i,
+  input logic       [PROFILES-1:0] profile_ok_i,
+  input logic       [    N*32-1:0] cal_data_i,
+  input logic                      cal_saturated_i
 );
 
   localparam int unsigned DEPTH = QUEUE_DEPTH;
@@ -34,20 +37,22 @@ module fg_dwell_formal
   fg_take_if #(.N(N)) take ();
   fg_ctx_if closed ();
   fg_cmpl_if late ();
+  fg_cal_if #(.N(N)) cal ();
 
-  assign cfg.next_set       = next_set_i;
-  assign cfg.active_set     = active_set_i;
-  assign cfg.cycle          = cycle_i;
-  assign cfg.ring_enable    = 1'b0;
-  assign cfg.ring_base      = '0;
-  assign cfg.ring_log2_size = '0;
-  assign cfg.ring_tail      = '0;
-  assign cfg.dump_base      = '0;
-  assign cfg.dump_stride    = '0;
+  assign cfg.next_set        = next_set_i;
+  assign cfg.active_set      = active_set_i;
+  assign cfg.next_profile_ok = profile_ok_i;
+  assign cfg.cycle           = cycle_i;
+  assign cfg.ring_enable     = 1'b0;
+  assign cfg.ring_base       = '0;
+  assign cfg.ring_log2_size  = '0;
+  assign cfg.ring_tail       = '0;
+  assign cfg.dump_base       = '0;
+  assign cfg.dump_stride     = '0;
 
-  assign push.valid         = push_valid_i;
-  assign push.desc          = push_desc_i;
-  assign late.ready         = late_ready_i;
+  assign push.valid          = push_valid_i;
+  assign push.desc           = push_desc_i;
+  assign late.ready          = late_ready_i;
 
   // SNAPSHOT SOURCE
   // The ingest proof shows that beats are at least four clocks apart and
@@ -103,11 +108,37 @@ module fg_dwell_formal
     .push  (push),
     .slot  (slot),
     .cfg   (cfg),
+    .cal   (cal),
     .take  (take),
     .closed(closed),
     .late  (late),
     .stat  (stat)
   );
+
+  // CALIBRATED BEATS
+  // Ingest returns every presented beat CAL_STAGES clocks later, and the
+  // samples and saturation are left free.
+  localparam int unsigned CAL_STAGES = 7;
+
+  logic [CAL_STAGES-1:0] cal_age_q;  // [k] a beat was presented k + 1 clocks ago
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cal_age_q <= '0;
+    end else begin
+      cal_age_q <= {cal_age_q[CAL_STAGES-2:0], snap_valid_i};
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < N; n++) begin
+      cal.re[n] = cal_data_i[32*n+:SAMPLE_W];
+      cal.im[n] = cal_data_i[32*n+16+:SAMPLE_W];
+    end
+  end
+
+  assign cal.valid     = cal_age_q[CAL_STAGES-1];
+  assign cal.saturated = cal_saturated_i;
 
   // RECORD SLOT RESERVATION
   // Sequence numbers and the free count behave as in the record buffer. A
@@ -216,8 +247,9 @@ module fg_dwell_formal
 
   assign accept_track = u_dwell.push_accept && u_dwell.push_seq == track_q;
   assign start_track = u_dwell.start_now && u_dwell.head_entry.seq == track_q;
-  assign reject_track = u_dwell.remove_count != '0
-                     && (track_q - u_dwell.head_entry.seq) < SEQ_W'(u_dwell.remove_count);
+  assign reject_track = (u_dwell.remove_count != '0
+                      && (track_q - u_dwell.head_entry.seq) < SEQ_W'(u_dwell.remove_count))
+                     || (u_dwell.refuse_now && u_dwell.head_entry.seq == track_q);
   assign late_track = late.valid && late.ready && late.record.seq == track_q;
   assign close_track = closed.valid && closed.ctx.seq == track_q;
 
@@ -427,17 +459,13 @@ module fg_dwell_formal
 
   // RUNNING DWELL
   // Tied to the names of the committed sequencer and its checker. A closing
-  // dwell travels with its last beat through the calibration, while the
-  // next dwell may already have started.
+  // dwell's marks wait with its last beat for the calibrated samples, while
+  // the next dwell may already have started.
 
   logic closing;
 
   assign closing = |u_dwell.u_dwell_chk.last_q;
 
-  localparam int unsigned CAL_STAGES = 7;  // calibration latency of the sequencer
-  localparam int unsigned MARK_TAKE = 4;
-  localparam int unsigned MARK_FIRST = 3;
-  localparam int unsigned MARK_LAST = 2;
 
   logic pipeline_match;
   logic pipeline_spaced;
@@ -447,21 +475,23 @@ module fg_dwell_formal
     pipeline_spaced = 1'b1;
     for (int k = 0; k < CAL_STAGES; k++) begin
       if (u_dwell.u_dwell_chk.select_q[k]
-          != (u_dwell.u_cal.age_q[k] && u_dwell.u_cal.tag_q[k][MARK_TAKE])
+          != u_dwell.mark_q[k].take
           || u_dwell.u_dwell_chk.first_q[k]
-          != (u_dwell.u_cal.age_q[k] && u_dwell.u_cal.tag_q[k][MARK_FIRST])
+          != u_dwell.mark_q[k].first
           || u_dwell.u_dwell_chk.last_q[k]
-          != (u_dwell.u_cal.age_q[k] && u_dwell.u_cal.tag_q[k][MARK_LAST])) begin
+          != u_dwell.mark_q[k].last) begin
         pipeline_match = 1'b0;
       end
-      if (u_dwell.u_dwell_chk.last_q[k] && !u_dwell.u_dwell_chk.select_q[k]) begin
+      if ((u_dwell.u_dwell_chk.select_q[k] && !cal_age_q[k])
+          || (u_dwell.u_dwell_chk.first_q[k] && !u_dwell.u_dwell_chk.select_q[k])
+          || (u_dwell.u_dwell_chk.last_q[k] && !u_dwell.u_dwell_chk.select_q[k])) begin
         pipeline_match = 1'b0;
       end
-      if (u_dwell.u_cal.age_q[k] && k < SPACING - 1 && quiet_q != 3'(k + 1)) begin
+      if (cal_age_q[k] && k < SPACING - 1 && quiet_q != 3'(k + 1)) begin
         pipeline_spaced = 1'b0;
       end
       for (int j = k + 1; j < CAL_STAGES; j++) begin
-        if (j - k < SPACING && u_dwell.u_cal.age_q[k] && u_dwell.u_cal.age_q[j]) begin
+        if (j - k < SPACING && cal_age_q[k] && cal_age_q[j]) begin
           pipeline_spaced = 1'b0;
         end
       end
@@ -515,6 +545,7 @@ module fg_dwell_formal
                                   == COUNT_W'(u_dwell.closing_q.desc.snapshots));
       end
       a_pipeline_match : assert (pipeline_match);
+      a_cal_age : assert (cal_age_q == u_dwell.u_dwell_chk.valid_q[CAL_STAGES-1:0]);
       a_pipeline_spaced : assert (pipeline_spaced);
       a_model_active : assert (u_dwell.active_q == u_dwell.u_dwell_chk.model_active_q);
       if (u_dwell.active_q) begin

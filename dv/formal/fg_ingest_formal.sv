@@ -15,29 +15,36 @@ module fg_ingest_formal
   input logic       [TIME_W-1:0] pending_i,
   input dwell_cfg_t              next_set_i,
   input dwell_cfg_t              active_set_i,
-  input logic       [      31:0] cycle_i
+  input logic       [      31:0] cycle_i,
+  input logic                    start_ready_i,
+  input logic       [TIME_W-1:0] start_time_i
 );
 
   // UNIT UNDER PROOF
   fg_time_if time_port ();
   fg_cfg_if cfg ();
   fg_snap_if #(.N(N)) snap ();
+  fg_cal_if #(.N(N)) cal ();
   fg_stat_if stat ();
 
-  assign time_port.arm      = arm_i;
-  assign time_port.disarm   = disarm_i;
-  assign time_port.pending  = pending_i;
+  assign time_port.arm       = arm_i;
+  assign time_port.disarm    = disarm_i;
+  assign time_port.pending   = pending_i;
 
-  assign cfg.next_set       = next_set_i;
-  assign cfg.active_set     = active_set_i;
-  assign cfg.apply          = 1'b0;
-  assign cfg.cycle          = cycle_i;
-  assign cfg.ring_enable    = 1'b0;
-  assign cfg.ring_base      = '0;
-  assign cfg.ring_log2_size = '0;
-  assign cfg.ring_tail      = '0;
-  assign cfg.dump_base      = '0;
-  assign cfg.dump_stride    = '0;
+  assign cal.start_ready     = start_ready_i;
+  assign cal.start_time      = start_time_i;
+
+  assign cfg.next_set        = next_set_i;
+  assign cfg.active_set      = active_set_i;
+  assign cfg.next_profile_ok = '0;
+  assign cfg.apply           = 1'b0;
+  assign cfg.cycle           = cycle_i;
+  assign cfg.ring_enable     = 1'b0;
+  assign cfg.ring_base       = '0;
+  assign cfg.ring_log2_size  = '0;
+  assign cfg.ring_tail       = '0;
+  assign cfg.dump_base       = '0;
+  assign cfg.dump_stride     = '0;
 
   fg_ingest #(
     .N(N)
@@ -51,6 +58,7 @@ module fg_ingest_formal
     .time_port      (time_port),
     .cfg            (cfg),
     .snap           (snap),
+    .cal            (cal),
     .stat           (stat)
   );
 

@@ -15,6 +15,7 @@ module fg_dwell_queue_chk
   input logic [DECIM_W-1:0] phase,
   input logic [DECIM_W-1:0] decim,
   input logic               start_now,
+  input logic               refuse_now,
   input logic               last_now,
   input logic [  SEQ_W-1:0] head_seq,
   input logic [ TIME_W-1:0] head_start,
@@ -77,14 +78,15 @@ module fg_dwell_queue_chk
   always_comb begin
     logic [ROWS-1:0] hit;
     logic            found;
-    push_rows       = rows_of(used_q, row_seq_q, push_seq);
-    start_rows      = rows_of(used_q, row_seq_q, head_seq);
-    late_rows       = rows_of(used_q, row_seq_q, late_seq);
-    closed_rows     = rows_of(used_q, row_seq_q, closed_seq);
+    push_rows = rows_of(used_q, row_seq_q, push_seq);
+    start_rows = rows_of(used_q, row_seq_q, head_seq);
+    late_rows = rows_of(used_q, row_seq_q, late_seq);
+    closed_rows = rows_of(used_q, row_seq_q, closed_seq);
 
-    hit             = '0;
-    reject_rows     = '0;
-    rejects_waiting = 1'b1;
+    hit = '0;
+    reject_rows = refuse_now ? start_rows : '0;
+    rejects_waiting = !refuse_now || (start_rows != '0
+                                      && (start_rows & (started_q | rejected_q)) == '0);
     for (int j = 0; j < DEPTH; j++) begin
       if (PTR_W'(j) < remove_count) begin
         hit = rows_of(used_q, row_seq_q, head_seq + SEQ_W'(j));
@@ -332,6 +334,7 @@ bind fg_dwell fg_dwell_queue_chk #(
   .phase         (phase_q),
   .decim         (entry_q.desc.decim),
   .start_now     (start_now),
+  .refuse_now    (refuse_now),
   .last_now      (last_now),
   .head_seq      (head_entry.seq),
   .head_start    (head_entry.desc.start_time),
