@@ -99,12 +99,12 @@ at once (all cores by default). Products go to ``build/formal``.
      - k-induction, depth 6
      - proved
    * - ``dma_cover``
-     - reachability, depth 16
-     - 3 of 3 reached
+     - reachability, depth 24
+     - 5 of 5 reached
 
-The whole set takes about four and a half minutes with three tasks at a
-time, nearly all of it in ``dma_prove``. Each dwell task takes under a
-minute.
+The whole set takes about three and a half minutes with three tasks at a
+time, most of it in the two record buffer tasks. Each dwell task takes under
+a minute and a half.
 
 Every job has a cover task, so that an environment rule that rules out the
 traffic of interest shows up as an unreached cover statement rather than as
@@ -113,8 +113,10 @@ a vacuous proof.
 Snapshot ingest
 ---------------
 
-The harness drives the snapshot port, ``pps_i`` and the time port freely,
-including reset at any clock. All properties of the two ingest checkers are
+The harness drives the snapshot port, ``pps_i``, the time port and the start
+announcement of the sequencer freely, including reset at any clock. The
+calibration products feed nothing the properties look at, so they are
+removed from the model, and the calibration checker is not read. All properties of the two ingest checkers are
 proved by k-induction:
 
 * every accepted beat is presented exactly once, after the ingest latency,
@@ -138,7 +140,9 @@ Descriptor queue
 
 The harness drives the snapshot stream of the sequencer directly, under the
 two rules that the ingest proof establishes (beats at least four clocks
-apart, ``snap.next_time`` settled for three clocks). The record buffer is
+apart, ``snap.next_time`` settled for three clocks). Calibrated beats return
+seven clocks after each presented beat with free samples, and the profile
+bits of the next set are free. The record buffer is
 replaced by its slot rule: sequence numbers are handed out in order, and a
 number still held by an uncompleted descriptor is never handed out again.
 Late records may be refused for any number of clocks.
@@ -147,12 +151,13 @@ An arbitrary sequence number, fixed for the run, is tracked through the
 queue. Because the number is arbitrary, what the harness proves for it holds
 for every accepted push:
 
-* it is accepted only when not already in use, and it leaves the queue (start
-  or late rejection) at most once and never both ways;
+* it is accepted only when not already in use, and it leaves the live queue
+  (start, late rejection or refusal by the profile check) at most once and
+  only one way;
 * while accepted and not left, it is in the live part of the queue;
-* a rejected descriptor waits in the queue or in the late register until its
-  one late record is taken, and a started one yields at most one closed
-  context;
+* a rejected or refused descriptor waits in the queue or in the late
+  register until its one late or profile record is taken, and a started one
+  yields at most one closed context;
 * nothing else ever carries its number.
 
 Order is proved by ``a_written_in_order`` and ``a_consumed_in_order`` of the
@@ -176,8 +181,9 @@ The induction closes at depth 5 with these strengthening invariants:
   that bound is the beat's stamp or 0 after reset;
 * the response and allocation registers and a held late record match the
   dwell checker's history;
-* the take pipeline, the phase model and the take counts of the running and
-  closing dwells match the calibration's tags.
+* the marks that wait for the calibrated beats, the phase model and the take
+  counts of the running and closing dwells match the dwell checker's delay
+  lines.
 
 The span of the running dwell, ``(L - 1) * D``, is cut free in this task,
 because relating it to the descriptor asks the solver to prove a multiplier
@@ -210,9 +216,9 @@ as that beat can no longer come, so the wait is set by the start time alone:
   presented while no dwell runs, that is, its start time is at or above the
   beat's stamp (``a_head_on_time``);
 * without a PPS load, a head that is at the head when the beat stamped ``s``
-  is presented leaves the live queue, by its start or by late rejection, no
-  later than the beat stamped with its start time ``S``, so it sees at most
-  ``S - s`` further beats (``a_head_wait``);
+  is presented leaves the live queue, by its start, a refusal or late
+  rejection, no later than the beat stamped with its start time ``S``, so
+  it sees at most ``S - s`` further beats (``a_head_wait``);
 * a head that has been in the queue for two clocks, seen at a beat presented
   six or more clocks after the running dwell started, has a start time at or
   above the stamp of the beat after that dwell's last take
@@ -224,8 +230,8 @@ as that beat can no longer come, so the wait is set by the start time alone:
 property. ``a_head_wait`` and ``a_head_after_running`` need the real span,
 so ``dwell_progress`` keeps the span logic of the design and adds invariants
 that tie the span to the running dwell's remaining takes and phase and to the
-clocks since its start. To keep the products simple for
-the solvers, this task restricts the environment:
+clocks since its start. To keep the products simple for the solvers, this
+task restricts the environment:
 
 * no PPS load, so stamps count up by one per beat, and the time does not
   wrap;
@@ -242,9 +248,9 @@ Record buffer
 
 The harness completes every reserved sequence number exactly once on one of
 the four completion ports, with its dwell ID equal to the low bits of the
-number, so that ``res_dwell_id_o`` shows which record commits. A result is
-always the oldest uncommitted record, as the interface specification
-requires. Waiting completions hold their record until taken. The write slave
+number, so that ``res_dwell_id_o`` shows which record commits. Completions
+come in any order, results included, and results are at least a record's
+beat count apart. Waiting completions hold their record until taken. The write slave
 answers in order, one response per burst whose last beat has been taken, with
 random backpressure on every channel. Ring base and size are fixed for a run,
 and software moves the tail forward, never past the head. The dump path is
@@ -255,9 +261,10 @@ The properties are:
 * commits come in sequence order, each only after its completion, with the
   error qualifier of that completion (``a_commit_in_order``,
   ``a_commit_completed``, ``a_commit_error``);
-* a record burst is issued only after its commit, in sequence order, at
-  ``RING_BASE + (seq mod size) * 256`` (``a_issue_committed``,
-  ``a_issue_address``, ``RING_ISSUE`` equal to the issue count);
+* a record burst is issued only after its commit and after its data are
+  written, in sequence order, at ``RING_BASE + (seq mod size) * 256``
+  (``a_issue_committed``, ``a_issue_written``, ``a_issue_address``,
+  ``RING_ISSUE`` equal to the issue count);
 * a record is issued only while its sequence number minus the tail is below
   the ring size, so no unread slot is overwritten (``a_issue_room``);
 * a record retires only after it was issued, in order, and ``RING_HEAD``
