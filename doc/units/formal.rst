@@ -277,7 +277,8 @@ What is not proved
 
 * The queue and progress properties at the design size (a queue of 16, 32
   record slots, 64-bit time and 32-bit sequence numbers). The bounded check
-  at the design size reaches depth 8. Two attempts at the induction step at
+  at the design size reaches depth 8 in the regular run, and a single longer
+  run found no failure in 13 clocks before it was stopped at ten minutes. Two attempts at the induction step at
   the design size stayed undecided: depth 6 after ten minutes, and the
   harness with the invariants above at depth 5, stopped after eleven minutes
   with the last step still open. An undecided step is not a pass.
