@@ -5,20 +5,23 @@ module fg_dwell_formal
   parameter int unsigned N     = 10,
   parameter int unsigned M_MAX = 3
 ) (
-  input logic                    clk_i,
-  input logic                    rst_ni,
-  input logic                    snap_valid_i,
-  input logic       [TIME_W-1:0] snap_stamp_i,
-  input logic       [TIME_W-1:0] next_time_i,
-  input logic       [       3:0] snap_flags_i,
-  input logic       [  N*32-1:0] snap_data_i,
-  input dwell_cfg_t              next_set_i,
-  input dwell_cfg_t              active_set_i,
-  input logic       [      31:0] cycle_i,
-  input logic                    push_valid_i,
-  input desc_t                   push_desc_i,
-  input logic                    retire_i,
-  input logic                    late_ready_i
+  input logic                      clk_i,
+  input logic                      rst_ni,
+  input logic                      snap_valid_i,
+  input logic       [  TIME_W-1:0] snap_stamp_i,
+  input logic       [  TIME_W-1:0] next_time_i,
+  input logic       [         3:0] snap_flags_i,
+  input logic       [    N*32-1:0] snap_data_i,
+  input dwell_cfg_t                next_set_i,
+  input dwell_cfg_t                active_set_i,
+  input logic       [        31:0] cycle_i,
+  input logic                      push_valid_i,
+  input desc_t                     push_desc_i,
+  input logic                      retire_i,
+  input logic                      late_ready_i,
+  input logic       [PROFILES-1:0] profile_ok_i,
+  input logic       [    N*32-1:0] cal_data_i,
+  input logic                      cal_saturated_i
 );
 
   localparam int unsigned DEPTH = QUEUE_DEPTH;
@@ -34,20 +37,22 @@ module fg_dwell_formal
   fg_take_if #(.N(N)) take ();
   fg_ctx_if closed ();
   fg_cmpl_if late ();
+  fg_cal_if #(.N(N)) cal ();
 
-  assign cfg.next_set       = next_set_i;
-  assign cfg.active_set     = active_set_i;
-  assign cfg.cycle          = cycle_i;
-  assign cfg.ring_enable    = 1'b0;
-  assign cfg.ring_base      = '0;
-  assign cfg.ring_log2_size = '0;
-  assign cfg.ring_tail      = '0;
-  assign cfg.dump_base      = '0;
-  assign cfg.dump_stride    = '0;
+  assign cfg.next_set        = next_set_i;
+  assign cfg.active_set      = active_set_i;
+  assign cfg.next_profile_ok = profile_ok_i;
+  assign cfg.cycle           = cycle_i;
+  assign cfg.ring_enable     = 1'b0;
+  assign cfg.ring_base       = '0;
+  assign cfg.ring_log2_size  = '0;
+  assign cfg.ring_tail       = '0;
+  assign cfg.dump_base       = '0;
+  assign cfg.dump_stride     = '0;
 
-  assign push.valid         = push_valid_i;
-  assign push.desc          = push_desc_i;
-  assign late.ready         = late_ready_i;
+  assign push.valid          = push_valid_i;
+  assign push.desc           = push_desc_i;
+  assign late.ready          = late_ready_i;
 
   // SNAPSHOT SOURCE
   // The ingest proof shows that beats are at least four clocks apart and
@@ -103,11 +108,37 @@ module fg_dwell_formal
     .push  (push),
     .slot  (slot),
     .cfg   (cfg),
+    .cal   (cal),
     .take  (take),
     .closed(closed),
     .late  (late),
     .stat  (stat)
   );
+
+  // CALIBRATED BEATS
+  // Ingest returns every presented beat CAL_STAGES clocks later, and the
+  // samples and saturation are left free.
+  localparam int unsigned CAL_STAGES = 7;
+
+  logic [CAL_STAGES-1:0] cal_age_q;  // [k] a beat was presented k + 1 clocks ago
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cal_age_q <= '0;
+    end else begin
+      cal_age_q <= {cal_age_q[CAL_STAGES-2:0], snap_valid_i};
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < N; n++) begin
+      cal.re[n] = cal_data_i[32*n+:SAMPLE_W];
+      cal.im[n] = cal_data_i[32*n+16+:SAMPLE_W];
+    end
+  end
+
+  assign cal.valid     = cal_age_q[CAL_STAGES-1];
+  assign cal.saturated = cal_saturated_i;
 
   // RECORD SLOT RESERVATION
   // Sequence numbers and the free count behave as in the record buffer. A
@@ -179,6 +210,18 @@ module fg_dwell_formal
     return next_seq - SEQ_W'(PTR_W'(u_dwell.tail_q - position));
   endfunction
 
+  // Entries are checked by their place in the buffer, which keeps the
+  // solver away from indexing the queue by a pointer.
+  logic [DEPTH-1:0] held;  // drain to tail
+  logic [DEPTH-1:0] drained;  // drain to head
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      held[i] = {1'b0, IDX_W'(IDX_W'(i) - u_dwell.drain_idx)} < PTR_W'(u_dwell.tail_q - u_dwell.drain_q);
+      drained[i] = held[i] && !u_dwell.live[i];
+    end
+  end
+
   // TRACKED DESCRIPTOR
   // An arbitrary sequence number, fixed from the start, stands for every
   // accepted push at once. Its ghost flags restart when the number is
@@ -189,6 +232,13 @@ module fg_dwell_formal
     track_q <= track_q;
   end
 
+  logic accepted_q;
+  logic started_q;
+  logic rejected_q;
+  logic late_out_q;
+  logic closed_q;
+  logic live;
+
   logic accept_track;
   logic start_track;
   logic reject_track;
@@ -197,17 +247,11 @@ module fg_dwell_formal
 
   assign accept_track = u_dwell.push_accept && u_dwell.push_seq == track_q;
   assign start_track = u_dwell.start_now && u_dwell.head_entry.seq == track_q;
-  assign reject_track = u_dwell.remove_count != '0
-                     && (track_q - u_dwell.head_entry.seq) < SEQ_W'(u_dwell.remove_count);
+  assign reject_track = (u_dwell.remove_count != '0
+                      && (track_q - u_dwell.head_entry.seq) < SEQ_W'(u_dwell.remove_count))
+                     || (u_dwell.refuse_now && u_dwell.head_entry.seq == track_q);
   assign late_track = late.valid && late.ready && late.record.seq == track_q;
   assign close_track = closed.valid && closed.ctx.seq == track_q;
-
-  logic accepted_q;
-  logic started_q;
-  logic rejected_q;
-  logic late_out_q;
-  logic closed_q;
-  logic live;
 
   assign live = accepted_q && !closed_q && !late_out_q;
 
@@ -245,15 +289,14 @@ module fg_dwell_formal
   logic in_late;
 
   always_comb begin
-    logic [PTR_W-1:0] position;
     in_live  = 1'b0;
     in_drain = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
-      position = u_dwell.drain_q + PTR_W'(i);
-      if (PTR_W'(i) < PTR_W'(u_dwell.tail_q - u_dwell.drain_q) && seq_at(position) == track_q) begin
-        if (PTR_W'(i) >= PTR_W'(u_dwell.head_q - u_dwell.drain_q)) begin
+      if (u_dwell.queue_q[i].seq == track_q) begin
+        if (u_dwell.live[i]) begin
           in_live = 1'b1;
-        end else if (u_dwell.late_mark_q[position[IDX_W-1:0]]) begin
+        end
+        if (drained[i] && u_dwell.late_mark_q[i]) begin
           in_drain = 1'b1;
         end
       end
@@ -273,59 +316,21 @@ module fg_dwell_formal
       a_close_once : assert (!close_track || (live && started_q));
       a_queued : assert (!(live && !started_q && !rejected_q) || in_live);
       a_late_waiting : assert (!(live && rejected_q) || in_drain || in_late);
-      a_queue_limit : assert (push.level <= 5'(DEPTH));
+      a_queue_limit : assert (PTR_W'(push.level) <= PTR_W'(DEPTH));
     end
   end
 
-  // LATE RECORD ORDER
-  // Ages count accepted pushes since a number was reserved, saturating well
-  // above the queue depth. Each late record must be younger than the last.
-  localparam int unsigned AGE_W = 7;  // above SLOTS
-  localparam logic [AGE_W-1:0] AGE_CAP = '1;
-
-  logic [AGE_W-1:0] late_age_q;
-  logic [SEQ_W-1:0] late_age_full;
-  logic [AGE_W-1:0] late_age;
-
-  assign late_age_full = next_seq - late.record.seq;
-  assign late_age = late_age_full < SEQ_W'(AGE_CAP) ? AGE_W'(late_age_full) : AGE_CAP;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      late_age_q <= AGE_CAP;
-    end else if (late.valid && late.ready) begin
-      late_age_q <= late_age + AGE_W'(u_dwell.push_accept && late_age != AGE_CAP);
-    end else if (late_age_q != AGE_CAP && u_dwell.push_accept) begin
-      late_age_q <= late_age_q + 1'b1;
-    end
-  end
-
-  always_comb begin
-    if (checking && late.valid && late.ready) begin
-      a_late_in_push_order : assert (late_age < late_age_q);
-    end
-  end
-
-  // CLOSING ORDER
-  // The dwell that closes is the last one that reached its last take, and
-  // that one is the last one started.
+  // ORDER
+  // Late records leave in push order and the dwell that closes is the last
+  // one started. Both are properties of the queue checker, whose ghost state
+  // the invariants below use.
+  logic [      6:0] late_age_q;  // pushes since the last late record was reserved
   logic [SEQ_W-1:0] run_seq_q;
   logic [SEQ_W-1:0] closing_seq_q;
 
-  always_ff @(posedge clk_i) begin
-    if (u_dwell.start_now) begin
-      run_seq_q <= u_dwell.head_entry.seq;
-    end
-    if (u_dwell.last_now) begin
-      closing_seq_q <= run_seq_q;
-    end
-  end
-
-  always_comb begin
-    if (checking && closed.valid) begin
-      a_closed_last_started : assert (closed.ctx.seq == closing_seq_q);
-    end
-  end
+  assign late_age_q    = u_dwell.u_dwell_queue_chk.late_age_q;
+  assign run_seq_q     = u_dwell.u_dwell_queue_chk.run_seq_q;
+  assign closing_seq_q = u_dwell.u_dwell_queue_chk.closing_seq_q;
 
   // STRENGTHENING FOR INDUCTION
   function automatic logic desc_in_range(input desc_t desc);
@@ -342,30 +347,33 @@ module fg_dwell_formal
     live_unmarked = 1'b1;
     live_in_range = 1'b1;
     for (int i = 0; i < DEPTH; i++) begin
-      if (PTR_W'(i) < PTR_W'(u_dwell.tail_q - u_dwell.drain_q)
-          && u_dwell.queue_q[IDX_W'(u_dwell.drain_idx + IDX_W'(i))].seq
-          != seq_at(
-          u_dwell.drain_q + PTR_W'(i)
-        )) begin
+      if (held[i] && u_dwell.queue_q[i].seq
+          != next_seq - SEQ_W'({1'b0, IDX_W'(u_dwell.tail_q[IDX_W-1:0] - IDX_W'(i) - 1'b1)}) - 1'b1) begin
         consecutive = 1'b0;
       end
-      if (PTR_W'(i) >= PTR_W'(u_dwell.head_q - u_dwell.drain_q)
-          && PTR_W'(i) < PTR_W'(u_dwell.tail_q - u_dwell.drain_q)
-          && u_dwell.late_mark_q[IDX_W'(u_dwell.drain_idx + IDX_W'(i))]) begin
+      if (u_dwell.live[i] && u_dwell.late_mark_q[i]) begin
         live_unmarked = 1'b0;
       end
-      if (PTR_W'(i) >= PTR_W'(u_dwell.head_q - u_dwell.drain_q)
-          && PTR_W'(i) < PTR_W'(u_dwell.tail_q - u_dwell.drain_q)
-          && !desc_in_range(
-          u_dwell.queue_q[IDX_W'(u_dwell.drain_idx+IDX_W'(i))].desc
-        )) begin
+      if (u_dwell.live[i] && !desc_in_range(u_dwell.queue_q[i].desc)) begin
         live_in_range = 1'b0;
       end
     end
   end
 
   always_comb begin
-    if (checking) begin
+    if (!first_q) begin
+      a_response_state : assert (u_dwell.resp_valid_q == u_dwell.u_dwell_chk.push_valid_q);
+      a_alloc_state :
+      assert (u_dwell.alloc_q == (u_dwell.resp_valid_q && u_dwell.resp_q == PUSH_OK)
+              && (!u_dwell.alloc_q || u_dwell.resp_seq_q == alloc_ptr_q));
+      a_late_hold_state :
+      assert (!u_dwell.u_dwell_chk.late_wait_q
+              || (u_dwell.late_valid_q
+                  && u_dwell.late_seq_q == u_dwell.u_dwell_chk.late_wait_seq_q));
+      a_pointers :
+      assert (PTR_W'(u_dwell.tail_q - u_dwell.drain_q) <= PTR_W'(DEPTH)
+              && PTR_W'(u_dwell.tail_q - u_dwell.head_q)
+              <= PTR_W'(u_dwell.tail_q - u_dwell.drain_q));
       a_consecutive : assert (consecutive);
       a_live_unmarked : assert (live_unmarked);
       a_live_in_range : assert (live_in_range);
@@ -393,29 +401,71 @@ module fg_dwell_formal
   end
 
   // SPAN ABSTRACTION
-  // The job cuts span_q and span_less_q free, because relating the span to
-  // (L - 1) * D asks the solvers to prove a multiplier. The only fact the
-  // queue relies on, a zero span while no dwell runs, is assumed here.
+  // The induction jobs cut span_q and span_less_q free, because relating the
+  // span to (L - 1) * D asks the solvers to prove a multiplier. The only fact
+  // the queue relies on, a zero span while no dwell runs, is assumed there.
+  // The progress job keeps the real span and checks that fact instead.
   always_comb begin
+`ifdef PROGRESS
+    if (checking) begin
+      a_span_idle : assert (u_dwell.active_q || u_dwell.span_q == '0);
+    end
+`else
     if (!u_dwell.active_q) begin
       assume (u_dwell.span_q == '0);
     end
     assume (u_dwell.span_less_q == u_dwell.span_q - 1'b1);
+`endif
+  end
+
+  // LATE CHECK
+  // A late mark compares an entry with the bound of two clocks back. A beat
+  // that can start a dwell finds that bound at or below its stamp, because
+  // no dwell ran in the clock the bound was formed.
+  logic [TIME_W-1:0] earliest_prev_q;
+  logic              span_zero_q = 1'b0;  // the last clock saw span 0 or reset
+  logic              span_zero_prev_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    earliest_prev_q  <= u_dwell.earliest_q;
+    span_zero_q      <= !rst_ni || !u_dwell.active_q;
+    span_zero_prev_q <= rst_ni && span_zero_q;
+  end
+
+  logic late_marks_match;
+
+  always_comb begin
+    late_marks_match = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (u_dwell.checked_q[i] && u_dwell.live[i]
+          && u_dwell.late_q[i] != (u_dwell.queue_q[i].desc.start_time < earliest_prev_q)) begin
+        late_marks_match = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!first_q) begin
+      a_late_marks : assert (late_marks_match);
+      a_bound_idle :
+      assert (!span_zero_q || u_dwell.earliest_q == '0 || u_dwell.earliest_q == next_time_q[0]);
+      a_bound_idle_prev :
+      assert (!span_zero_prev_q || earliest_prev_q == '0 || earliest_prev_q == next_time_q[1]);
+      a_idle_quiet : assert (u_dwell.active_q || quiet_q < 3'(SPACING - 1) || span_zero_q);
+      a_idle_start :
+      assert (u_dwell.active_q || quiet_q != 3'(SPACING) || reset_q || span_zero_prev_q);
+    end
   end
 
   // RUNNING DWELL
   // Tied to the names of the committed sequencer and its checker. A closing
-  // dwell travels with its last beat through the calibration, while the
-  // next dwell may already have started.
+  // dwell's marks wait with its last beat for the calibrated samples, while
+  // the next dwell may already have started.
 
   logic closing;
 
   assign closing = |u_dwell.u_dwell_chk.last_q;
 
-  localparam int unsigned CAL_STAGES = 7;  // calibration latency of the sequencer
-  localparam int unsigned MARK_TAKE = 4;
-  localparam int unsigned MARK_FIRST = 3;
-  localparam int unsigned MARK_LAST = 2;
 
   logic pipeline_match;
   logic pipeline_spaced;
@@ -425,21 +475,23 @@ module fg_dwell_formal
     pipeline_spaced = 1'b1;
     for (int k = 0; k < CAL_STAGES; k++) begin
       if (u_dwell.u_dwell_chk.select_q[k]
-          != (u_dwell.u_cal.age_q[k] && u_dwell.u_cal.tag_q[k][MARK_TAKE])
+          != u_dwell.mark_q[k].take
           || u_dwell.u_dwell_chk.first_q[k]
-          != (u_dwell.u_cal.age_q[k] && u_dwell.u_cal.tag_q[k][MARK_FIRST])
+          != u_dwell.mark_q[k].first
           || u_dwell.u_dwell_chk.last_q[k]
-          != (u_dwell.u_cal.age_q[k] && u_dwell.u_cal.tag_q[k][MARK_LAST])) begin
+          != u_dwell.mark_q[k].last) begin
         pipeline_match = 1'b0;
       end
-      if (u_dwell.u_dwell_chk.last_q[k] && !u_dwell.u_dwell_chk.select_q[k]) begin
+      if ((u_dwell.u_dwell_chk.select_q[k] && !cal_age_q[k])
+          || (u_dwell.u_dwell_chk.first_q[k] && !u_dwell.u_dwell_chk.select_q[k])
+          || (u_dwell.u_dwell_chk.last_q[k] && !u_dwell.u_dwell_chk.select_q[k])) begin
         pipeline_match = 1'b0;
       end
-      if (u_dwell.u_cal.age_q[k] && k < SPACING - 1 && quiet_q != 3'(k + 1)) begin
+      if (cal_age_q[k] && k < SPACING - 1 && quiet_q != 3'(k + 1)) begin
         pipeline_spaced = 1'b0;
       end
       for (int j = k + 1; j < CAL_STAGES; j++) begin
-        if (j - k < SPACING && u_dwell.u_cal.age_q[k] && u_dwell.u_cal.age_q[j]) begin
+        if (j - k < SPACING && cal_age_q[k] && cal_age_q[j]) begin
           pipeline_spaced = 1'b0;
         end
       end
@@ -485,7 +537,7 @@ module fg_dwell_formal
   end
 
   always_comb begin
-    if (checking) begin
+    if (!first_q) begin
       a_takes_running : assert (takes_running == takes_expected);
       if (closing) begin
         a_takes_closing :
@@ -493,6 +545,7 @@ module fg_dwell_formal
                                   == COUNT_W'(u_dwell.closing_q.desc.snapshots));
       end
       a_pipeline_match : assert (pipeline_match);
+      a_cal_age : assert (cal_age_q == u_dwell.u_dwell_chk.valid_q[CAL_STAGES-1:0]);
       a_pipeline_spaced : assert (pipeline_spaced);
       a_model_active : assert (u_dwell.active_q == u_dwell.u_dwell_chk.model_active_q);
       if (u_dwell.active_q) begin
@@ -552,6 +605,112 @@ module fg_dwell_formal
     end
   end
 
+`ifdef PROGRESS
+  // PROGRESS ENVIRONMENT
+  // No PPS load, so stamps count up by one per beat and the time never wraps.
+  // Dwells are short and decimate by at most two, which keeps the span in
+  // the narrow time of the small package and its products simple for the
+  // solvers.
+  localparam int unsigned MAX_SNAPSHOTS = 66;
+  localparam int unsigned MAX_DECIM = 2;
+
+  logic [TIME_W-1:0] count_q;  // stamp of the next beat
+
+  always_ff @(posedge clk_i) begin
+    if (snap_valid_i) begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    assume (!count_q[TIME_W-1]);
+    assume (!snap_flags_i[3]);
+    assume (next_time_i == count_q + TIME_W'(snap_valid_i));
+    if (snap_valid_i) begin
+      assume (snap_stamp_i == count_q);
+    end
+    if (push_valid_i) begin
+      assume (push_desc_i.snapshots <= LEN_W'(MAX_SNAPSHOTS));
+      assume (push_desc_i.decim <= DECIM_W'(MAX_DECIM));
+    end
+  end
+
+  // Span of the running dwell, for induction. Decimation is 1 or 2 here, so
+  // the products stay simple for the solvers.
+  localparam int unsigned SPAN_W = LEN_W - 1 + DECIM_W;
+  localparam int unsigned SPLIT = (LEN_W - 1) / 2;
+
+  logic [SPAN_W-1:0] span_left;  // beats up to the last take
+
+  assign span_left = SPAN_W'(u_dwell.takes_left_q - 1'b1) * SPAN_W'(u_dwell.entry_q.desc.decim)
+                   + SPAN_W'(u_dwell.phase_q) + 1'b1;
+
+  always_comb begin
+    if (!first_q) begin
+      a_span_less : assert (u_dwell.span_less_q == u_dwell.span_q - 1'b1);
+      a_span_loading :
+      assert (!(u_dwell.span_load_q || u_dwell.span_add_q)
+              || (u_dwell.active_q && u_dwell.span_q == '0 && quiet_q < 3'(SPACING - 1)
+                  && u_dwell.takes_left_q == u_dwell.entry_q.desc.snapshots - 1'b1
+                  && u_dwell.phase_q == DECIM_W'(u_dwell.entry_q.desc.decim - 1'b1)));
+      a_span_parts :
+      assert (!u_dwell.span_add_q
+              || (SPAN_W'(u_dwell.span_low_q)
+                  == SPAN_W'(u_dwell.takes_left_q[SPLIT-1:0]) * SPAN_W'(u_dwell.entry_q.desc.decim)
+                  && SPAN_W'(u_dwell.span_high_q)
+                  == SPAN_W'(u_dwell.takes_left_q[LEN_W-2:SPLIT])
+                  * SPAN_W'(u_dwell.entry_q.desc.decim)));
+      a_span_running :
+      assert (!u_dwell.active_q || u_dwell.span_load_q || u_dwell.span_add_q
+              || u_dwell.span_q == span_left);
+      a_since_load :
+      assert (u_dwell.span_load_q == (u_dwell.u_dwell_queue_chk.since_start_q == 3'd1));
+      a_since_add :
+      assert (u_dwell.span_add_q == (u_dwell.u_dwell_queue_chk.since_start_q == 3'd2));
+      a_since_quiet :
+      assert (u_dwell.u_dwell_queue_chk.since_start_q >= 3'(SPACING)
+              || (u_dwell.active_q && quiet_q == u_dwell.u_dwell_queue_chk.since_start_q));
+      a_running_short :
+      assert (!u_dwell.active_q || (u_dwell.entry_q.desc.snapshots <= LEN_W'(MAX_SNAPSHOTS)
+                                    && u_dwell.entry_q.desc.decim <= DECIM_W'(MAX_DECIM)));
+    end
+  end
+
+  logic queued_short;
+
+  always_comb begin
+    queued_short = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (held[i] && (u_dwell.queue_q[i].desc.snapshots > LEN_W'(MAX_SNAPSHOTS)
+                      || u_dwell.queue_q[i].desc.decim > DECIM_W'(MAX_DECIM))) begin
+        queued_short = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!first_q) begin
+      a_queued_short : assert (queued_short);
+      a_wait_count :
+      assert (!u_dwell.u_dwell_queue_chk.wait_valid_q
+              || u_dwell.u_dwell_queue_chk.wait_first_q
+              + u_dwell.u_dwell_queue_chk.wait_beats_q + 1'b1 == count_q);
+      a_wait_first :
+      assert (!u_dwell.u_dwell_queue_chk.wait_valid_q
+              || u_dwell.u_dwell_queue_chk.wait_first_q < count_q);
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      c_start_after_wait :
+      cover (u_dwell.start_now && u_dwell.u_dwell_queue_chk.wait_same
+             && u_dwell.u_dwell_queue_chk.wait_beats_q >= TIME_W'(2));
+      c_late_while_running : cover (stat.late_event && u_dwell.active_q);
+    end
+  end
+
+`endif
   // REACHABILITY
   always_comb begin
     if (checking) begin
