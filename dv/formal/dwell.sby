@@ -31,12 +31,6 @@ prep -top fg_dwell_formal
 flatten
 memory_map
 opt_clean
-# Two checker properties bound a distance in sequence numbers by the queue
-# depth, which legal traffic exceeds: started dwells between two late
-# records, and more than 16 late pushes during one dwell. The queue checker
-# proves the order itself instead (a_late_in_push_order,
-# a_closed_last_started).
-chformal -assert -remove c:*a_late_in_order c:*a_closed_seq_started
 # The bounded wait of a head and its start after a running dwell need the
 # real span, which only the progress tasks keep.
 cut_span: chformal -assert -remove c:*a_head_wait c:*a_head_after_running

@@ -134,8 +134,6 @@ module fg_dwell_chk
   logic [SEQ_W-1:0] written_seq_q;
   logic             consumed_any_q;
   logic [SEQ_W-1:0] consumed_seq_q;
-  logic             late_any_q;
-  logic [SEQ_W-1:0] late_last_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -143,8 +141,6 @@ module fg_dwell_chk
       written_seq_q  <= '0;
       consumed_any_q <= 1'b0;
       consumed_seq_q <= '0;
-      late_any_q     <= 1'b0;
-      late_last_q    <= '0;
     end else begin
       if (push_accept) begin
         written_any_q <= 1'b1;
@@ -153,10 +149,6 @@ module fg_dwell_chk
       if (consume_count != '0) begin
         consumed_any_q <= 1'b1;
         consumed_seq_q <= head_seq + SEQ_W'(consume_count) - 1'b1;
-      end
-      if (late_valid && late_ready) begin
-        late_any_q  <= 1'b1;
-        late_last_q <= late_seq;
       end
     end
   end
@@ -186,11 +178,6 @@ module fg_dwell_chk
   a_consumed_in_order :
   assert property (@(posedge clk_i)
     !rst_ni || consume_count == '0 || !consumed_any_q || head_seq == consumed_seq_q + 1'b1);
-
-  a_late_in_order :
-  assert property (@(posedge clk_i)
-    !rst_ni || !(late_valid && late_ready) || !late_any_q
-    || (late_seq - late_last_q) inside {[SEQ_W'(1) : SEQ_W'(1) << (SEQ_W - 1)]});
 
   a_queue_bounds :
   assert property (@(posedge clk_i)
@@ -281,11 +268,6 @@ module fg_dwell_chk
   a_late_hold :
   assert property (@(posedge clk_i)
     !rst_ni || !late_wait_q || (late_valid && late_seq == late_wait_seq_q));
-
-  a_closed_seq_started :
-  assert property (@(posedge clk_i)
-    !rst_ni || !closed_valid
-    || (consumed_any_q && (consumed_seq_q - closed_seq) < SEQ_W'(SLOTS)));
 
 `ifndef FORMAL
   // LATE REMOVAL BOUND
