@@ -48,7 +48,8 @@ def float_estimate(build, cfg, desc, re, im):
     sub = fm.fold(build, eig, ranked, cfg.alpha, exact=True)
     grid = cfg.grids[desc.profile]
     search = fm.run_search(build, grid,
-                           lambda az, el: fm.spectrum(build, sub, desc.rho, az, el, 'float'))
+                           lambda az, el: fm.spectrum(build, sub, desc.rho, az, el, 'float'),
+                           cfg.thresh.merge_sep)
     return search.fine, ranked
 
 
@@ -61,7 +62,7 @@ def fixed_estimate(build, cfg, desc, re, im, mode='fixed'):
     a = fm.stage_a(build, dwell, cfg, solver='jacobi')
     grid = cfg.grids[desc.profile]
     search = fm.run_search(build, grid, lambda az, el: fm.pcode(
-        fm.spectrum(build, a.sub, desc.rho, az, el, mode)))
+        fm.spectrum(build, a.sub, desc.rho, az, el, mode)), cfg.thresh.merge_sep)
     return search.fine, a.ranked
 
 

@@ -25,7 +25,11 @@ VEC_W = 18
 VEC_FRAC = 17
 VEC_LIMIT = (1 << VEC_FRAC) - 1
 RECIP_W = 32
-PCODE_MAX = (1 << 32) - 1
+PCODE_W = 32
+PCODE_FRAC = 24
+PCODE_BIAS = 160
+PCODE_MAX = (1 << PCODE_W) - 1
+PCODE_MIN = 1 << PCODE_FRAC  # smallest nonzero code, E = 1 and F = 0
 RHO_FRAC = 12
 COEF_W = 18
 COEF_FRAC = 16
@@ -111,11 +115,12 @@ class Grid:
 @dataclass
 class Thresh:
     auto_thresh: int = 0x400  # unsigned Q8.8
-    noise_floor: int = 1  # eigenvalue field LSB
+    noise_floor: int = 0x10000  # eigenvalue field LSB
     signal_floor: int = 1  # y^2 per snapshot
     dead_floor: int = 0
-    depth_thresh: int = 1 << 24
+    depth_thresh: int = 0x98000000  # spectrum code of P = 2^-8
     count_rule: int = 0
+    merge_sep: int = 4  # fine steps
 
 
 @dataclass
@@ -170,6 +175,38 @@ class StageTiming:
     stage_a: int  # handoff to stage B start request
     stage_b: int  # stage B start to result
     margin: int = 0  # closer decisions are reported as margins
+
+
+# LATENCY
+def clog2(value):
+    return (value - 1).bit_length()
+
+
+def latency_terms(build, grid, sweeps):
+    """Terms of the specification's latency, last beat to result strobe."""
+    front = 4 + 8 + 2 + 11 + clog2(build.n)
+    stage_a = (build.n * (build.n + 1) // 2 + sweeps * (build.n - 1) * (build.n + 97) + 1
+               + 72 * build.k + 78)
+    full = int(grid.full_circle)
+    middle = int(grid.mid_size > 0)
+    pipeline = 54 + 4 * (build.spec_ii - 1) + clog2(build.n) + clog2(build.k)
+    stage_b = (2 * pipeline + build.m_max + 30
+               + build.spec_ii * ((grid.az_count + 2 * full) * grid.el_count
+                                  + build.m_max * grid.fine_size ** 2)
+               + (1 - full) * grid.el_count
+               + middle * (pipeline + build.m_max + 10
+                           + build.spec_ii * build.m_max * grid.mid_size ** 2))
+    return dict(front=front, stage_a=stage_a, stage_b=stage_b, commit=1,
+                total=front + stage_a + stage_b + 1)
+
+
+def latency(build, grid, sweeps):
+    return latency_terms(build, grid, sweeps)['total']
+
+
+def stage_timing(build, grid, sweeps, margin=0):
+    terms = latency_terms(build, grid, sweeps)
+    return StageTiming(terms['front'], terms['stage_a'], terms['stage_b'], margin)
 
 
 def check_descriptor(build, desc):
@@ -794,12 +831,63 @@ def spectrum(build, sub, rho_units, az, el, mode='ref'):
     return num * inverse
 
 
+# SPECTRUM CODE
 def pcode(p):
-    return np.minimum(np.floor(np.asarray(p) * 2.0 ** 32), float(PCODE_MAX)).astype(np.int64)
+    """Spectrum codes of P: 0 for P = 0, otherwise exponent E over a 24-bit fraction F,
+    P = 2^(E - 160) (1 + F 2^-24), the fraction truncated."""
+    p = np.asarray(p, dtype=np.float64)
+    mantissa, exponent = np.frexp(np.maximum(p, 0.0))  # p = mantissa 2^exponent, mantissa in [0.5, 1)
+    e = exponent.astype(np.int64) - 1 + PCODE_BIAS
+    f = np.floor((2.0 * mantissa - 1.0) * (1 << PCODE_FRAC)).astype(np.int64)
+    code = (e << PCODE_FRAC) | f
+    code = np.where(e < 1, PCODE_MIN, code)
+    code = np.where(e > (1 << (PCODE_W - PCODE_FRAC)) - 1, PCODE_MAX, code)
+    code = np.where(p > 0.0, code, 0)
+    return code.astype(np.int64)
 
 
-def spectrum_bound(p_ref):
-    return 2.0 ** -20 + 2.0 ** -10 * p_ref
+def pcode_value(code):
+    """P of a spectrum code."""
+    code = np.asarray(code, dtype=np.int64)
+    e = code >> PCODE_FRAC
+    f = code & ((1 << PCODE_FRAC) - 1)
+    value = np.ldexp(1.0 + f / float(1 << PCODE_FRAC), (e - PCODE_BIAS).astype(np.int64))
+    return np.where(code == 0, 0.0, value)
+
+
+def code_of(p):
+    """Spectrum code of one value, for register settings."""
+    return int(pcode(float(p)))
+
+
+# SPECTRUM BOUND
+# The block's code is held to a relative error of a float64 evaluation with exact c_n and
+# s_n, plus the effect of rounding c_n and s_n, plus an absolute floor. The model takes the
+# rounding effect as the spread between its 'ref' and 'fixed' evaluations at the point.
+SPECTRUM_RELATIVE = 2.0 ** -12
+SPECTRUM_ROUNDING = 1.0  # weight of the rounding spread
+SPECTRUM_FLOOR = 0.0
+
+
+def spectrum_bound(p_ref, rounding=0.0):
+    """Allowed distance of the block's P from p_ref, given the rounding spread at the point."""
+    p_ref = np.asarray(p_ref, dtype=np.float64)
+    return SPECTRUM_RELATIVE * np.abs(p_ref) + SPECTRUM_ROUNDING * np.abs(rounding) \
+        + SPECTRUM_FLOOR
+
+
+def spectrum_interval(build, sub, rho_units, az, el):
+    """Lowest and highest P the block may give at each point."""
+    ref = spectrum(build, sub, rho_units, az, el, 'ref')
+    fixed = spectrum(build, sub, rho_units, az, el, 'fixed')
+    bound = spectrum_bound(np.maximum(ref, fixed), fixed - ref)
+    return np.maximum(0.0, ref - bound), ref + bound
+
+
+def code_ranges(build, subs, rho_units, az, el):
+    """Code range of every point over several subspaces (the model's eigensolvers)."""
+    lows, highs = zip(*(spectrum_interval(build, sub, rho_units, az, el) for sub in subs))
+    return pcode(np.minimum.reduce(lows)), pcode(np.maximum.reduce(highs))
 
 
 def paper_spectrum(build, rho_units, alpha, columns, noise_form, az, el):
@@ -830,6 +918,9 @@ def paper_spectrum(build, rho_units, alpha, columns, noise_form, az, el):
 
 
 # SEARCH
+POOL_DEPTH = 4  # pool entries per source
+
+
 @dataclass
 class Valley:
     az: int
@@ -883,15 +974,16 @@ def grid_valleys(values, keys, wrap, az_edges, el_low_edge, el_high_edge):
 class Search:
     coarse: List[Valley]
     centres: List[Valley]
-    fine: List[Valley]
+    fine: List[Valley]  # merged list
     coarse_values: np.ndarray
+    pool: List[Valley] = field(default_factory=list)
 
 
 def evaluate(value_fn, az, el):
     return value_fn(np.asarray(az, dtype=np.float64), np.asarray(el, dtype=np.float64))
 
 
-def run_search(build, grid, value_fn):
+def run_search(build, grid, value_fn, merge_sep=4):
     az_index = np.arange(grid.az_count)
     el_index = np.arange(grid.el_count)
     az = (grid.az_start + az_index * grid.az_step) % FULL_CIRCLE
@@ -921,9 +1013,27 @@ def run_search(build, grid, value_fn):
         mask = grid_valleys(wv, wkeys, False, True, low_edge, high_edge)
         for i, j in zip(*np.nonzero(mask)):
             found[(int(wa[i, j]), int(we[i, j]))] = wv[i, j]
-    fine = sorted([Valley(a, e, v) for (a, e), v in found.items()],
-                  key=lambda v: (v.value, v.az, v.el))[:build.m_max]
-    return Search(coarse, centres, fine, values)
+    pool = sorted([Valley(a, e, v) for (a, e), v in found.items()],
+                  key=lambda v: (v.value, v.az, v.el))[:POOL_DEPTH * build.m_max]
+    fine = merge(pool, merge_sep * grid.fine_step, build.m_max)
+    return Search(coarse, centres, fine, values, pool)
+
+
+def within_separation(first, second, separation):
+    return angle_distance(first.az, second.az) < separation and \
+        abs(first.el - second.el) < separation
+
+
+def merge(pool, separation, limit):
+    """Read the pool in order and accept every valley that has no accepted one within the
+    separation."""
+    accepted = []
+    for candidate in pool:
+        if len(accepted) == limit:
+            break
+        if not any(within_separation(candidate, other, separation) for other in accepted):
+            accepted.append(candidate)
+    return accepted
 
 
 def window(grid, value_fn, centre, size, step):
@@ -991,20 +1101,15 @@ def stage_a(build, dwell, cfg, solver='eigh'):
     return StageA(y, r, norm, eig, ranked, sub)
 
 
-def neighbourhood_range(build, subs, rho, grid, az, el, mode):
+def neighbourhood_range(build, subs, rho, grid, az, el, mode='ref'):
+    """Code range over the 3x3 fine neighbourhood of a valley, for every subspace given."""
     offsets = np.array([-1, 0, 1]) * grid.fine_step
     points_az, points_el = np.meshgrid((az + offsets) % FULL_CIRCLE, el + offsets, indexing='ij')
     points_az = points_az.ravel()
     points_el = points_el.ravel()
     keep = (points_el >= grid.el_min) & (points_el <= grid.el_max)
-    values = []
-    for sub in subs:
-        p = spectrum(build, sub, rho, points_az[keep], points_el[keep], mode)
-        values.append(p)
-    values = np.concatenate(values)
-    low = max(0.0, values.min() - spectrum_bound(values.min()))
-    high = values.max() + spectrum_bound(values.max())
-    return int(pcode(low)), int(pcode(high))
+    low, high = code_ranges(build, subs, rho, points_az[keep], points_el[keep])
+    return int(low.min()), int(high.max())
 
 
 def process_result(build, dwell, cfg, mode='ref'):
@@ -1013,7 +1118,8 @@ def process_result(build, dwell, cfg, mode='ref'):
     a = stage_a(build, dwell, cfg)
     sub = a.sub
     search = run_search(build, grid,
-                        lambda az, el: pcode(spectrum(build, sub, desc.rho, az, el, mode)))
+                        lambda az, el: pcode(spectrum(build, sub, desc.rho, az, el, mode)),
+                        cfg.thresh.merge_sep)
     count = report_count(desc, a.ranked, search.fine, cfg.thresh.depth_thresh)
     margins = list(a.ranked.margins)
     expected = Expected(CMPL_RESULT, dwell.seq, desc.dwell_id,
@@ -1105,7 +1211,7 @@ DESC_FIELDS = ['push_at', 'dwell_id', 'start_time', 'snapshots', 'decim', 'rho',
 GRID_FIELDS = ['az_start', 'az_step', 'az_count', 'el_start', 'el_step', 'el_count',
                'mid_step', 'mid_size', 'fine_step', 'fine_size']
 THRESH_FIELDS = ['auto_thresh', 'noise_floor', 'signal_floor', 'dead_floor', 'depth_thresh',
-                 'count_rule']
+                 'count_rule', 'merge_sep']
 
 # Register offsets of the interface specification
 REG_DESC_START_LO = 0x020
@@ -1120,7 +1226,8 @@ REG_PPS_TIME_LO = 0x058
 REG_PPS_TIME_HI = 0x05C
 REG_PPS_ARM = 0x060
 REG_THRESH = {'auto_thresh': 0x070, 'noise_floor': 0x074, 'signal_floor': 0x078,
-              'dead_floor': 0x07C, 'depth_thresh': 0x080, 'count_rule': 0x084}
+              'dead_floor': 0x07C, 'depth_thresh': 0x080, 'count_rule': 0x084,
+              'merge_sep': 0x08C}
 REG_CFG_COMMIT = 0x088
 REG_GRID = 0x100
 REG_GRID_PITCH = 0x20

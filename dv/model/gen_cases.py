@@ -54,7 +54,7 @@ def large_grids():
 def config(build, **thresh):
     grids = small_grids() if build.name == 'small' else large_grids()
     values = dict(auto_thresh=768, noise_floor=1 << 16, signal_floor=16, dead_floor=0,
-                  depth_thresh=1 << 26, count_rule=0)
+                  depth_thresh=fm.code_of(2.0 ** -6), count_rule=0)
     values.update(thresh)
     return fm.Config(default_alpha(build), fm.Thresh(**values), grids)
 
@@ -202,7 +202,7 @@ def case_dead_channel(name):
 
 def case_high_snr(name):
     build = fm.BUILDS['small']
-    cfg = config(build, noise_floor=1 << 16, depth_thresh=1 << 24)
+    cfg = config(build, noise_floor=1 << 16, depth_thresh=fm.code_of(2.0 ** -8))
     stream = Stream(build)
     emitters = [fm.Emitter(az=60.0, el=10.0, gamma=30.0, eta=0.0),
                 fm.Emitter(az=220.0, el=20.0, gamma=70.0, eta=0.0)]

@@ -360,17 +360,68 @@ def test_spectrum_vanishes_at_the_emitter():
     assert at < 1e-4 < away
 
 
-def test_fixed_point_spectrum_meets_the_bound():
+def test_code_ranges_hold_both_evaluations():
     sub, ranked, cfg = subspace_of(SMALL, [fm.Emitter(123.0, 17.0, 45.0, 15.0)], sources=1)
     az, el = np.meshgrid(np.arange(0, 36000, 250.0), np.arange(0, 9001, 250.0))
     az, el = az.ravel(), el.ravel()
     reference = fm.spectrum(SMALL, sub, 3072, az, el, 'ref')
     fixed = fm.spectrum(SMALL, sub, 3072, az, el, 'fixed')
-    assert (np.abs(fixed - reference) <= fm.spectrum_bound(reference)).all()
+    low, high = fm.code_ranges(SMALL, [sub], 3072, az, el)
+    for codes in (fm.pcode(reference), fm.pcode(fixed)):
+        assert ((low <= codes) & (codes <= high)).all()
+    # Away from the valley the range is a few times the relative bound, 2^12 code steps.
+    far = reference > 0.1
+    assert ((high - low)[far] >= 1 << 13).all() and ((high - low)[far] < 1 << 15).all()
 
 
-def test_pcode_saturates():
-    assert fm.pcode([0.0, 0.5, 1.0, 2.0]).tolist() == [0, 1 << 31, fm.PCODE_MAX, fm.PCODE_MAX]
+# SPECTRUM CODE
+def test_code_of_hand_values():
+    assert fm.code_of(0.0) == 0
+    assert fm.code_of(1.0) == 0xA0000000
+    assert fm.code_of(1.5) == 0xA0800000
+    assert fm.code_of(2.0 ** -8) == 0x98000000
+    assert fm.code_of(2.0 ** -159) == 0x01000000
+    assert fm.code_of(0.75 * 2.0 ** -6) == 0x99800000
+    assert fm.code_of(2.0 ** 95 * (2 - 2.0 ** -24)) == 0xFFFFFFFF
+    assert fm.code_of(-1.0) == 0
+
+
+def test_code_truncates_and_round_trips():
+    rng = np.random.default_rng(8)
+    p = np.ldexp(rng.uniform(1.0, 2.0, 2000), rng.integers(-159, 96, 2000))
+    codes = fm.pcode(p)
+    assert (fm.pcode(fm.pcode_value(codes)) == codes).all()
+    assert (fm.pcode_value(codes) <= p).all()
+    assert (p < fm.pcode_value(codes + 1)).all()
+    assert (p - fm.pcode_value(codes) < np.ldexp(p, -24)).all()
+    # one step below 1.0 has the largest fraction of the exponent below
+    assert fm.code_of(1.0 - 2.0 ** -30) == 0x9FFFFFFF
+
+
+def test_codes_order_as_unsigned_integers():
+    rng = np.random.default_rng(9)
+    p = np.sort(np.concatenate([[0.0], np.ldexp(rng.uniform(1.0, 2.0, 3000),
+                                                rng.integers(-159, 96, 3000))]))
+    codes = fm.pcode(p)
+    assert (np.diff(codes) >= 0).all()
+    assert codes[0] == 0 and codes[1] >= fm.PCODE_MIN
+    apart = np.diff(p) > np.ldexp(p[1:], -23)
+    assert (np.diff(codes)[apart] > 0).all()
+
+
+def test_thresholds_follow_the_reset_values():
+    thresh = fm.Thresh()
+    assert (thresh.auto_thresh, thresh.noise_floor, thresh.signal_floor, thresh.dead_floor,
+            thresh.depth_thresh, thresh.count_rule, thresh.merge_sep) == \
+        (0x400, 0x10000, 1, 0, 0x98000000, 0, 4)
+    assert fm.REG_THRESH['merge_sep'] == 0x08C
+
+
+def test_latency_of_the_target_configuration():
+    grid = gen_cases.large_grids()[0]
+    terms = fm.latency_terms(LARGE, grid, 6)
+    assert (terms['front'], terms['stage_a'], terms['stage_b']) == (29, 10961, 18616)
+    assert fm.latency(LARGE, grid, 6) == 29607
 
 
 # SEARCH
@@ -454,6 +505,69 @@ def test_middle_pass_recentres():
     assert (search.coarse[0].az, search.coarse[0].el) == (10400, 1200)
     assert (search.centres[0].az, search.centres[0].el) == (10300, 1300)
     assert (search.fine[0].az, search.fine[0].el) == (10340, 1280)
+
+
+def valleys(*points):
+    return [fm.Valley(az, el, code) for code, (az, el) in enumerate(points)]
+
+
+def merged(pool, merge_sep, fine_step=10, limit=6):
+    return [(v.az, v.el) for v in fm.merge(pool, merge_sep * fine_step, limit)]
+
+
+def test_merge_separation_is_strict():
+    pool = valleys((10000, 1000), (10030, 1000), (10040, 1000), (10000, 1039), (10000, 1040),
+                   (10039, 1039), (10039, 1040))
+    assert merged(pool, 4) == [(10000, 1000), (10040, 1000), (10000, 1040)]
+    # (10039, 1040) is within 40 of (10040, 1000) in azimuth, but not in elevation
+    assert merged(pool, 4, limit=3) == [(10000, 1000), (10040, 1000), (10000, 1040)]
+
+
+def test_merge_reads_the_pool_in_order():
+    # B is suppressed by A, so C, within the separation of B only, is accepted.
+    pool = valleys((10000, 1000), (10030, 1000), (10060, 1000))
+    assert merged(pool, 4) == [(10000, 1000), (10060, 1000)]
+
+
+def test_merge_wraps_at_the_seam():
+    pool = valleys((35990, 1000), (20, 1000), (40, 1000), (35950, 1000))
+    assert merged(pool, 4) == [(35990, 1000), (40, 1000), (35950, 1000)]
+    assert merged(pool, 6) == [(35990, 1000)]
+
+
+def test_merge_separation_zero_keeps_every_entry():
+    pool = valleys((10000, 1000), (10010, 1000), (10000, 1010), (10010, 1010))
+    assert merged(pool, 0) == [(10000, 1000), (10010, 1000), (10000, 1010), (10010, 1010)]
+    assert merged(pool, 0, limit=3) == [(10000, 1000), (10010, 1000), (10000, 1010)]
+    assert merged(pool, 1) == [(10000, 1000), (10010, 1000), (10000, 1010), (10010, 1010)]
+    assert merged(pool, 2) == [(10000, 1000)]
+
+
+def egg_crate(az, el):
+    """A bowl at (100, 10) degrees with a ripple of valleys every 0.4 degree within 2 degrees
+    of it, a shallow bowl at (200, 10) degrees and a cap elsewhere."""
+    d_az = az - 10000
+    d_el = el - 1000
+    near = (np.abs(d_az) <= 200) & (np.abs(d_el) <= 200)
+    ripple = np.where(near, 0.001 * (2 - np.cos(2 * np.pi * d_az / 40)
+                                     - np.cos(2 * np.pi * d_el / 40)), 0.0)
+    cluster = 0.001 * ((d_az / 300.0) ** 2 + (d_el / 300.0) ** 2) + ripple
+    far = 0.5 + ((az - 20000) / 3000.0) ** 2 + ((el - 1000) / 3000.0) ** 2
+    return fm.pcode(np.minimum(np.minimum(cluster, far), 0.99))
+
+
+def test_pool_holds_the_lowest_valleys_only():
+    grid = small_grid()
+    everything = fm.run_search(SMALL, grid, egg_crate, merge_sep=0)
+    assert [(v.az, v.el) for v in everything.coarse[:2]] == [(10000, 1000), (20000, 1000)]
+    assert len(everything.pool) == 4 * SMALL.m_max
+    assert all((v.az - 10000) % 40 == 0 and (v.el - 1000) % 40 == 0 for v in everything.pool)
+    assert [(v.az, v.el) for v in everything.fine] == [(10000, 1000), (9960, 1000),
+                                                       (10000, 960)]
+    # The cluster fills the pool, so the valley at 200 degrees never reaches the merge.
+    search = fm.run_search(SMALL, grid, egg_crate, merge_sep=20)
+    assert [(v.az, v.el) for v in search.fine] == [(10000, 1000)]
+    assert not any(v.az == 20000 for v in search.pool)
 
 
 # RECORDS AND FILES
