@@ -19,7 +19,7 @@ REG = dict(
     RING_HEAD=0x09C, RING_TAIL=0x0A0, RING_ISSUE=0x0A4, DUMP_BASE_LO=0x0A8,
     DUMP_BASE_HI=0x0AC, DUMP_STRIDE=0x0B0, BUS_ERR_ADDR_LO=0x0C0, BUS_ERR_ADDR_HI=0x0C4,
     BUS_ERR_INFO=0x0C8, CNT_PUSH_REFUSED=0x0D0, CNT_LATE=0x0D4, CNT_OVERRUN=0x0D8,
-    CNT_RATE_DROP=0x0DC, CNT_RECORDS=0x0E0, CNT_BUS_ERR=0x0E4)
+    CNT_RATE_DROP=0x0DC, CNT_RECORDS=0x0E0, CNT_BUS_ERR=0x0E4, MERGE_SEP=0x08C)
 GRID_BASE = 0x100
 GRID_PITCH = 0x20
 GRID_REGS = ['AZ_START', 'AZ_STEP', 'AZ_COUNT', 'EL_START', 'EL_STEP', 'EL_COUNT', 'FINE',
@@ -141,7 +141,9 @@ class TopTest:
         self.expect_at = len(self.script.lines)
 
     # SOFTWARE MODEL
-    def program(self, cfg, commit=True):
+    def program(self, cfg, commit=True, keep_reset=()):
+        """Write the configuration set. Registers named in keep_reset are left at their
+        reset values, which cfg must then hold."""
         s = self.script
         for profile, grid in enumerate(cfg.grids):
             for index, value in enumerate(grid_words(grid)):
@@ -149,12 +151,18 @@ class TopTest:
         for k, value in enumerate(cfg.alpha):
             s.wr(ALPHA_BASE + 4 * k, value)
         t = cfg.thresh
-        s.wr(REG['AUTO_THRESH'], t.auto_thresh)
-        s.wr(REG['NOISE_FLOOR'], t.noise_floor)
-        s.wr(REG['SIGNAL_FLOOR'], t.signal_floor)
-        s.wr(REG['DEAD_FLOOR'], t.dead_floor)
-        s.wr(REG['DEPTH_THRESH'], t.depth_thresh)
-        s.wr(REG['COUNT_RULE'], t.count_rule)
+        reset = fm.Thresh()
+        for name in fm.THRESH_FIELDS:
+            if name.upper() in keep_reset:
+                if getattr(t, name) != getattr(reset, name):
+                    raise ValueError('%s is left at reset but the model has another value'
+                                     % name.upper())
+                continue
+            if name == 'merge_sep' and t.merge_sep == reset.merge_sep:
+                # Left at its reset value, so that the tests run on a block without the
+                # register too.
+                continue
+            s.wr(REG[name.upper()], getattr(t, name))
         if commit:
             s.wr(REG['CFG_COMMIT'], 1)
 
