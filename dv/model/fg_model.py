@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import dataclasses
+import itertools
 import json
 import math
 import os
@@ -836,7 +837,7 @@ def pcode(p):
     """Spectrum codes of P: 0 for P = 0, otherwise exponent E over a 24-bit fraction F,
     P = 2^(E - 160) (1 + F 2^-24), the fraction truncated."""
     p = np.asarray(p, dtype=np.float64)
-    mantissa, exponent = np.frexp(np.maximum(p, 0.0))  # p = mantissa 2^exponent, mantissa in [0.5, 1)
+    mantissa, exponent = np.frexp(np.maximum(p, 0.0))  # mantissa in [0.5, 1)
     e = exponent.astype(np.int64) - 1 + PCODE_BIAS
     f = np.floor((2.0 * mantissa - 1.0) * (1 << PCODE_FRAC)).astype(np.int64)
     code = (e << PCODE_FRAC) | f
@@ -927,6 +928,10 @@ class Valley:
     el: int
     value: float  # pcode, or P in float mode
     key: int = 0
+    low: int = 0  # code range, where the search was given one
+    high: int = 0
+    sure: bool = True  # a valley whatever the codes within their ranges
+    members: list = field(default_factory=list)  # points of a cluster of possible valleys
 
 
 def window_el_start(grid, centre, size, step):
@@ -970,6 +975,46 @@ def grid_valleys(values, keys, wrap, az_edges, el_low_edge, el_high_edge):
     return valley
 
 
+def shifted(values, shift_az, shift_el, wrap):
+    """Neighbour values at an offset, and where the neighbour exists."""
+    columns, rows = values.shape
+    az_index = np.arange(columns) + shift_az
+    if wrap:
+        az_index %= columns
+    el_index = np.arange(rows) + shift_el
+    valid_az = (az_index >= 0) & (az_index < columns)
+    valid_el = (el_index >= 0) & (el_index < rows)
+    other = np.zeros_like(values)
+    present = np.zeros(values.shape, dtype=bool)
+    other[np.ix_(valid_az, valid_el)] = values[np.ix_(az_index[valid_az], el_index[valid_el])]
+    present[np.ix_(valid_az, valid_el)] = True
+    return other, present
+
+
+def possible_valleys(low, high, wrap, az_edges, el_low_edge, el_high_edge):
+    """Points that can be valleys for some codes within their ranges, and points that are
+    valleys for all of them."""
+    possible = np.ones(low.shape, dtype=bool)
+    sure = np.ones(low.shape, dtype=bool)
+    for shift_az in (-1, 0, 1):
+        for shift_el in (-1, 0, 1):
+            if shift_az == 0 and shift_el == 0:
+                continue
+            other_low, present = shifted(low, shift_az, shift_el, wrap)
+            other_high, _ = shifted(high, shift_az, shift_el, wrap)
+            possible &= ~present | (low <= other_high)
+            sure &= ~present | (high < other_low)
+    for mask in (possible, sure):
+        if az_edges:
+            mask[0, :] = False
+            mask[-1, :] = False
+        if not el_low_edge:
+            mask[:, 0] = False
+        if not el_high_edge:
+            mask[:, -1] = False
+    return possible, sure
+
+
 @dataclass
 class Search:
     coarse: List[Valley]
@@ -977,13 +1022,20 @@ class Search:
     fine: List[Valley]  # merged list
     coarse_values: np.ndarray
     pool: List[Valley] = field(default_factory=list)
+    candidates: List[Valley] = field(default_factory=list)  # every fine valley, in order
+    coarse_all: List[Valley] = field(default_factory=list)
+    coarse_possible: List[Valley] = field(default_factory=list)  # with range_fn only
+    fine_possible: List[Valley] = field(default_factory=list)
 
 
 def evaluate(value_fn, az, el):
     return value_fn(np.asarray(az, dtype=np.float64), np.asarray(el, dtype=np.float64))
 
 
-def run_search(build, grid, value_fn, merge_sep=4):
+def run_search(build, grid, value_fn, merge_sep=4, entries=None, range_fn=None):
+    """Coarse, middle and fine passes and the merge. entries replaces the coarse list. With
+    range_fn, which gives the code range of each point, the valleys that the ranges allow
+    are listed too."""
     az_index = np.arange(grid.az_count)
     el_index = np.arange(grid.el_count)
     az = (grid.az_start + az_index * grid.az_step) % FULL_CIRCLE
@@ -992,9 +1044,17 @@ def run_search(build, grid, value_fn, merge_sep=4):
     values = evaluate(value_fn, az_grid.ravel(), el_grid.ravel()).reshape(az_grid.shape)
     keys = az_index[:, None] * grid.el_count + el_index[None, :]
     valley = grid_valleys(values, keys, grid.full_circle, False, True, True)
-    coarse = sorted([Valley(int(az[i]), int(el[j]), values[i, j], int(keys[i, j]))
-                     for i, j in zip(*np.nonzero(valley))], key=lambda v: (v.value, v.key))
-    coarse = coarse[:build.m_max]
+    coarse_all = sorted([Valley(int(az[i]), int(el[j]), values[i, j], int(keys[i, j]))
+                         for i, j in zip(*np.nonzero(valley))], key=lambda v: (v.value, v.key))
+    coarse = coarse_all[:build.m_max] if entries is None else list(entries)
+    coarse_possible = []
+    if range_fn is not None and entries is None:
+        low, high = (r.reshape(az_grid.shape) for r in range_fn(az_grid.ravel(), el_grid.ravel()))
+        possible, sure = possible_valleys(low, high, grid.full_circle, False, True, True)
+        coarse_possible = sorted(
+            [Valley(int(az[i]), int(el[j]), values[i, j], int(keys[i, j]), int(low[i, j]),
+                    int(high[i, j]), bool(sure[i, j])) for i, j in zip(*np.nonzero(possible))],
+            key=lambda v: (v.value, v.key))
     centres = []
     for entry in coarse:
         if grid.mid_size > 0:
@@ -1004,6 +1064,7 @@ def run_search(build, grid, value_fn, merge_sep=4):
         else:
             centres.append(entry)
     found = {}
+    found_possible = {}
     for centre in centres:
         wa, we, wv = window(grid, value_fn, centre, grid.fine_size, grid.fine_step)
         size = grid.fine_size
@@ -1013,10 +1074,22 @@ def run_search(build, grid, value_fn, merge_sep=4):
         mask = grid_valleys(wv, wkeys, False, True, low_edge, high_edge)
         for i, j in zip(*np.nonzero(mask)):
             found[(int(wa[i, j]), int(we[i, j]))] = wv[i, j]
-    pool = sorted([Valley(a, e, v) for (a, e), v in found.items()],
-                  key=lambda v: (v.value, v.az, v.el))[:POOL_DEPTH * build.m_max]
+        if range_fn is not None:
+            low, high = (r.reshape(wa.shape) for r in range_fn(wa.ravel(), we.ravel()))
+            possible, sure = possible_valleys(low, high, False, True, low_edge, high_edge)
+            for i, j in zip(*np.nonzero(possible)):
+                point = (int(wa[i, j]), int(we[i, j]))
+                known = found_possible.get(point)
+                found_possible[point] = Valley(point[0], point[1], wv[i, j], 0, int(low[i, j]),
+                                               int(high[i, j]),
+                                               bool(sure[i, j]) or bool(known and known.sure))
+    candidates = sorted([Valley(a, e, v) for (a, e), v in found.items()],
+                        key=lambda v: (v.value, v.az, v.el))
+    pool = candidates[:POOL_DEPTH * build.m_max]
     fine = merge(pool, merge_sep * grid.fine_step, build.m_max)
-    return Search(coarse, centres, fine, values, pool)
+    fine_possible = sorted(found_possible.values(), key=lambda v: (v.value, v.az, v.el))
+    return Search(coarse, centres, fine, values, pool, candidates, coarse_all, coarse_possible,
+                  fine_possible)
 
 
 def within_separation(first, second, separation):
@@ -1078,6 +1151,9 @@ class Expected:
     angle_tol: int = 0
     eig_tol: int = 0
     margins: List[str] = field(default_factory=list)
+    # Other outcomes accepted on the margin rule. None when the record is not callable.
+    outcomes: Optional[list] = field(default_factory=list)
+    regions: List[list] = field(default_factory=list)  # as in Outcome
 
 
 @dataclass
@@ -1112,7 +1188,7 @@ def neighbourhood_range(build, subs, rho, grid, az, el, mode='ref'):
     return int(low.min()), int(high.max())
 
 
-def process_result(build, dwell, cfg, mode='ref'):
+def process_result(build, dwell, cfg, mode='ref', outcomes=True):
     desc = dwell.desc
     grid = cfg.grids[desc.profile]
     a = stage_a(build, dwell, cfg)
@@ -1156,7 +1232,318 @@ def process_result(build, dwell, cfg, mode='ref'):
     if 0 < count < len(ranges) and ranges[count][0] <= ranges[count - 1][1]:
         margins.append('last reported valley')
     expected.margins = margins
+    if margins or outcomes:
+        expected.outcomes = record_outcomes(build, dwell, cfg, a, jac, expected)
+        if not expected.margins and expected.outcomes:
+            expected.margins.append('code order')
     return expected, a, search
+
+
+# ACCEPTANCE
+# Where a decision of the model is within its bounds, every outcome that the bounds allow is
+# accepted. Orders are uncertain where the code ranges of two valleys overlap, depths where a
+# range holds DEPTH_THRESH, and counts where an eigenvalue moved by its bound changes q or q_c.
+OUTCOME_LIMIT = 16  # outcomes of one record, beyond which it is not callable
+COARSE_LIMIT = 8  # coarse lists per subspace
+NODE_LIMIT = 20000  # merge orders explored per coarse list
+
+
+@dataclass
+class Outcome:
+    sources: int
+    dim: int
+    az: List[int]
+    el: List[int]
+    depth_low: List[int]
+    depth_high: List[int]
+    # further points at which each source is accepted, (az, el, code low, code high)
+    regions: List[list] = field(default_factory=list)
+
+    def key(self):
+        return (self.sources, self.dim, tuple(sorted(zip(self.az, self.el))))
+
+
+class Uncallable(Exception):
+    pass
+
+
+def lowest_sets(indices, size, low, high):
+    """Subsets of indices that can be the size lowest, given code ranges."""
+    indices = list(indices)
+    if size >= len(indices):
+        return [frozenset(indices)]
+    bound = sorted(high[i] for i in indices)[size - 1] if size else -1
+    possible = [i for i in indices if low[i] <= bound]
+    sure = [i for i in possible if sum(1 for j in indices if low[j] <= high[i]) <= size]
+    sets = []
+    for rest in itertools.combinations([i for i in possible if i not in sure],
+                                       size - len(sure)):
+        chosen = set(sure) | set(rest)
+        if all(low[a] <= high[b] for a in chosen for b in indices if b not in chosen):
+            sets.append(frozenset(chosen))
+        if len(sets) > COARSE_LIMIT * OUTCOME_LIMIT:
+            raise Uncallable('too many orders')
+    return sets
+
+
+def merge_orders(candidates, separation, pool_size, limit):
+    """Accepted sets of every pool that the code ranges allow. A candidate that is not sure
+    may be absent."""
+    results = set()
+    seen = set()
+    count = len(candidates)
+    low = [v.low for v in candidates]
+    high = [v.high for v in candidates]
+
+    def visit(done, present, accepted):
+        key = (done, present, accepted)
+        if key in seen:
+            return
+        seen.add(key)
+        if len(seen) > NODE_LIMIT:
+            raise Uncallable('too many merge orders')
+        remaining = [i for i in range(count) if i not in done]
+        if len(accepted) == limit or present == pool_size or not remaining:
+            results.add(accepted)
+            return
+        sure = sorted((high[i], i) for i in remaining if candidates[i].sure)
+        if not sure:
+            results.add(accepted)  # every remaining candidate absent
+        for x in remaining:
+            bound = [h for h, i in sure[:2] if i != x]
+            if bound and low[x] > bound[0]:
+                continue
+            absent = {y for y in remaining
+                      if y != x and not candidates[y].sure and high[y] < low[x]}
+            near = any(within_separation(candidates[x], candidates[a], separation)
+                       for a in accepted)
+            visit(done | {x} | absent, present + 1, accepted if near else accepted | {x})
+
+    visit(frozenset(), 0, frozenset())
+    return results
+
+
+def reported_sets(accepted, low, high, automatic, sources_max, depth_thresh):
+    """Reported subsets of an accepted set, for the count rules."""
+    accepted = list(accepted)
+    sets = []
+    if not automatic:
+        return lowest_sets(accepted, min(sources_max, len(accepted)), low, high)
+    for size in range(0, min(sources_max, len(accepted)) + 1):
+        for chosen in lowest_sets(accepted, size, low, high):
+            if not all(low[i] < depth_thresh for i in chosen):
+                continue
+            if size < sources_max and not all(high[i] >= depth_thresh
+                                              for i in accepted if i not in chosen):
+                continue
+            sets.append(chosen)
+    return sets
+
+
+def subspace_variants(build, desc, thresh, a, jac):
+    """(ranked, subspace, Jacobi subspace) for every count and column order within bounds."""
+    ranked = a.ranked
+    if ranked.dim == 0:
+        return [(ranked, a.sub, jac.sub)]
+    tolerance = math.ldexp(max(abs(v) for v in ranked.eig_sorted), -14) + 1
+    q_all = count_above(ranked.eig_sorted, build.noise_count, thresh.auto_thresh,
+                        thresh.noise_floor, tolerance)
+    if thresh.count_rule:
+        count_all = count_above(ranked.eig_sorted, build.n - build.m_max, thresh.auto_thresh,
+                                thresh.noise_floor, tolerance)
+    else:
+        count_all = q_all
+    sizes = {subspace_size(build, desc, q, c) for q in range(q_all[1], q_all[2] + 1)
+             for c in range(count_all[1], count_all[2] + 1)}
+    variants = []
+    for sources_max, dim in sorted(sizes, key=lambda item: item != (ranked.sources_max,
+                                                                   ranked.dim)):
+        for swap in (False, True):
+            if swap and not (0 < dim < build.n and ranked.eig_sorted[dim - 1]
+                             - ranked.eig_sorted[dim] <= 2 * tolerance):
+                continue
+            pair = []
+            for base, stage in ((ranked, a), (jac.ranked, jac)):
+                order = list(base.order)
+                if swap:
+                    order[dim - 1], order[dim] = order[dim], order[dim - 1]
+                variant = dataclasses.replace(base, order=order, sources_max=sources_max,
+                                              dim=dim, noise_form=dim > build.k)
+                pair.append(variant)
+                pair.append(fold(build, stage.eig, variant, stage.sub.alpha_units.tolist()))
+            if pair[0].noise_form != ranked.noise_form:
+                raise Uncallable('noise form at the count threshold')
+            variants.append((pair[0], pair[1], pair[3]))
+    return variants
+
+
+def clusters(valleys, step, model_points):
+    """Possible valleys joined into clusters of neighbouring points. The block's valley can lie
+    anywhere in a cluster, whose code range runs from its lowest low to its lowest high. A
+    cluster that holds a valley of the model's own codes is taken as present."""
+    parent = list(range(len(valleys)))
+
+    def root(i):
+        while parent[i] != i:
+            parent[i] = parent[parent[i]]
+            i = parent[i]
+        return i
+    index = {(v.az, v.el): i for i, v in enumerate(valleys)}
+    for i, v in enumerate(valleys):
+        for d_az in (-step, 0, step):
+            for d_el in (-step, 0, step):
+                j = index.get(((v.az + d_az) % FULL_CIRCLE, v.el + d_el))
+                if j is not None:
+                    parent[root(i)] = root(j)
+    groups = {}
+    for i in range(len(valleys)):
+        groups.setdefault(root(i), []).append(valleys[i])
+    result = []
+    for members in groups.values():
+        # A cluster with several valleys of the model's codes is split among them, nearest
+        # first.
+        own = [v for v in members if (v.az, v.el) in model_points]
+        parts = {}
+        for v in members:
+            nearest = min(own, key=lambda o: (max(angle_distance(v.az, o.az), abs(v.el - o.el)),
+                                              o.value)) if own else None
+            parts.setdefault(None if nearest is None else (nearest.az, nearest.el), []).append(v)
+        for part in parts.values():
+            part.sort(key=lambda v: ((v.az, v.el) not in model_points, v.value, v.az, v.el))
+            first = part[0]
+            sure = any(v.sure or (v.az, v.el) in model_points for v in part)
+            result.append(Valley(first.az, first.el, first.value, first.key,
+                                 min(v.low for v in part), min(v.high for v in part), sure,
+                                 [(v.az, v.el) for v in part]))
+    return sorted(result, key=lambda v: (v.value, v.az, v.el))
+
+
+def report_bound(build, desc, ranked, thresh, candidates, separation):
+    """A code at or above which no valley can be reported. Each sure valley of a set whose
+    members are at least twice the separation apart is accepted or suppressed by a distinct
+    accepted valley below it, so the limit-th of them bounds the reported codes."""
+    limit = ranked.sources_max
+    bound = thresh.depth_thresh if desc.sources == 0 else PCODE_MAX + 1
+    spread = []
+    for valley in sorted((v for v in candidates if v.sure), key=lambda v: v.high):
+        if not any(within_separation(valley, other, 2 * separation) for other in spread):
+            spread.append(valley)
+    if 0 < limit <= len(spread):
+        bound = min(bound, spread[limit - 1].high + 1)
+    return bound
+
+
+def window_low(build, grid, centre, range_fn):
+    """Lowest code that the fine window of a coarse entry can hold."""
+    half = grid.fine_size // 2
+    offsets = (np.arange(grid.fine_size) - half) * grid.fine_step
+    az = (centre.az + offsets) % FULL_CIRCLE
+    el = window_el_start(grid, centre.el, grid.fine_size, grid.fine_step) \
+        + np.arange(grid.fine_size) * grid.fine_step
+    wa, we = np.meshgrid(az, el, indexing='ij')
+    low, _ = range_fn(wa.ravel(), we.ravel())
+    return int(low.min())
+
+
+def coarse_lists(build, grid, coarse, bound, range_fn):
+    """Coarse lists that the code ranges allow, keeping only entries whose window can hold a
+    valley below the report bound."""
+    sure_in, ambiguous = [], []
+    for entry in coarse:
+        before_min = sum(1 for other in coarse if other is not entry and other.sure
+                         and other.high < entry.low)
+        if before_min >= build.m_max:
+            continue
+        if grid.mid_size == 0 and window_low(build, grid, entry, range_fn) >= bound:
+            continue
+        before_max = sum(1 for other in coarse if other is not entry and other.low <= entry.high)
+        if entry.sure and before_max < build.m_max:
+            sure_in.append(entry)
+        else:
+            ambiguous.append(entry)
+    if len(ambiguous) > 3:
+        raise Uncallable('coarse list')
+    lists = []
+    for size in range(len(ambiguous) + 1):
+        for extra in itertools.combinations(ambiguous, size):
+            entries = sure_in + list(extra)
+            if len(entries) <= build.m_max:
+                lists.append(sorted(entries, key=lambda v: (v.value, v.key)))
+    return lists
+
+
+def search_outcomes(build, desc, cfg, ranked, sub, jsub):
+    """Every outcome of the search of one subspace that the code ranges allow."""
+    grid = cfg.grids[desc.profile]
+    thresh = cfg.thresh
+    separation = thresh.merge_sep * grid.fine_step
+
+    def value_fn(az, el):
+        return pcode(spectrum(build, sub, desc.rho, az, el, 'ref'))
+
+    def range_fn(az, el):
+        return code_ranges(build, [sub, jsub], desc.rho, az, el)
+
+    base = run_search(build, grid, value_fn, thresh.merge_sep, range_fn=range_fn)
+    fine = clusters(base.fine_possible, grid.fine_step, {(v.az, v.el) for v in base.candidates})
+    bound = report_bound(build, desc, ranked, thresh, fine, separation)
+    coarse = clusters(base.coarse_possible, grid.az_step if grid.az_step == grid.el_step else 0,
+                      {(v.az, v.el) for v in base.coarse_all})
+    outcomes = {}
+    for entry in coarse_lists(build, grid, coarse, bound, range_fn):
+        search = run_search(build, grid, value_fn, thresh.merge_sep, entry, range_fn)
+        candidates = [v for v in clusters(search.fine_possible, grid.fine_step,
+                                          {(v.az, v.el) for v in search.candidates})
+                      if v.low < bound]
+        low = [v.low for v in candidates]
+        high = [v.high for v in candidates]
+        accepted_sets = merge_orders(candidates, separation, POOL_DEPTH * build.m_max,
+                                     build.m_max)
+        for accepted in accepted_sets:
+            for reported in reported_sets(accepted, low, high, desc.sources == 0,
+                                          ranked.sources_max, thresh.depth_thresh):
+                outcome = Outcome(len(reported), ranked.dim, [], [], [], [])
+                for index in sorted(reported, key=lambda i: (candidates[i].value,
+                                                             candidates[i].az,
+                                                             candidates[i].el)):
+                    valley = candidates[index]
+                    region = [(az, el) + neighbourhood_range(build, [sub, jsub], desc.rho, grid,
+                                                             az, el)
+                              for az, el in valley.members]
+                    outcome.az.append(valley.az)
+                    outcome.el.append(valley.el)
+                    outcome.depth_low.append(region[0][2])
+                    outcome.depth_high.append(region[0][3])
+                    outcome.regions.append(region[1:])
+                outcomes.setdefault(outcome.key(), outcome)
+                if len(outcomes) > OUTCOME_LIMIT:
+                    raise Uncallable('too many outcomes')
+    return list(outcomes.values())
+
+
+def record_outcomes(build, dwell, cfg, a, jac, expected):
+    """Outcomes other than the model's own that a record may take, or None when there are
+    too many to call."""
+    desc = dwell.desc
+    outcomes = {}
+    try:
+        for ranked, sub, jsub in subspace_variants(build, desc, cfg.thresh, a, jac):
+            for outcome in search_outcomes(build, desc, cfg, ranked, sub, jsub):
+                outcomes.setdefault(outcome.key(), outcome)
+                if len(outcomes) > OUTCOME_LIMIT:
+                    raise Uncallable('too many outcomes')
+    except Uncallable as reason:
+        expected.margins.append('not callable, %s' % reason)
+        return None
+    own = Outcome(expected.sources, expected.dim, expected.az, expected.el,
+                  expected.depth_low, expected.depth_high)
+    if own.key() not in outcomes:
+        expected.margins.append('not callable, the model\'s outcome is not among its outcomes')
+        return None
+    found = outcomes.pop(own.key())
+    regions = {(az, el): region for az, el, region in zip(found.az, found.el, found.regions)}
+    expected.regions = [regions[(az, el)] for az, el in zip(expected.az, expected.el)]
+    return list(outcomes.values())
 
 
 def error_expected(dwell, kind, flag):
@@ -1488,27 +1875,50 @@ def expected_fields(build, record):
 
 
 def compare_record(build, expected, actual):
-    """Problems of a decoded record against an expected one, as strings."""
+    """Problems of a decoded record against an expected one, as strings. Counts and sources
+    may match the model's own outcome or any other outcome it accepts on its margins."""
     problems = []
     exact = [('seq', expected.seq), ('dwell_id', expected.dwell_id), ('flags', expected.flags),
-             ('sources', expected.sources), ('dim', expected.dim),
              ('exponent', expected.exponent), ('snapshots', expected.snapshots),
              ('start_time', expected.start_time), ('end_time', expected.end_time)]
     for name, value in exact:
         if actual[name] != value:
             problems.append('%s %d, expected %d' % (name, actual[name], value))
     if expected.kind != CMPL_RESULT:
+        for name, value in (('sources', expected.sources), ('dim', expected.dim)):
+            if actual[name] != value:
+                problems.append('%s %d, expected %d' % (name, actual[name], value))
         return problems
     for index, value in enumerate(expected.eig):
         if abs(actual['eig'][index] - value) > expected.eig_tol:
             problems.append('eig[%d] %d, expected %d' % (index, actual['eig'][index], value))
-    unmatched = list(range(expected.sources))
+    own = Outcome(expected.sources, expected.dim, expected.az, expected.el, expected.depth_low,
+                  expected.depth_high, expected.regions)
+    found = source_problems(build, own, expected.angle_tol, actual)
+    if found:
+        for outcome in expected.outcomes or []:
+            if not source_problems(build, outcome, expected.angle_tol, actual):
+                return problems
+    return problems + found
+
+
+def source_problems(build, outcome, tolerance, actual):
+    """Count, dimension and source problems of a record against one outcome."""
+    problems = []
+    for name, value in (('sources', outcome.sources), ('dim', outcome.dim)):
+        if actual[name] != value:
+            problems.append('%s %d, expected %d' % (name, actual[name], value))
+    unmatched = list(range(outcome.sources))
     for m in range(min(actual['sources'], build.m_max)):
         hit = None
         for index in unmatched:
-            if angle_distance(actual['az'][m], expected.az[index]) <= expected.angle_tol and \
-                    abs(actual['el'][m] - expected.el[index]) <= expected.angle_tol and \
-                    expected.depth_low[index] <= actual['depth'][m] <= expected.depth_high[index]:
+            points = [(outcome.az[index], outcome.el[index], outcome.depth_low[index],
+                       outcome.depth_high[index])]
+            if index < len(outcome.regions):
+                points += outcome.regions[index]
+            if any(angle_distance(actual['az'][m], az) <= tolerance
+                   and abs(actual['el'][m] - el) <= tolerance
+                   and low <= actual['depth'][m] <= high for az, el, low, high in points):
                 hit = index
                 break
         if hit is None:

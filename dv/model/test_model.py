@@ -570,6 +570,57 @@ def test_pool_holds_the_lowest_valleys_only():
     assert not any(v.az == 20000 for v in search.pool)
 
 
+# ACCEPTANCE
+def ranged(az, el, low, high, sure=True):
+    return fm.Valley(az, el, low, 0, low, high, sure)
+
+
+def test_merge_orders_follow_overlapping_ranges():
+    first, second, far = ranged(10000, 1000, 10, 20), ranged(10030, 1000, 15, 25), \
+        ranged(20000, 1000, 30, 40)
+    assert fm.merge_orders([first, second, far], 40, 12, 6) == \
+        {frozenset({0, 2}), frozenset({1, 2})}
+    second = ranged(10030, 1000, 21, 25)
+    assert fm.merge_orders([first, second, far], 40, 12, 6) == {frozenset({0, 2})}
+    # a valley that is not sure may be absent
+    maybe = ranged(30000, 1000, 5, 8, sure=False)
+    assert fm.merge_orders([first, second, far, maybe], 40, 12, 6) == \
+        {frozenset({0, 2}), frozenset({0, 2, 3})}
+    # the pool ends after two entries
+    assert fm.merge_orders([first, second, far], 40, 2, 6) == {frozenset({0})}
+
+
+def test_reported_sets_at_the_depth_threshold():
+    low, high = [10, 30, 60], [20, 50, 70]
+    sets = fm.reported_sets(frozenset({0, 1, 2}), low, high, True, 3, 40)
+    assert sorted(sorted(s) for s in sets) == [[0], [0, 1]]
+    sets = fm.reported_sets(frozenset({0, 1, 2}), low, high, False, 2, 40)
+    assert sorted(sorted(s) for s in sets) == [[0, 1]]
+    low, high = [10, 15], [20, 25]
+    sets = fm.reported_sets(frozenset({0, 1}), low, high, False, 1, 40)
+    assert sorted(sorted(s) for s in sets) == [[0], [1]]
+
+
+def test_comparison_accepts_other_outcomes_and_further_points():
+    expected = fm.Expected(fm.CMPL_RESULT, 0, 1, 0, sources=1, dim=2, az=[10000], el=[1000],
+                           depth_low=[100], depth_high=[200], angle_tol=10, eig=[0] * 10)
+    expected.regions = [[(10050, 1000, 150, 250)]]
+    expected.outcomes = [fm.Outcome(2, 2, [10000, 20000], [1000, 1500], [100, 300],
+                                    [200, 400])]
+    actual = dict(seq=0, dwell_id=1, flags=0, exponent=0, snapshots=0, start_time=0,
+                  end_time=0, sources=1, dim=2, az=[10010, 0, 0], el=[990, 0, 0],
+                  depth=[150, 0, 0], eig=[0] * 10)
+    assert fm.compare_record(SMALL, expected, actual) == []
+    actual['az'][0] = 10060
+    assert fm.compare_record(SMALL, expected, actual) == []
+    actual['depth'][0] = 120  # outside the range of the further point
+    assert fm.compare_record(SMALL, expected, actual)
+    actual.update(sources=2, az=[20000, 10000, 0], el=[1500, 1000, 0], depth=[350, 150, 0])
+    assert fm.compare_record(SMALL, expected, actual) == []
+    actual['dim'] = 3
+    assert fm.compare_record(SMALL, expected, actual)
+
+
 # RECORDS AND FILES
 def test_committed_cases_reproduce():
     case = gen_cases.build_case('sequencing')

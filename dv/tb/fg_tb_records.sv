@@ -43,6 +43,10 @@ module fg_tb_records
   } expected_t;
 
   expected_t expected[$];
+  expected_t alternatives[int unsigned][$];  // other outcomes the model accepts on its margins
+  expected_t regions[string][$];  // further points of each source, per outcome
+  bit quiet = 1'b0;  // count errors without printing them, while outcomes are tried
+  int unsigned margin_accepts = 0;
   int unsigned next_record = 0;  // next expected record to be read from memory
   int unsigned next_strobe = 0;  // next expected record to commit
   int unsigned records_checked = 0;
@@ -97,15 +101,30 @@ module fg_tb_records
           record.depth_high[j]
       ));
       for (int unsigned k = 0; k < N; k++) void'($fscanf(handle, "%h", record.eig[k]));
-      expected.push_back(record);
+      // kind bit 8 is another outcome of the record before, bit 9 further source points of
+      // the outcome before
+      if (record.kind[8] && expected.size() > 0) begin
+        alternatives[expected.size()-1].push_back(record);
+      end else if (record.kind[9] && expected.size() > 0) begin
+        regions[outcome_key(expected.size() - 1)].push_back(record);
+      end else begin
+        expected.push_back(record);
+      end
     end
     $fclose(handle);
     $display("TB_INFO %0d expected records from %s", expected.size(), path);
   endtask
 
+  function automatic string outcome_key(input int unsigned index, input int outcome = -1);
+    if (outcome < 0) outcome = alternatives.exists(index) ? alternatives[index].size() : 0;
+    return $sformatf("%0d.%0d", index, outcome);
+  endfunction
+
   // Drop what has not been seen, for a reset in mid-traffic.
   function automatic void restart();
     expected.delete();
+    alternatives.delete();
+    regions.delete();
     next_record = 0;
     next_strobe = 0;
     records_checked = 0;
@@ -115,7 +134,7 @@ module fg_tb_records
   endfunction
 
   function automatic void fail(input string text);
-    $display("TB_ERROR %s", text);
+    if (!quiet) $display("TB_ERROR %s", text);
     errors++;
   endfunction
 
@@ -133,6 +152,96 @@ module fg_tb_records
       fail($sformatf("%s: %s 0x%0h, expected 0x%0h", where, what, seen, reference));
   endfunction
 
+  // COUNTS AND SOURCES OF ONE OUTCOME
+  function automatic bit source_near(input logic [63:0] field, input logic [15:0] az,
+                                     input logic [15:0] el, input int unsigned tolerance);
+    return angle_distance(int'(field[15:0]), int'(az), 1'b1) <= tolerance &&
+        angle_distance(int'(field[31:16]), int'(el), 1'b0) <= tolerance;
+  endfunction
+
+  function automatic void check_outcome(input string where, input expected_t want,
+                                        input string key,
+                                        input logic [AXI_DATA_W-1:0] beat[B]);
+    bit          matched      [M_LIMIT];
+    string       text;
+    int unsigned errors_before;
+    int unsigned misses_before;
+    errors_before = errors;
+    misses_before = misses;
+
+    // counts
+    if (want.checks[CHECK_COUNTS]) begin
+      same(where, "source count", 64'(beat[0][67:64]), 64'(want.sources));
+      same(where, "subspace dimension", 64'(beat[0][71:68]), 64'(want.dim));
+    end
+
+    // sources, matched by position within the angle tolerance of the expected point or of a
+    // further point of the source, with the code in that point's range
+    if (want.checks[CHECK_SOURCES]) begin
+      for (int unsigned j = 0; j < M_MAX; j++) matched[j] = 1'b0;
+      for (int unsigned j = 0; j < M_MAX; j++) begin
+        bit found;
+        int near;
+        found = 1'b0;
+        near  = -1;
+        if (j >= want.sources) begin
+          if (beat[2+j/2][64*(j%2)+:64] !== 64'h0) fail($sformatf("%s: source %0d", where, j));
+          continue;
+        end
+        for (int unsigned h = 0; h < want.sources && !found; h++) begin
+          logic [63:0] field;
+          field = beat[2+h/2][64*(h%2)+:64];
+          if (matched[h]) continue;
+          if (source_near(field, want.az[j], want.el[j], want.angle_tol)) begin
+            if (near < 0) near = h;
+            found = field[63:32] >= want.depth_low[j] && field[63:32] <= want.depth_high[j];
+          end
+          if (regions.exists(key)) begin
+            foreach (regions[key][r]) begin
+              if (found) break;
+              if (regions[key][r].depth_low[j] > regions[key][r].depth_high[j]) continue;
+              found = source_near(field, regions[key][r].az[j], regions[key][r].el[j],
+                                  want.angle_tol) &&
+                  field[63:32] >= regions[key][r].depth_low[j] &&
+                  field[63:32] <= regions[key][r].depth_high[j];
+            end
+          end
+          if (found) begin
+            matched[h] = 1'b1;
+            if (h != j && !quiet)
+              $display("TB_INFO %s: source %0d found in position %0d", where, j, h);
+          end
+        end
+        if (!found && near >= 0) begin
+          logic [63:0] field;
+          field = beat[2+near/2][64*(near%2)+:64];
+          matched[near] = 1'b1;
+          found = 1'b1;
+          text = $sformatf("%s: code 0x%08h at (%0d, %0d)", where, field[63:32], field[15:0],
+                           field[31:16]);
+          text = $sformatf("%s, expected 0x%08h", text, want.depth_low[j]);
+          fail($sformatf("%s to 0x%08h", text, want.depth_high[j]));
+        end
+        text = $sformatf("%s: no source within %0d of (%0d, %0d)", where, want.angle_tol,
+                         want.az[j], want.el[j]);
+        if (!found && miss_limit >= 0) begin
+          misses++;
+          if (!quiet) $display("TB_MISS %s", text);
+        end else if (!found) begin
+          fail(text);
+        end
+      end
+      if (!quiet && (errors != errors_before || misses != misses_before)) begin
+        for (int unsigned h = 0; h < M_MAX; h++) begin
+          logic [63:0] field;
+          field = beat[2+h/2][64*(h%2)+:64];
+          $display("TB_INFO %s: source %0d in memory (%0d, %0d) code 0x%08h", where, h,
+                   field[15:0], field[31:16], field[63:32]);
+        end
+      end
+    end
+  endfunction
+
   // MEMORY RECORD
   function automatic void check_memory(input logic [31:0] seq,
                                        input logic [AXI_DATA_W-1:0] beat[B]);
@@ -141,12 +250,7 @@ module fg_tb_records
     logic        [          31:0] value;
     string                        where;
     string                        text;
-    bit                           matched       [M_LIMIT];
     longint                       difference;
-    int unsigned                  errors_before;
-    int unsigned                  misses_before;
-    errors_before = errors;
-    misses_before = misses;
     if (next_record >= expected.size()) begin
       fail($sformatf("record seq %0d read from memory, none expected", seq));
       return;
@@ -174,57 +278,35 @@ module fg_tb_records
       same(where, "exponent", 64'(beat[0][77:72]), 64'(want.exponent));
     end
 
-    // counts
-    if (want.checks[CHECK_COUNTS]) begin
-      same(where, "source count", 64'(beat[0][67:64]), 64'(want.sources));
-      same(where, "subspace dimension", 64'(beat[0][71:68]), 64'(want.dim));
-    end
-
-    // sources, matched by position within the angle tolerance
-    if (want.checks[CHECK_SOURCES]) begin
-      for (int unsigned j = 0; j < M_MAX; j++) matched[j] = 1'b0;
-      for (int unsigned j = 0; j < M_MAX; j++) begin
-        bit found;
-        found = 1'b0;
-        if (j >= want.sources) begin
-          if (beat[2+j/2][64*(j%2)+:64] !== 64'h0) fail($sformatf("%s: source %0d", where, j));
-          continue;
-        end
-        for (int unsigned h = 0; h < want.sources && !found; h++) begin
-          logic [63:0] field;
-          int unsigned az_error;
-          int unsigned el_error;
-          field = beat[2+h/2][64*(h%2)+:64];
-          az_error = angle_distance(int'(field[15:0]), int'(want.az[j]), 1'b1);
-          el_error = angle_distance(int'(field[31:16]), int'(want.el[j]), 1'b0);
-          if (matched[h] || az_error > want.angle_tol || el_error > want.angle_tol) continue;
-          found      = 1'b1;
-          matched[h] = 1'b1;
-          if (field[63:32] < want.depth_low[j] || field[63:32] > want.depth_high[j]) begin
-            text = $sformatf("%s: code 0x%08h at (%0d, %0d)", where, field[63:32], field[15:0],
-                             field[31:16]);
-            text = $sformatf("%s, expected 0x%08h", text, want.depth_low[j]);
-            fail($sformatf("%s to 0x%08h", text, want.depth_high[j]));
-          end
-          if (h != j) $display("TB_INFO %s: source %0d found in position %0d", where, j, h);
-        end
-        text = $sformatf("%s: no source within %0d of (%0d, %0d)", where, want.angle_tol,
-                         want.az[j], want.el[j]);
-        if (!found && miss_limit >= 0) begin
-          misses++;
-          $display("TB_MISS %s", text);
-        end else if (!found) begin
-          fail(text);
-        end
+    // counts and sources, against the model's outcome or another it accepts on its margins
+    if (alternatives.exists(next_record - 1) &&
+        (want.checks[CHECK_COUNTS] || want.checks[CHECK_SOURCES])) begin
+      int outcome;
+      int unsigned errors_base;
+      int unsigned misses_base;
+      errors_base = errors;
+      misses_base = misses;
+      outcome = -1;
+      quiet = 1'b1;
+      for (int k = 0; k <= alternatives[next_record-1].size() && outcome < 0; k++) begin
+        errors = errors_base;
+        misses = misses_base;
+        check_outcome(where, k == 0 ? want : alternatives[next_record-1][k-1],
+                      outcome_key(next_record - 1, k), beat);
+        if (errors == errors_base && misses == misses_base) outcome = k;
       end
-      if (errors != errors_before || misses != misses_before) begin
-        for (int unsigned h = 0; h < M_MAX; h++) begin
-          logic [63:0] field;
-          field = beat[2+h/2][64*(h%2)+:64];
-          $display("TB_INFO %s: source %0d in memory (%0d, %0d) code 0x%08h", where, h,
-                   field[15:0], field[31:16], field[63:32]);
-        end
+      errors = errors_base;
+      misses = misses_base;
+      quiet  = 1'b0;
+      if (outcome > 0) begin
+        margin_accepts++;
+        $display("TB_INFO %s: counts and sources match the model's outcome %0d on its margins",
+                 where, outcome);
+      end else if (outcome < 0) begin
+        check_outcome(where, want, outcome_key(next_record - 1, 0), beat);
       end
+    end else begin
+      check_outcome(where, want, outcome_key(next_record - 1, 0), beat);
     end
 
     // eigenvalues
@@ -293,6 +375,9 @@ module fg_tb_records
   endfunction
 
   function automatic void report();
+    if (alternatives.size() > 0 || margin_accepts > 0)
+      $display("TB_INFO %0d records accepted on the model's margins, %0d with other outcomes",
+               margin_accepts, alternatives.size());
     foreach (group_latency[group])
     $display("TB_INFO latency of configuration %0d: %0d clocks", group, group_latency[group]);
     if (miss_limit >= 0) begin

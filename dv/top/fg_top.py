@@ -129,6 +129,8 @@ class TopTest:
         self.expect_at = 0  # script line where the expected records are loaded
         self.drops = 0  # beats dropped for spacing
         self.checks = CHECK_ALL  # checks of every record that follows
+        self.unchecked = 0  # results whose counts and sources the model cannot call
+        self.on_margins = 0  # results checked against several outcomes of the model
 
     def reset(self, clocks, scramble=False):
         """Reset in mid-traffic: what was expected before it is dropped."""
@@ -272,12 +274,18 @@ class TopTest:
                     record.eig = list(jacobi.ranked.eig_sorted)
                 self.line_of[record.seq] = dwell.end_line
                 own = checks
-                if record.margins:
+                if record.margins and record.outcomes is None:
                     # The model finds a count or a reported valley too close to
                     # its threshold to call, so counts and sources go unchecked.
                     own &= ~(CHECK_COUNTS | CHECK_SOURCES)
+                    self.unchecked += 1
                     print('seq %d: decision near its threshold (%s), counts and sources not checked'
                           % (record.seq, ', '.join(sorted(set(record.margins)))))
+                elif record.margins:
+                    self.on_margins += 1
+                    print('seq %d: decision near its threshold (%s), %d other outcomes accepted'
+                          % (record.seq, ', '.join(sorted(set(record.margins))),
+                             len(record.outcomes)))
                 self.records.append((record, self.group_of(dwell.desc, cfg), own))
                 self.clock_budget += RESULT_CLOCKS[self.build.name]
             else:
@@ -334,10 +342,40 @@ class TopTest:
             s.rd(REG['RING_ISSUE'], len(self.records))
             s.rd(REG['LEVELS'], 32 << 16)
 
+    def outcome_lines(self, record, group, checks):
+        """Further points of each source (kind bit 9), and the other outcomes that the model
+        accepts on its margins (kind bit 8), each with its own further points."""
+        lines = []
+        outcomes = record.outcomes or []
+        if record.kind != fm.CMPL_RESULT or not checks & (CHECK_COUNTS | CHECK_SOURCES):
+            return lines
+        for index, outcome in enumerate([record] + outcomes):
+            if index:
+                other = fm.dataclasses.replace(record, kind=record.kind | 0x100,
+                                               sources=outcome.sources, dim=outcome.dim,
+                                               az=outcome.az, el=outcome.el,
+                                               depth_low=outcome.depth_low,
+                                               depth_high=outcome.depth_high)
+                lines.append(self.expected_line(other, group, checks))
+            regions = list(outcome.regions) if outcome.regions else []
+            for row in range(max([len(r) for r in regions] + [0])):
+                # an empty slot has its code range upside down
+                points = [r[row] if row < len(r) else (0, 0, 1, 0) for r in regions]
+                points += [(0, 0, 1, 0)] * (self.build.m_max - len(points))
+                extra = fm.dataclasses.replace(record, kind=0x200, sources=len(points),
+                                               az=[p[0] for p in points],
+                                               el=[p[1] for p in points],
+                                               depth_low=[p[2] for p in points],
+                                               depth_high=[p[3] for p in points], eig=[])
+                lines.append(self.expected_line(extra, group, checks))
+        return lines
+
     def save_expected(self, name):
         with open(os.path.join(self.work, name), 'w') as handle:
             for record, group, checks in self.records:
                 handle.write(self.expected_line(record, group, checks) + '\n')
+                for line in self.outcome_lines(record, group, checks):
+                    handle.write(line + '\n')
         self.script.lines.insert(self.expect_at, 'expect ' + name)
 
     def save(self):

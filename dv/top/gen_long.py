@@ -24,8 +24,15 @@ def random_emitters(rng, build, grid):
     return emitters
 
 
+# Results whose counts and sources must be checked, of 200
+CHECKED_TARGET = 180
+
+
 def large_latency(work, dwells=200):
-    """Dwells of one configuration with random content: one latency for all."""
+    """Dwells of one configuration with random content: one latency for all, and counts and
+    sources checked wherever the model can call them. A fixed count never exceeds the
+    emitters, whose extra valleys would be noise, and the SNR of 20 to 40 dB keeps most
+    valleys deep against the spectrum bound."""
     build = fm.BUILDS['large']
     cfg = ft.config(build)
     rng = np.random.default_rng(200)
@@ -33,15 +40,24 @@ def large_latency(work, dwells=200):
     for index in range(dwells):
         emitters = random_emitters(rng, build, cfg.grids[0])
         re, im, over = ft.emitter_samples(build, cfg, emitters, 1024,
-                                          float(rng.uniform(0, 30)), 1000 + index,
+                                          float(rng.uniform(20, 40)), 1000 + index,
                                           amplitude=1500.0)
-        stream.dwell(re, im, over, dict(sources=int(rng.integers(0, build.m_max + 1)),
+        stream.dwell(re, im, over, dict(sources=int(rng.integers(0, len(emitters) + 1)),
                                         sweeps=6),
                      delay=1 if index == 0 else SPACING['large'])
-    # Random scenes at low SNR give flat spectra in which the model and the
-    # design may pick different valleys of nearly equal code, so this test
-    # checks everything but the counts and the sources.
-    run(work, build, cfg, stream, checks=ft.CHECK_ALL & ~(ft.CHECK_COUNTS | ft.CHECK_SOURCES))
+    test = run(work, build, cfg, stream, save=False)
+    require_checked(test, CHECKED_TARGET)
+    test.save()
+
+
+def require_checked(test, target):
+    results = sum(1 for r, _, _ in test.records if r.kind == fm.CMPL_RESULT)
+    checked = results - test.unchecked
+    print('%d of %d results have counts and sources checked, %d of them against several '
+          'outcomes of the model (at least %d required)'
+          % (checked, results, test.on_margins, target))
+    if checked < target:
+        raise SystemExit('too few results checked')
 
 
 def large_back_to_back(work):
