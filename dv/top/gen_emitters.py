@@ -21,10 +21,10 @@ def radial_alpha(build):
     return [fm.FULL_CIRCLE * n // build.n for n in range(build.k)]
 
 
-def standard(test, cfg):
+def standard(test, cfg, keep_reset=()):
     test.script.add('jitter', 20)
     test.script.add('bp', 20, 20, 20)
-    test.program(cfg)
+    test.program(cfg, keep_reset=keep_reset)
     test.ring(4)
     test.reader(True)
 
@@ -47,21 +47,10 @@ def describe(valleys, count):
     return ' '.join('(%d, %d)' % (v.az, v.el) for v in valleys[:count]) or 'none'
 
 
-def distinct(valleys, separation):
-    """Valleys with every one closer than separation to a deeper one left out."""
-    kept = []
-    for valley in valleys:
-        if all(fm.angle_distance(valley.az, other.az) > separation
-               or abs(valley.el - other.el) > separation for other in kept):
-            kept.append(valley)
-    return kept
-
-
-def expect_float64(test, records, details, cfg, keep_model=(), separation=0):
+def expect_float64(test, records, details, cfg, keep_model=()):
     """Replace the angles of every reported source by the float64 model's estimate, with the
     code range of the specification's spectrum around it. Dwells in keep_model keep the
-    model's own sources, for a run whose miss the float64 model shares. With a separation,
-    valleys of one emitter count once and the source count follows the emitters."""
+    model's own sources, for a run whose miss the float64 model shares."""
     build = test.build
     for record in records:
         if record.kind != fm.CMPL_RESULT:
@@ -75,14 +64,10 @@ def expect_float64(test, records, details, cfg, keep_model=(), separation=0):
         print('seq %d: M %d, r %d, specification model %s, float64 model %s'
               % (record.seq, record.sources, record.dim, describe(search.fine, record.sources),
                  describe(reference, record.sources)))
-        if separation:
-            reference = distinct(reference, separation)
-            record.sources = min(len(reference), build.m_max)
-            del record.az[record.sources:], record.el[record.sources:]
-            del record.depth_low[record.sources:], record.depth_high[record.sources:]
-            print('seq %d: %d emitters, one source each' % (record.seq, record.sources))
         if record.seq in keep_model:
             continue
+        record.regions = []
+        record.outcomes = []
         if len(reference) < record.sources:
             raise SystemExit('seq %d: the float64 model has %d valleys for %d sources'
                              % (record.seq, len(reference), record.sources))
@@ -95,10 +80,10 @@ def expect_float64(test, records, details, cfg, keep_model=(), separation=0):
             record.depth_low[index], record.depth_high[index] = low, high
 
 
-def run(test, stream, cfg, keep_model=(), separation=0):
-    standard(test, cfg)
+def run(test, stream, cfg, keep_model=(), keep_reset=()):
+    standard(test, cfg, keep_reset)
     records, details, _ = test.run_case(stream.beats, stream.descriptors, cfg)
-    expect_float64(test, records, details, cfg, keep_model, separation)
+    expect_float64(test, records, details, cfg, keep_model)
     test.wait_all()
     test.final_checks()
     test.save()
@@ -178,15 +163,17 @@ def three_circular_auto_large(work):
 
 def five_circular(work):
     """Five circular emitters in the large build in automatic mode. The valleys of one
-    emitter can hold two fine valleys less than half a degree apart, and both are below
-    the depth threshold. The record must still report five sources, one per emitter."""
+    emitter can hold two fine valleys half a degree apart, and both are below the depth
+    threshold. With a merge separation of eight fine steps the record must report five
+    sources, one per emitter. The emitters' valleys are near P = 2^-30, and a valley of the
+    noise at 345.6 degrees comes to 2^-11, so DEPTH_THRESH is set to 2^-16."""
     build = fm.BUILDS['large']
-    cfg = ft.config(build)
+    cfg = ft.config(build, merge_sep=8, depth_thresh=fm.code_of(2.0 ** -16))
     stream = gc.Stream(build)
     directions = [(20, 45), (92, 25), (164, 55), (236, 35), (308, 15)]
     add_dwell(stream, cfg, circular(directions), 256, 20.0, 2, dict(sources=0, sweeps=6),
               1500.0)
-    run(ft.TopTest(work, build), stream, cfg, separation=100)
+    run(ft.TopTest(work, build), stream, cfg)
 
 
 def skewed_valley(work):
@@ -223,6 +210,115 @@ def horizon_horizontal(work):
     run(ft.TopTest(work, build), stream, cfg)
 
 
+# SNR SWEEP
+SWEEP_SNR = (20.0, 30.0, 40.0, 50.0)
+SWEEP_LINEAR = {'small': [(60, 12, 30), (200, 22, 70)],
+                'large': [(40, 20, 30), (150, 40, 60), (280, 30, 10)]}
+SWEEP_CIRCULAR = {'small': [(40, 25), (160, 15), (280, 20)],
+                  'large': [(20, 45), (95, 25), (170, 55), (245, 35), (320, 15)]}
+
+
+def snr_sweep(work, noise_form):
+    """Each SNR of the sweep with a fixed count and in automatic mode, every source within
+    one fine step of the float64 model. Linear emitters span one dimension each, so the
+    spectrum uses the signal form. Circular emitters span two each, which takes the
+    subspace past K into the noise form."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    stream = gc.Stream(build)
+    if noise_form:
+        # Valleys of the emitters are near P = 2^-30 and those of the noise reach 2^-11.
+        cfg.thresh.depth_thresh = fm.code_of(2.0 ** -16)
+        emitters = circular(SWEEP_CIRCULAR[build.name])
+    else:
+        emitters = [fm.Emitter(az=az, el=el, gamma=gamma, eta=0.0)
+                    for az, el, gamma in SWEEP_LINEAR[build.name]]
+    for index, snr in enumerate(SWEEP_SNR):
+        for sources in (len(emitters), 0):
+            add_dwell(stream, cfg, emitters, 1024, snr, 10 + index,
+                      dict(sources=sources, sweeps=6), 1500.0)
+    test = ft.TopTest(work, build)
+    records = run_checked(test, stream, cfg)
+    forms = {bool(r.flags & (1 << fm.FLAG_NOISE_FORM)) for r in records}
+    if forms != {noise_form}:
+        raise SystemExit('the sweep does not keep to one spectrum form')
+
+
+def run_checked(test, stream, cfg, keep_reset=()):
+    standard(test, cfg, keep_reset)
+    records, details, _ = test.run_case(stream.beats, stream.descriptors, cfg)
+    expect_float64(test, records, details, cfg)
+    test.wait_all()
+    test.final_checks()
+    test.save()
+    return records
+
+
+# MERGE SEPARATION
+def separation(work):
+    """Two linear emitters whose valleys lie just beyond the merge separation are both
+    reported, and two whose valleys lie just inside it are reported once, in automatic
+    mode, at 45 dB. The separation is eight fine steps (1.6 degrees), one step below the first pair's
+    valleys and one above the second's."""
+    build = fm.BUILDS['small']
+    cfg = ft.config(build, merge_sep=8)
+    sep = cfg.thresh.merge_sep * cfg.grids[0].fine_step
+    stream = gc.Stream(build)
+    pairs = [(100.0, 102.0), (100.0, 101.6)]
+    for index, (first, second) in enumerate(pairs):
+        emitters = [fm.Emitter(az=first, el=12.0, gamma=30.0, eta=0.0),
+                    fm.Emitter(az=second, el=12.0, gamma=70.0, eta=0.0)]
+        add_dwell(stream, cfg, emitters, 2048, 45.0, 20 + index, dict(sources=0, sweeps=8),
+                  2500.0)
+    test = ft.TopTest(work, build)
+    standard(test, cfg)
+    records, details, _ = test.run_case(stream.beats, stream.descriptors, cfg)
+    # Without the merge both pairs give two valleys, at the distances the test needs.
+    for record, wanted, inside in zip(records, (2, 1), (False, True)):
+        dwell, stage, search = details[record.seq]
+        loose = fm.dataclasses.replace(cfg, thresh=fm.dataclasses.replace(cfg.thresh,
+                                                                          merge_sep=0))
+        valleys = [v for v in fm.process_result(build, dwell, loose)[2].fine
+                   if v.value < cfg.thresh.depth_thresh and abs(v.el - 1200) <= 100]
+        distance = fm.angle_distance(valleys[0].az, valleys[1].az) if len(valleys) > 1 else 0
+        print('seq %d: %d valleys %d apart without the merge, separation %d, M %d'
+              % (record.seq, len(valleys), distance, sep, record.sources))
+        if len(valleys) != 2 or (distance < sep) != inside or \
+                not sep - 20 <= distance <= sep + 20 or record.sources != wanted:
+            raise SystemExit('seq %d does not test the separation' % record.seq)
+    # The float64 model ranks a third valley of the first dwell ahead of the pair's second,
+    # so the records are held to the specification model, which the merge rule is about.
+    expect_float64(test, records, details, cfg, keep_model={r.seq for r in records})
+    test.wait_all()
+    test.final_checks()
+    test.save()
+
+
+# RESET THRESHOLDS
+def reset_thresholds(work):
+    """Automatic count with NOISE_FLOOR, DEPTH_THRESH and MERGE_SEP left at their reset
+    values."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    reset = fm.Thresh()
+    for name in ('noise_floor', 'depth_thresh', 'merge_sep'):
+        setattr(cfg.thresh, name, getattr(reset, name))
+    stream = gc.Stream(build)
+    if build.name == 'small':
+        emitters = [fm.Emitter(az=70.0, el=15.0, gamma=40.0, eta=0.0),
+                    fm.Emitter(az=250.0, el=25.0, gamma=45.0, eta=90.0)]
+    else:
+        emitters = [fm.Emitter(az=30.0, el=20.0, gamma=30.0, eta=0.0),
+                    fm.Emitter(az=130.0, el=45.0, gamma=45.0, eta=90.0),
+                    fm.Emitter(az=230.0, el=10.0, gamma=60.0, eta=15.0),
+                    fm.Emitter(az=320.0, el=60.0, gamma=20.0, eta=0.0)]
+    for index, snr in enumerate((25.0, 45.0)):
+        add_dwell(stream, cfg, emitters, 1024, snr, 30 + index, dict(sources=0, sweeps=6),
+                  1500.0)
+    run_checked(ft.TopTest(work, build), stream, cfg,
+                keep_reset=('NOISE_FLOOR', 'DEPTH_THRESH', 'MERGE_SEP'))
+
+
 TESTS = {
     'top_six_circular_large': six_circular,
     'top_six_circular_strong_large': six_circular_strong,
@@ -233,6 +329,13 @@ TESTS = {
     'top_five_circular_large': five_circular,
     'top_skewed_valley': skewed_valley,
     'top_horizon_horizontal': horizon_horizontal,
+    'top_snr_sweep': lambda work: snr_sweep(work, False),
+    'top_snr_sweep_noise': lambda work: snr_sweep(work, True),
+    'top_snr_sweep_large': lambda work: snr_sweep(work, False),
+    'top_snr_sweep_noise_large': lambda work: snr_sweep(work, True),
+    'top_merge_separation': separation,
+    'top_reset_thresholds': reset_thresholds,
+    'top_reset_thresholds_large': reset_thresholds,
 }
 
 
