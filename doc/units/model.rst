@@ -25,8 +25,14 @@ The model follows the data path of the block, one function per stage:
 * ``eigen``, ``rank`` and ``fold`` give the eigenvalue fields, the sorted order,
   ``q``, the source limit, ``r``, the form, the folded 18-bit columns, the
   pointing-angle terms and the reciprocal of ``det G0``.
-* ``spectrum``, ``run_search`` and ``process_result`` evaluate the spectrum,
-  run the coarse, middle and fine passes and build the expected record.
+* ``spectrum``, ``pcode``, ``run_search`` and ``process_result`` evaluate the
+  spectrum and its code, run the coarse, middle and fine passes and the merge,
+  and build the expected record.
+* ``record_outcomes`` lists the other outcomes that the bounds allow (see
+  "Acceptance").
+* ``latency_terms`` gives the terms of the specification's latency, and
+  ``stage_timing`` the stage durations that ``run_case`` uses to predict
+  overruns.
 
 A case has one configuration set, or one per descriptor in push order when a
 test changes the set between dwells.
@@ -92,26 +98,76 @@ Bounds
 
    * - quantity
      - held to
-   * - timestamps, sequence numbers, flags, ``L``, exponent, ``M``, ``r``
+   * - timestamps, sequence numbers, flags, ``L``, exponent
      - exact
+   * - ``M``, ``r``
+     - exact, or another outcome that the bounds allow (see "Acceptance")
    * - eigenvalue fields
      - ``2^-14`` of the largest, plus one LSB for the field rounding
    * - azimuth and elevation of a source
-     - one fine step of the model's estimate (azimuth modulo 36000)
+     - one fine step of the model's estimate (azimuth modulo 36000), or of a
+       further point of the source's cluster
    * - spectrum code of a source
-     - the range of the model's codes over the 3x3 fine neighbourhood of its
-       estimate, for both eigensolvers, widened by ``2^-20 + 2^-10 P``
+     - the code range of the 3x3 fine neighbourhood of its estimate, for both
+       eigensolvers
+
+The code range of a point is set by ``spectrum_bound``: the block's ``P`` may
+differ from the model's ``ref`` value by ``SPECTRUM_RELATIVE`` (``2^-12``) of
+``P``, plus ``SPECTRUM_ROUNDING`` (1) times the spread between the ``ref`` and
+``fixed`` evaluations at the point, which stands for the rounding of ``c_n``
+and ``s_n`` to 17 fraction bits, plus ``SPECTRUM_FLOOR`` (0). The three
+constants are placeholders until the spectrum unit states its bound.
+``code_ranges`` turns the interval into codes. The code truncates, so the range
+runs from the code of the lowest value to the code of the highest.
 
 Sources are matched by their angles, not by their order, because two sources
 of almost equal depth may come out in either order.
 
-A count that sits close to its threshold would make a correct design disagree
-with the model. For every result the model therefore repeats the count with
-each eigenvalue field moved by the eigenvalue bound, checks the depth ranges
-against ``DEPTH_THRESH`` and checks that the last reported valley is separated
-from the next one. Given stage durations, it also checks that no overrun
-decision is close. Any such margin is listed in ``margins``, and the case
-generator fails on a case that has one.
+Acceptance
+----------
+
+Where a decision of the model is within its bounds, a correct block may decide
+either way. We therefore accept every outcome that the bounds allow, and the
+record must match one of them in full: ``M`` and ``r`` equal, and every
+reported source at one of that outcome's points with its code in that point's
+range. The model takes a decision as open in these cases:
+
+* A count: moving every eigenvalue field by the eigenvalue bound changes ``q``
+  or ``q_c``, or the eigenvalues on either side of ``r`` are within twice the
+  bound, so their columns may swap. Each such count and order gives its own
+  subspace, which is searched again.
+* A valley: a point whose code range allows it to be below every neighbour may
+  be a valley. Such points that touch form a cluster, and the block's valley
+  may lie at any point of it. A cluster with a valley of the model's own codes
+  is taken as present, and one with several is split among them.
+* An order: two clusters whose code ranges overlap may come in either order in
+  the coarse list, in the candidate pool, in the merge and at the count.
+* A depth: a cluster whose code range holds ``DEPTH_THRESH`` may be counted or
+  not.
+
+Clusters that cannot be reported are left out first. In automatic mode that is
+every cluster at or above ``DEPTH_THRESH``. With a count of ``m`` it is every
+cluster above the ``m``-th of a set of sure clusters at least twice the
+separation apart, because each of those is accepted or suppressed by a
+distinct accepted valley below it. A coarse entry whose fine window holds no
+point below that bound is left out as well.
+
+The outcomes other than the model's own go into ``Expected.outcomes``, and the
+further points of each source into ``Expected.regions``. A record whose
+outcomes cannot be listed within the limits (more than 16 outcomes, more than
+three open coarse entries, more than 20,000 merge orders, or a count on its
+threshold that changes the spectrum form) is not callable. Its ``outcomes`` is
+``None`` and a test leaves its counts and sources unchecked and says so.
+``compare_record`` applies the same rule to decoded records.
+
+The rule is approximate in a few places. A cluster stands for one valley, so
+a ridge longer than the separation that gives the block two valleys is not
+covered. A coarse cluster is searched with the window of its lowest point
+only, and the middle pass takes the model's centre. A cluster is taken as
+present whenever it holds a valley of the model's codes.
+
+The case generator still fails on a case with any margin, so the committed
+cases stay clear of them.
 
 Files
 -----
@@ -303,14 +359,24 @@ Self-tests
 * the specification's spectrum against the reference paper's form with its
   polarization factor, in the signal and noise forms, for elevations from 3 to
   89 degrees;
-* the fixed-point spectrum within the spectrum bound of ``P_ref``;
+* the code ranges holding the ``ref`` and ``fixed`` codes;
+* the spectrum code on hand values (zero, 1.0, 1.5, ``2^-8``, the smallest
+  and largest codes), truncation and round trip, and unsigned order;
+* the model's reset values of the thresholds and the latency of the target
+  configuration;
 * the seam, the elevation edges, plateaus, sectors, window edges, duplicate
   removal, the middle pass and two valleys in one coarse cell;
+* the merge on hand pools: the strict separation in azimuth and elevation, the
+  pool read in order, the seam, ``MERGE_SEP = 0`` and a pool filled by one
+  cluster of valleys, which keeps a valley of another emitter out;
+* the acceptance rule: merge orders of overlapping ranges, an absent valley
+  that is not sure, the depth threshold and the comparison against other
+  outcomes and further points;
 * the record and file formats, a configuration set per descriptor, and both
   accuracy runs;
 * that the committed stimulus is what the generator writes.
 
-The whole suite takes about 15 seconds.
+The whole suite takes about a minute.
 
 Limits
 ------
@@ -327,21 +393,27 @@ The eigenvalue bound is ``2^-14`` of the largest field, and the largest field is
 between ``2^26`` and ``N 2^27`` after normalization, so a correct design may
 differ from the model by several thousand LSB in every noise eigenvalue. At
 high SNR the noise mean then decides nothing, and ``q`` is only reproducible
-when ``NOISE_FLOOR`` is well above the bound. The cases program ``2^16``. With
-the reset value of 1, counts at high SNR are left to the rounding of the
-eigensolver.
+when ``NOISE_FLOOR`` is well above the bound. Its reset value and the cases'
+value are ``2^16``.
 
-The spectrum code has a step of ``2^-32``. In the signal form the scale of
-``1 - 2^-13`` keeps ``G - H`` away from zero, and valleys stay near code 250 or
-above. The noise form has no such floor. With several circular emitters at 25
-dB or more, ``P`` at a valley falls below one step, a patch of points around
-each emitter codes as 0, and the valley rule breaks the ties by key. The
-reported point is then the corner of the patch with the lowest key, up to 0.8
-degree from the float64 model, and where a patch gives two valleys of code 0
-the top-``M_MAX`` list can hold one emitter twice and drop another. The
-specification model shows both (six circular emitters, large build, 25 dB: five
-distinct of six, one twice). ``top_six_circular_strong_large`` and
-``top_three_circular_strong`` keep these scenes in the suite.
+With the floating code, deep valleys keep their order and their shape, so the
+zero-code patches of the earlier fixed-point code are gone. What remains is
+the width of the bound. Near a flat valley (low elevation, or an emitter
+whose valley is stretched along a ridge) neighbouring fine points differ by
+less than the bound, and the block's valley may lie several fine steps from
+the model's along the ridge. The clusters of the acceptance rule cover this,
+at the price of accepting any point of the ridge. With fixed counts above the
+number of emitters the extra sources are valleys of the noise, whose order the
+bounds cannot fix, and such records are usually not callable. The random
+dwells of ``long_large_latency`` therefore keep fixed counts at or below the
+number of emitters and SNRs of 20 to 40 dB, and 191 of their 200 results are
+callable.
+
+The specification's merge separation is strict (``d_az < sep``), and the
+default of four fine steps does not merge two valleys of one emitter that lie
+exactly four steps apart. In the small build at 20 dB a circular emitter at
+160 degrees gives valleys 0.8 degree apart in elevation, which both models
+report as two sources. ``top_snr_sweep_noise`` shows it.
 
 For a simulation of the block, ``accuracy_case`` returns the stream of the 100
 trials and expected records whose source 0 is the float64 model's estimate,
@@ -364,6 +436,11 @@ Where the specification leaves room, the model decides as follows:
 * The pair schedule is the fixed position permutation. It reproduces Table 1 of
   the reference paper except that step 5 lists pair (5, 4) where the
   permutation gives (4, 5). The orientation matters only for the sign rule.
+* A nonzero ``P`` below ``2^-159`` gets the smallest nonzero code and one of
+  ``2^96`` or more the largest code. The specification says the datapath never
+  forms such values, and no case reaches them.
+* A fine valley found by two windows enters the candidate pool once, with the
+  code it has in both.
 * The pointing terms ``cos^2``, ``cos sin`` and ``sin^2`` are products of the
   rounded 18-bit cosine and sine, rounded half up, and ``1/det G0`` is
   ``floor(2^s / det G0)`` with its MSB set. Against the exact ``G0`` this

@@ -7,6 +7,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fg_top as ft  # noqa: E402
 from fg_top import fm, gc  # noqa: E402
+import accuracy  # noqa: E402
 
 SPACING = {'small': 20000, 'large': 40000}
 
@@ -65,8 +66,13 @@ def large_back_to_back(work):
     run(work, stream.build, cfg, stream, events)
 
 
+# Estimates of the paper scenario allowed off the float64 model by more than one fine step
+PAPER_MISSES = 2
+
+
 def paper_accuracy(work, trials=100):
-    """The reference paper's scenario: 100 trials, at most two misses."""
+    """The reference paper's scenario: 100 trials, each source held to the float64 model's
+    estimate within one fine step with any spectrum code, at most two misses."""
     build = fm.BUILDS['small']
     cfg = ft.config(build)
     rng = np.random.default_rng(100)
@@ -78,7 +84,19 @@ def paper_accuracy(work, trials=100):
         stream.dwell(re, im, over, dict(sources=1, sweeps=5),
                      delay=1 if index == 0 else SPACING['small'])
     test = run(work, build, cfg, stream, save=False)
-    test.script.lines.insert(0, 'misses 2')
+    for record, _, _ in test.records:
+        if record.kind != fm.CMPL_RESULT:
+            raise SystemExit('seq %d is not a result' % record.seq)
+        dwell = test.details[record.seq][0]
+        fine, _ = accuracy.float_estimate(build, cfg, dwell.desc, dwell.re, dwell.im)
+        reference = (fine[0].az, fine[0].el)
+        for outcome in [record] + list(record.outcomes or []):
+            if outcome.sources:
+                outcome.az[0], outcome.el[0] = reference
+                outcome.depth_low[0], outcome.depth_high[0] = 0, fm.PCODE_MAX
+            outcome.regions = []
+    require_checked(test, trials)
+    test.script.lines.insert(0, 'misses %d' % PAPER_MISSES)
     test.save()
 
 
@@ -97,7 +115,7 @@ def run(work, build, cfg, stream, events=(), save=True, checks=ft.CHECK_ALL):
     test.program(cfg)
     test.ring(6)
     test.reader(True)
-    test.run_case(stream.beats, stream.descriptors, cfg, events)
+    _, test.details, _ = test.run_case(stream.beats, stream.descriptors, cfg, events)
     test.wait_all()
     test.final_checks()
     if save:
