@@ -1377,7 +1377,7 @@ def subspace_variants(build, desc, thresh, a, jac):
     return variants
 
 
-def clusters(valleys, step, model_points):
+def clusters(valleys, step, model_points, el_step=None):
     """Possible valleys joined into clusters of neighbouring points. The block's valley can lie
     anywhere in a cluster, whose code range runs from its lowest low to its lowest high. A
     cluster that holds a valley of the model's own codes is taken as present."""
@@ -1388,10 +1388,11 @@ def clusters(valleys, step, model_points):
             parent[i] = parent[parent[i]]
             i = parent[i]
         return i
+    el_step = step if el_step is None else el_step
     index = {(v.az, v.el): i for i, v in enumerate(valleys)}
     for i, v in enumerate(valleys):
         for d_az in (-step, 0, step):
-            for d_el in (-step, 0, step):
+            for d_el in (-el_step, 0, el_step):
                 j = index.get(((v.az + d_az) % FULL_CIRCLE, v.el + d_el))
                 if j is not None:
                     parent[root(i)] = root(j)
@@ -1487,8 +1488,8 @@ def search_outcomes(build, desc, cfg, ranked, sub, jsub):
     base = run_search(build, grid, value_fn, thresh.merge_sep, range_fn=range_fn)
     fine = clusters(base.fine_possible, grid.fine_step, {(v.az, v.el) for v in base.candidates})
     bound = report_bound(build, desc, ranked, thresh, fine, separation)
-    coarse = clusters(base.coarse_possible, grid.az_step if grid.az_step == grid.el_step else 0,
-                      {(v.az, v.el) for v in base.coarse_all})
+    coarse = clusters(base.coarse_possible, grid.az_step,
+                      {(v.az, v.el) for v in base.coarse_all}, grid.el_step)
     outcomes = {}
     for entry in coarse_lists(build, grid, coarse, bound, range_fn):
         search = run_search(build, grid, value_fn, thresh.merge_sep, entry, range_fn)

@@ -258,8 +258,8 @@ def run_checked(test, stream, cfg, keep_reset=()):
 def separation(work):
     """Two linear emitters whose valleys lie just beyond the merge separation are both
     reported, and two whose valleys lie just inside it are reported once, in automatic
-    mode, at 45 dB. The separation is eight fine steps (1.6 degrees), one step below the first pair's
-    valleys and one above the second's."""
+    mode, at 45 dB. The separation is eight fine steps (1.6 degrees), one step below the
+    distance of the first pair's valleys and one above that of the second's."""
     build = fm.BUILDS['small']
     cfg = ft.config(build, merge_sep=8)
     sep = cfg.thresh.merge_sep * cfg.grids[0].fine_step
