@@ -35,6 +35,7 @@ RHO_FRAC = 12
 COEF_W = 18
 COEF_FRAC = 16
 FULL_CIRCLE = 36000
+ZENITH = 9000
 BEAT_SPACING = 4
 N_LIMIT = 16
 M_LIMIT = 6
@@ -1072,11 +1073,17 @@ def run_search(build, grid, value_fn, merge_sep=4, entries=None, range_fn=None):
         low_edge = we[0, 0] == grid.el_min
         high_edge = we[0, -1] == grid.el_max
         mask = grid_valleys(wv, wkeys, False, True, low_edge, high_edge)
+        zenith = we[0, -1] == ZENITH
+        if zenith:
+            zenith_row(mask, wv, wkeys)
         for i, j in zip(*np.nonzero(mask)):
             found[(int(wa[i, j]), int(we[i, j]))] = wv[i, j]
         if range_fn is not None:
             low, high = (r.reshape(wa.shape) for r in range_fn(wa.ravel(), we.ravel()))
             possible, sure = possible_valleys(low, high, False, True, low_edge, high_edge)
+            if zenith:
+                zenith_row(possible, low, None, high)
+                zenith_row(sure, high, None, low, strict=True)
             for i, j in zip(*np.nonzero(possible)):
                 point = (int(wa[i, j]), int(we[i, j]))
                 known = found_possible.get(point)
@@ -1092,7 +1099,26 @@ def run_search(build, grid, value_fn, merge_sep=4, entries=None, range_fn=None):
                   fine_possible)
 
 
+def zenith_row(mask, values, keys, others=None, strict=False):
+    """Valleys of a fine window's zenith row: only the centre column, against its three
+    neighbours in the row below. With others, the centre is compared as values <= others
+    below (or < when strict), for code ranges."""
+    top = mask.shape[1] - 1
+    centre = mask.shape[0] // 2
+    mask[:, top] = False
+    below = [(centre + d, top - 1) for d in (-1, 0, 1)]
+    if others is None:
+        mask[centre, top] = all((values[centre, top], keys[centre, top]) < (values[b], keys[b])
+                                for b in below)
+    elif strict:
+        mask[centre, top] = all(values[centre, top] < others[b] for b in below)
+    else:
+        mask[centre, top] = all(values[centre, top] <= others[b] for b in below)
+
+
 def within_separation(first, second, separation):
+    if first.el == ZENITH and second.el == ZENITH:
+        return True  # one direction
     return angle_distance(first.az, second.az) < separation and \
         abs(first.el - second.el) < separation
 
@@ -1172,7 +1198,9 @@ def stage_a(build, dwell, cfg, solver='eigh'):
     norm = normalize(build, r, cfg.thresh.signal_floor, dwell.desc.snapshots)
     eig = eigen(norm.mant, solver, dwell.desc.sweeps)
     dead = bool(dwell.flags & (1 << FLAG_DEAD))
-    ranked = rank(build, eig, dwell.desc, cfg.thresh, norm.zero, dead)
+    # Pointing angles with det G0 < 1/16 give a no-source record, like a dead channel.
+    _, _, det_g0 = reciprocal(pointing_tables(cfg.alpha)[1])
+    ranked = rank(build, eig, dwell.desc, cfg.thresh, norm.zero, dead or det_g0 < 1.0 / 16)
     sub = fold(build, eig, ranked, cfg.alpha)
     return StageA(y, r, norm, eig, ranked, sub)
 

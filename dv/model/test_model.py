@@ -570,6 +570,27 @@ def test_pool_holds_the_lowest_valleys_only():
     assert not any(v.az == 20000 for v in search.pool)
 
 
+def test_zenith_valleys_are_one_direction():
+    pool = valleys((100, 9000), (20000, 9000), (20000, 8990))
+    assert merged(pool, 0) == [(100, 9000), (20000, 8990)]
+    assert merged(pool, 4) == [(100, 9000), (20000, 8990)]
+
+
+def test_zenith_row_of_a_fine_window():
+    grid = small_grid(el_count=46)
+    search = fm.run_search(SMALL, grid, lambda az, el: fm.pcode(0.5 * (1 - el / 9000) + 0.01))
+    assert (search.coarse[0].az, search.coarse[0].el) == (0, 9000)
+    assert [(v.az, v.el) for v in search.fine] == [(0, 9000)]
+
+
+def test_det_g_low_gives_no_sources():
+    case = gen_cases.build_case('paper_small')
+    case.cfg.alpha = [0] * SMALL.k
+    records, _, _ = fm.run_case(SMALL, case.beats, case.descriptors, case.cfg)
+    assert (records[0].sources, records[0].dim) == (0, 0)
+    assert records[0].flags & (1 << fm.FLAG_DETG_LOW)
+
+
 # ACCEPTANCE
 def ranged(az, el, low, high, sure=True):
     return fm.Valley(az, el, low, 0, low, high, sure)
