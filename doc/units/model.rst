@@ -111,14 +111,18 @@ Bounds
      - the code range of the 3x3 fine neighbourhood of its estimate, for both
        eigensolvers
 
-The code range of a point is set by ``spectrum_bound``: the block's ``P`` may
-differ from the model's ``ref`` value by ``SPECTRUM_RELATIVE`` (``2^-12``) of
-``P``, plus ``SPECTRUM_ROUNDING`` (1) times the spread between the ``ref`` and
-``fixed`` evaluations at the point, which stands for the rounding of ``c_n``
-and ``s_n`` to 17 fraction bits, plus ``SPECTRUM_FLOOR`` (0). The three
-constants are placeholders until the spectrum unit states its bound.
-``code_ranges`` turns the interval into codes. The code truncates, so the range
-runs from the code of the lowest value to the code of the highest.
+The code range of a point is set by ``spectrum_bound``. The block's ``P`` may
+differ from the model's ``ref`` value by ``SPECTRUM_RELATIVE`` of ``P``, plus
+``(T + F) / det G0``, the form the spectrum unit gives for its own bound.
+``T`` is the effect of ``c_n`` and ``s_n`` off by up to ``STEER_ERROR`` (one
+LSB, ``2^-17``) on the terms ``A_ij = z^T S_ij z`` of ``A`` (``G - H`` or
+``H``), and ``F`` the floor of the arithmetic, ``FLOOR_SQUARE t^2`` plus
+``FLOOR_LINEAR t`` in the signal form, with ``t`` the sum of the terms and
+their errors (``spectrum_absolute``). We use the specification's relative
+``2^-12``, wider than the unit's ``2^-16``, with its ``T`` and its floors of
+``2^-32`` and ``2^-33``. ``code_ranges`` turns the interval into codes. The code
+truncates, so the range runs from the code of the lowest value to the code of
+the highest.
 
 Sources are matched by their angles, not by their order, because two sources
 of almost equal depth may come out in either order.
@@ -166,8 +170,9 @@ covered. A coarse cluster is searched with the window of its lowest point
 only, and the middle pass takes the model's centre. A cluster is taken as
 present whenever it holds a valley of the model's codes.
 
-The case generator still fails on a case with any margin, so the committed
-cases stay clear of them.
+The case generator fails on a case with a record that is not callable, and
+lists the others that have margins (``three_emitters`` has one, an order of
+two valleys).
 
 Files
 -----
@@ -359,7 +364,8 @@ Self-tests
 * the specification's spectrum against the reference paper's form with its
   polarization factor, in the signal and noise forms, for elevations from 3 to
   89 degrees;
-* the code ranges holding the ``ref`` and ``fixed`` codes;
+* the code ranges holding the ``ref`` and ``fixed`` codes, and their width
+  away from a valley;
 * the spectrum code on hand values (zero, 1.0, 1.5, ``2^-8``, the smallest
   and largest codes), truncation and round trip, and unsigned order;
 * the model's reset values of the thresholds and the latency of the target

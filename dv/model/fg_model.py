@@ -863,26 +863,64 @@ def code_of(p):
 
 
 # SPECTRUM BOUND
-# The block's code is held to a relative error of a float64 evaluation with exact c_n and
-# s_n, plus the effect of rounding c_n and s_n, plus an absolute floor. The model takes the
-# rounding effect as the spread between its 'ref' and 'fixed' evaluations at the point.
+# The block's P is held to a float64 evaluation with the same folded columns and exact c_n
+# and s_n: a relative error, plus the effect T of steering terms that are off by up to one
+# LSB, plus a floor F of the arithmetic, both in units of det A and divided by det G0.
 SPECTRUM_RELATIVE = 2.0 ** -12
-SPECTRUM_ROUNDING = 1.0  # weight of the rounding spread
-SPECTRUM_FLOOR = 0.0
+STEER_ERROR = 2.0 ** -17  # largest error of c_n and s_n
+FLOOR_SQUARE = 2.0 ** -32  # F = FLOOR_SQUARE t^2 (+ FLOOR_LINEAR t in the signal form)
+FLOOR_LINEAR = 2.0 ** -33
 
 
-def spectrum_bound(p_ref, rounding=0.0):
-    """Allowed distance of the block's P from p_ref, given the rounding spread at the point."""
+def spectrum_bound(p_ref, absolute=0.0):
+    """Allowed distance of the block's P from p_ref, given (T + F) / det G0 at the point."""
     p_ref = np.asarray(p_ref, dtype=np.float64)
-    return SPECTRUM_RELATIVE * np.abs(p_ref) + SPECTRUM_ROUNDING * np.abs(rounding) \
-        + SPECTRUM_FLOOR
+    return SPECTRUM_RELATIVE * np.abs(p_ref) + (1.0 + SPECTRUM_RELATIVE) * absolute
+
+
+def spectrum_forms(build, sub):
+    """Quadratic forms S_ij of A_ij = z^T S_ij z in z = (c, s), for the folded columns."""
+    k = build.k
+    scale = float(1 << VEC_FRAC)
+    u0 = np.concatenate([sub.col[:, :, 0], sub.col[:, :, 2]], axis=1) / scale  # [K][2K]
+    u1 = np.concatenate([sub.col[:, :, 1], sub.col[:, :, 3]], axis=1) / scale
+    forms = {}
+    for name, first, second in (('00', u0, u0), ('11', u1, u1), ('01', u0, u1)):
+        product = first.T @ second
+        form = (product + product.T) / 2
+        if not sub.noise_form:
+            column = {'00': 0, '11': 2, '01': 1}[name]
+            g = np.tile(sub.gcoef[:, column] / scale, 2)
+            form = np.diag(g) - form
+        forms[name] = form
+    return forms
+
+
+def spectrum_absolute(build, sub, rho_units, az, el):
+    """(T + F) / det G0 of every point, from the float64 terms of A."""
+    az = np.atleast_1d(np.asarray(az, dtype=np.float64))
+    el = np.atleast_1d(np.asarray(el, dtype=np.float64))
+    c, s = steering_trig(build, rho_units, az, el, rounded=False)
+    z = np.concatenate([c, s], axis=1)  # [points][2K]
+    terms, errors = {}, {}
+    for name, form in spectrum_forms(build, sub).items():
+        product = z @ form
+        terms[name] = np.abs((product * z).sum(axis=1))
+        errors[name] = 2 * STEER_ERROR * np.abs(product).sum(axis=1) \
+            + STEER_ERROR ** 2 * np.abs(form).sum()
+    a00, a11, a01 = terms['00'], terms['11'], terms['01']
+    d00, d11, d01 = errors['00'], errors['11'], errors['01']
+    effect = a00 * d11 + a11 * d00 + 2 * a01 * d01 + d00 * d11 + d01 ** 2
+    t = a00 + a11 + a01 + d00 + d11 + d01
+    floor = FLOOR_SQUARE * t ** 2 + (0.0 if sub.noise_form else FLOOR_LINEAR * t)
+    det_g0 = sub.det_g0 if sub.det_g0 > 0 else math.inf
+    return (effect + floor) / det_g0
 
 
 def spectrum_interval(build, sub, rho_units, az, el):
     """Lowest and highest P the block may give at each point."""
     ref = spectrum(build, sub, rho_units, az, el, 'ref')
-    fixed = spectrum(build, sub, rho_units, az, el, 'fixed')
-    bound = spectrum_bound(np.maximum(ref, fixed), fixed - ref)
+    bound = spectrum_bound(ref, spectrum_absolute(build, sub, rho_units, az, el))
     return np.maximum(0.0, ref - bound), ref + bound
 
 
@@ -1042,11 +1080,15 @@ def run_search(build, grid, value_fn, merge_sep=4, entries=None, range_fn=None):
     az = (grid.az_start + az_index * grid.az_step) % FULL_CIRCLE
     el = grid.el_start + el_index * grid.el_step
     az_grid, el_grid = np.meshgrid(az, el, indexing='ij')
-    values = evaluate(value_fn, az_grid.ravel(), el_grid.ravel()).reshape(az_grid.shape)
-    keys = az_index[:, None] * grid.el_count + el_index[None, :]
-    valley = grid_valleys(values, keys, grid.full_circle, False, True, True)
-    coarse_all = sorted([Valley(int(az[i]), int(el[j]), values[i, j], int(keys[i, j]))
-                         for i, j in zip(*np.nonzero(valley))], key=lambda v: (v.value, v.key))
+    values = None
+    coarse_all = []
+    if entries is None:
+        values = evaluate(value_fn, az_grid.ravel(), el_grid.ravel()).reshape(az_grid.shape)
+        keys = az_index[:, None] * grid.el_count + el_index[None, :]
+        valley = grid_valleys(values, keys, grid.full_circle, False, True, True)
+        coarse_all = sorted([Valley(int(az[i]), int(el[j]), values[i, j], int(keys[i, j]))
+                             for i, j in zip(*np.nonzero(valley))],
+                            key=lambda v: (v.value, v.key))
     coarse = coarse_all[:build.m_max] if entries is None else list(entries)
     coarse_possible = []
     if range_fn is not None and entries is None:
@@ -1271,7 +1313,7 @@ def process_result(build, dwell, cfg, mode='ref', outcomes=True):
 # Where a decision of the model is within its bounds, every outcome that the bounds allow is
 # accepted. Orders are uncertain where the code ranges of two valleys overlap, depths where a
 # range holds DEPTH_THRESH, and counts where an eigenvalue moved by its bound changes q or q_c.
-OUTCOME_LIMIT = 16  # outcomes of one record, beyond which it is not callable
+OUTCOME_LIMIT = 64  # outcomes of one record, beyond which it is not callable
 COARSE_LIMIT = 8  # coarse lists per subspace
 NODE_LIMIT = 20000  # merge orders explored per coarse list
 

@@ -410,9 +410,11 @@ def main(argv=None):
             status = 1
         for record in case.records:
             if record.margins:
-                print('%s seq %d: decision near its threshold (%s)'
-                      % (name, record.seq, ', '.join(sorted(set(record.margins)))))
-                status = 1
+                print('%s seq %d: decision near its threshold (%s), %s'
+                      % (name, record.seq, ', '.join(sorted(set(record.margins))),
+                         'not callable' if record.outcomes is None
+                         else '%d other outcomes' % len(record.outcomes)))
+                status |= record.outcomes is None
         summary = ' '.join('%d:%s' % (r.seq, describe(r)) for r in case.records)
         print('%-20s %s' % (name, summary))
     return status
