@@ -55,9 +55,14 @@ def expect_float64(test, records, details, cfg, keep_model=()):
     for record in records:
         if record.kind != fm.CMPL_RESULT:
             continue
-        if record.margins:
+        if record.margins and record.outcomes is None:
             raise SystemExit('seq %d: decision near its threshold (%s)'
                              % (record.seq, ', '.join(record.margins)))
+        # Where the model's own decision is open, its outcomes are accepted beside the
+        # float64 model's estimate.
+        own = fm.Outcome(record.sources, record.dim, list(record.az), list(record.el),
+                         list(record.depth_low), list(record.depth_high), record.regions)
+        others = [own] + list(record.outcomes) if record.margins else []
         dwell, stage, search = details[record.seq]
         grid = cfg.grids[dwell.desc.profile]
         reference = float_sources(build, cfg, dwell)
@@ -67,7 +72,10 @@ def expect_float64(test, records, details, cfg, keep_model=()):
         if record.seq in keep_model:
             continue
         record.regions = []
-        record.outcomes = []
+        record.outcomes = others
+        if others:
+            print('seq %d: open decision (%s), %d outcomes of the model accepted beside the '
+                  'float64 model' % (record.seq, ', '.join(record.margins), len(others)))
         if len(reference) < record.sources:
             raise SystemExit('seq %d: the float64 model has %d valleys for %d sources'
                              % (record.seq, len(reference), record.sources))
