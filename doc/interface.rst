@@ -229,6 +229,14 @@ At its start a dwell captures its descriptor, its grid profile, the pointing
 angles, the thresholds and the floors, and the calibration. Register writes
 never affect a dwell that has started.
 
+A dwell starts in the clock in which its first beat reaches the sequencer,
+four clocks after the beat is accepted on ``s_axis``. A register write takes
+effect at the end of the clock after the later of its address and data
+handshakes, and its response is valid one clock after that. A ``CFG_COMMIT``
+whose later handshake is at most two clocks after the first beat's acceptance
+therefore applies to that dwell, and one that comes later waits for the next
+start.
+
 The push checks the profile against the configuration set that a dwell
 starting then would use. A ``CFG_COMMIT`` between the push and the start can
 change that set, so the profile is checked again on the beat on which the dwell
@@ -313,6 +321,11 @@ The record's dump-beats field holds the number of dump beats that were written
 to the slot, whole beats from the start of the grid. It is 0 when no dump was
 requested or the dump was not written, and the full count
 ``ceil(AZ_COUNT EL_COUNT / 4)`` when the dump was not cut.
+
+The cut point is exact. When ``m_axi_awready`` stays low from the dwell's
+stage B start until after its last coarse code, a dump that is written holds
+exactly ``min(64, ceil(AZ_COUNT EL_COUNT / 4))`` beats, and the record's
+dump-beats field reads that count.
 
 Dump bursts share the write channels with records under the same rules:
 write data in address order and never before its address, at most four
@@ -718,7 +731,7 @@ dwell.
      - a beat of the dwell had ``tuser[1]`` or saturated in calibration
    * - 4
      - time load
-     - the counter was loaded from PPS during the dwell
+     - the counter was loaded from PPS during the dwell, including a load that gives the dwell's first beat its stamp
    * - 5
      - rate
      - a beat was dropped for spacing during the dwell
@@ -907,9 +920,20 @@ the code never underflows to zero and never saturates. Comparisons of codes
 (the valley test, the lists, ``DEPTH_THRESH``) are unsigned integer
 comparisons.
 
-The code is held to a relative error of ``2^-12`` of a float64 evaluation with
-the same folded columns and exact ``c_n`` and ``s_n``, plus the effect of
-rounding ``c_n`` and ``s_n`` to 17 fraction bits.
+The decoded code ``P_hw`` is held to a float64 evaluation ``P_ref`` with the
+same folded columns and exact ``c_n`` and ``s_n`` (and the rounded ``g`` terms
+of ``G``) by
+
+``|P_hw - P_ref| <= 2^-16 P_ref + (1 + 2^-16) (T + F) / det G0``.
+
+Write ``z = (c, s)`` and each entry of the determinant's matrix ``A`` (``G - H``
+in the signal form, ``H`` in the noise form) as ``A_ij = z^T S_ij z``. With
+``delta = 2^-17`` (one LSB of ``c_n`` and ``s_n``),
+``d_ij = 2 delta |S_ij z|_1 + delta^2 sum|S_ij|``, the rounding term is
+``T = |A_00| d_11 + |A_11| d_00 + 2 |A_01| d_01 + d_00 d_11 + d_01^2``. With
+``t = |A_00| + |A_11| + |A_01| + d_00 + d_11 + d_01``, the arithmetic floor is
+``F = 2^-32 t^2`` in the noise form and ``F = 2^-32 t^2 + 2^-33 t`` in the
+signal form.
 
 Search
 ~~~~~~
@@ -999,7 +1023,7 @@ count ``S`` and its grid profile:
      - span
      - clocks
    * - ``T_front``
-     - last beat to the covariance handoff (ingest 4, dwell and calibration 8,
+     - last beat to the covariance handoff (ingest 4, calibration 7, dwell 1,
        transform 2, covariance ``11 + ceil(log2 N)``)
      - 29 in both builds
    * - ``T_A``
@@ -1012,11 +1036,11 @@ count ``S`` and its grid profile:
      - completion to ``res_strobe_o``
      - 1
 
-With ``PL = 54 + 4 (SPEC_II - 1) + ceil(log2 N) + ceil(log2 K)`` (61 in the large
-build, 65 in the small), ``f = 1`` for a full-circle grid and ``m = 1`` when the
+With ``PL = 56 + 4 (SPEC_II - 1) + ceil(log2 N) + ceil(log2 K)`` (63 in the large
+build, 67 in the small), ``f = 1`` for a full-circle grid and ``m = 1`` when the
 middle pass runs,
 
-``T_B = 2 PL + M_MAX + 30 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2)
+``T_B = 2 PL + 5 M_MAX + 33 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2)
 + (1 - f) EL_COUNT + m (PL + M_MAX + 10 + SPEC_II M_MAX MID_SIZE^2)``.
 
 In the large build's target configuration (six sweeps, azimuth 0 to 358 degrees

@@ -4,7 +4,7 @@ module fg_valley_chk
 #(
   parameter int unsigned M_MAX        = 6,
   parameter int unsigned SPEC_II      = 1,
-  parameter int unsigned PIPE_LATENCY = 61,
+  parameter int unsigned PIPE_LATENCY = 63,
   parameter int unsigned COUNT_W      = 3,
   parameter int unsigned ENTRY_W      = PCODE_W + 2 * ANGLE_W + 3  // key over window tag
 ) (
@@ -164,6 +164,9 @@ module fg_valley_chk
           end
           el_gap = (kept_el(i) > kept_el(j)) ? kept_el(i) - kept_el(j) : kept_el(j) - kept_el(i);
           if (az_gap < sep_q && el_gap < sep_q) begin
+            return 1'b0;
+          end
+          if (kept_el(i) == 9000 && kept_el(j) == 9000) begin  // one direction
             return 1'b0;
           end
         end
