@@ -113,14 +113,13 @@ Bounds
 
 The code range of a point is set by ``spectrum_bound``. The block's ``P`` may
 differ from the model's ``ref`` value by ``SPECTRUM_RELATIVE`` of ``P``, plus
-``(T + F) / det G0``, the form the spectrum unit gives for its own bound.
+``(T + F) / det G0``.
 ``T`` is the effect of ``c_n`` and ``s_n`` off by up to ``STEER_ERROR`` (one
 LSB, ``2^-17``) on the terms ``A_ij = z^T S_ij z`` of ``A`` (``G - H`` or
 ``H``), and ``F`` the floor of the arithmetic, ``FLOOR_SQUARE t^2`` plus
 ``FLOOR_LINEAR t`` in the signal form, with ``t`` the sum of the terms and
-their errors (``spectrum_absolute``). We use the specification's relative
-``2^-12``, wider than the unit's ``2^-16``, with its ``T`` and its floors of
-``2^-32`` and ``2^-33``. ``code_ranges`` turns the interval into codes. The code
+their errors (``spectrum_absolute``). The constants are the specification's:
+a relative ``2^-16`` and floors of ``2^-32`` and ``2^-33``. ``code_ranges`` turns the interval into codes. The code
 truncates, so the range runs from the code of the lowest value to the code of
 the highest.
 

@@ -191,8 +191,8 @@ def latency_terms(build, grid, sweeps):
                + 72 * build.k + 78)
     full = int(grid.full_circle)
     middle = int(grid.mid_size > 0)
-    pipeline = 54 + 4 * (build.spec_ii - 1) + clog2(build.n) + clog2(build.k)
-    stage_b = (2 * pipeline + build.m_max + 30
+    pipeline = 56 + 4 * (build.spec_ii - 1) + clog2(build.n) + clog2(build.k)
+    stage_b = (2 * pipeline + 5 * build.m_max + 33
                + build.spec_ii * ((grid.az_count + 2 * full) * grid.el_count
                                   + build.m_max * grid.fine_size ** 2)
                + (1 - full) * grid.el_count
@@ -866,7 +866,7 @@ def code_of(p):
 # The block's P is held to a float64 evaluation with the same folded columns and exact c_n
 # and s_n: a relative error, plus the effect T of steering terms that are off by up to one
 # LSB, plus a floor F of the arithmetic, both in units of det A and divided by det G0.
-SPECTRUM_RELATIVE = 2.0 ** -12
+SPECTRUM_RELATIVE = 2.0 ** -16
 STEER_ERROR = 2.0 ** -17  # largest error of c_n and s_n
 FLOOR_SQUARE = 2.0 ** -32  # F = FLOOR_SQUARE t^2 (+ FLOOR_LINEAR t in the signal form)
 FLOOR_LINEAR = 2.0 ** -33

@@ -369,9 +369,10 @@ def test_code_ranges_hold_both_evaluations():
     low, high = fm.code_ranges(SMALL, [sub], 3072, az, el)
     for codes in (fm.pcode(reference), fm.pcode(fixed)):
         assert ((low <= codes) & (codes <= high)).all()
-    # Away from the valley the range is a few times the relative bound, 2^12 code steps.
+    # Away from the valley the range is the relative bound, 2^8 code steps each side, and a
+    # few times that for the steering terms.
     far = reference > 0.1
-    assert ((high - low)[far] >= 1 << 13).all() and ((high - low)[far] < 1 << 15).all()
+    assert ((high - low)[far] >= 1 << 9).all() and ((high - low)[far] < 1 << 13).all()
 
 
 # SPECTRUM CODE
@@ -420,8 +421,8 @@ def test_thresholds_follow_the_reset_values():
 def test_latency_of_the_target_configuration():
     grid = gen_cases.large_grids()[0]
     terms = fm.latency_terms(LARGE, grid, 6)
-    assert (terms['front'], terms['stage_a'], terms['stage_b']) == (29, 10961, 18616)
-    assert fm.latency(LARGE, grid, 6) == 29607
+    assert (terms['front'], terms['stage_a'], terms['stage_b']) == (29, 10961, 18647)
+    assert fm.latency(LARGE, grid, 6) == 29638
 
 
 # SEARCH
