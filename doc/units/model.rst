@@ -119,7 +119,16 @@ LSB, ``2^-17``) on the terms ``A_ij = z^T S_ij z`` of ``A`` (``G - H`` or
 ``H``), and ``F`` the floor of the arithmetic, ``FLOOR_SQUARE t^2`` plus
 ``FLOOR_LINEAR t`` in the signal form, with ``t`` the sum of the terms and
 their errors (``spectrum_absolute``). The constants are the specification's:
-a relative ``2^-16`` and floors of ``2^-32`` and ``2^-33``. ``code_ranges`` turns the interval into codes. The code
+a relative ``2^-16`` and floors of ``2^-32`` and ``2^-33``.
+
+That bound holds for the block's own folded columns, which come from its own
+eigensolver and differ from the model's by about an LSB where the fold's
+rounding falls differently. At a deep valley of the signal form this moves
+``P`` by up to ``2^-8`` of its value (``top_merge_separation`` at 45 dB).
+``code_ranges`` therefore adds the effect of every folded value off by
+``COLUMN_ERROR`` (half an LSB, ``2^-18``) to the errors of the terms of
+``A``, in the same form as ``T``. The constant is our choice, and half an LSB
+was the smallest of the values tried that covered both cases seen. ``code_ranges`` turns the interval into codes. The code
 truncates, so the range runs from the code of the lowest value to the code of
 the highest.
 

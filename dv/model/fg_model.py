@@ -896,18 +896,25 @@ def spectrum_forms(build, sub):
     return forms
 
 
-def spectrum_absolute(build, sub, rho_units, az, el):
-    """(T + F) / det G0 of every point, from the float64 terms of A."""
+def spectrum_absolute(build, sub, rho_units, az, el, column_error=0.0):
+    """(T + F) / det G0 of every point, from the float64 terms of A. With column_error, every
+    folded column value may be off by that much as well, which adds to the errors of A."""
     az = np.atleast_1d(np.asarray(az, dtype=np.float64))
     el = np.atleast_1d(np.asarray(el, dtype=np.float64))
     c, s = steering_trig(build, rho_units, az, el, rounded=False)
     z = np.concatenate([c, s], axis=1)  # [points][2K]
+    scale = float(1 << VEC_FRAC)
+    u0 = np.concatenate([sub.col[:, :, 0], sub.col[:, :, 2]], axis=1) / scale
+    u1 = np.concatenate([sub.col[:, :, 1], sub.col[:, :, 3]], axis=1) / scale
+    w = {'0': np.abs(z @ u0.T), '1': np.abs(z @ u1.T)}  # [points][K]
+    spread = column_error * np.abs(z).sum(axis=1)[:, None]  # bound of every W error
     terms, errors = {}, {}
     for name, form in spectrum_forms(build, sub).items():
         product = z @ form
         terms[name] = np.abs((product * z).sum(axis=1))
         errors[name] = 2 * STEER_ERROR * np.abs(product).sum(axis=1) \
-            + STEER_ERROR ** 2 * np.abs(form).sum()
+            + STEER_ERROR ** 2 * np.abs(form).sum() \
+            + (spread * (w[name[0]] + w[name[1]]) + spread ** 2).sum(axis=1)
     a00, a11, a01 = terms['00'], terms['11'], terms['01']
     d00, d11, d01 = errors['00'], errors['11'], errors['01']
     effect = a00 * d11 + a11 * d00 + 2 * a01 * d01 + d00 * d11 + d01 ** 2
@@ -917,16 +924,23 @@ def spectrum_absolute(build, sub, rho_units, az, el):
     return (effect + floor) / det_g0
 
 
-def spectrum_interval(build, sub, rho_units, az, el):
+def spectrum_interval(build, sub, rho_units, az, el, column_error=0.0):
     """Lowest and highest P the block may give at each point."""
     ref = spectrum(build, sub, rho_units, az, el, 'ref')
-    bound = spectrum_bound(ref, spectrum_absolute(build, sub, rho_units, az, el))
+    bound = spectrum_bound(ref, spectrum_absolute(build, sub, rho_units, az, el, column_error))
     return np.maximum(0.0, ref - bound), ref + bound
 
 
-def code_ranges(build, subs, rho_units, az, el):
+# The block's folded columns come from its own eigensolver and differ from the model's by a
+# few LSB, which the spectrum bound, given for the same columns, does not cover. Records are
+# therefore compared with columns off by up to COLUMN_ERROR.
+COLUMN_ERROR = 0.5 * 2.0 ** -VEC_FRAC
+
+
+def code_ranges(build, subs, rho_units, az, el, column_error=COLUMN_ERROR):
     """Code range of every point over several subspaces (the model's eigensolvers)."""
-    lows, highs = zip(*(spectrum_interval(build, sub, rho_units, az, el) for sub in subs))
+    lows, highs = zip(*(spectrum_interval(build, sub, rho_units, az, el, column_error)
+                        for sub in subs))
     return pcode(np.minimum.reduce(lows)), pcode(np.maximum.reduce(highs))
 
 

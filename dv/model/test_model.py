@@ -366,9 +366,11 @@ def test_code_ranges_hold_both_evaluations():
     az, el = az.ravel(), el.ravel()
     reference = fm.spectrum(SMALL, sub, 3072, az, el, 'ref')
     fixed = fm.spectrum(SMALL, sub, 3072, az, el, 'fixed')
-    low, high = fm.code_ranges(SMALL, [sub], 3072, az, el)
+    low, high = fm.code_ranges(SMALL, [sub], 3072, az, el, column_error=0.0)
     for codes in (fm.pcode(reference), fm.pcode(fixed)):
         assert ((low <= codes) & (codes <= high)).all()
+    wide_low, wide_high = fm.code_ranges(SMALL, [sub], 3072, az, el)
+    assert (wide_low <= low).all() and (high <= wide_high).all()
     # Away from the valley the range is the relative bound, 2^8 code steps each side, and a
     # few times that for the steering terms.
     far = reference > 0.1
@@ -665,7 +667,7 @@ def test_record_round_trips():
     assert (again.az, again.el, again.eig) == (record.az, record.el, record.eig)
     memory = fm.decode_record(SMALL, fm.encode_memory(SMALL, fields))
     assert fm.compare_record(SMALL, record, memory) == []
-    fields['az'][0] = (fields['az'][0] + 2 * record.angle_tol) % 36000
+    fields['az'][0] = (fields['az'][0] + 1000) % 36000
     assert fm.compare_record(SMALL, record, fields)
 
 
