@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import dataclasses
+import itertools
 import json
 import math
 import os
@@ -25,11 +26,16 @@ VEC_W = 18
 VEC_FRAC = 17
 VEC_LIMIT = (1 << VEC_FRAC) - 1
 RECIP_W = 32
-PCODE_MAX = (1 << 32) - 1
+PCODE_W = 32
+PCODE_FRAC = 24
+PCODE_BIAS = 160
+PCODE_MAX = (1 << PCODE_W) - 1
+PCODE_MIN = 1 << PCODE_FRAC  # smallest nonzero code, E = 1 and F = 0
 RHO_FRAC = 12
 COEF_W = 18
 COEF_FRAC = 16
 FULL_CIRCLE = 36000
+ZENITH = 9000
 BEAT_SPACING = 4
 N_LIMIT = 16
 M_LIMIT = 6
@@ -113,11 +119,12 @@ class Grid:
 @dataclass
 class Thresh:
     auto_thresh: int = 0x400  # unsigned Q8.8
-    noise_floor: int = 1  # eigenvalue field LSB
+    noise_floor: int = 0x10000  # eigenvalue field LSB
     signal_floor: int = 1  # y^2 per snapshot
     dead_floor: int = 0
-    depth_thresh: int = 1 << 24
+    depth_thresh: int = 0x98000000  # spectrum code of P = 2^-8
     count_rule: int = 0
+    merge_sep: int = 4  # fine steps
 
 
 @dataclass
@@ -191,6 +198,38 @@ def profile_valid(grid):
 def dump_beats(grid):
     """Beats of a whole coarse-spectrum dump."""
     return -(-grid.az_count * grid.el_count // 4)
+
+
+# LATENCY
+def clog2(value):
+    return (value - 1).bit_length()
+
+
+def latency_terms(build, grid, sweeps):
+    """Terms of the specification's latency, last beat to result strobe."""
+    front = 4 + 8 + 2 + 11 + clog2(build.n)
+    stage_a = (build.n * (build.n + 1) // 2 + sweeps * (build.n - 1) * (build.n + 97) + 1
+               + 72 * build.k + 78)
+    full = int(grid.full_circle)
+    middle = int(grid.mid_size > 0)
+    pipeline = 56 + 4 * (build.spec_ii - 1) + clog2(build.n) + clog2(build.k)
+    stage_b = (2 * pipeline + 5 * build.m_max + 33
+               + build.spec_ii * ((grid.az_count + 2 * full) * grid.el_count
+                                  + build.m_max * grid.fine_size ** 2)
+               + (1 - full) * grid.el_count
+               + middle * (pipeline + build.m_max + 10
+                           + build.spec_ii * build.m_max * grid.mid_size ** 2))
+    return dict(front=front, stage_a=stage_a, stage_b=stage_b, commit=1,
+                total=front + stage_a + stage_b + 1)
+
+
+def latency(build, grid, sweeps):
+    return latency_terms(build, grid, sweeps)['total']
+
+
+def stage_timing(build, grid, sweeps, margin=0):
+    terms = latency_terms(build, grid, sweeps)
+    return StageTiming(terms['front'], terms['stage_a'], terms['stage_b'], margin)
 
 
 def check_descriptor(build, desc):
@@ -829,12 +868,115 @@ def spectrum(build, sub, rho_units, az, el, mode='ref'):
     return num * inverse
 
 
+# SPECTRUM CODE
 def pcode(p):
-    return np.minimum(np.floor(np.asarray(p) * 2.0 ** 32), float(PCODE_MAX)).astype(np.int64)
+    """Spectrum codes of P: 0 for P = 0, otherwise exponent E over a 24-bit fraction F,
+    P = 2^(E - 160) (1 + F 2^-24), the fraction truncated."""
+    p = np.asarray(p, dtype=np.float64)
+    mantissa, exponent = np.frexp(np.maximum(p, 0.0))  # mantissa in [0.5, 1)
+    e = exponent.astype(np.int64) - 1 + PCODE_BIAS
+    f = np.floor((2.0 * mantissa - 1.0) * (1 << PCODE_FRAC)).astype(np.int64)
+    code = (e << PCODE_FRAC) | f
+    code = np.where(e < 1, PCODE_MIN, code)
+    code = np.where(e > (1 << (PCODE_W - PCODE_FRAC)) - 1, PCODE_MAX, code)
+    code = np.where(p > 0.0, code, 0)
+    return code.astype(np.int64)
 
 
-def spectrum_bound(p_ref):
-    return 2.0 ** -20 + 2.0 ** -10 * p_ref
+def pcode_value(code):
+    """P of a spectrum code."""
+    code = np.asarray(code, dtype=np.int64)
+    e = code >> PCODE_FRAC
+    f = code & ((1 << PCODE_FRAC) - 1)
+    value = np.ldexp(1.0 + f / float(1 << PCODE_FRAC), (e - PCODE_BIAS).astype(np.int64))
+    return np.where(code == 0, 0.0, value)
+
+
+def code_of(p):
+    """Spectrum code of one value, for register settings."""
+    return int(pcode(float(p)))
+
+
+# SPECTRUM BOUND
+# The block's P is held to a float64 evaluation with the same folded columns and exact c_n
+# and s_n: a relative error, plus the effect T of steering terms that are off by up to one
+# LSB, plus a floor F of the arithmetic, both in units of det A and divided by det G0.
+SPECTRUM_RELATIVE = 2.0 ** -16
+STEER_ERROR = 2.0 ** -17  # largest error of c_n and s_n
+FLOOR_SQUARE = 2.0 ** -32  # F = FLOOR_SQUARE t^2 (+ FLOOR_LINEAR t in the signal form)
+FLOOR_LINEAR = 2.0 ** -33
+
+
+def spectrum_bound(p_ref, absolute=0.0):
+    """Allowed distance of the block's P from p_ref, given (T + F) / det G0 at the point."""
+    p_ref = np.asarray(p_ref, dtype=np.float64)
+    return SPECTRUM_RELATIVE * np.abs(p_ref) + (1.0 + SPECTRUM_RELATIVE) * absolute
+
+
+def spectrum_forms(build, sub):
+    """Quadratic forms S_ij of A_ij = z^T S_ij z in z = (c, s), for the folded columns."""
+    k = build.k
+    scale = float(1 << VEC_FRAC)
+    u0 = np.concatenate([sub.col[:, :, 0], sub.col[:, :, 2]], axis=1) / scale  # [K][2K]
+    u1 = np.concatenate([sub.col[:, :, 1], sub.col[:, :, 3]], axis=1) / scale
+    forms = {}
+    for name, first, second in (('00', u0, u0), ('11', u1, u1), ('01', u0, u1)):
+        product = first.T @ second
+        form = (product + product.T) / 2
+        if not sub.noise_form:
+            column = {'00': 0, '11': 2, '01': 1}[name]
+            g = np.tile(sub.gcoef[:, column] / scale, 2)
+            form = np.diag(g) - form
+        forms[name] = form
+    return forms
+
+
+def spectrum_absolute(build, sub, rho_units, az, el, column_error=0.0):
+    """(T + F) / det G0 of every point, from the float64 terms of A. With column_error, every
+    folded column value may be off by that much as well, which adds to the errors of A."""
+    az = np.atleast_1d(np.asarray(az, dtype=np.float64))
+    el = np.atleast_1d(np.asarray(el, dtype=np.float64))
+    c, s = steering_trig(build, rho_units, az, el, rounded=False)
+    z = np.concatenate([c, s], axis=1)  # [points][2K]
+    scale = float(1 << VEC_FRAC)
+    u0 = np.concatenate([sub.col[:, :, 0], sub.col[:, :, 2]], axis=1) / scale
+    u1 = np.concatenate([sub.col[:, :, 1], sub.col[:, :, 3]], axis=1) / scale
+    w = {'0': np.abs(z @ u0.T), '1': np.abs(z @ u1.T)}  # [points][K]
+    spread = column_error * np.abs(z).sum(axis=1)[:, None]  # bound of every W error
+    terms, errors = {}, {}
+    for name, form in spectrum_forms(build, sub).items():
+        product = z @ form
+        terms[name] = np.abs((product * z).sum(axis=1))
+        errors[name] = 2 * STEER_ERROR * np.abs(product).sum(axis=1) \
+            + STEER_ERROR ** 2 * np.abs(form).sum() \
+            + (spread * (w[name[0]] + w[name[1]]) + spread ** 2).sum(axis=1)
+    a00, a11, a01 = terms['00'], terms['11'], terms['01']
+    d00, d11, d01 = errors['00'], errors['11'], errors['01']
+    effect = a00 * d11 + a11 * d00 + 2 * a01 * d01 + d00 * d11 + d01 ** 2
+    t = a00 + a11 + a01 + d00 + d11 + d01
+    floor = FLOOR_SQUARE * t ** 2 + (0.0 if sub.noise_form else FLOOR_LINEAR * t)
+    det_g0 = sub.det_g0 if sub.det_g0 > 0 else math.inf
+    return (effect + floor) / det_g0
+
+
+def spectrum_interval(build, sub, rho_units, az, el, column_error=0.0):
+    """Lowest and highest P the block may give at each point."""
+    ref = spectrum(build, sub, rho_units, az, el, 'ref')
+    bound = spectrum_bound(ref, spectrum_absolute(build, sub, rho_units, az, el, column_error))
+    return np.maximum(0.0, ref - bound), ref + bound
+
+
+# The block's folded columns come from its own eigensolver and differ from the model's by a
+# few LSB, which the spectrum bound, given for the same columns, does not cover. Records are
+# therefore compared with columns off by up to COLUMN_ERROR.
+COLUMN_ERROR = 0.5 * 2.0 ** -VEC_FRAC
+
+
+def code_ranges(build, subs, rho_units, az, el, column_error=COLUMN_ERROR):
+    """Code range of every point over several subspaces (the model's eigensolvers)."""
+    lows, highs = zip(*(spectrum_interval(build, sub, rho_units, az, el, column_error)
+                        for sub in subs))
+    return pcode(np.minimum.reduce(lows)), pcode(np.maximum.reduce(highs))
 
 
 def paper_spectrum(build, rho_units, alpha, columns, noise_form, az, el):
@@ -865,12 +1007,19 @@ def paper_spectrum(build, rho_units, alpha, columns, noise_form, az, el):
 
 
 # SEARCH
+POOL_DEPTH = 4  # pool entries per source
+
+
 @dataclass
 class Valley:
     az: int
     el: int
     value: float  # pcode, or P in float mode
     key: int = 0
+    low: int = 0  # code range, where the search was given one
+    high: int = 0
+    sure: bool = True  # a valley whatever the codes within their ranges
+    members: list = field(default_factory=list)  # points of a cluster of possible valleys
 
 
 def window_el_start(grid, centre, size, step):
@@ -914,30 +1063,90 @@ def grid_valleys(values, keys, wrap, az_edges, el_low_edge, el_high_edge):
     return valley
 
 
+def shifted(values, shift_az, shift_el, wrap):
+    """Neighbour values at an offset, and where the neighbour exists."""
+    columns, rows = values.shape
+    az_index = np.arange(columns) + shift_az
+    if wrap:
+        az_index %= columns
+    el_index = np.arange(rows) + shift_el
+    valid_az = (az_index >= 0) & (az_index < columns)
+    valid_el = (el_index >= 0) & (el_index < rows)
+    other = np.zeros_like(values)
+    present = np.zeros(values.shape, dtype=bool)
+    other[np.ix_(valid_az, valid_el)] = values[np.ix_(az_index[valid_az], el_index[valid_el])]
+    present[np.ix_(valid_az, valid_el)] = True
+    return other, present
+
+
+def possible_valleys(low, high, wrap, az_edges, el_low_edge, el_high_edge):
+    """Points that can be valleys for some codes within their ranges, and points that are
+    valleys for all of them."""
+    possible = np.ones(low.shape, dtype=bool)
+    sure = np.ones(low.shape, dtype=bool)
+    for shift_az in (-1, 0, 1):
+        for shift_el in (-1, 0, 1):
+            if shift_az == 0 and shift_el == 0:
+                continue
+            other_low, present = shifted(low, shift_az, shift_el, wrap)
+            other_high, _ = shifted(high, shift_az, shift_el, wrap)
+            possible &= ~present | (low <= other_high)
+            sure &= ~present | (high < other_low)
+    for mask in (possible, sure):
+        if az_edges:
+            mask[0, :] = False
+            mask[-1, :] = False
+        if not el_low_edge:
+            mask[:, 0] = False
+        if not el_high_edge:
+            mask[:, -1] = False
+    return possible, sure
+
+
 @dataclass
 class Search:
     coarse: List[Valley]
     centres: List[Valley]
-    fine: List[Valley]
+    fine: List[Valley]  # merged list
     coarse_values: np.ndarray
+    pool: List[Valley] = field(default_factory=list)
+    candidates: List[Valley] = field(default_factory=list)  # every fine valley, in order
+    coarse_all: List[Valley] = field(default_factory=list)
+    coarse_possible: List[Valley] = field(default_factory=list)  # with range_fn only
+    fine_possible: List[Valley] = field(default_factory=list)
 
 
 def evaluate(value_fn, az, el):
     return value_fn(np.asarray(az, dtype=np.float64), np.asarray(el, dtype=np.float64))
 
 
-def run_search(build, grid, value_fn):
+def run_search(build, grid, value_fn, merge_sep=4, entries=None, range_fn=None):
+    """Coarse, middle and fine passes and the merge. entries replaces the coarse list. With
+    range_fn, which gives the code range of each point, the valleys that the ranges allow
+    are listed too."""
     az_index = np.arange(grid.az_count)
     el_index = np.arange(grid.el_count)
     az = (grid.az_start + az_index * grid.az_step) % FULL_CIRCLE
     el = grid.el_start + el_index * grid.el_step
     az_grid, el_grid = np.meshgrid(az, el, indexing='ij')
-    values = evaluate(value_fn, az_grid.ravel(), el_grid.ravel()).reshape(az_grid.shape)
-    keys = az_index[:, None] * grid.el_count + el_index[None, :]
-    valley = grid_valleys(values, keys, grid.full_circle, False, True, True)
-    coarse = sorted([Valley(int(az[i]), int(el[j]), values[i, j], int(keys[i, j]))
-                     for i, j in zip(*np.nonzero(valley))], key=lambda v: (v.value, v.key))
-    coarse = coarse[:build.m_max]
+    values = None
+    coarse_all = []
+    if entries is None:
+        values = evaluate(value_fn, az_grid.ravel(), el_grid.ravel()).reshape(az_grid.shape)
+        keys = az_index[:, None] * grid.el_count + el_index[None, :]
+        valley = grid_valleys(values, keys, grid.full_circle, False, True, True)
+        coarse_all = sorted([Valley(int(az[i]), int(el[j]), values[i, j], int(keys[i, j]))
+                             for i, j in zip(*np.nonzero(valley))],
+                            key=lambda v: (v.value, v.key))
+    coarse = coarse_all[:build.m_max] if entries is None else list(entries)
+    coarse_possible = []
+    if range_fn is not None and entries is None:
+        low, high = (r.reshape(az_grid.shape) for r in range_fn(az_grid.ravel(), el_grid.ravel()))
+        possible, sure = possible_valleys(low, high, grid.full_circle, False, True, True)
+        coarse_possible = sorted(
+            [Valley(int(az[i]), int(el[j]), values[i, j], int(keys[i, j]), int(low[i, j]),
+                    int(high[i, j]), bool(sure[i, j])) for i, j in zip(*np.nonzero(possible))],
+            key=lambda v: (v.value, v.key))
     centres = []
     for entry in coarse:
         if grid.mid_size > 0:
@@ -947,6 +1156,7 @@ def run_search(build, grid, value_fn):
         else:
             centres.append(entry)
     found = {}
+    found_possible = {}
     for centre in centres:
         wa, we, wv = window(grid, value_fn, centre, grid.fine_size, grid.fine_step)
         size = grid.fine_size
@@ -954,11 +1164,66 @@ def run_search(build, grid, value_fn):
         low_edge = we[0, 0] == grid.el_min
         high_edge = we[0, -1] == grid.el_max
         mask = grid_valleys(wv, wkeys, False, True, low_edge, high_edge)
+        zenith = we[0, -1] == ZENITH
+        if zenith:
+            zenith_row(mask, wv, wkeys)
         for i, j in zip(*np.nonzero(mask)):
             found[(int(wa[i, j]), int(we[i, j]))] = wv[i, j]
-    fine = sorted([Valley(a, e, v) for (a, e), v in found.items()],
-                  key=lambda v: (v.value, v.az, v.el))[:build.m_max]
-    return Search(coarse, centres, fine, values)
+        if range_fn is not None:
+            low, high = (r.reshape(wa.shape) for r in range_fn(wa.ravel(), we.ravel()))
+            possible, sure = possible_valleys(low, high, False, True, low_edge, high_edge)
+            if zenith:
+                zenith_row(possible, low, None, high)
+                zenith_row(sure, high, None, low, strict=True)
+            for i, j in zip(*np.nonzero(possible)):
+                point = (int(wa[i, j]), int(we[i, j]))
+                known = found_possible.get(point)
+                found_possible[point] = Valley(point[0], point[1], wv[i, j], 0, int(low[i, j]),
+                                               int(high[i, j]),
+                                               bool(sure[i, j]) or bool(known and known.sure))
+    candidates = sorted([Valley(a, e, v) for (a, e), v in found.items()],
+                        key=lambda v: (v.value, v.az, v.el))
+    pool = candidates[:POOL_DEPTH * build.m_max]
+    fine = merge(pool, merge_sep * grid.fine_step, build.m_max)
+    fine_possible = sorted(found_possible.values(), key=lambda v: (v.value, v.az, v.el))
+    return Search(coarse, centres, fine, values, pool, candidates, coarse_all, coarse_possible,
+                  fine_possible)
+
+
+def zenith_row(mask, values, keys, others=None, strict=False):
+    """Valleys of a fine window's zenith row: only the centre column, against its three
+    neighbours in the row below. With others, the centre is compared as values <= others
+    below (or < when strict), for code ranges."""
+    top = mask.shape[1] - 1
+    centre = mask.shape[0] // 2
+    mask[:, top] = False
+    below = [(centre + d, top - 1) for d in (-1, 0, 1)]
+    if others is None:
+        mask[centre, top] = all((values[centre, top], keys[centre, top]) < (values[b], keys[b])
+                                for b in below)
+    elif strict:
+        mask[centre, top] = all(values[centre, top] < others[b] for b in below)
+    else:
+        mask[centre, top] = all(values[centre, top] <= others[b] for b in below)
+
+
+def within_separation(first, second, separation):
+    if first.el == ZENITH and second.el == ZENITH:
+        return True  # one direction
+    return angle_distance(first.az, second.az) < separation and \
+        abs(first.el - second.el) < separation
+
+
+def merge(pool, separation, limit):
+    """Read the pool in order and accept every valley that has no accepted one within the
+    separation."""
+    accepted = []
+    for candidate in pool:
+        if len(accepted) == limit:
+            break
+        if not any(within_separation(candidate, other, separation) for other in accepted):
+            accepted.append(candidate)
+    return accepted
 
 
 def window(grid, value_fn, centre, size, step):
@@ -1004,6 +1269,9 @@ class Expected:
     eig_tol: int = 0
     margins: List[str] = field(default_factory=list)
     dump_beats: int = 0
+    # Other outcomes accepted on the margin rule. None when the record is not callable.
+    outcomes: Optional[list] = field(default_factory=list)
+    regions: List[list] = field(default_factory=list)  # as in Outcome
 
 
 @dataclass
@@ -1022,34 +1290,32 @@ def stage_a(build, dwell, cfg, solver='eigh'):
     norm = normalize(build, r, cfg.thresh.signal_floor, dwell.desc.snapshots)
     eig = eigen(norm.mant, solver, dwell.desc.sweeps)
     dead = bool(dwell.flags & (1 << FLAG_DEAD))
-    ranked = rank(build, eig, dwell.desc, cfg.thresh, norm.zero, dead)
+    # Pointing angles with det G0 < 1/16 give a no-source record, like a dead channel.
+    _, _, det_g0 = reciprocal(pointing_tables(cfg.alpha)[1])
+    ranked = rank(build, eig, dwell.desc, cfg.thresh, norm.zero, dead or det_g0 < 1.0 / 16)
     sub = fold(build, eig, ranked, cfg.alpha)
     return StageA(y, r, norm, eig, ranked, sub)
 
 
-def neighbourhood_range(build, subs, rho, grid, az, el, mode):
+def neighbourhood_range(build, subs, rho, grid, az, el, mode='ref'):
+    """Code range over the 3x3 fine neighbourhood of a valley, for every subspace given."""
     offsets = np.array([-1, 0, 1]) * grid.fine_step
     points_az, points_el = np.meshgrid((az + offsets) % FULL_CIRCLE, el + offsets, indexing='ij')
     points_az = points_az.ravel()
     points_el = points_el.ravel()
     keep = (points_el >= grid.el_min) & (points_el <= grid.el_max)
-    values = []
-    for sub in subs:
-        p = spectrum(build, sub, rho, points_az[keep], points_el[keep], mode)
-        values.append(p)
-    values = np.concatenate(values)
-    low = max(0.0, values.min() - spectrum_bound(values.min()))
-    high = values.max() + spectrum_bound(values.max())
-    return int(pcode(low)), int(pcode(high))
+    low, high = code_ranges(build, subs, rho, points_az[keep], points_el[keep])
+    return int(low.min()), int(high.max())
 
 
-def process_result(build, dwell, cfg, mode='ref'):
+def process_result(build, dwell, cfg, mode='ref', outcomes=True):
     desc = dwell.desc
     grid = cfg.grids[desc.profile]
     a = stage_a(build, dwell, cfg)
     sub = a.sub
     search = run_search(build, grid,
-                        lambda az, el: pcode(spectrum(build, sub, desc.rho, az, el, mode)))
+                        lambda az, el: pcode(spectrum(build, sub, desc.rho, az, el, mode)),
+                        cfg.thresh.merge_sep)
     count = report_count(desc, a.ranked, search.fine, cfg.thresh.depth_thresh)
     margins = list(a.ranked.margins)
     expected = Expected(CMPL_RESULT, dwell.seq, desc.dwell_id,
@@ -1086,7 +1352,319 @@ def process_result(build, dwell, cfg, mode='ref'):
     if 0 < count < len(ranges) and ranges[count][0] <= ranges[count - 1][1]:
         margins.append('last reported valley')
     expected.margins = margins
+    if margins or outcomes:
+        expected.outcomes = record_outcomes(build, dwell, cfg, a, jac, expected)
+        if not expected.margins and expected.outcomes:
+            expected.margins.append('code order')
     return expected, a, search
+
+
+# ACCEPTANCE
+# Where a decision of the model is within its bounds, every outcome that the bounds allow is
+# accepted. Orders are uncertain where the code ranges of two valleys overlap, depths where a
+# range holds DEPTH_THRESH, and counts where an eigenvalue moved by its bound changes q or q_c.
+OUTCOME_LIMIT = 64  # outcomes of one record, beyond which it is not callable
+COARSE_LIMIT = 8  # coarse lists per subspace
+NODE_LIMIT = 20000  # merge orders explored per coarse list
+
+
+@dataclass
+class Outcome:
+    sources: int
+    dim: int
+    az: List[int]
+    el: List[int]
+    depth_low: List[int]
+    depth_high: List[int]
+    # further points at which each source is accepted, (az, el, code low, code high)
+    regions: List[list] = field(default_factory=list)
+
+    def key(self):
+        return (self.sources, self.dim, tuple(sorted(zip(self.az, self.el))))
+
+
+class Uncallable(Exception):
+    pass
+
+
+def lowest_sets(indices, size, low, high):
+    """Subsets of indices that can be the size lowest, given code ranges."""
+    indices = list(indices)
+    if size >= len(indices):
+        return [frozenset(indices)]
+    bound = sorted(high[i] for i in indices)[size - 1] if size else -1
+    possible = [i for i in indices if low[i] <= bound]
+    sure = [i for i in possible if sum(1 for j in indices if low[j] <= high[i]) <= size]
+    sets = []
+    for rest in itertools.combinations([i for i in possible if i not in sure],
+                                       size - len(sure)):
+        chosen = set(sure) | set(rest)
+        if all(low[a] <= high[b] for a in chosen for b in indices if b not in chosen):
+            sets.append(frozenset(chosen))
+        if len(sets) > COARSE_LIMIT * OUTCOME_LIMIT:
+            raise Uncallable('too many orders')
+    return sets
+
+
+def merge_orders(candidates, separation, pool_size, limit):
+    """Accepted sets of every pool that the code ranges allow. A candidate that is not sure
+    may be absent."""
+    results = set()
+    seen = set()
+    count = len(candidates)
+    low = [v.low for v in candidates]
+    high = [v.high for v in candidates]
+
+    def visit(done, present, accepted):
+        key = (done, present, accepted)
+        if key in seen:
+            return
+        seen.add(key)
+        if len(seen) > NODE_LIMIT:
+            raise Uncallable('too many merge orders')
+        remaining = [i for i in range(count) if i not in done]
+        if len(accepted) == limit or present == pool_size or not remaining:
+            results.add(accepted)
+            return
+        sure = sorted((high[i], i) for i in remaining if candidates[i].sure)
+        if not sure:
+            results.add(accepted)  # every remaining candidate absent
+        for x in remaining:
+            bound = [h for h, i in sure[:2] if i != x]
+            if bound and low[x] > bound[0]:
+                continue
+            absent = {y for y in remaining
+                      if y != x and not candidates[y].sure and high[y] < low[x]}
+            near = any(within_separation(candidates[x], candidates[a], separation)
+                       for a in accepted)
+            visit(done | {x} | absent, present + 1, accepted if near else accepted | {x})
+
+    visit(frozenset(), 0, frozenset())
+    return results
+
+
+def reported_sets(accepted, low, high, automatic, sources_max, depth_thresh):
+    """Reported subsets of an accepted set, for the count rules."""
+    accepted = list(accepted)
+    sets = []
+    if not automatic:
+        return lowest_sets(accepted, min(sources_max, len(accepted)), low, high)
+    for size in range(0, min(sources_max, len(accepted)) + 1):
+        for chosen in lowest_sets(accepted, size, low, high):
+            if not all(low[i] < depth_thresh for i in chosen):
+                continue
+            if size < sources_max and not all(high[i] >= depth_thresh
+                                              for i in accepted if i not in chosen):
+                continue
+            sets.append(chosen)
+    return sets
+
+
+def subspace_variants(build, desc, thresh, a, jac):
+    """(ranked, subspace, Jacobi subspace) for every count and column order within bounds."""
+    ranked = a.ranked
+    if ranked.dim == 0:
+        return [(ranked, a.sub, jac.sub)]
+    tolerance = math.ldexp(max(abs(v) for v in ranked.eig_sorted), -14) + 1
+    q_all = count_above(ranked.eig_sorted, build.noise_count, thresh.auto_thresh,
+                        thresh.noise_floor, tolerance)
+    if thresh.count_rule:
+        count_all = count_above(ranked.eig_sorted, build.n - build.m_max, thresh.auto_thresh,
+                                thresh.noise_floor, tolerance)
+    else:
+        count_all = q_all
+    sizes = {subspace_size(build, desc, q, c) for q in range(q_all[1], q_all[2] + 1)
+             for c in range(count_all[1], count_all[2] + 1)}
+    variants = []
+    for sources_max, dim in sorted(sizes, key=lambda item: item != (ranked.sources_max,
+                                                                   ranked.dim)):
+        for swap in (False, True):
+            if swap and not (0 < dim < build.n and ranked.eig_sorted[dim - 1]
+                             - ranked.eig_sorted[dim] <= 2 * tolerance):
+                continue
+            pair = []
+            for base, stage in ((ranked, a), (jac.ranked, jac)):
+                order = list(base.order)
+                if swap:
+                    order[dim - 1], order[dim] = order[dim], order[dim - 1]
+                variant = dataclasses.replace(base, order=order, sources_max=sources_max,
+                                              dim=dim, noise_form=dim > build.k)
+                pair.append(variant)
+                pair.append(fold(build, stage.eig, variant, stage.sub.alpha_units.tolist()))
+            if pair[0].noise_form != ranked.noise_form:
+                raise Uncallable('noise form at the count threshold')
+            variants.append((pair[0], pair[1], pair[3]))
+    return variants
+
+
+def clusters(valleys, step, model_points, el_step=None):
+    """Possible valleys joined into clusters of neighbouring points. The block's valley can lie
+    anywhere in a cluster, whose code range runs from its lowest low to its lowest high. A
+    cluster that holds a valley of the model's own codes is taken as present."""
+    parent = list(range(len(valleys)))
+
+    def root(i):
+        while parent[i] != i:
+            parent[i] = parent[parent[i]]
+            i = parent[i]
+        return i
+    el_step = step if el_step is None else el_step
+    index = {(v.az, v.el): i for i, v in enumerate(valleys)}
+    for i, v in enumerate(valleys):
+        for d_az in (-step, 0, step):
+            for d_el in (-el_step, 0, el_step):
+                j = index.get(((v.az + d_az) % FULL_CIRCLE, v.el + d_el))
+                if j is not None:
+                    parent[root(i)] = root(j)
+    groups = {}
+    for i in range(len(valleys)):
+        groups.setdefault(root(i), []).append(valleys[i])
+    result = []
+    for members in groups.values():
+        # A cluster with several valleys of the model's codes is split among them, nearest
+        # first.
+        own = [v for v in members if (v.az, v.el) in model_points]
+        parts = {}
+        for v in members:
+            nearest = min(own, key=lambda o: (max(angle_distance(v.az, o.az), abs(v.el - o.el)),
+                                              o.value)) if own else None
+            parts.setdefault(None if nearest is None else (nearest.az, nearest.el), []).append(v)
+        for part in parts.values():
+            part.sort(key=lambda v: ((v.az, v.el) not in model_points, v.value, v.az, v.el))
+            first = part[0]
+            sure = any(v.sure or (v.az, v.el) in model_points for v in part)
+            result.append(Valley(first.az, first.el, first.value, first.key,
+                                 min(v.low for v in part), min(v.high for v in part), sure,
+                                 [(v.az, v.el) for v in part]))
+    return sorted(result, key=lambda v: (v.value, v.az, v.el))
+
+
+def report_bound(build, desc, ranked, thresh, candidates, separation):
+    """A code at or above which no valley can be reported. Each sure valley of a set whose
+    members are at least twice the separation apart is accepted or suppressed by a distinct
+    accepted valley below it, so the limit-th of them bounds the reported codes."""
+    limit = ranked.sources_max
+    bound = thresh.depth_thresh if desc.sources == 0 else PCODE_MAX + 1
+    spread = []
+    for valley in sorted((v for v in candidates if v.sure), key=lambda v: v.high):
+        if not any(within_separation(valley, other, 2 * separation) for other in spread):
+            spread.append(valley)
+    if 0 < limit <= len(spread):
+        bound = min(bound, spread[limit - 1].high + 1)
+    return bound
+
+
+def window_low(build, grid, centre, range_fn):
+    """Lowest code that the fine window of a coarse entry can hold."""
+    half = grid.fine_size // 2
+    offsets = (np.arange(grid.fine_size) - half) * grid.fine_step
+    az = (centre.az + offsets) % FULL_CIRCLE
+    el = window_el_start(grid, centre.el, grid.fine_size, grid.fine_step) \
+        + np.arange(grid.fine_size) * grid.fine_step
+    wa, we = np.meshgrid(az, el, indexing='ij')
+    low, _ = range_fn(wa.ravel(), we.ravel())
+    return int(low.min())
+
+
+def coarse_lists(build, grid, coarse, bound, range_fn):
+    """Coarse lists that the code ranges allow, keeping only entries whose window can hold a
+    valley below the report bound."""
+    sure_in, ambiguous = [], []
+    for entry in coarse:
+        before_min = sum(1 for other in coarse if other is not entry and other.sure
+                         and other.high < entry.low)
+        if before_min >= build.m_max:
+            continue
+        if grid.mid_size == 0 and window_low(build, grid, entry, range_fn) >= bound:
+            continue
+        before_max = sum(1 for other in coarse if other is not entry and other.low <= entry.high)
+        if entry.sure and before_max < build.m_max:
+            sure_in.append(entry)
+        else:
+            ambiguous.append(entry)
+    if len(ambiguous) > 3:
+        raise Uncallable('coarse list')
+    lists = []
+    for size in range(len(ambiguous) + 1):
+        for extra in itertools.combinations(ambiguous, size):
+            entries = sure_in + list(extra)
+            if len(entries) <= build.m_max:
+                lists.append(sorted(entries, key=lambda v: (v.value, v.key)))
+    return lists
+
+
+def search_outcomes(build, desc, cfg, ranked, sub, jsub):
+    """Every outcome of the search of one subspace that the code ranges allow."""
+    grid = cfg.grids[desc.profile]
+    thresh = cfg.thresh
+    separation = thresh.merge_sep * grid.fine_step
+
+    def value_fn(az, el):
+        return pcode(spectrum(build, sub, desc.rho, az, el, 'ref'))
+
+    def range_fn(az, el):
+        return code_ranges(build, [sub, jsub], desc.rho, az, el)
+
+    base = run_search(build, grid, value_fn, thresh.merge_sep, range_fn=range_fn)
+    fine = clusters(base.fine_possible, grid.fine_step, {(v.az, v.el) for v in base.candidates})
+    bound = report_bound(build, desc, ranked, thresh, fine, separation)
+    coarse = clusters(base.coarse_possible, grid.az_step,
+                      {(v.az, v.el) for v in base.coarse_all}, grid.el_step)
+    outcomes = {}
+    for entry in coarse_lists(build, grid, coarse, bound, range_fn):
+        search = run_search(build, grid, value_fn, thresh.merge_sep, entry, range_fn)
+        candidates = [v for v in clusters(search.fine_possible, grid.fine_step,
+                                          {(v.az, v.el) for v in search.candidates})
+                      if v.low < bound]
+        low = [v.low for v in candidates]
+        high = [v.high for v in candidates]
+        accepted_sets = merge_orders(candidates, separation, POOL_DEPTH * build.m_max,
+                                     build.m_max)
+        for accepted in accepted_sets:
+            for reported in reported_sets(accepted, low, high, desc.sources == 0,
+                                          ranked.sources_max, thresh.depth_thresh):
+                outcome = Outcome(len(reported), ranked.dim, [], [], [], [])
+                for index in sorted(reported, key=lambda i: (candidates[i].value,
+                                                             candidates[i].az,
+                                                             candidates[i].el)):
+                    valley = candidates[index]
+                    region = [(az, el) + neighbourhood_range(build, [sub, jsub], desc.rho, grid,
+                                                             az, el)
+                              for az, el in valley.members]
+                    outcome.az.append(valley.az)
+                    outcome.el.append(valley.el)
+                    outcome.depth_low.append(region[0][2])
+                    outcome.depth_high.append(region[0][3])
+                    outcome.regions.append(region[1:])
+                outcomes.setdefault(outcome.key(), outcome)
+                if len(outcomes) > OUTCOME_LIMIT:
+                    raise Uncallable('too many outcomes')
+    return list(outcomes.values())
+
+
+def record_outcomes(build, dwell, cfg, a, jac, expected):
+    """Outcomes other than the model's own that a record may take, or None when there are
+    too many to call."""
+    desc = dwell.desc
+    outcomes = {}
+    try:
+        for ranked, sub, jsub in subspace_variants(build, desc, cfg.thresh, a, jac):
+            for outcome in search_outcomes(build, desc, cfg, ranked, sub, jsub):
+                outcomes.setdefault(outcome.key(), outcome)
+                if len(outcomes) > OUTCOME_LIMIT:
+                    raise Uncallable('too many outcomes')
+    except Uncallable as reason:
+        expected.margins.append('not callable, %s' % reason)
+        return None
+    own = Outcome(expected.sources, expected.dim, expected.az, expected.el,
+                  expected.depth_low, expected.depth_high)
+    if own.key() not in outcomes:
+        expected.margins.append('not callable, the model\'s outcome is not among its outcomes')
+        return None
+    found = outcomes.pop(own.key())
+    regions = {(az, el): region for az, el, region in zip(found.az, found.el, found.regions)}
+    expected.regions = [regions[(az, el)] for az, el in zip(expected.az, expected.el)]
+    return list(outcomes.values())
 
 
 def error_expected(dwell, kind, flag):
@@ -1147,7 +1725,7 @@ DESC_FIELDS = ['push_at', 'dwell_id', 'start_time', 'snapshots', 'decim', 'rho',
 GRID_FIELDS = ['az_start', 'az_step', 'az_count', 'el_start', 'el_step', 'el_count',
                'mid_step', 'mid_size', 'fine_step', 'fine_size']
 THRESH_FIELDS = ['auto_thresh', 'noise_floor', 'signal_floor', 'dead_floor', 'depth_thresh',
-                 'count_rule']
+                 'count_rule', 'merge_sep']
 
 # Register offsets of the interface specification
 REG_DESC_START_LO = 0x020
@@ -1162,7 +1740,8 @@ REG_PPS_TIME_LO = 0x058
 REG_PPS_TIME_HI = 0x05C
 REG_PPS_ARM = 0x060
 REG_THRESH = {'auto_thresh': 0x070, 'noise_floor': 0x074, 'signal_floor': 0x078,
-              'dead_floor': 0x07C, 'depth_thresh': 0x080, 'count_rule': 0x084}
+              'dead_floor': 0x07C, 'depth_thresh': 0x080, 'count_rule': 0x084,
+              'merge_sep': 0x08C}
 REG_CFG_COMMIT = 0x088
 REG_GRID = 0x100
 REG_GRID_PITCH = 0x20
@@ -1425,10 +2004,10 @@ def expected_fields(build, record):
 
 
 def compare_record(build, expected, actual):
-    """Problems of a decoded record against an expected one, as strings."""
+    """Problems of a decoded record against an expected one, as strings. Counts and sources
+    may match the model's own outcome or any other outcome it accepts on its margins."""
     problems = []
     exact = [('seq', expected.seq), ('dwell_id', expected.dwell_id), ('flags', expected.flags),
-             ('sources', expected.sources), ('dim', expected.dim),
              ('exponent', expected.exponent), ('snapshots', expected.snapshots),
              ('start_time', expected.start_time), ('end_time', expected.end_time),
              ('dump_beats', expected.dump_beats)]
@@ -1436,17 +2015,40 @@ def compare_record(build, expected, actual):
         if actual[name] != value:
             problems.append('%s %d, expected %d' % (name, actual[name], value))
     if expected.kind != CMPL_RESULT:
+        for name, value in (('sources', expected.sources), ('dim', expected.dim)):
+            if actual[name] != value:
+                problems.append('%s %d, expected %d' % (name, actual[name], value))
         return problems
     for index, value in enumerate(expected.eig):
         if abs(actual['eig'][index] - value) > expected.eig_tol:
             problems.append('eig[%d] %d, expected %d' % (index, actual['eig'][index], value))
-    unmatched = list(range(expected.sources))
+    own = Outcome(expected.sources, expected.dim, expected.az, expected.el, expected.depth_low,
+                  expected.depth_high, expected.regions)
+    found = source_problems(build, own, expected.angle_tol, actual)
+    if found:
+        for outcome in expected.outcomes or []:
+            if not source_problems(build, outcome, expected.angle_tol, actual):
+                return problems
+    return problems + found
+
+
+def source_problems(build, outcome, tolerance, actual):
+    """Count, dimension and source problems of a record against one outcome."""
+    problems = []
+    for name, value in (('sources', outcome.sources), ('dim', outcome.dim)):
+        if actual[name] != value:
+            problems.append('%s %d, expected %d' % (name, actual[name], value))
+    unmatched = list(range(outcome.sources))
     for m in range(min(actual['sources'], build.m_max)):
         hit = None
         for index in unmatched:
-            if angle_distance(actual['az'][m], expected.az[index]) <= expected.angle_tol and \
-                    abs(actual['el'][m] - expected.el[index]) <= expected.angle_tol and \
-                    expected.depth_low[index] <= actual['depth'][m] <= expected.depth_high[index]:
+            points = [(outcome.az[index], outcome.el[index], outcome.depth_low[index],
+                       outcome.depth_high[index])]
+            if index < len(outcome.regions):
+                points += outcome.regions[index]
+            if any(angle_distance(actual['az'][m], az) <= tolerance
+                   and abs(actual['el'][m] - el) <= tolerance
+                   and low <= actual['depth'][m] <= high for az, el, low, high in points):
                 hit = index
                 break
         if hit is None:

@@ -147,6 +147,8 @@ class TopTest:
         self.tags = {}  # seq -> corner-case tags
         self.merge_sep = MERGE_SEP_RESET  # working value
         self.profile_checks = False  # read the profile counter even when it is 0
+        self.unchecked = 0  # results whose counts and sources the model cannot call
+        self.on_margins = 0  # results checked against several outcomes of the model
 
     def reset(self, clocks, scramble=False):
         """Reset in mid-traffic: what was expected before it is dropped."""
@@ -161,7 +163,9 @@ class TopTest:
         self.expect_at = len(self.script.lines)
 
     # SOFTWARE MODEL
-    def program(self, cfg, commit=True):
+    def program(self, cfg, commit=True, keep_reset=()):
+        """Write the configuration set. Registers named in keep_reset are left at their
+        reset values, which cfg must then hold."""
         s = self.script
         for profile, grid in enumerate(cfg.grids):
             for index, value in enumerate(grid_words(grid)):
@@ -172,18 +176,21 @@ class TopTest:
             s.wr(CAL_BASE + 8 * n, real & 0x3FFFF)
             s.wr(CAL_BASE + 8 * n + 4, imaginary & 0x3FFFF)
         t = cfg.thresh
-        s.wr(REG['AUTO_THRESH'], t.auto_thresh)
-        s.wr(REG['NOISE_FLOOR'], t.noise_floor)
-        s.wr(REG['SIGNAL_FLOOR'], t.signal_floor)
-        s.wr(REG['DEAD_FLOOR'], t.dead_floor)
-        s.wr(REG['DEPTH_THRESH'], t.depth_thresh)
-        s.wr(REG['COUNT_RULE'], t.count_rule)
-        # MERGE_SEP is written only when it changes, so that a test that keeps
-        # the reset value needs no access to it.
-        merge_sep = getattr(t, 'merge_sep', MERGE_SEP_RESET)
-        if merge_sep != self.merge_sep:
-            s.wr(REG['MERGE_SEP'], merge_sep)
-            self.merge_sep = merge_sep
+        reset = fm.Thresh()
+        for name in fm.THRESH_FIELDS:
+            if name.upper() in keep_reset:
+                if getattr(t, name) != getattr(reset, name):
+                    raise ValueError('%s is left at reset but the model has another value'
+                                     % name.upper())
+                continue
+            if name == 'merge_sep':
+                # MERGE_SEP is written only when it changes, so that a test that keeps
+                # the reset value needs no access to it.
+                if t.merge_sep != self.merge_sep:
+                    s.wr(REG['MERGE_SEP'], t.merge_sep)
+                    self.merge_sep = t.merge_sep
+                continue
+            s.wr(REG[name.upper()], getattr(t, name))
         if commit:
             s.wr(REG['CFG_COMMIT'], 1)
 
@@ -293,12 +300,18 @@ class TopTest:
                     follow_jacobi(self.build, record, dwell, dwell_cfg)
                 self.line_of[record.seq] = dwell.end_line
                 own = checks
-                if record.margins:
+                if record.margins and record.outcomes is None:
                     # The model finds a count or a reported valley too close to
                     # its threshold to call, so counts and sources go unchecked.
                     own &= ~(CHECK_COUNTS | CHECK_SOURCES)
+                    self.unchecked += 1
                     print('seq %d: decision near its threshold (%s), counts and sources not checked'
                           % (record.seq, ', '.join(sorted(set(record.margins)))))
+                elif record.margins:
+                    self.on_margins += 1
+                    print('seq %d: decision near its threshold (%s), %d other outcomes accepted'
+                          % (record.seq, ', '.join(sorted(set(record.margins))),
+                             len(record.outcomes)))
                 if own & CHECK_SOURCES and cfg is not None:
                     self.tags[record.seq] = corner_tags(record,
                                                         dwell_cfg.grids[dwell.desc.profile])
@@ -363,10 +376,40 @@ class TopTest:
             s.rd(REG['RING_ISSUE'], len(self.records))
             s.rd(REG['LEVELS'], 32 << 16)
 
+    def outcome_lines(self, record, group, checks):
+        """Further points of each source (kind bit 9), and the other outcomes that the model
+        accepts on its margins (kind bit 8), each with its own further points."""
+        lines = []
+        outcomes = record.outcomes or []
+        if record.kind != fm.CMPL_RESULT or not checks & (CHECK_COUNTS | CHECK_SOURCES):
+            return lines
+        for index, outcome in enumerate([record] + outcomes):
+            if index:
+                other = fm.dataclasses.replace(record, kind=record.kind | 0x100,
+                                               sources=outcome.sources, dim=outcome.dim,
+                                               az=outcome.az, el=outcome.el,
+                                               depth_low=outcome.depth_low,
+                                               depth_high=outcome.depth_high)
+                lines.append(self.expected_line(other, group, checks))
+            regions = list(outcome.regions) if outcome.regions else []
+            for row in range(max([len(r) for r in regions] + [0])):
+                # an empty slot has its code range upside down
+                points = [r[row] if row < len(r) else (0, 0, 1, 0) for r in regions]
+                points += [(0, 0, 1, 0)] * (self.build.m_max - len(points))
+                extra = fm.dataclasses.replace(record, kind=0x200, sources=len(points),
+                                               az=[p[0] for p in points],
+                                               el=[p[1] for p in points],
+                                               depth_low=[p[2] for p in points],
+                                               depth_high=[p[3] for p in points], eig=[])
+                lines.append(self.expected_line(extra, group, checks))
+        return lines
+
     def save_expected(self, name):
         with open(os.path.join(self.work, name), 'w') as handle:
             for record, group, checks in self.records:
                 handle.write(self.expected_line(record, group, checks) + '\n')
+                for line in self.outcome_lines(record, group, checks):
+                    handle.write(line + '\n')
         self.script.lines.insert(self.expect_at, 'expect ' + name)
 
     def save(self):

@@ -7,6 +7,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fg_top as ft  # noqa: E402
 from fg_top import fm, gc  # noqa: E402
+import accuracy  # noqa: E402
 
 SPACING = {'small': 20000, 'large': 40000}
 
@@ -24,8 +25,15 @@ def random_emitters(rng, build, grid):
     return emitters
 
 
+# Results whose counts and sources must be checked, of 200
+CHECKED_TARGET = 180
+
+
 def large_latency(work, dwells=200):
-    """Dwells of one configuration with random content: one latency for all."""
+    """Dwells of one configuration with random content: one latency for all, and counts and
+    sources checked wherever the model can call them. A fixed count never exceeds the
+    emitters, whose extra valleys would be noise, and the SNR of 20 to 40 dB keeps most
+    valleys deep against the spectrum bound."""
     build = fm.BUILDS['large']
     cfg = ft.config(build)
     rng = np.random.default_rng(200)
@@ -33,15 +41,24 @@ def large_latency(work, dwells=200):
     for index in range(dwells):
         emitters = random_emitters(rng, build, cfg.grids[0])
         re, im, over = ft.emitter_samples(build, cfg, emitters, 1024,
-                                          float(rng.uniform(0, 30)), 1000 + index,
+                                          float(rng.uniform(20, 40)), 1000 + index,
                                           amplitude=1500.0)
-        stream.dwell(re, im, over, dict(sources=int(rng.integers(0, build.m_max + 1)),
+        stream.dwell(re, im, over, dict(sources=int(rng.integers(0, len(emitters) + 1)),
                                         sweeps=6),
                      delay=1 if index == 0 else SPACING['large'])
-    # Random scenes at low SNR give flat spectra in which the model and the
-    # design may pick different valleys of nearly equal code, so this test
-    # checks everything but the counts and the sources.
-    run(work, build, cfg, stream, checks=ft.CHECK_ALL & ~(ft.CHECK_COUNTS | ft.CHECK_SOURCES))
+    test = run(work, build, cfg, stream, save=False)
+    require_checked(test, CHECKED_TARGET)
+    test.save()
+
+
+def require_checked(test, target):
+    results = sum(1 for r, _, _ in test.records if r.kind == fm.CMPL_RESULT)
+    checked = results - test.unchecked
+    print('%d of %d results have counts and sources checked, %d of them against several '
+          'outcomes of the model (at least %d required)'
+          % (checked, results, test.on_margins, target))
+    if checked < target:
+        raise SystemExit('too few results checked')
 
 
 def large_back_to_back(work):
@@ -49,8 +66,13 @@ def large_back_to_back(work):
     run(work, stream.build, cfg, stream, events)
 
 
+# Estimates of the paper scenario allowed off the float64 model by more than one fine step
+PAPER_MISSES = 2
+
+
 def paper_accuracy(work, trials=100):
-    """The reference paper's scenario: 100 trials, at most two misses."""
+    """The reference paper's scenario: 100 trials, each source held to the float64 model's
+    estimate within one fine step with any spectrum code, at most two misses."""
     build = fm.BUILDS['small']
     cfg = ft.config(build)
     rng = np.random.default_rng(100)
@@ -62,7 +84,19 @@ def paper_accuracy(work, trials=100):
         stream.dwell(re, im, over, dict(sources=1, sweeps=5),
                      delay=1 if index == 0 else SPACING['small'])
     test = run(work, build, cfg, stream, save=False)
-    test.script.lines.insert(0, 'misses 2')
+    for record, _, _ in test.records:
+        if record.kind != fm.CMPL_RESULT:
+            raise SystemExit('seq %d is not a result' % record.seq)
+        dwell = test.details[record.seq][0]
+        fine, _ = accuracy.float_estimate(build, cfg, dwell.desc, dwell.re, dwell.im)
+        reference = (fine[0].az, fine[0].el)
+        for outcome in [record] + list(record.outcomes or []):
+            if outcome.sources:
+                outcome.az[0], outcome.el[0] = reference
+                outcome.depth_low[0], outcome.depth_high[0] = 0, fm.PCODE_MAX
+            outcome.regions = []
+    require_checked(test, trials)
+    test.script.lines.insert(0, 'misses %d' % PAPER_MISSES)
     test.save()
 
 
@@ -81,7 +115,7 @@ def run(work, build, cfg, stream, events=(), save=True, checks=ft.CHECK_ALL):
     test.program(cfg)
     test.ring(6)
     test.reader(True)
-    test.run_case(stream.beats, stream.descriptors, cfg, events)
+    _, test.details, _ = test.run_case(stream.beats, stream.descriptors, cfg, events)
     test.wait_all()
     test.final_checks()
     if save:
