@@ -84,13 +84,16 @@ pass writes the new ``a_pq`` into both ``a_pq`` and ``a_qp``.
 Angle
 ~~~~~
 
-The vectoring unit reads ``a_pp``, ``a_pq`` and ``a_qq`` in step clock 0,
-registers ``a_qq - a_pp`` and then rotates the vector
-``(|a_qq - a_pp|, sign(a_qq - a_pp) 2 a_pq)`` onto the x axis in 28
-iterations at 37 bits with 2 guard bits. A unit needs one angle per step, so a
-single stage runs the iterations, one per clock, with a variable shift. The
-accumulated angle is ``2t``, and ``t`` is its half. The special cases override
-it:
+The vectoring unit reads ``a_pp``, ``a_pq`` and ``a_qq`` in step clock 0.
+It registers the two diagonal entries, forms ``a_qq - a_pp`` in the next
+clock, and then rotates the vector ``(|a_qq - a_pp|, sign(a_qq - a_pp) 2
+a_pq)`` onto the x axis in 28 iterations at 37 bits with 2 guard bits. A unit
+needs one angle per step, so a single stage runs the iterations, one per
+clock, with a variable shift. Iteration ``m`` turns the vector toward the x
+axis, clockwise when ``y >= 0``, with the shifted operands ``x >> m`` and
+``y >> m`` truncated, and adds or subtracts ``atan(2^-m)`` from a table
+rounded to 30 fraction bits. The accumulated angle is ``2t``, and ``t`` is its
+half, taken by an arithmetic shift. The special cases override it:
 
 * ``a_pq = 0`` gives ``t = 0`` and sets the unit's bypass flag, with which the
   rotators pass the pair through unchanged (the compensation multiplies by
@@ -99,7 +102,8 @@ it:
 
 Angles are held in radians with 30 fraction bits. A second single-stage loop
 then converts ``t`` into the direction bits of CORDIC rotation mode, one bit
-per clock. It runs in step with the first pair, so bit ``m`` is driven from
+per clock. Bit ``m`` is set, a turn by ``+atan(2^-m)``, when the residual is
+zero or positive, and the residual then loses or gains the table entry. It runs in step with the first pair, so bit ``m`` is driven from
 the residual in the clock in which that pair is in rotator stage ``m``, and
 from a stored copy for the rest of the step. The direction bits and bypass
 flags of all units are broadcast to every rotator, and each rotator stage
@@ -110,14 +114,16 @@ Rotator
 
 The rotator works at 38 bits (the 32-bit word, two bits for the CORDIC gain
 and for a pair norm up to ``2^31``, and 4 guard bits). Each of its 28 stages is
-one add and one subtract. The shifted operand is rounded to nearest through
-the adder's carry input, because truncation alone moved the trace by about
-``2^-19`` of the largest eigenvalue over six sweeps.
+one add and one subtract. The shifted operand is rounded half up through the
+adder's carry input (``floor(v 2^-m)`` plus bit ``m - 1`` of ``v``), because
+truncation alone moved the trace by about ``2^-19`` of the largest eigenvalue
+over six sweeps.
 
 Gain compensation multiplies by ``K = 0x26dd3b6a * 2^-30`` (30 bits, the
 inverse of the CORDIC gain) in three stages: four partial products of at most
 20 x 16 bits, two partial sums, and one 53-bit sum. The result is rounded half
-up to the 32-bit word and saturated as it is written back.
+up to the 32-bit word and saturated as it is written back. A bypassed pair is
+neither turned nor scaled, and comes out unchanged.
 
 Step schedule
 -------------
@@ -133,15 +139,17 @@ clock ``s + 32``. ``ITER_V`` and ``ITER_R`` are both 28.
      - event
    * - 0
      - every unit reads its diagonal block
-   * - ``ITER_V + 2 = 30``
+   * - 2
+     - vectoring starts from the registered difference
+   * - ``ITER_V + 3 = 31``
      - angle captured, and left-pass pairs issued, one per clock
-   * - ``30 + N``
+   * - ``31 + N``
      - eigenvector pairs issued, one per clock
-   * - ``30 + max(ITER_R + 6, 2N) = 64``
+   * - ``31 + max(ITER_R + 6, 2N) = 65``
      - right-pass pairs issued, one per clock
-   * - ``95 + N``
+   * - ``96 + N``
      - last write-back
-   * - ``96 + N = T_step - 1``
+   * - ``97 + N = T_step - 1``
      - exchange by register assignment
 
 The right pass waits until both columns of its first block are written back.
@@ -154,7 +162,7 @@ Duration
 Duration depends on ``N`` and the dwell's sweep count ``S`` only. There is no
 early exit.
 
-``T_step = 30 + max(ITER_R + 6, 2N) + N + ITER_R + 5 = 97 + N`` for ``N <= 17``
+``T_step = 31 + max(ITER_R + 6, 2N) + N + ITER_R + 5 = 98 + N`` for ``N <= 17``
 
 ``T_A,jacobi = N(N+1)/2 + S (N - 1) T_step``
 
@@ -170,18 +178,19 @@ early exit.
      - ``S = 6``
      - ``S``
    * - small (``N = 10``)
-     - 107
-     - 963
-     - 5,833
-     - ``55 + 963 S``
+     - 108
+     - 972
+     - 5,887
+     - ``55 + 972 S``
    * - large (``N = 16``)
-     - 113
-     - 1,695
-     - 10,306
-     - ``136 + 1,695 S``
+     - 114
+     - 1,710
+     - 10,396
+     - ``136 + 1,710 S``
 
 The architecture budget is 200 clocks for the load and 120 clocks per step
-(10,800 for six sweeps at ``N = 16``). The sweep count is clamped to 2 to 8,
+(10,800 for six sweeps at ``N = 16``). The register ahead of the vectoring
+subtraction costs one clock per step, ``S (N - 1)`` clocks per dwell. The sweep count is clamped to 2 to 8,
 the range accepted at the descriptor push.
 
 Interface behaviour
@@ -265,11 +274,25 @@ The checks, with ``lambda_max`` the largest reference eigenvalue:
 * an all-zero matrix returns zero eigenvalues and ``V = I``
 * the same duration for every dwell of a run. The run repeats its last case
   with one more sweep and prints the clocks per step and the fixed part.
+* the same eigenvalue fields and duration when that case runs once more and
+  its results are released in the clock in which ``done`` rises.
 
 With ``+reset_test`` the testbench first resets the unit in the load window,
 in the middle of a sweep and in the result hold. The unit must be idle and
 ready in the first clock after each reset, and the next dwell starts in that
 clock. The same tests pass from a random two-state initial state of the unit.
+
+A second testbench checks the rotator and the vectoring unit bit for bit
+against a Python model of the iterations described above (Angle and Rotator),
+with both units alone at the build's unit count. Each rotator run drives
+11,520 pairs, one per clock, in batches of 48 under one table of direction
+bits and bypass flags: full-range words, words of random magnitude, the
+extreme words and pairs near the saturation limit. About 6% of the pairs
+saturate an output. The vectoring unit gets 1,500 blocks, including equal
+diagonals, zero and tiny off-diagonal entries and full-range words, and its
+28 direction bits and bypass flag are compared after the step schedule's
+timing. Note that the unit's own matrices never reach the saturation, because
+every pair is bounded by the largest eigenvalue.
 
 The checker ``fg_jacobi_chk`` asserts the duration formula on every dwell,
 start only while ready, ``busy = ~ready``, ``done`` held until release and
@@ -329,7 +352,7 @@ meet it on this set, at ``N = 16`` with almost no margin, and miss the
 projector bound. We therefore state that six or more sweeps meet every check
 at ``N = 16``, and five or more at ``N = 10``. The manifest runs six and eight
 sweeps in the large build (200 and 50 cases) and five to eight in the small
-one (200 cases each), and one reset test per build. The whole set takes
+one (200 cases each), one reset test and one CORDIC test per build. The whole set takes
 under a minute.
 
 Timing and area

@@ -23,7 +23,8 @@ module fg_jacobi
   // second pass waits for both columns of its first block, and the
   // eigenvector slots fill the gap between the passes.
   localparam int unsigned READBACK = ITER_R + 5;
-  localparam int unsigned ANGLE_AT = ITER_V + 2;
+  localparam int unsigned BEGIN_AT = 2;  // diagonal entries, then their difference
+  localparam int unsigned ANGLE_AT = BEGIN_AT + 1 + ITER_V;
   localparam int unsigned SECOND_AT = (READBACK + 1 > 2 * N) ? ANGLE_AT + READBACK + 1 : ANGLE_AT + 2 * N;
   localparam int unsigned STEP_CLOCKS = SECOND_AT + N + READBACK;
 
@@ -69,6 +70,7 @@ module fg_jacobi
   fg_jacobi_ctrl #(
       .N          (N),
       .LOAD_CLOCKS(LOAD_CLOCKS),
+      .BEGIN_AT   (BEGIN_AT),
       .ANGLE_AT   (ANGLE_AT),
       .SECOND_AT  (SECOND_AT),
       .STEP_CLOCKS(STEP_CLOCKS)

@@ -4,7 +4,7 @@ module fg_jacobi_chk
 #(
   parameter int unsigned N = 16,
   parameter int unsigned LOAD_CLOCKS = N * (N + 1) / 2,
-  parameter int unsigned STEP_CLOCKS = 113,
+  parameter int unsigned STEP_CLOCKS = 114,
   parameter int unsigned V_FRAC = 30,
   localparam int unsigned IDX_W = $clog2(N)
 ) (

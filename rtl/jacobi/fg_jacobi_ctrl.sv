@@ -4,9 +4,10 @@ module fg_jacobi_ctrl
 #(
   parameter int unsigned N = 16,
   parameter int unsigned LOAD_CLOCKS = N * (N + 1) / 2,
-  parameter int unsigned ANGLE_AT = 30,  // step clock of the angle load
-  parameter int unsigned SECOND_AT = 64,  // step clock of the first second-pass issue
-  parameter int unsigned STEP_CLOCKS = 113,
+  parameter int unsigned BEGIN_AT = 2,  // step clock of the vectoring start
+  parameter int unsigned ANGLE_AT = 31,  // step clock of the angle load
+  parameter int unsigned SECOND_AT = 65,  // step clock of the first second-pass issue
+  parameter int unsigned STEP_CLOCKS = 114,
   localparam int unsigned SLOTS_W = $clog2(3 * N),
   localparam int unsigned STEP_W = $clog2(STEP_CLOCKS),
   localparam int unsigned IDX_W = $clog2(N),
@@ -145,7 +146,7 @@ module fg_jacobi_ctrl
 
   assign ready_o = state_q == IDLE;
   assign load_o = state_q == LOAD;
-  assign begin_o = state_q == ROTATE && step_clock_q == STEP_W'(1);
+  assign begin_o = state_q == ROTATE && step_clock_q == STEP_W'(BEGIN_AT);
   assign angle_o = state_q == ROTATE && step_clock_q == STEP_W'(ANGLE_AT);
   assign issue_o = state_q == ROTATE && (in_first || in_second);
   assign permute_o = state_q == ROTATE && step_end;

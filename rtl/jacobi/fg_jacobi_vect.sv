@@ -11,7 +11,7 @@ module fg_jacobi_vect
   input logic signed [JAC_W-1:0] a_pp_i,
   input logic signed [JAC_W-1:0] a_pq_i,
   input logic signed [JAC_W-1:0] a_qq_i,
-  input logic begin_i,  // start vectoring the pair read in the previous clock
+  input logic begin_i,  // start vectoring the pair read two clocks before
   input logic angle_i,  // capture the angle, ITER_V clocks after begin_i
   output logic [ITER_R-1:0] sigma_o,  // 1 rotates by +atan(2^-m) at iteration m
   output logic bypass_o  // angle exactly zero
@@ -49,16 +49,24 @@ module fg_jacobi_vect
   end
 
   // PAIR DIFFERENCE
+  // The diagonal entries are registered here because the broadcast storage
+  // registers leave too little of the clock for the 33-bit subtraction. The
+  // block holds still until the first write-back of the step, so the
+  // off-diagonal entry needs no matching stage.
+  logic signed [JAC_W-1:0] a_pp_q;
+  logic signed [JAC_W-1:0] a_qq_q;
   logic signed [DIFF_W-1:0] diff_q;
   logic signed [JAC_W-1:0] offdiag_q;
   logic offdiag_zero_q;
   logic diag_equal_q;
 
   always_ff @(posedge clk_i) begin
-    diff_q         <= DIFF_W'(a_qq_i) - DIFF_W'(a_pp_i);
+    a_pp_q         <= a_pp_i;
+    a_qq_q         <= a_qq_i;
+    diff_q         <= DIFF_W'(a_qq_q) - DIFF_W'(a_pp_q);
     offdiag_q      <= a_pq_i;
     offdiag_zero_q <= a_pq_i == '0;
-    diag_equal_q   <= a_qq_i == a_pp_i;
+    diag_equal_q   <= a_qq_q == a_pp_q;
   end
 
   // VECTORING

@@ -11,3 +11,6 @@
 tb_fg_jacobi.sv
 tb_fg_jacobi_large.sv
 tb_fg_jacobi_small.sv
+tb_fg_jacobi_cordic.sv
+tb_fg_jacobi_cordic_small.sv
+tb_fg_jacobi_cordic_large.sv

@@ -68,6 +68,7 @@ module tb_fg_jacobi
   int case_family;
 
   logic signed [JAC_W-1:0] hw_eig[N];
+  logic signed [JAC_W-1:0] held_eig[N];
   real hw_vec[N][N];  // [eigenvalue index][component]
   int order[N];  // hardware eigenvalues, descending
 
@@ -167,7 +168,9 @@ module tb_fg_jacobi
     end
   endtask
 
-  task automatic run_dwell(input logic [SWEEP_W-1:0] sweeps, output int clocks);
+  // With early set, the results are released in the clock in which done
+  // rises, and only the eigenvalues are taken.
+  task automatic run_dwell(input logic [SWEEP_W-1:0] sweeps, input bit early, output int clocks);
     int start_cycle;
     int e;
 
@@ -189,6 +192,17 @@ module tb_fg_jacobi
 
     for (int i = 0; i < N; i++) begin
       hw_eig[i] = eigen.eig[i];
+    end
+
+    if (early) begin
+      eigen.release_results = 1'b1;
+      @(negedge clk);
+      eigen.release_results = 1'b0;
+      if (!mat.ready || eigen.done) begin
+        $display("case %0d: not idle after a release in the first clock of done", case_index);
+        failures++;
+      end
+      return;
     end
 
     // pipelined eigenvector reads
@@ -397,7 +411,7 @@ module tb_fg_jacobi
         interrupted_dwell(ENTRIES + 1500);
         interrupted_dwell(-1);
       end
-      run_dwell(SWEEP_W'(sweeps), clocks);
+      run_dwell(SWEEP_W'(sweeps), 1'b0, clocks);
       check_case(sweeps);
       if (done_cases == 0) begin
         first_clocks = clocks;
@@ -410,9 +424,27 @@ module tb_fg_jacobi
     $fclose(fd);
 
     // One more sweep on the last case gives the clocks of a step.
-    run_dwell(SWEEP_W'(sweeps + 1), extra_clocks);
+    run_dwell(SWEEP_W'(sweeps + 1), 1'b0, extra_clocks);
     check_case(sweeps + 1);
     step_clocks = (extra_clocks - first_clocks) / (N - 1);
+
+    // The same case again, released as done rises, must give the same fields.
+    for (int i = 0; i < N; i++) begin
+      held_eig[i] = hw_eig[i];
+    end
+    run_dwell(SWEEP_W'(sweeps + 1), 1'b1, clocks);
+    for (int i = 0; i < N; i++) begin
+      if (hw_eig[i] !== held_eig[i]) begin
+        $display("case %0d: eig[%0d] %0d with an early release, %0d before", case_index, i,
+                 hw_eig[i], held_eig[i]);
+        failures++;
+      end
+    end
+    if (clocks != extra_clocks) begin
+      $display("case %0d: %0d clocks with an early release, %0d before", case_index, clocks,
+               extra_clocks);
+      failures++;
+    end
 
     $display("N = %0d, %0d sweeps, %0d cases", N, sweeps, done_cases);
     $display("clocks from start to done: %0d (%0d with one more sweep)", first_clocks,
