@@ -24,7 +24,8 @@ module fg_rank_chk
   input logic                     start,
   input logic                     run,
   input logic                     handoff,
-  input logic                     pending,
+  input logic                     overrun_push,
+  input logic [   $clog2(SLOTS):0] queue_used,  // entries behind the head
   input logic                     active
 );
 
@@ -87,8 +88,38 @@ module fg_rank_chk
       && sub_noise_form == (sub_dim > DIM_W'(K)) && sub_recip[RECIP_W-1]);
 
   // OVERRUN PORT
-  a_overrun_single :
-  assert property (@(posedge clk_i) disable iff (off) handoff && sub_busy |-> !pending);
+  // Overruns made and taken since reset. Every completion made must stay on
+  // the port until it is taken, in order, however long ready stays low.
+  logic [31:0] made_q;
+  logic [31:0] taken_q;
+  logic        take;
+
+  assign take = overrun_valid && overrun_ready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      made_q  <= '0;
+      taken_q <= '0;
+    end else begin
+      made_q  <= made_q + 32'(overrun_push);
+      taken_q <= taken_q + 32'(take);
+    end
+  end
+
+  a_overrun_source :
+  assert property (@(posedge clk_i) disable iff (off) overrun_push == (handoff && sub_busy));
+
+  a_overrun_room :
+  assert property (@(posedge clk_i) disable iff (off)
+    overrun_push |-> queue_used < ($clog2(SLOTS) + 1)'(SLOTS));
+
+  a_overrun_kept :
+  assert property (@(posedge clk_i) disable iff (off)
+    made_q - taken_q == 32'(queue_used) + 32'(overrun_valid));
+
+  a_overrun_shown :
+  assert property (@(posedge clk_i) disable iff (off)
+    made_q != taken_q && !take |=> overrun_valid);
 
   a_overrun_hold :
   assert property (@(posedge clk_i) disable iff (off)
@@ -107,6 +138,9 @@ module fg_rank_chk
   // COVER
   c_overrun :
   cover property (@(posedge clk_i) disable iff (off) handoff && sub_busy);
+
+  c_overrun_waiting :
+  cover property (@(posedge clk_i) disable iff (off) overrun_push && overrun_valid && !overrun_ready);
 
   c_noise_form :
   cover property (@(posedge clk_i) disable iff (off) sub_start && sub_noise_form);
@@ -136,6 +170,7 @@ bind fg_rank fg_rank_chk #(
   .start          (start),
   .run            (run_q),
   .handoff        (handoff),
-  .pending        (pending_q),
+  .overrun_push   (overrun_now),
+  .queue_used     (write_ptr_q - read_ptr_q),
   .active         (active_q)
 );

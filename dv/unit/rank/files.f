@@ -3,6 +3,7 @@
 ../../../rtl/if/fg_eig_if.sv
 ../../../rtl/if/fg_sub_if.sv
 ../../../rtl/if/fg_cmpl_if.sv
+../../../rtl/common/fg_ram_1r1w.sv
 ../../../rtl/rank/fg_rank_trig.sv
 ../../../rtl/rank/fg_rank_recip.sv
 ../../../rtl/rank/fg_rank.sv

@@ -232,6 +232,12 @@ def case_counts(n, m_max, rng):
     case.dwell(signal_eig(rng, n, 2, noise=200), noise_floor=5000)
     case.dwell([-40, -30, -20, -10] + [900] * (n - 4), noise_floor=0, count_rule=1)
     case.dwell([-40, -30, -20, -10] + [900] * (n - 4), noise_floor=3)
+    # q above 2 M_MAX caps r in automatic mode: one strong value among the
+    # noise eigenvalues, or all of them equal under a low threshold
+    strong = 2 * m_max + 1
+    case.dwell([1 << 22] * strong + [100] * (n - strong), auto_thresh=256)
+    case.dwell([1 << 22] * strong + [100] * (n - strong), auto_thresh=256, count_rule=1)
+    case.dwell([5000] * n, auto_thresh=128, noise_floor=10)
     return case
 
 
@@ -271,21 +277,49 @@ def case_overrun(n, m_max, rng):
     return case
 
 
+def case_overrun_held(n, m_max, rng):
+    """Overruns while earlier overrun completions still wait with ready low."""
+    k = n // 2
+    dwell_clocks = 72 * k + 78 + 250
+    case = Case(n, m_max, rng)
+    case.dwell(signal_eig(rng, n, 2))
+    # four overruns in a row, all made while ready is held low
+    case.hold(5 * dwell_clocks)
+    for _ in range(4):
+        case.dwell(signal_eig(rng, n, 2), mode=1, gap=30)
+    case.dwell(signal_eig(rng, n, 3), gap=30)
+    # ready low again across two overruns, released between them
+    case.hold(dwell_clocks // 2)
+    case.dwell(signal_eig(rng, n, 1), mode=1, gap=10)
+    case.dwell(signal_eig(rng, n, 1), mode=1, gap=10)
+    case.dwell(signal_eig(rng, n, 2), gap=3)
+    # a reset while completions wait discards them
+    case.hold(4 * dwell_clocks)
+    case.dwell(signal_eig(rng, n, 2), mode=1, gap=20)
+    case.dwell(signal_eig(rng, n, 2), mode=2, gap=200)
+    case.dwell(signal_eig(rng, n, 4), gap=1)
+    return case
+
+
 CASES = {
     'random': case_random,
     'ties': case_ties,
     'counts': case_counts,
     'overrides': case_overrides,
     'overrun': case_overrun,
+    'overrun_held': case_overrun_held,
 }
+
+SEED_INDEX = {'counts': 0, 'overrides': 1, 'overrun': 2, 'random': 3, 'ties': 4,
+              'overrun_held': 5}
 
 
 def main():
     work = sys.argv[1]
     os.makedirs(work, exist_ok=True)
     for n, m_max in BUILDS:
-        for index, (name, build) in enumerate(sorted(CASES.items())):
-            rng = random.Random(7000 + 100 * n + index)
+        for name, build in CASES.items():
+            rng = random.Random(7000 + 100 * n + SEED_INDEX[name])
             build(n, m_max, rng).write(os.path.join(work, '%s_n%d.txt' % (name, n)))
     return 0
 
