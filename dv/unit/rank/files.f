@@ -8,6 +8,7 @@
 ../../../rtl/rank/fg_rank_recip.sv
 ../../../rtl/rank/fg_rank.sv
 ../../../rtl/rank/fg_rank_chk.sv
+../../../rtl/rank/fg_rank_recip_chk.sv
 tb_fg_rank.sv
 tb_fg_rank_small.sv
 tb_fg_rank_large.sv
