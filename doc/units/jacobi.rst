@@ -297,7 +297,10 @@ every pair is bounded by the largest eigenvalue.
 The checker ``fg_jacobi_chk`` asserts the duration formula on every dwell,
 start only while ready, ``busy = ~ready``, ``done`` held until release and
 ready after it, the entry stream inside the load window, results stable and
-``A`` symmetric while held, and the read data two clocks after ``rd_en``.
+``A`` symmetric while held, and the read data two clocks after ``rd_en``. The
+checker ``fg_jacobi_vect_chk`` of each vectoring unit asserts that the angle
+is taken in exactly the clock after the last iteration, and that a block
+starts only once the direction bits of the last one are all out.
 
 The measured worst cases over 200 cases per row are:
 

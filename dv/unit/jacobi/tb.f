@@ -8,6 +8,7 @@
 ../../../rtl/jacobi/fg_jacobi_ctrl.sv
 ../../../rtl/jacobi/fg_jacobi.sv
 ../../../rtl/jacobi/fg_jacobi_chk.sv
+../../../rtl/jacobi/fg_jacobi_vect_chk.sv
 tb_fg_jacobi.sv
 tb_fg_jacobi_large.sv
 tb_fg_jacobi_small.sv
