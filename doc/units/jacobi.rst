@@ -361,13 +361,38 @@ under a minute.
 Timing and area
 ---------------
 
-One large-build rotation unit (``fg_jacobi_unit`` with ``N = 16``, which
-includes its storage, operand select, vectoring and rotator) was synthesized
-alone for the slow corner of ASAP7 at 1,667 ps. It has about 28,800 cells, of
-which 5,240 are registers, and meets the clock by the synthesis estimate with
-little margin. The longest path is the 53-bit compensation sum. The whole
-unit adds the exchange multiplexers and the read port, and was not
-synthesized alone because its top has interface ports.
+The whole unit was synthesized through its wrapper (``fg_jacobi_wrap``) at
+the large build for the slow corner of ASAP7 at 1,667 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - effort
+     - cells
+     - registers
+     - area (square micrometres)
+     - slack, estimate (ps)
+     - slack, netlist (ps)
+   * - high
+     - 219,045
+     - 42,295
+     - 32,708
+     - +12
+     - -257
+   * - medium
+     - 228,572
+     - 42,295
+     - 33,278
+     - +9
+     - -323
+
+At high effort the latest path by the estimate runs from the direction-bit counter of
+a vectoring unit through the broadcast direction bits into a rotator stage.
+At medium effort it is the vectoring subtraction from the registered diagonal
+entries (``a_pp_q`` to ``diff_q``), followed by the first stage of the
+rotation product with 26 ps to spare. The diagonal entries are registered in
+the vectoring unit because the subtraction straight from the broadcast
+storage registers missed the clock by 42 ps at medium effort.
 
 Limits
 ------
