@@ -3,6 +3,10 @@
 ../../../rtl/if/fg_eig_if.sv
 ../../../rtl/if/fg_sub_if.sv
 ../../../rtl/if/fg_cmpl_if.sv
+../../../rtl/common/fakeregfile_32x46.sv
+../../../rtl/common/fakeregfile_64x64.sv
+../../../rtl/common/fakeregfile_128x64.sv
+../../../rtl/common/fg_ram_1r1w_tile.sv
 ../../../rtl/common/fg_ram_1r1w.sv
 ../../../rtl/rank/fg_rank_trig.sv
 ../../../rtl/rank/fg_rank_recip.sv
