@@ -8,6 +8,10 @@
 ../../../rtl/jacobi/fg_jacobi_ctrl.sv
 ../../../rtl/jacobi/fg_jacobi.sv
 ../../../rtl/jacobi/fg_jacobi_chk.sv
+../../../rtl/jacobi/fg_jacobi_vect_chk.sv
 tb_fg_jacobi.sv
 tb_fg_jacobi_large.sv
 tb_fg_jacobi_small.sv
+tb_fg_jacobi_cordic.sv
+tb_fg_jacobi_cordic_small.sv
+tb_fg_jacobi_cordic_large.sv
