@@ -1032,7 +1032,7 @@ count ``S`` and its grid profile:
      - 29 in both builds
    * - ``T_A``
      - handoff to the start of stage B (Jacobi, then ranking)
-     - ``N(N+1)/2 + S (N-1)(N+97) + 1 + 72K + 78``
+     - ``N(N+1)/2 + S (N-1)(N+98) + 1 + 72K + 78``
    * - ``T_B``
      - start of stage B to the completed result
      - see below
@@ -1049,8 +1049,8 @@ middle pass runs,
 
 In the large build's target configuration (six sweeps, azimuth 0 to 358 degrees
 and elevation 0 to 90 degrees at 2 degrees, six 41x41 fine windows, no middle
-pass) this gives ``T_front = 29``, ``T_A = 10,961`` and ``T_B = 18,616``, so
-``T = 29,607`` clocks. ``LATENCY`` reads ``T`` for the most recent result. No
+pass) this gives ``T_front = 29``, ``T_A = 11,051`` and ``T_B = 18,647``, so
+``T = 29,728`` clocks. ``LATENCY`` reads ``T`` for the most recent result. No
 stage ever waits: a handoff that finds the next stage busy ends the dwell with
 an overrun record. Late and overrun records commit when they complete, which
 is not at a fixed latency.

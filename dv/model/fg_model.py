@@ -206,10 +206,13 @@ def clog2(value):
 
 
 def latency_terms(build, grid, sweeps):
-    """Terms of the specification's latency, last beat to result strobe."""
-    front = 4 + 8 + 2 + 11 + clog2(build.n)
-    stage_a = (build.n * (build.n + 1) // 2 + sweeps * (build.n - 1) * (build.n + 97) + 1
+    """Terms of the specification's latency, last beat to result strobe. Without a grid
+    only the front end and stage A are given."""
+    front = 4 + 7 + 1 + 2 + 11 + clog2(build.n)
+    stage_a = (build.n * (build.n + 1) // 2 + sweeps * (build.n - 1) * (build.n + 98) + 1
                + 72 * build.k + 78)
+    if grid is None:
+        return dict(front=front, stage_a=stage_a)
     full = int(grid.full_circle)
     middle = int(grid.mid_size > 0)
     pipeline = 56 + 4 * (build.spec_ii - 1) + clog2(build.n) + clog2(build.k)

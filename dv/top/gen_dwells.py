@@ -177,22 +177,8 @@ def pps_late(work):
 
 def stage_timing(build, grid, margin):
     """Stage durations of a dwell from the specification's latency formula."""
-    full = int(grid.full_circle)
-    middle = int(grid.mid_size > 0)
-    pipeline = (54 + 4 * (build.spec_ii - 1) + (build.n - 1).bit_length()
-                + (build.k - 1).bit_length())
-    stage_b = (2 * pipeline + build.m_max + 30
-               + build.spec_ii * ((grid.az_count + 2 * full) * grid.el_count
-                                  + build.m_max * grid.fine_size ** 2)
-               + (1 - full) * grid.el_count
-               + middle * (pipeline + build.m_max + 10
-                           + build.spec_ii * build.m_max * grid.mid_size ** 2))
-
     def timing(dwell):
-        sweeps = dwell.desc.sweeps
-        stage_a = (build.n * (build.n + 1) // 2 + sweeps * (build.n - 1) * (build.n + 97) + 1
-                   + 72 * build.k + 78)
-        return fm.StageTiming(handoff=29, stage_a=stage_a, stage_b=stage_b, margin=margin)
+        return fm.stage_timing(build, grid, dwell.desc.sweeps, margin)
     return timing
 
 

@@ -85,21 +85,11 @@ def outside_variant(cfg, profile, rng):
 
 # STAGE DURATIONS FROM THE SPECIFICATION'S LATENCY FORMULA
 def stage_a_clocks(build, sweeps):
-    return (build.n * (build.n + 1) // 2 + sweeps * (build.n - 1) * (build.n + 97) + 1
-            + 72 * build.k + 78)
+    return fm.latency_terms(build, None, sweeps)['stage_a']
 
 
 def stage_b_clocks(build, grid):
-    full = int(grid.full_circle)
-    middle = int(grid.mid_size > 0)
-    pipeline = (54 + 4 * (build.spec_ii - 1) + (build.n - 1).bit_length()
-                + (build.k - 1).bit_length())
-    return (2 * pipeline + build.m_max + 30
-            + build.spec_ii * ((grid.az_count + 2 * full) * grid.el_count
-                               + build.m_max * grid.fine_size ** 2)
-            + (1 - full) * grid.el_count
-            + middle * (pipeline + build.m_max + 10
-                        + build.spec_ii * build.m_max * grid.mid_size ** 2))
+    return fm.latency_terms(build, grid, 2)['stage_b']
 
 
 # PLAN
