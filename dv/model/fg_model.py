@@ -172,10 +172,23 @@ class StageTiming:
     margin: int = 0  # closer decisions are reported as margins
 
 
-def check_descriptor(build, desc):
+def profile_valid(grid):
+    span = (grid.el_count - 1) * grid.el_step
+    return (grid.az_count >= 1 and grid.az_step >= 1 and grid.az_start <= FULL_CIRCLE - 1
+            and grid.az_count * grid.az_step <= FULL_CIRCLE
+            and 1 <= grid.el_count <= 64 and (grid.el_step >= 1 or grid.el_count == 1)
+            and grid.el_start + span <= 9000
+            and grid.fine_size % 2 == 1 and 3 <= grid.fine_size <= 63 and grid.fine_step >= 1
+            and (grid.fine_size - 1) * grid.fine_step <= span
+            and (grid.mid_size == 0
+                 or (grid.mid_size % 2 == 1 and 3 <= grid.mid_size <= 63 and grid.mid_step >= 1
+                     and (grid.mid_size - 1) * grid.mid_step <= span)))
+
+
+def check_descriptor(build, desc, grid=None):
     ok = (64 <= desc.snapshots <= 65536 and 1 <= desc.decim <= 256
           and 2 <= desc.sweeps <= 8 and 0 <= desc.sources <= build.m_max
-          and 0 <= desc.profile < 4)
+          and 0 <= desc.profile < 4 and (grid is None or profile_valid(grid)))
     if not ok:
         raise ValueError('descriptor %d out of range' % desc.dwell_id)
 
@@ -408,9 +421,9 @@ def run_dwells(build, trace, descriptors, cfg, first_seq=0):
     """Dwells and late rejections in sequence order. A descriptor is queued before the beat
     of its push_at line. Every queued descriptor is compared with the time counter plus the
     beats still to come in the running dwell."""
-    for desc in descriptors:
-        check_descriptor(build, desc)
     dwells = [Dwell(first_seq + i, d, first_seq=first_seq) for i, d in enumerate(descriptors)]
+    for dwell in dwells:
+        check_descriptor(build, dwell.desc, config_of(cfg, dwell).grids[dwell.desc.profile])
     waiting = sorted(dwells, key=lambda d: (d.desc.push_at, d.seq))
     queue = []
     done = []
