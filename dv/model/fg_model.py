@@ -30,6 +30,7 @@ RHO_FRAC = 12
 COEF_W = 18
 COEF_FRAC = 16
 FULL_CIRCLE = 36000
+ZENITH = 9000
 BEAT_SPACING = 4
 N_LIMIT = 16
 M_LIMIT = 6
@@ -935,7 +936,10 @@ def run_search(build, grid, value_fn):
         for i, j in zip(*np.nonzero(mask)):
             found[(int(wa[i, j]), int(we[i, j]))] = wv[i, j]
     fine = sorted([Valley(a, e, v) for (a, e), v in found.items()],
-                  key=lambda v: (v.value, v.az, v.el))[:build.m_max]
+                  key=lambda v: (v.value, v.az, v.el))
+    # Two zenith valleys are one direction, so only the lowest is kept.
+    fine = [v for i, v in enumerate(fine)
+            if v.el != ZENITH or all(u.el != ZENITH for u in fine[:i])][:build.m_max]
     return Search(coarse, centres, fine, values)
 
 
