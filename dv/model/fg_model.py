@@ -1003,7 +1003,9 @@ def stage_a(build, dwell, cfg, solver='eigh'):
     norm = normalize(build, r, cfg.thresh.signal_floor, dwell.desc.snapshots)
     eig = eigen(norm.mant, solver, dwell.desc.sweeps)
     dead = bool(dwell.flags & (1 << FLAG_DEAD))
-    ranked = rank(build, eig, dwell.desc, cfg.thresh, norm.zero, dead)
+    # Pointing angles with det G0 < 1/16 give a no-source record, like a dead channel.
+    _, _, det_g0 = reciprocal(pointing_tables(cfg.alpha)[1])
+    ranked = rank(build, eig, dwell.desc, cfg.thresh, norm.zero, dead or det_g0 < 1.0 / 16)
     sub = fold(build, eig, ranked, cfg.alpha)
     return StageA(y, r, norm, eig, ranked, sub)
 
