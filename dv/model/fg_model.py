@@ -235,10 +235,10 @@ def stage_timing(build, grid, sweeps, margin=0):
     return StageTiming(terms['front'], terms['stage_a'], terms['stage_b'], margin)
 
 
-def check_descriptor(build, desc):
+def check_descriptor(build, desc, grid=None):
     ok = (64 <= desc.snapshots <= 65536 and 1 <= desc.decim <= 256
           and 2 <= desc.sweeps <= 8 and 0 <= desc.sources <= build.m_max
-          and 0 <= desc.profile < 4)
+          and 0 <= desc.profile < 4 and (grid is None or profile_valid(grid)))
     if not ok:
         raise ValueError('descriptor %d out of range' % desc.dwell_id)
 
@@ -476,6 +476,8 @@ def run_dwells(build, trace, descriptors, cfg, first_seq=0):
     """Dwells and late rejections in sequence order. A descriptor is queued before the beat
     of its push_at line. Every queued descriptor is compared with the time counter plus the
     beats still to come in the running dwell."""
+    # A profile is checked at the start beat against the dwell's own set, where a profile
+    # that fails gives a profile record, so only the descriptor's own fields are checked here.
     for desc in descriptors:
         check_descriptor(build, desc)
     dwells = [Dwell(first_seq + i, d, first_seq=first_seq) for i, d in enumerate(descriptors)]

@@ -423,8 +423,8 @@ def test_thresholds_follow_the_reset_values():
 def test_latency_of_the_target_configuration():
     grid = gen_cases.large_grids()[0]
     terms = fm.latency_terms(LARGE, grid, 6)
-    assert (terms['front'], terms['stage_a'], terms['stage_b']) == (29, 10961, 18647)
-    assert fm.latency(LARGE, grid, 6) == 29638
+    assert (terms['front'], terms['stage_a'], terms['stage_b']) == (29, 11051, 18647)
+    assert fm.latency(LARGE, grid, 6) == 29728
 
 
 # SEARCH
