@@ -96,7 +96,7 @@ narrowed to one point label as the report prints it (``branch/cond_else``).
    * - ``fg_valley_scan.sv``
      - saturation of the column position
      - a pass has at most ``az_count + 2`` columns
-   * - ``fg_dwell_cal_lane.sv``
+   * - ``fg_ingest_cal_lane.sv``
      - ``if`` arm of ``limit``
      - ends in a ``return``, which Verilator does not count
 
