@@ -9,75 +9,67 @@ reports them without failing.
 Failing tests
 -------------
 
-* ``top_six_circular_strong_large`` and ``top_three_circular_strong``: at 25 to
-  30 dB the valleys of the noise-form spectrum fall below one step of the
-  spectrum code (2^-32 of P). A patch of points then reads 0, ties go to the
-  lowest key, and the reported point moves to the patch's corner, 0.2 to 0.8
-  degree from the float64 model. A spectrum code with an exponent, or a floor
-  in the noise form, is needed.
-* ``top_five_circular_large``: in automatic mode two circularly polarized
-  emitters each leave two fine valleys 0.2 to 0.5 degree apart below
-  ``DEPTH_THRESH``, so five emitters are reported as six and one is dropped.
-  Merging only identical coordinates is not enough, and the merge needs a
-  separation rule.
-
-Coverage
---------
-
-* The checker cover point ``release_at_done_c`` of the Jacobi unit is never
-  hit, because no testbench releases the results in the clock in which
-  ``done`` rises.
-* Not reached by any test: the cap of ``r`` at ``2 M_MAX`` in automatic mode
-  in the ranking unit, the output saturation of the Jacobi rotator, and the
-  unit-circle and numerator clamps of the spectrum unit.
-* ``frontend_decimation_small`` is left out of the coverage run. The
-  ``s_eventually`` property of the dwell checker keeps one waiting process per
-  queued clock in Verilator and makes the test take about ten minutes there.
-* The top-level testbench binds only the top-level checker, so the unit
-  assertions run in the unit tests only.
+FAILING_TESTS
 
 Formal
 ------
 
-* The descriptor queue's properties (exactly once, push order, at most 16
-  entries) are a bounded check of depth 8, not a proof. The k-induction step
-  was still undecided after ten minutes.
-* Progress (every queued descriptor eventually starts or is rejected), record
-  and dump data, the AXI4 handshake rules and the large build are not proved.
-  The running dwell's span is left free in the queue proof.
-* Some proof properties have no concurrent counterpart in the bound checkers
-  yet: the settled ``next_time`` of ingest, the per-sequence-number
-  scoreboard of the queue, and the commit, retire, address and free-count
-  properties of the record buffer.
+* The descriptor queue's properties (exactly once, push order, at most the
+  queue depth, a head on time at every beat) are proved by k-induction only at
+  a small package size (a queue of 4, 8 slots, 8-bit sequence numbers, 16-bit
+  time). At the design size they are a bounded check of depth 8, and two
+  attempts at the induction step stayed undecided.
+* Progress (a head leaves by the beat stamped with its start time, and one
+  inside a running dwell is rejected before the beat after it) is proved only
+  without PPS loads and for dwells of at most 66 snapshots with decimation 1
+  or 2.
+* Record and dump data, the AXI4 handshake rules and the large build are not
+  proved. The strengthening invariants of the queue proof have no concurrent
+  counterpart in simulation.
 
 Mutants that survive
 --------------------
 
-Eight of the 30 rows of the mutation table are not caught by their tests.
-``dv/mutants/survivors.txt`` lists each with what is known of it. None has
-been proved equivalent, and none is waived.
+Two of the 30 rows of the mutation table are not caught by a test
+(``dv/mutants/survivors.txt``). ``rtl/steer/fg_steer.sv:221`` is proved
+equivalent by ``dv/mutants/equiv/run_equiv.py``, which runs outside CI.
+``rtl/jacobi/fg_jacobi.sv:125`` is not proved: its equivalence run covered
+98,887 of 105,533 signal pairs of the small build in one hour and the large
+build was not run. None is waived. The two ranking rows are caught only by
+assertions on internal state, because neither fault can be seen at the
+ranking unit's ports.
 
 Not run
 -------
 
-* Layout (``make pnr``), equivalence of routed netlists and the gate-level
-  start from X have not been set up or run. They are release steps and run
+* The layout (``make pnr``) has been set up and run for some units only (see
+  ``doc/layout.rst``). Routed-netlist equivalence of every unit and the
+  gate-level start from X have not been run. They are release steps and run
   outside the per-landing checks.
-* Timing is known only from synthesis estimates per unit at the slow corner,
-  with margins of a few picoseconds on several units (see
-  ``doc/synthesis.rst``). ``fg_steer`` misses its estimate by 2 ps (``make
-  synth``), in the 74-bit sum of the wide multiplier's second stage. No layout
-  has confirmed 600 MHz.
+* Timing is known from synthesis of each unit at the slow corner (see
+  ``doc/synthesis.rst``). The estimate meets 1,667 ps in every unit, with a
+  few picoseconds to spare, and the static timing of the mapped netlists reads
+  100 to 300 ps short in most units. No layout of the large units has
+  confirmed 600 MHz.
+* The register-file macros have a typical-corner Liberty only, so paths
+  through them are timed at typical conditions.
 
 Weaknesses
 ----------
 
-* A descriptor's grid profile is checked at push against the set that a dwell
-  starting then would use. A ``CFG_COMMIT`` between push and start can give the
-  dwell a profile that was never checked.
-* A window must fit the elevation range, ``(S - 1) step <= (EL_COUNT - 1)
-  EL_STEP`` for both window passes. Software must keep to this rule, because
-  the push checks do not test it.
+* The merge separation is measured in azimuth and elevation angle, not on the
+  sphere. Near the zenith a fixed azimuth separation spans a smaller true
+  angle, so two close valleys of one emitter there can both be reported.
+* In the noise form the valley of a linearly polarized emitter has an
+  arithmetic floor of ``2^-32 t^2`` (see the specification's spectrum bound).
+  Where the ratio of the eigenvalues of ``H`` falls below about ``2^-28`` the
+  code error exceeds ``2^-4`` of ``P``.
+* The spectrum datapath assumes subspace columns of norm at most one and a
+  reciprocal shift of at most 36, both of which the ranking unit guarantees
+  and an assertion checks.
+* The record buffer stages one result at a time, so results must be at least
+  ``B`` clocks apart. Stage B runs one dwell at a time, so this holds, and a
+  bound assertion checks it.
 * Inside a fine window, ties in spectrum code are broken by the window's own
   column and row. This differs from angle order only where a window crosses
   the 0/360-degree seam.
@@ -85,21 +77,18 @@ Weaknesses
   at least 2^22). With exponent 0 and small entries the relative error grows.
 * Six sweeps meet the eigenvalue target in the large build and five in the
   small. With fewer sweeps the record's eigenvalues follow the specified
-  Jacobi schedule, not ``scipy.linalg.eigh``.
-* At high SNR the automatic count depends on ``NOISE_FLOOR``. With its reset
-  value of 1 the noise eigenvalues are a few field LSB, and the count can
-  follow rounding in the eigensolver. The tests use 2^16.
-* In random low-SNR scenes the design and the model disagree on a source in
-  about one dwell in ten, where two valleys have nearly equal codes. The
-  200-dwell latency test therefore checks headers, eigenvalues and latency
-  only.
-* The dump FIFO's exact cut point is not tested (a FIFO one beat shorter goes
-  unnoticed), and after a cut software cannot tell how many beats were
-  written.
-* A result commits in its own clock only if every older slot has committed.
-  This holds because late and overrun completions come at least a stage
-  duration earlier, and a bound assertion checks it, but the record buffer
-  does not handle the other order.
-* An overrun completion of the covariance unit that still waits when its
-  bank overruns again (``overrun`` not ready for about 256 clocks) would be
-  lost. A bound assertion catches it.
+  Jacobi schedule, not ``scipy.linalg.eigh``, and the top-level tests then
+  take the expected result from the model's own Jacobi solver and do not
+  check spectrum codes.
+* The commit clock of late, overrun and profile records is not checked by the
+  top-level tests, only their order and content.
+* A ``CFG_COMMIT`` within a few clocks of a dwell's first beat is tested only
+  at offsets of at least three clocks from the boundary that the
+  specification states.
+* The random top-level traffic reaches dwells of up to 2,048 snapshots and
+  fixed counts of up to three, and uses decimation above 16 in one dwell only.
+* The specification does not yet state the outcome of a stage handoff in the
+  clock in which the stage frees, whether a dump beat answered with SLVERR
+  counts in the dump-beats field, whether late, overrun and profile records
+  of a dwell that asked for a dump carry the dump-cut flag, or what a
+  ``RING_TAIL`` written beyond ``RING_ISSUE`` does.
