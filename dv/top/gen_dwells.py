@@ -568,12 +568,8 @@ def dump_ranges(build, cfg, dwell, stage_a):
     el = grid.el_start + np.arange(grid.el_count) * grid.el_step
     az_grid, el_grid = np.meshgrid(az, el, indexing='ij')
     jacobi = fm.stage_a(build, dwell, cfg, solver='jacobi')
-    values = [fm.spectrum(build, sub, desc.rho, az_grid.ravel(), el_grid.ravel())
-              for sub in (stage_a.sub, jacobi.sub)]
-    low = np.minimum(*values)
-    high = np.maximum(*values)
-    low = fm.pcode(np.maximum(0.0, low - fm.spectrum_bound(low)))
-    high = fm.pcode(high + fm.spectrum_bound(high))
+    low, high = fm.code_ranges(build, [stage_a.sub, jacobi.sub], desc.rho, az_grid.ravel(),
+                               el_grid.ravel())
     return list(zip(low.tolist(), high.tolist()))
 
 
