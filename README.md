@@ -29,11 +29,12 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 - Two builds of one RTL: 16 elements and six sources, or 10 elements and three.
 - AXI4-Stream snapshot input with beat-spacing check, gap and overrange flags,
   and a 64-bit snapshot time counter loaded on PPS.
-- Per-channel complex calibration with 18-bit coefficients, switched exactly at
-  a dwell's first snapshot.
+- Per-channel complex calibration with 18-bit coefficients in ingest, switched
+  exactly at a dwell's first snapshot.
 - A 16-entry descriptor queue. A dwell starts on exactly its programmed
   snapshot, and late descriptors are rejected in parallel with an error record.
-  Decimation from 1 to 256.
+  Grid profiles are checked at push and again at the start, against the
+  configuration set the dwell uses. Decimation from 1 to 256.
 - Real-valued transform and an exact 50-bit upper-triangle covariance on 34 (14)
   time-shared MACs, with two banks and block-floating normalization.
 - Parallel cyclic Jacobi with N/2 CORDIC rotation units, a fixed sweep count
@@ -41,10 +42,14 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 - Comparison-count ranking, automatic or fixed source count, signal or noise
   subspace form, and two subspace banks.
 - Reduced-dimension polarization spectrum at one grid point per clock (one per
-  two clocks in the small build), and a coarse, optional middle, and fine
-  valley search with azimuth wrap.
+  two clocks in the small build), as a floating-point code that orders as an
+  unsigned integer, so deep valleys never tie at zero.
+- A coarse, optional middle, and fine valley search with azimuth wrap, and a
+  fixed-time merge that reports one emitter once (programmable separation).
 - Records written in dwell order to a ring in memory by an AXI4 master, with
-  ring-full hold, bus-error capture and an optional coarse-spectrum dump.
+  ring-full hold, bus-error capture and an optional coarse-spectrum dump whose
+  written length is in the record. The record buffer and the dump FIFO sit in
+  the platform's register-file macros behind the RAM wrapper.
 - A result latency that depends only on configuration, readable in a register.
 
 ## Measured results
