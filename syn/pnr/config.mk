@@ -1,0 +1,46 @@
+# DESIGN
+UNIT ?= rvt
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+PNR_BUILD ?= $(PNR_ROOT)/build/pnr/$(UNIT)
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = fg_$(UNIT)_wrap
+export DESIGN_NICKNAME     = fg_$(UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_BUILD)/synth/netlist.v
+export SDC_FILE            = $(PNR_ROOT)/syn/fg_doa.sdc
+
+# REGISTER FILES
+PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY_LB_ADDON ?= 0.20
+
+# RESET
+# The canonical constraints of the flow time the reset from the start. The
+# floorplan hooks take it out of the floorplan's repair, because its net has
+# no buffer tree before placement.
+export FG_RESET_TIMED    = 1
+export PRE_FLOORPLAN_TCL  = $(PNR_ROOT)/syn/pnr/reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(PNR_ROOT)/syn/pnr/reset_timed.tcl
+
+# CLOCK TREE
+# Timing is repaired after global routing only, once the port budget follows
+# the tree.
+export POST_CTS_TCL           = $(PNR_ROOT)/syn/pnr/port_latency.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/final_checks.tcl
