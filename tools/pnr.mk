@@ -13,7 +13,7 @@ PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	UNIT=$(UNIT) PNR_BUILD=$(CURDIR)/$(PNR_DIR) \
 	OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-synth pnr-report
+.PHONY: pnr pnr-synth pnr-report pnr-eqcheck
 
 # Synthesis for layout reads the unit's files of synth.mk without the
 # register-file simulation models, so the macros stay Liberty cells.
@@ -26,7 +26,7 @@ pnr-synth:
 	  for d in $(UNIT) $(SYNTH_USES_$(UNIT)); do ls $(CURDIR)/rtl/$$d/*_pkg.sv 2>/dev/null; done; \
 	  for d in $(UNIT) $(SYNTH_USES_$(UNIT)); do ls $(CURDIR)/rtl/$$d/*.sv | grep -v -e '_chk\.sv$$' -e '_pkg\.sv$$'; done; \
 	  echo $(CURDIR)/syn/wrap/fg_$(UNIT)_wrap.sv; } > $(PNR_DIR)/synth/files.f
-	gatesyn $(SYNTH_SCRIPT) fg_$(UNIT)_wrap $(PNR_DIR)/synth/files.f $(SYNTH_SDC) $(PNR_DIR)/synth \
+	SYNTH_STAGES=$(CURDIR)/$(PNR_DIR)/synth/stages gatesyn $(SYNTH_SCRIPT) fg_$(UNIT)_wrap $(PNR_DIR)/synth/files.f $(SYNTH_SDC) $(PNR_DIR)/synth \
 	  $(SYNTH_THREADS) $(SYNTH_EFFORT) $(SYNTH_LIBS) > $(PNR_DIR)/synth/synth.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/synth/synth.log; exit 1; }
 	@! grep -q '^module fakeregfile_' $(PNR_DIR)/synth/netlist.v \
@@ -43,5 +43,44 @@ pnr: pnr-synth
 
 pnr-report:
 	$(PYTHON) syn/pnr/report.py $(PNR_DIR) fg_$(UNIT)
+
+# EQUIVALENCE
+# Two proofs: the RTL against the synthesized netlist with the stages of
+# synthesis as hints, then that netlist against the routed one register by
+# register. eqcheck refuses inputs in its own folder, so they lie in in/.
+PNR_EQ_DIR  := $(PNR_DIR)/eqcheck
+PNR_EQ_LIBS := $(filter-out $(SYNTH_LIB_DIR)/fakeregfile_%,$(SYNTH_LIBS))
+PNR_EQ_TOP  := fg_$(UNIT)_wrap
+
+define pnr_eq_job
+{ echo "input_paths:"; \
+  echo "  - ['in/$(1)', 'in/ref.v.boxes']"; \
+  echo "  - ['in/$(2)', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(PNR_EQ_TOP)'"; \
+  echo "verilog_design2_top: '$(PNR_EQ_TOP)'"; \
+  echo "liberty_files: [$(foreach lib,$(PNR_EQ_LIBS),'$(lib)',)]" | sed 's/,]$$/]/'; \
+  echo "clock: ['clk_i']"; \
+  echo "log_file: '$(3).log'"; \
+  echo "report_json: '$(3).json'"; \
+  echo "budget_wall_s: 900"; \
+  printf '%b' "$(4)"; } > $(PNR_EQ_DIR)/$(3).yaml
+endef
+
+pnr-eqcheck:
+	@test -s $(PNR_DIR)/results/asap7/fg_$(UNIT)/base/6_final.v || { echo "pnr-eqcheck: no routed netlist of $(UNIT)"; exit 1; }
+	@test -s $(PNR_DIR)/synth/stages/hints.lec || { echo "pnr-eqcheck: no synthesis stages of $(UNIT)"; exit 1; }
+	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
+	@cp $(PNR_DIR)/synth/netlist.v $(PNR_EQ_DIR)/in/synth.v
+	@cp $(PNR_DIR)/results/asap7/fg_$(UNIT)/base/6_final.v $(PNR_EQ_DIR)/in/route.v
+	@cp -r $(PNR_DIR)/synth/stages $(PNR_EQ_DIR)/in/stages
+	gatesyn ref --top $(PNR_EQ_TOP) $(addprefix --lib ,$(PNR_EQ_LIBS)) -o $(PNR_EQ_DIR)/in/ref.v \
+	  --findings $(PNR_EQ_DIR)/findings.txt $$(cat $(PNR_DIR)/synth/files.f) > $(PNR_EQ_DIR)/ref.log 2>&1
+	@! grep -Eq '^(x|z|undriven|full_case|parallel_case|stop) ' $(PNR_EQ_DIR)/findings.txt \
+	  || { echo "pnr-eqcheck: the reference holds x or undriven nets, see findings.txt"; exit 1; }
+	@$(call pnr_eq_job,ref.v,synth.v,synth,mode: replace\ngolden_x: free\ncoarse_cells: true\nhints: ['in/stages']\n)
+	@$(call pnr_eq_job,synth.v,route.v,route,registers: paired\n)
+	cd $(PNR_EQ_DIR) && eqcheck --config synth.yaml > synth.out 2>&1 || { tail -n 3 synth.out; exit 1; }
+	cd $(PNR_EQ_DIR) && eqcheck --config route.yaml > route.out 2>&1 || { tail -n 3 route.out; exit 1; }
+	@grep -h 'Verdict' $(PNR_EQ_DIR)/synth.out $(PNR_EQ_DIR)/route.out | sed 's/.*Verdict: //'
 
 .DEFAULT_GOAL := $(PNR_SAVED_GOAL)

@@ -30,7 +30,12 @@ read_rtl -top $top {*}$sources
 read_sdc $sdc_file
 
 # BUILD
-synthesize -effort $effort
+# SYNTH_STAGES names a folder for the inner stages that guide eqcheck.
+if {[info exists ::env(SYNTH_STAGES)]} {
+  synthesize -effort $effort -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize -effort $effort
+}
 
 # REPORTS
 report_results > $out_dir/results.txt
