@@ -92,9 +92,10 @@ The minimum output delay of 0 ps asks that an output hold until a neighbour
 register with no hold time has captured it. Synthesis times setup only, so
 the minimum delays serve the router and sign-off timing.
 
-After clock tree synthesis the layout flow gives ``clk_io`` the insertion
-delay of the tree as its latency, so the budget keeps counting from the
-registers.
+After clock tree synthesis the layout flow moves the port delays from
+``clk_io`` to ``clk``, referred to the clock pin of a register whose latency
+is close to the mean of the tree, so the budget keeps counting from the
+registers at every corner.
 
 Reset
 ~~~~~

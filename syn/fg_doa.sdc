@@ -20,10 +20,20 @@ set output_delay_min 0
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 
-set_input_delay -max $input_delay_max -clock clk_io $data_inputs
-set_input_delay -min $input_delay_min -clock clk_io $data_inputs
-set_output_delay -max $output_delay_max -clock clk_io [all_outputs]
-set_output_delay -min $output_delay_min -clock clk_io [all_outputs]
+# Once the clock tree exists, the layout flow sets fg_port_reference to the
+# clock pin of a register with the tree's mean insertion delay and reads these
+# constraints again. The budget then counts from that pin at every corner,
+# which a single latency on clk_io cannot do.
+if {[info exists ::fg_port_reference]} {
+  set port_clock [list -clock clk -reference_pin $::fg_port_reference]
+} else {
+  set port_clock [list -clock clk_io]
+}
+
+set_input_delay -max $input_delay_max {*}$port_clock $data_inputs
+set_input_delay -min $input_delay_min {*}$port_clock $data_inputs
+set_output_delay -max $output_delay_max {*}$port_clock [all_outputs]
+set_output_delay -min $output_delay_min {*}$port_clock [all_outputs]
 
 # PORT LOADS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

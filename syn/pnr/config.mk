@@ -38,8 +38,10 @@ export POST_FLOORPLAN_TCL = $(PNR_ROOT)/syn/pnr/reset_timed.tcl
 
 # CLOCK TREE
 # Timing is repaired after global routing only, once the port budget follows
-# the tree.
-export POST_CTS_TCL           = $(PNR_ROOT)/syn/pnr/port_latency.tcl
+# the tree. The flow hides SDC_FILE from the stage, so the hook reads its
+# own copy of the name.
+export FG_CONSTRAINTS         = $(SDC_FILE)
+export POST_CTS_TCL           = $(PNR_ROOT)/syn/pnr/port_reference.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 
 # REPORTS
