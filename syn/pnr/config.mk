@@ -23,6 +23,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
+# The wrapper of the record writer has over 8,000 ports, which set its die.
+# Its pins take every track, and its core is sized for their perimeter.
+ifeq ($(UNIT),dma)
+export CORE_UTILIZATION = 30
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
@@ -46,3 +52,6 @@ export SKIP_CTS_REPAIR_TIMING = 1
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/final_checks.tcl
+
+# MACRO PLACEMENT
+export POST_MACRO_PLACE_TCL = $(PNR_ROOT)/syn/pnr/macro_place.tcl
