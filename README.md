@@ -76,6 +76,7 @@ in [doc/known_issues.rst](doc/known_issues.rst).
 | `dv/` | reference model, testbench, unit and top-level tests, mutation table |
 | `doc/` | specification, unit notes, design review, known issues |
 | `sw/` | C register header |
+| `syn/` | constraints, synthesis wrappers, layout settings (`syn/pnr`) |
 | `tools/` | tool commands and notes |
 
 ## Use
@@ -88,6 +89,8 @@ make mutants  # one-line faults of the mutation table against their tests
 make coverage # line and branch coverage of the RTL over all tests
 make formal   # proofs of snapshot counting, queue order and the record buffer
 make synth    # synthesis of each unit at the large build, slow corner
+make pnr UNIT=rvt  # layout of one unit: rvt, csr or dma
+make pnr-eqcheck UNIT=rvt  # routed netlist against the RTL
 make ci       # lint, elab, formal, mutants, test and coverage; .ci/run calls this
 ```
 
