@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Layout summary of one unit from the flow's reports and metrics."""
-
 import argparse
 import json
 import pathlib
@@ -85,7 +83,7 @@ def summarize(folder, design):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Layout summary of one unit")
     parser.add_argument("folder", type=pathlib.Path, help="the unit's layout folder")
     parser.add_argument("design", help="design nickname of the flow, such as fg_rvt")
     args = parser.parse_args()
