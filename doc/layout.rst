@@ -114,13 +114,13 @@ constraints and the macros at the steps where it matters.
   ``clk`` referred to that register's clock pin (``-reference_pin``). The
   budget then follows the tree at each corner. A single source latency on
   ``clk_io`` does not, because a hold check takes the late value for the
-  capturing clock: at the fast corner every output was checked against the
-  slow corner's tree, and ``fg_csr`` missed hold by 20.9 ps there.
+  capturing clock. At the fast corner every output was then checked against
+  the slow corner's tree, and ``fg_csr`` missed hold by 20.9 ps there.
 * Macros (``POST_MACRO_PLACE_TCL``). Every signal pin of a register file lies
-  on its left edge, at every M4 track. The macro placer of the flow put one
-  of these edges of ``fg_dma`` 2.6 um from a neighbour, and the router left
-  428 violations there. The hook places the macros in pairs, back to back at
-  twice the halo, with every pin edge facing a channel of 10 um.
+  on its left edge, one on each M4 track. The hook places the macros in rows,
+  unturned, so that each channel of 6 um between them holds one edge of pins.
+  It gave ``fg_dma`` fewer router violations than the flow's macro placer, but
+  does not clear them (see below).
 * Final checks (``POST_FINAL_REPORT_TCL``). Writes the worst setup and hold
   slack of each corner and the count of signal nets without wires to
   ``6_corners.rpt``.
@@ -155,7 +155,7 @@ is that of the flow on four threads, without synthesis.
      - +29.6
      - 0 of 3,999
      - 0
-     - 62
+     - 71
    * - ``fg_csr``
      - 30,122
      - 3,927
@@ -168,8 +168,38 @@ is that of the flow on four threads, without synthesis.
      - 81
 
 Both units meet every target. Synthesis counted 2,390 cells for ``fg_rvt``
-and 24,487 for ``fg_csr``. Most of the rest are port buffers and hold buffers
-on the port paths.
+and 24,487 for ``fg_csr``. The rest are tap cells, the buffers that the flow
+puts on every port, the reset and clock trees and the buffers of the timing
+repair.
+
+``fg_dma`` (13,225 cells and 8 register files after synthesis) misses. The
+routing step's own check finds every net routed, but the router leaves
+violations on M4 at the pin edge of one register file, where it reports more
+nets than tracks and pins hemmed in by the macro's supply rails. Extraction then refuses the layout's shorts, so the
+final report and its timing are missing and ``make pnr UNIT=dma`` fails. The
+three placements tried gave these counts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - macro placement
+     - router violations
+     - where
+   * - the flow's macro placer
+     - 428
+     - one pin edge, 2.6 um from the next macro
+   * - pairs back to back, pin edges facing channels of 10 um
+     - 1,157
+     - channels with two pin edges
+   * - rows, one pin edge in each channel of 6 um (kept)
+     - 377
+     - 369 at the pin edge of one ``fg_ram_1r1w`` tile of the record buffer
+
+After global routing the estimate of the kept run showed +83 ps of setup and
++34 ps of hold slack over both corners, with 23,476 cells and
+2,596 um2 of cell area. The flow took 129 s. A placement that spreads the
+record buffer's tiles, or a wider channel in front of each pin edge, is the
+next step.
 
 Equivalence
 -----------
@@ -185,5 +215,6 @@ Not run
 
 * The other eight units and the whole large build.
 * eqcheck on ``fg_csr`` and ``fg_dma``.
+* Sign-off timing of ``fg_dma``, which has no final report.
 * DRC and LVS of the merged GDS in KLayout, IR drop and a comparison of
   several placement seeds.
