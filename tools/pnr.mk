@@ -13,7 +13,7 @@ PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	UNIT=$(UNIT) PNR_BUILD=$(CURDIR)/$(PNR_DIR) \
 	OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-synth pnr-report pnr-eqcheck
+.PHONY: pnr pnr-synth pnr-report pnr-equiv
 
 # Synthesis for layout reads the unit's files of synth.mk without the
 # register-file simulation models, so the macros stay Liberty cells.
@@ -66,9 +66,9 @@ define pnr_eq_job
   printf '%b' "$(4)"; } > $(PNR_EQ_DIR)/$(3).yaml
 endef
 
-pnr-eqcheck:
-	@test -s $(PNR_DIR)/results/asap7/fg_$(UNIT)/base/6_final.v || { echo "pnr-eqcheck: no routed netlist of $(UNIT)"; exit 1; }
-	@test -s $(PNR_DIR)/synth/stages/hints.lec || { echo "pnr-eqcheck: no synthesis stages of $(UNIT)"; exit 1; }
+pnr-equiv:
+	@test -s $(PNR_DIR)/results/asap7/fg_$(UNIT)/base/6_final.v || { echo "pnr-equiv: no routed netlist of $(UNIT)"; exit 1; }
+	@test -s $(PNR_DIR)/synth/stages/hints.lec || { echo "pnr-equiv: no synthesis stages of $(UNIT)"; exit 1; }
 	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
 	@cp $(PNR_DIR)/synth/netlist.v $(PNR_EQ_DIR)/in/synth.v
 	@cp $(PNR_DIR)/results/asap7/fg_$(UNIT)/base/6_final.v $(PNR_EQ_DIR)/in/route.v
@@ -76,7 +76,7 @@ pnr-eqcheck:
 	gatesyn ref --top $(PNR_EQ_TOP) $(addprefix --lib ,$(PNR_EQ_LIBS)) -o $(PNR_EQ_DIR)/in/ref.v \
 	  --findings $(PNR_EQ_DIR)/findings.txt $$(cat $(PNR_DIR)/synth/files.f) > $(PNR_EQ_DIR)/ref.log 2>&1
 	@! grep -Eq '^(x|z|undriven|full_case|parallel_case|stop) ' $(PNR_EQ_DIR)/findings.txt \
-	  || { echo "pnr-eqcheck: the reference holds x or undriven nets, see findings.txt"; exit 1; }
+	  || { echo "pnr-equiv: the reference holds x or undriven nets, see findings.txt"; exit 1; }
 	@$(call pnr_eq_job,ref.v,synth.v,synth,mode: replace\ngolden_x: free\ncoarse_cells: true\nhints: ['in/stages']\n)
 	@$(call pnr_eq_job,synth.v,route.v,route,registers: paired\n)
 	cd $(PNR_EQ_DIR) && eqcheck --config synth.yaml > synth.out 2>&1 || { tail -n 3 synth.out; exit 1; }
