@@ -204,7 +204,7 @@ next step.
 Equivalence
 -----------
 
-``make pnr-eqcheck UNIT=rvt`` proves the routed netlist of ``fg_rvt`` equal to
+``make pnr-equiv UNIT=rvt`` proves the routed netlist of ``fg_rvt`` equal to
 its RTL in two steps. The RTL is proved against the synthesized netlist with
 the inner stages of synthesis as hints and free registers, and the
 synthesized netlist against the routed one register by register. Both proofs
@@ -214,7 +214,7 @@ Not run
 -------
 
 * The other eight units and the whole large build.
-* eqcheck on ``fg_csr`` and ``fg_dma``.
+* The equivalence check of ``fg_csr`` and ``fg_dma``.
 * Sign-off timing of ``fg_dma``, which has no final report.
 * DRC and LVS of the merged GDS in KLayout, IR drop and a comparison of
   several placement seeds.

@@ -90,7 +90,7 @@ make coverage # line and branch coverage of the RTL over all tests
 make formal   # proofs of snapshot counting, queue order and the record buffer
 make synth    # synthesis of each unit at the large build, slow corner
 make pnr UNIT=rvt  # layout of one unit: rvt, csr or dma
-make pnr-eqcheck UNIT=rvt  # routed netlist against the RTL
+make pnr-equiv UNIT=rvt  # routed netlist against the RTL
 make ci       # lint, elab, formal, mutants, test and coverage; .ci/run calls this
 ```
 
