@@ -131,7 +131,7 @@ Results
 Each unit at the large build, 1,667 ps, from ``make pnr UNIT=<unit>``. Cells
 and area count every standard cell except fill cells, so they include tap
 cells, port buffers, the reset and clock trees and hold buffers. The run time
-is that of the flow on four threads, without synthesis.
+is that of the flow on four threads of a shared machine, without synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -165,7 +165,7 @@ is that of the flow on four threads, without synthesis.
      - +27.8
      - 0 of 30,307
      - 0
-     - 81
+     - 117
 
 Both units meet every target. Synthesis counted 2,390 cells for ``fg_rvt``
 and 24,487 for ``fg_csr``. The rest are tap cells, the buffers that the flow
