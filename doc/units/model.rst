@@ -420,8 +420,8 @@ at the price of accepting any point of the ridge. With fixed counts above the
 number of emitters the extra sources are valleys of the noise, whose order the
 bounds cannot fix, and such records are usually not callable. The random
 dwells of ``long_large_latency`` therefore keep fixed counts at or below the
-number of emitters and SNRs of 20 to 40 dB, and 192 of their 200 results are
-callable.
+number of emitters and SNRs of 20 to 40 dB, and the generator fails when fewer
+than 180 of the 200 results are callable.
 
 The specification's merge separation is strict (``d_az < sep``), and the
 default of four fine steps does not merge two valleys of one emitter that lie
