@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
 import dataclasses
 import itertools
 import json
 import math
+import multiprocessing
 import os
 import sys
 from dataclasses import dataclass, field
@@ -1680,19 +1682,39 @@ def error_expected(dwell, kind, flag):
                     end_clock=dwell.end_clock, end_line=dwell.end_line)
 
 
+# Results of a case are searched in worker processes once there are this many of them.
+PARALLEL_RESULTS = 8
+
+
+def _process_dwell(job):
+    build, dwell, dwell_cfg, mode = job
+    return process_result(build, dwell, dwell_cfg, mode)
+
+
+def process_results(build, jobs):
+    """process_result of every job, in worker processes for a long case."""
+    if len(jobs) < PARALLEL_RESULTS:
+        return [_process_dwell(job) for job in jobs]
+    workers = int(os.environ.get('FG_MODEL_JOBS', os.cpu_count() or 1))
+    context = multiprocessing.get_context('fork')
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, workers),
+                                                mp_context=context) as pool:
+        return list(pool.map(_process_dwell, jobs))
+
+
 def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref'):
     """Expected records of a case. Overruns are predicted only when timing is given, as a
     StageTiming or a function of the dwell that returns one."""
     trace = run_ingest(beats, events)
     dwells = run_dwells(build, trace, descriptors, cfg)
-    records, details = [], {}
+    outcomes = []  # (dwell, error record) or (dwell, None, close) for a result
     stage_a_free = stage_b_free = None
     for dwell in dwells:
         if dwell.late:
-            records.append(error_expected(dwell, CMPL_LATE, FLAG_LATE))
+            outcomes.append((dwell, error_expected(dwell, CMPL_LATE, FLAG_LATE), False))
             continue
         if dwell.refused:
-            records.append(error_expected(dwell, CMPL_PROFILE, FLAG_PROFILE))
+            outcomes.append((dwell, error_expected(dwell, CMPL_PROFILE, FLAG_PROFILE), False))
             continue
         close = False
         if timing is not None:
@@ -1701,20 +1723,32 @@ def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref')
             if stage_a_free is not None:
                 close |= abs(handoff - stage_a_free) <= stages.margin
                 if handoff < stage_a_free:
-                    records.append(error_expected(dwell, CMPL_OVERRUN, FLAG_OVERRUN))
-                    records[-1].margins = ['stage timing'] if close else []
+                    record = error_expected(dwell, CMPL_OVERRUN, FLAG_OVERRUN)
+                    record.margins = ['stage timing'] if close else []
+                    outcomes.append((dwell, record, False))
                     continue
             request = handoff + stages.stage_a
             stage_a_free = request
             if stage_b_free is not None:
                 close |= abs(request - stage_b_free) <= stages.margin
                 if request < stage_b_free:
-                    records.append(error_expected(dwell, CMPL_OVERRUN, FLAG_OVERRUN))
-                    records[-1].margins = ['stage timing'] if close else []
+                    record = error_expected(dwell, CMPL_OVERRUN, FLAG_OVERRUN)
+                    record.margins = ['stage timing'] if close else []
+                    outcomes.append((dwell, record, False))
                     continue
             stage_b_free = request + stages.stage_b
+        outcomes.append((dwell, None, close))
+
+    jobs = [(build, dwell, config_of(cfg, dwell), mode)
+            for dwell, record, _ in outcomes if record is None]
+    results = iter(process_results(build, jobs))
+    records, details = [], {}
+    for dwell, record, close in outcomes:
+        if record is not None:
+            records.append(record)
+            continue
         dwell_cfg = config_of(cfg, dwell)
-        expected, a, search = process_result(build, dwell, dwell_cfg, mode)
+        expected, a, search = next(results)
         if dwell.desc.dump:
             expected.dump_beats = dump_beats(dwell_cfg.grids[dwell.desc.profile])
         if close:
