@@ -494,16 +494,16 @@ register is ignored with OKAY. Fields not listed read as zero.
      - RW, set
      - 0
      - ``[0]`` 1 limits the source count against the mean of the ``N - M_MAX`` smallest eigenvalues
-   * - 0x08C
-     - ``MERGE_SEP``
-     - RW, set
-     - 4
-     - ``[5:0]`` merge separation in fine steps (see "Search")
    * - 0x088
      - ``CFG_COMMIT``
      - RW
      - 0
      - write ``[0]`` = 1: arm the working set; read ``[0]``: a set is pending
+   * - 0x08C
+     - ``MERGE_SEP``
+     - RW, set
+     - 4
+     - ``[5:0]`` merge separation in fine steps (see "Search")
    * - 0x090
      - ``RING_BASE_LO``
      - RW
@@ -1010,6 +1010,22 @@ threshold, so it is reported once.
 The model is held to: azimuth and elevation of each reported source within one
 fine step of the float64 model's estimate, the source count equal, and the
 spectrum codes within the spectrum bound.
+
+The block is held to the model within the model's bounds: the eigenvalue bound
+for ``q`` and ``q_c``, and for codes the spectrum bound, widened for folded
+columns that differ by up to half an LSB, because the block's columns come from
+its own eigensolver. Where the bounds leave a decision open, every outcome they
+allow is accepted, and the record must match one of them in full: ``M`` and
+``r`` equal, and each reported source within one fine step of a point where that
+outcome's valley may lie, with its code in the range of that point's
+neighbourhood. A count is open when moving every eigenvalue field by the bound
+changes ``q`` or ``q_c``. A point may be a valley when its code range allows it
+to be below every neighbour, and touching points of this kind are one valley.
+Two valleys are in open order (coarse list, pool, merge, count) when their code
+ranges overlap, and a depth is open when the range holds ``DEPTH_THRESH``. A
+record with more outcomes than the model lists is not callable, and its count
+and sources are not checked. A test of random dwells fails when fewer than 90%
+of its results are callable.
 
 Latency
 -------
