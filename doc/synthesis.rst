@@ -21,12 +21,12 @@ whose modules it instantiates (``fg_steer`` uses the multipliers of
 
 The following settings hold for every run:
 
-* Arrays over 4,096 bits will be RAM macros in the layout, so synthesis cuts
-  them to one word. A unit's figures cover its logic and registers only.
-  In the large build this is only the dump FIFO of ``fg_dma`` (64 x 128
-  bits). The nine beat memories of the record buffer (32 x 128 bits each)
-  sit exactly at the limit and are built from 36,864 registers, which is
-  most of the area of ``fg_dma``.
+* Arrays over 4,096 bits are built by the RAM wrapper from the platform's
+  register files, whose Liberty models synthesis reads, so they stay macro
+  instances. In the large build these are the record buffer (six
+  ``fakeregfile_128x64``) and the dump FIFO (two ``fakeregfile_64x64``) of
+  ``fg_dma``, the overrun queue of ``fg_cov`` (six ``fakeregfile_32x46``) and
+  the overrun queue of ``fg_rank``. A unit's area includes its macros.
 * A register that more than 24 cell pins read is copied, where it has a
   reset. A register without a reset is never copied, because a copy could
   power up with another value. The write data and the armed flag of the
@@ -126,9 +126,10 @@ to mend is the one named as latest, not the many paths behind it.
 Results
 -------
 
-Each unit alone at the large build, slow corner, 1,667 ps. Area is cell area
-in square micrometres without the RAM macros. The run time is in seconds on
-three threads, with other jobs sharing the machine.
+Each unit alone at the large build, slow corner, 1,667 ps, measured by ``make
+synth-<unit>``. Area is cell area in square micrometres, macros included. The
+run time is in seconds on two to four threads, with other jobs sharing the
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -140,84 +141,83 @@ three threads, with other jobs sharing the machine.
      - slack, netlist (ps)
      - run time
    * - ``fg_ingest``
-     - 7,535
-     - 1,130
-     - +5
-     - -17
-     - 5
+     - 30,642
+     - 4,551
+     - +7
+     - -107
+     - 50
    * - ``fg_dwell``
-     - 46,809
-     - 6,726
-     - +0
-     - -134
-     - 57
+     - 23,452
+     - 3,286
+     - +3
+     - -81
+     - 37
    * - ``fg_rvt``
      - 2,390
      - 339
      - +78
      - +92
-     - 1
+     - 2
    * - ``fg_cov``
-     - 110,464
-     - 15,657
-     - +2
-     - -214
-     - 79
+     - 107,377
+     - 15,774
+     - +5
+     - -236
+     - 211
    * - ``fg_jacobi``
-     - 216,682
-     - 32,393
-     - +1
-     - -348
-     - 256
+     - 219,045
+     - 32,708
+     - +12
+     - -257
+     - 387
    * - ``fg_rank``
-     - 85,922
-     - 12,307
-     - +4
-     - -152
-     - 86
-   * - ``fg_steer``
-     - 71,787
-     - 10,912
-     - -2
-     - -185
-     - 83
-   * - ``fg_spec``
-     - 403,251
-     - 60,786
-     - +10
-     - -222
-     - 342
-   * - ``fg_valley``
-     - 32,776
-     - 4,879
+     - 85,022
+     - 12,708
      - +11
-     - +42
-     - 22
+     - -139
+     - 149
+   * - ``fg_steer``
+     - 72,048
+     - 10,942
+     - +1
+     - -240
+     - 64
+   * - ``fg_spec``
+     - 407,531
+     - 62,622
+     - +0
+     - -251
+     - 388
+   * - ``fg_valley``
+     - 42,654
+     - 6,418
+     - +1
+     - -37
+     - 84
    * - ``fg_dma``
-     - 139,347
-     - 20,689
-     - +3
-     - +14
-     - 246
+     - 13,787
+     - 4,099
+     - +2
+     - -1
+     - 66
    * - ``fg_csr``
-     - 20,294
-     - 2,937
-     - +8
-     - -171
-     - 20
+     - 24,487
+     - 3,522
+     - +6
+     - -198
+     - 62
 
-The whole large build (``make synth-top``) has 1,128,807 cells, 223,979 of
-them registers, and 169,059 square micrometres of cell area. It meets the
-clock with 12 ps by the estimate, and the netlist timing reads -361 ps. The
-run took 21 minutes on six threads and 7.5 GB of memory.
+TOP_FIGURES
 
 Paths near the limit
 --------------------
 
-These are the latest paths by the estimate, with what the unit's designer can
-do where the margin is short. A miss of a few picoseconds lies well inside the
-3% by which layouts differ from the estimate, but more effort in synthesis no
-longer helps there.
+These are the latest paths by the estimate after the timing changes of the
+steering, spectrum and Jacobi units. A miss of a few picoseconds lies well
+inside the 3% by which layouts differ from the estimate, but more effort in
+synthesis no longer helps there. The static timing of the netlists reads 100 to
+260 ps short in most units, on wide nets that synthesis leaves to placement to
+buffer. Only a layout can tell which of them are real.
 
 .. list-table::
    :header-rows: 1
@@ -225,32 +225,25 @@ longer helps there.
    * - unit
      - path
      - remedy
-   * - ``fg_steer``
-     - second stage of ``fg_spec_mul_wide``: the three digit products
-       (``top_q``, ``middle_q``, ``bottom_q``, 74 bits) are added in one
-       stage, 33 cells deep, and miss by 2 ps
-     - compress the three words to two before the register and add them
-       after it, or add the halves in two stages with a registered carry
    * - ``fg_spec``
-     - first stage of ``fg_spec_mul`` (18-bit operand times a 6-bit digit)
-       in the W bank, behind ``sub.col`` at the port budget, 24 cells deep.
-       At medium effort the same stage misses by 86 ps behind the steering
-       terms ``c_q`` and ``s_q``, which some 400 pins read each.
-     - register ``sub.col`` inside the unit, since the columns hold still
-       through stage B, and give ``c_q`` and ``s_q`` a reset so that
-       synthesis can copy them, or copy them per column group in the RTL
+     - a W-bank multiplier stage behind a copy of the steering term ``s_q``,
+       0 ps to spare; the steering terms are copied once per W column in the
+       RTL and the subspace columns are registered inside the unit
+     - copy the steering terms per half column if the layout shows the path
+   * - ``fg_steer``
+     - the phase-lookup multiplier, 1 ps to spare; the wide multiplier now
+       compresses its three digit products to two words before its last stage
+     - none needed now
    * - ``fg_jacobi``
-     - first stage of the rotation product (``u_rot.y_q`` to ``pp_lh_q``),
-       32 cells deep, with 1 ps to spare. At medium effort the vectoring
-       subtraction ``u_vect.diff_q = a_qq - a_pp`` (33 bits, from the
-       broadcast ``a_q`` registers) misses by 42 ps.
-     - register the two diagonal entries in the vectoring unit before the
-       subtraction
-   * - ``fg_dwell``
-     - calibration lane, ``product_q`` to ``real_q``, 34 cells deep, with
-       0 ps to spare
+     - the vectoring unit's direction-bit counter through the broadcast
+       direction bits into a rotator stage, 12 ps to spare; the diagonal
+       entries are registered ahead of the vectoring subtraction
+     - none needed now
+   * - ``fg_ingest``
+     - calibration lane, first multiplier stage (``sample_q`` to ``low_q``),
+       moved unchanged from the dwell sequencer, 7 ps to spare
      - none needed now
    * - ``fg_cov``
-     - first multiplier stage of a MAC behind its operand select
-       (``phase_q`` to ``part_lo_q``), with 2 ps to spare
+     - first multiplier stage of a MAC behind its operand select, 5 ps to
+       spare
      - none needed now
