@@ -156,6 +156,14 @@ expected record, exactly once and in order:
 * every bit that no field covers is zero;
 * the dump-beat count against the dump slot in memory (below).
 
+Where the model's decision is open within its bounds (the acceptance rule of
+the specification), the expected file carries the other outcomes that the
+model allows after the record's own line: a line with bit 8 of its kind is
+another outcome of the record before it, and one with bit 9 gives further
+points at which each source is accepted. The checker tries every outcome
+quietly, reports the model's own when none matches, and prints how many
+records were accepted on the model's margins.
+
 The memory model notes every dump beat written to a slot since the slot was
 last freed. The record's dump-beat count must equal the number of beats
 found there, and they must be exactly beats 0 up to the count less one, each
@@ -391,6 +399,20 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
      - the tests of the same name on the large build (the random start runs ``top_late_one``)
    * - ``top_overrun_large``
      - an overrun at each handoff, placed by the specification's stage durations at least 1,000 clocks clear of each decision
+   * - ``top_snr_sweep``, ``top_snr_sweep_large``, ``top_snr_sweep_noise``, ``top_snr_sweep_noise_large``
+     - the signal and the noise form at 20, 30, 40 and 50 dB, fixed and automatic count, every source within one fine step of the float64 model
+   * - ``top_merge_separation``
+     - two emitters one fine step beyond the merge separation (both reported) and one step inside it (one reported)
+   * - ``top_reset_thresholds``, ``top_reset_thresholds_large``
+     - automatic count with ``NOISE_FLOOR``, ``DEPTH_THRESH`` and ``MERGE_SEP`` at their reset values
+   * - ``top_cal_pps_running``, ``top_cal_late_head``, ``top_cal_commit_race``
+     - calibration sets around a PPS load inside a running dwell, a late head with the next descriptor on the loaded beat, and a commit a few clocks before and after a dwell's first beat
+   * - ``top_zenith_two_windows``
+     - a zenith emitter and a second one near the zenith, whose fine windows both reach the zenith row: the zenith emitter is reported once
+   * - ``top_alpha_reset``
+     - pointing angles at reset: a no-source record with flag 9 at the normal latency
+   * - ``top_profile_ranges``, ``top_profile_ranges_large``
+     - pushes just inside and just outside every range rule of a profile, and commits that make a profile invalid between push and start
 
 Random traffic
 ~~~~~~~~~~~~~~
@@ -428,8 +450,8 @@ written depends on the ring at its coarse pass. Stage durations come from the
 specification's latency formula, and the pauses of the testbench are counted
 into the handoff. A dwell whose handoff falls within 2,500 clocks of a busy
 stage's end is moved later until none does. Gap and overrange flags are put
-only on beats that the dwell takes, because the specification does not say
-whether a skipped beat flags its dwell.
+only on beats that the dwell takes, although the specification now says that
+every beat of the dwell's span flags it.
 
 The long measurements are in ``dv/top/tests_long.txt`` (``make test-long``):
 
@@ -439,7 +461,7 @@ The long measurements are in ``dv/top/tests_long.txt`` (``make test-long``):
    * - test
      - measures
    * - ``long_large_latency``
-     - 200 dwells of random content in the target configuration, one latency for all
+     - 200 dwells of random content in the target configuration, one latency for all, counts and sources checked on every callable dwell (at least 180 must be callable)
    * - ``long_large_back_to_back``
      - 20 back-to-back dwells of 8,192 snapshots, no lost snapshot or record
    * - ``long_paper_accuracy``
