@@ -118,9 +118,9 @@ Second review
        smallest (four in both builds). The ``N - M_MAX`` mean remains
        selectable for the limit of the source count.
      - ``top_six_circular_large``, ``top_three_circular``; ``rank_small_counts``,
-       ``rank_large_counts``. At 25 to 30 dB the noise-form valleys fall below
-       one code step: ``top_six_circular_strong_large`` and
-       ``top_three_circular_strong`` fail and are listed as known issues.
+       ``rank_large_counts``; at 25 to 30 dB with the floating spectrum code,
+       ``top_six_circular_strong_large``, ``top_three_circular_strong`` and
+       the SNR sweeps ``top_snr_sweep*``
    * - S2
      - In automatic mode one circularly polarized emitter gives ``q = 2`` and
        was reported as two sources.
@@ -128,9 +128,9 @@ Second review
      - ``min(q, M_MAX)`` is only a limit. After the search, ``M`` counts the
        merged valleys below ``DEPTH_THRESH``.
      - ``top_one_circular``, ``top_three_circular_auto_large``;
-       ``valley_small_corners``. Two emitters that each leave two close
-       valleys still give six sources for five: ``top_five_circular_large``
-       fails and is listed as a known issue.
+       ``valley_small_corners``; two emitters that each leave two close valleys,
+       merged by the separation rule: ``top_five_circular_large``,
+       ``top_merge_separation``, ``valley_small_merge``
    * - S3
      - A low-elevation linear emitter with its field at 45 degrees to the
        bearing has a skewed valley that neither fine window contains.
@@ -238,7 +238,7 @@ change that the case breaks.
        specification did not say.
      - low
      - The specification states the limit, about 39 dB below full scale.
-     - ``top_reset_defaults_auto``
+     - ``top_reset_thresholds``, ``top_reset_thresholds_large``
 
 The reviewers also listed places where a designer and a verifier could read
 the specification differently. We made these exact: the span of a decimated
