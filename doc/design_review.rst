@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice by reviewers who had only the
+The plan was reviewed three times by reviewers who had only the
 requirements and the plan. Each row gives a failing case they showed, its
 severity, what we changed, and the test or run that covers it. The last column
 says plainly where that test does not pass yet; those tests are also in the
