@@ -58,6 +58,18 @@ Not run
 Weaknesses
 ----------
 
+* With the reset ``MERGE_SEP`` of 4, one circularly polarized emitter at 20 dB
+  in the small build can leave two valleys exactly four fine steps apart,
+  which are not within the separation, so it is reported twice and a third
+  emitter is missed (``top_snr_sweep_noise``, where the model does the same).
+* The model's acceptance rule is approximate in three places: a ridge longer
+  than the separation that gives the block two valleys is not covered, coarse
+  clusters and the middle pass use the model's own centre, and a cluster
+  counts as present when it holds one of the model's own valleys.
+* The widening of the spectrum bound for the block's own folded columns (half
+  an LSB per folded value) is the smallest that covered the cases seen, not a
+  derived bound. The block's eigensolver moved a deep valley's code by up to
+  2^-8 relative at 45 dB.
 * The merge separation is measured in azimuth and elevation angle, not on the
   sphere. Near the zenith a fixed azimuth separation spans a smaller true
   angle, so two close valleys of one emitter there can both be reported.
