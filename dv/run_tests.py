@@ -28,16 +28,19 @@ def read_manifests(pattern, root=ROOT):
                 name, top, filelist = fields[:3]
                 gen = None
                 init = None
+                limit = None
                 plusargs = []
                 for word in fields[3:]:
                     if word.startswith('gen='):
                         gen = os.path.join(base, word[4:])
                     elif word.startswith('init='):
                         init = word[5:]
+                    elif word.startswith('timeout='):
+                        limit = int(word[8:])
                     else:
                         plusargs.append(word)
                 tests.append(dict(name=name, top=top, filelist=os.path.join(base, filelist),
-                                  gen=gen, init=init, plusargs=plusargs))
+                                  gen=gen, init=init, plusargs=plusargs, timeout=limit))
     return tests
 
 
@@ -151,7 +154,8 @@ def main():
 
     def timed(test):
         start = time.time()
-        return run_one(test, sim, args.build, args.timeout) + (time.time() - start,)
+        limit = test['timeout'] or args.timeout
+        return run_one(test, sim, args.build, limit) + (time.time() - start,)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         outcomes = pool.map(timed, tests)
