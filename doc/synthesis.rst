@@ -207,7 +207,12 @@ machine.
      - -198
      - 62
 
-TOP_FIGURES
+The whole large build (``make synth-top``) has 1,048,877 cells, 199,491 of
+them registers, and 159,024 square micrometres of cell area, macros included.
+It meets the clock with 3 ps by the estimate, and the netlist timing reads
+-383 ps. The latest path by the estimate runs from a copy of the steering term
+``c_q`` in ``fg_spec`` into a W-bank multiplier. The run took 39 minutes on
+four threads, with other jobs sharing the machine.
 
 Paths near the limit
 --------------------
