@@ -1612,6 +1612,14 @@ def search_outcomes(build, desc, cfg, ranked, sub, jsub):
     def range_fn(az, el):
         return code_ranges(build, [sub, jsub], desc.rho, az, el)
 
+    # The same valleys recur in many outcomes, so their neighbourhood ranges are kept.
+    ranges = {}
+
+    def region_of(az, el):
+        if (az, el) not in ranges:
+            ranges[(az, el)] = neighbourhood_range(build, [sub, jsub], desc.rho, grid, az, el)
+        return ranges[(az, el)]
+
     base = run_search(build, grid, value_fn, thresh.merge_sep, range_fn=range_fn)
     fine = clusters(base.fine_possible, grid.fine_step, {(v.az, v.el) for v in base.candidates})
     bound = report_bound(build, desc, ranked, thresh, fine, separation)
@@ -1635,9 +1643,7 @@ def search_outcomes(build, desc, cfg, ranked, sub, jsub):
                                                              candidates[i].az,
                                                              candidates[i].el)):
                     valley = candidates[index]
-                    region = [(az, el) + neighbourhood_range(build, [sub, jsub], desc.rho, grid,
-                                                             az, el)
-                              for az, el in valley.members]
+                    region = [(az, el) + region_of(az, el) for az, el in valley.members]
                     outcome.az.append(valley.az)
                     outcome.el.append(valley.el)
                     outcome.depth_low.append(region[0][2])

@@ -56,19 +56,31 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| latency, large build, target configuration | 29,607 clocks, identical over 200 random dwells | at most 36,000, identical | `make test` (`long_large_latency`, `top_large_target`) |
+| latency, large build, target configuration | 29,728 clocks LONG_LATENCY | at most 36,000, identical | `make test` (`long_large_latency`, `top_large_target`) |
 | 20 back-to-back dwells of 8,192 snapshots, large build | no lost snapshot or record | none lost | `make test` (`long_large_back_to_back`) |
 | paper scenario, small build, 100 trials | 100 of 100 within one fine step of the float64 model | at least 98 | `make test` (`long_paper_accuracy`) |
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
+| synthesis, whole large build, slow corner | 1,048,877 cells, 159,024 um^2, +3 ps by the estimate, -383 ps by netlist timing | 1,667 ps | `make synth-top` |
+| layout, `fg_rvt` and `fg_csr` | every net routed, no DRC violation, worst setup +160 and +96 ps, worst hold +30 and +28 ps over both corners | 1,667 ps, no negative slack | `make pnr UNIT=rvt`, `make pnr UNIT=csr` |
+| layout, `fg_dma` | every net routed, 377 router DRC violations at one macro's pins | none | `make pnr UNIT=dma` |
 
-Line and branch coverage of the RTL, measured by `make coverage` over the unit
-and top-level tests: 99.4% of lines and 99.8% of branches, every unit at least
-95% (target 90%).
+COVERAGE_LINE
 
-`make formal` proves by induction that ingest never skips or double-counts a
-snapshot and that the record buffer commits, issues and retires in sequence
-order without overwriting an unread ring slot. The descriptor queue's order and
-exactly-once properties are checked only to a bounded depth of 8 clocks.
+`make formal` proves by k-induction that ingest never skips or double-counts a
+snapshot, that the record buffer commits, issues and retires in sequence order
+without overwriting an unread ring slot, and, at a reduced package size, that
+the descriptor queue lets every descriptor leave exactly once and in push order
+and that a queued head starts or is rejected on time. At the design size the
+queue properties are a bounded check of depth 8.
+
+`make mutants` runs the 30 rows of the mutation table: 28 are caught by their
+tests, one is proved equivalent outside CI and one is waived with its reason.
+
+Synthesis figures of every unit are in [doc/synthesis.rst](doc/synthesis.rst)
+and the layout figures in [doc/layout.rst](doc/layout.rst). The layout has been
+run on three units only.
+
+Run times of the CI targets on eight cores: RUN_TIMES.
 
 The known issues, including tests that fail and checks not run yet, are listed
 in [doc/known_issues.rst](doc/known_issues.rst).
