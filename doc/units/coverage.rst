@@ -103,18 +103,12 @@ narrowed to one point label as the report prints it (``branch/cond_else``).
 Results
 -------
 
-The figures below were measured by ``dv/coverage/run_coverage.py``, the
-command behind ``make coverage``. It ended with ``17 passed, 1 failed``, the
-miss being the Jacobi cover point listed under Not covered.
-
-Every unit and top-level test was run except ``frontend_decimation_small``.
-Under Verilator that test takes about ten minutes instead of seconds, because
-the queue progress property of the dwell checker (``s_eventually``) keeps one
-waiting process for every clock in which a descriptor is queued. Without it
-the front-end units still reach every line and branch. ``dv/coverage/left_out.txt`` lists
-it, and ``--all`` runs it. A test contributes only when it passes, so the
-three top-level tests listed as known failures, which failed here too, added
-nothing.
+The figures below were measured by ``make coverage``
+(``dv/coverage/run_coverage.py``), which ended with ``19 passed, 0 failed``
+after 12 minutes on eight cores shared with other jobs. Every unit and
+top-level test of ``dv/unit/*/tests.txt`` and ``dv/top/tests.txt`` was run,
+and every one passed. The long measurements of ``tests_long.txt`` are not part
+of the coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -124,100 +118,75 @@ nothing.
      - branches
      - top-level tests alone (lines, branches)
    * - common
-     - 1/1, 100%
-     - 4/4, 100%
+     - 8/8, 100%
+     - 21/21, 100%
      - 100%, 100%
    * - cov
-     - 42/42, 100%
-     - 56/56, 100%
-     - 100%, 96.4%
+     - 43/43, 100%
+     - 52/52, 100%
+     - 100%, 100%
    * - csr
-     - 104/104, 100%
-     - 116/116, 100%
+     - 109/109, 100%
+     - 122/122, 100%
      - 100%, 100%
    * - dma
-     - 66/66, 100%
-     - 132/132, 100%
-     - 100%, 98.5%
+     - 70/70, 100%
+     - 147/148, 99.3%
+     - 100%, 99.3%
    * - dwell
-     - 66/66, 100%
-     - 89/89, 100%
-     - 100%, 97.8%
+     - 49/49, 100%
+     - 74/74, 100%
+     - 100%, 100%
    * - ingest
-     - 16/16, 100%
-     - 28/28, 100%
+     - 35/35, 100%
+     - 41/41, 100%
      - 100%, 100%
    * - jacobi
-     - 83/84, 98.8%
-     - 83/84, 98.8%
-     - 98.8%, 96.4%
+     - 84/84, 100%
+     - 84/84, 100%
+     - 98.8%, 97.6%
    * - rank
-     - 112/112, 100%
-     - 115/116, 99.1%
-     - 93.8%, 98.3%
+     - 116/116, 100%
+     - 122/122, 100%
+     - 97.4%, 98.4%
    * - rvt
      - 6/6, 100%
      - 10/10, 100%
      - 100%, 100%
    * - spec
-     - 59/62, 95.2%
-     - 68/68, 100%
-     - 93.5%, 100%
+     - 76/76, 100%
+     - 69/70, 98.6%
+     - 100%, 98.6%
    * - steer
      - 31/31, 100%
      - 4/4, 100%
      - 100%, 100%
    * - valley
-     - 74/74, 100%
-     - 141/141, 100%
-     - 100%, 99.3%
+     - 87/87, 100%
+     - 159/159, 100%
+     - 100%, 98.7%
    * - total
-     - 660/664, 99.4%
-     - 846/848, 99.8%
-     - 98.2%, 98.6%
+     - 714/714, 100%
+     - 905/907, 99.8%
+     - 99.4%, 99.1%
 
-The testbenches hold no covergroups. The cover properties of the bound
-checkers are reached by the unit tests, because the top-level testbench binds
-only the port checker.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cover point
-     - hits
-   * - cov
-     - ``c_refuse_both``, ``c_start``
-     - 1354, 54
-   * - dma
-     - ``c_dump_overflow``, ``c_dump_hold``, ``c_dump_interleave``
-     - 135, 64602, 148
-   * - jacobi
-     - ``release_at_done_c``, ``back_to_back_c``
-     - 0, 1080
-   * - rank
-     - ``c_overrun``, ``c_noise_form``
-     - 4, 14
-   * - valley
-     - ``c_dump``, ``c_sources``, ``c_middle``, ``c_open``
-     - 38, 33, 7, 8
-
-The run of 131 tests (48 of them top-level) took about six minutes on eight
-cores that other jobs shared, most of it in the two top-level builds.
+Every cover point of the bound checkers and of the top-level testbench was
+hit: cov 3 of 3, dma 5 of 5, jacobi 2 of 2, rank 4 of 4, valley 12 of 12 and
+top 10 of 10. The top-level points include the corner cases of the test plan,
+each with its hits in the run: two emitters in one coarse cell
+(``c_one_cell_pair``, 4), a valley on the 0/360-degree seam
+(``c_seam_valley``, 5), a valley on an elevation edge (``c_el_edge_valley``,
+47), all-zero input (``c_all_zero_input``, 9), a dead channel
+(``c_dead_channel``, 14), and a ring full while dwells arrive
+(``c_ring_full_commit``, 119, and ``c_ring_full_result``, 4). Every unit
+checker is bound in the top-level testbench of both builds.
 
 Not covered
 -----------
 
-* ``fg_jacobi_rot.sv``: saturation of a rotated word at either end of the
-  32-bit Jacobi range. No test reaches it. Only a matrix near the top of the
-  normalized range can push a rotated value that far.
-* ``fg_rank.sv``: the cap of the subspace dimension ``r`` at ``2 M_MAX`` in
-  automatic mode. No test has more than ``2 M_MAX`` eigenvalues above the
-  threshold in automatic mode. It is reachable (a low ``auto_thresh`` on a
-  noise-only dwell) and wants a test.
-* ``fg_spec.sv``: the clamp of the unit-circle error ``c^2 + s^2 - 1`` at
-  its 20-bit limit, and the clamp of the numerator at the top of its range.
-  No test reaches either.
-* The Jacobi checker's cover point ``release_at_done_c`` (results released in
-  the clock in which ``done`` rises) is not hit, because no testbench releases
-  that early.
+* ``fg_dma.sv``: the arm that clears the wait for a result's latency when the
+  result commits after its completion clock. A result always commits in the
+  clock it completes, which the bound checker asserts, so the arm is reached
+  only if that rule breaks.
+* ``fg_spec_mul_wide.sv``: the constant arm of the low-digit select for an
+  operand that is not split. Every instance splits its second operand.
