@@ -44,7 +44,13 @@ coverage:
 formal:
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD_DIR)/formal
 
-ci: lint elab formal mutants test coverage
+# Each step reports its own run time.
+ci:
+	@for step in lint elab formal mutants test coverage; do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$step || exit 1; \
+	  echo "make $$step took $$(( $$(date +%s) - start )) s"; \
+	done
 
 clean:
 	rm -rf $(BUILD_DIR)
