@@ -166,8 +166,8 @@ point below that bound is left out as well.
 
 The outcomes other than the model's own go into ``Expected.outcomes``, and the
 further points of each source into ``Expected.regions``. A record whose
-outcomes cannot be listed within the limits (more than 16 outcomes, more than
-three open coarse entries, more than 20,000 merge orders, or a count on its
+outcomes cannot be listed within the limits (more than 128 outcomes, more than
+seven open coarse entries, more than 20,000 merge orders, or a count on its
 threshold that changes the spectrum form) is not callable. Its ``outcomes`` is
 ``None`` and a test leaves its counts and sources unchecked and says so.
 ``compare_record`` applies the same rule to decoded records.

@@ -1370,8 +1370,9 @@ def process_result(build, dwell, cfg, mode='ref', outcomes=True):
 # Where a decision of the model is within its bounds, every outcome that the bounds allow is
 # accepted. Orders are uncertain where the code ranges of two valleys overlap, depths where a
 # range holds DEPTH_THRESH, and counts where an eigenvalue moved by its bound changes q or q_c.
-OUTCOME_LIMIT = 64  # outcomes of one record, beyond which it is not callable
+OUTCOME_LIMIT = 128  # outcomes of one record, beyond which it is not callable
 COARSE_LIMIT = 8  # coarse lists per subspace
+AMBIGUOUS_LIMIT = 7  # coarse entries of open order, searched in every combination
 NODE_LIMIT = 20000  # merge orders explored per coarse list
 
 
@@ -1589,7 +1590,7 @@ def coarse_lists(build, grid, coarse, bound, range_fn):
             sure_in.append(entry)
         else:
             ambiguous.append(entry)
-    if len(ambiguous) > 3:
+    if len(ambiguous) > AMBIGUOUS_LIMIT:
         raise Uncallable('coarse list')
     lists = []
     for size in range(len(ambiguous) + 1):
