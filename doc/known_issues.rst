@@ -9,7 +9,11 @@ reports them without failing.
 Failing tests
 -------------
 
-FAILING_TESTS
+None. Every test of ``make test`` passed in the last run, and
+``dv/known_failures.txt`` is empty. In ``long_large_latency``, 14 of the 200
+random dwells are not callable by the model's acceptance rule (their outcomes
+exceed the model's limits), so their counts and sources are not checked. The
+test requires at least 180.
 
 Formal
 ------
