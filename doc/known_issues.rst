@@ -9,11 +9,14 @@ reports them without failing.
 Failing tests
 -------------
 
-None. Every test of ``make test`` passed in the last run, and
-``dv/known_failures.txt`` is empty. In ``long_large_latency``, 14 of the 200
-random dwells are not callable by the model's acceptance rule (their outcomes
-exceed the model's limits), so their counts and sources are not checked. The
-test requires at least 180.
+* ``long_large_latency``: of the 186 callable random dwells, one (seq 60)
+  reports a source at azimuth 291.9 and elevation 76.3 degrees where the model
+  expects 291.1 and 76.2, and none of the model's 18 other open outcomes for
+  that dwell holds it. The latency is 29,728 clocks on all 200 dwells. Whether
+  the block or the model's acceptance rule is wrong has not been found yet;
+  the rule is known to miss a ridge longer than the separation that gives the
+  block two valleys (see Weaknesses). 14 of the 200 dwells are not callable by
+  the model and are not checked for counts and sources.
 
 Formal
 ------
