@@ -6,6 +6,7 @@ import glob
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -98,10 +99,15 @@ def run_one(test, sim, build_root, timeout):
     log_path = os.path.join(work, 'sim.log')
     with open(log_path, 'w') as log:
         if test['gen']:
+            # The generator runs in a process group of its own, so that a time-out also
+            # stops the worker processes of the model.
+            gen = subprocess.Popen([sys.executable, test['gen'], work], stdout=log,
+                                   stderr=subprocess.STDOUT, cwd=work, start_new_session=True)
             try:
-                gen = subprocess.run([sys.executable, test['gen'], work], stdout=log,
-                                     stderr=subprocess.STDOUT, cwd=work, timeout=timeout)
+                gen.wait(timeout=timeout)
             except subprocess.TimeoutExpired:
+                os.killpg(gen.pid, signal.SIGKILL)
+                gen.wait()
                 return False, 'stimulus generator failed', log_path
             if gen.returncode != 0:
                 return False, 'stimulus generator failed', log_path

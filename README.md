@@ -56,7 +56,7 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| latency, large build, target configuration | 29,728 clocks LONG_LATENCY | at most 36,000, identical | `make test` (`long_large_latency`, `top_large_target`) |
+| latency, large build, target configuration | 29,728 clocks, identical over 200 random dwells (the test is listed as failing on one source, see the known issues) | at most 36,000, identical | `make test` (`long_large_latency`, `top_large_target`) |
 | 20 back-to-back dwells of 8,192 snapshots, large build | no lost snapshot or record | none lost | `make test` (`long_large_back_to_back`) |
 | paper scenario, small build, 100 trials | 100 of 100 within one fine step of the float64 model | at least 98 | `make test` (`long_paper_accuracy`) |
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
