@@ -13,9 +13,10 @@ Failing tests
   reports a source at azimuth 291.9 and elevation 76.3 degrees where the model
   expects 291.1 and 76.2, and none of the model's 18 other open outcomes for
   that dwell holds it. The latency is 29,728 clocks on all 200 dwells. Whether
-  the block or the model's acceptance rule is wrong has not been found yet;
-  the rule is known to miss a ridge longer than the separation that gives the
-  block two valleys (see Weaknesses). 14 of the 200 dwells are not callable by
+  the block or the model's acceptance rule is wrong has not been found yet. At
+  elevation 76 degrees, 0.8 degree of azimuth spans about 0.2 degree on the
+  sphere, so both points probably lie on one valley stretched in azimuth, the
+  case of a ridge that the rule is known to miss (see Weaknesses). 14 of the 200 dwells are not callable by
   the model and are not checked for counts and sources.
 
 Formal
