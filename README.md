@@ -82,7 +82,9 @@ Synthesis figures of every unit are in [doc/synthesis.rst](doc/synthesis.rst)
 and the layout figures in [doc/layout.rst](doc/layout.rst). The layout has been
 run on three units only.
 
-Run times of the CI targets on eight cores: RUN_TIMES.
+Run times of the CI steps on eight cores, as `make ci` prints them: lint 22 s,
+elab 2 s, formal 147 s, mutants 22 s, test 659 s and coverage 476 s. The whole
+`.ci/run`, with its package installs, took 22 minutes.
 
 The known issues, including tests that fail and checks not run yet, are listed
 in [doc/known_issues.rst](doc/known_issues.rst).
