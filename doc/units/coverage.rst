@@ -108,7 +108,7 @@ Results
 
 The figures below were measured by ``make coverage``
 (``dv/coverage/run_coverage.py``), which ended with ``19 passed, 0 failed``
-after 12 minutes on eight cores shared with other jobs. Every unit and
+in 8 minutes on eight cores. Every unit and
 top-level test of ``dv/unit/*/tests.txt`` and ``dv/top/tests.txt`` was run,
 and every one passed. The long measurements of ``tests_long.txt`` are not part
 of the coverage run.
@@ -122,7 +122,7 @@ of the coverage run.
      - top-level tests alone (lines, branches)
    * - common
      - 8/8, 100%
-     - 21/21, 100%
+     - 22/22, 100%
      - 100%, 100%
    * - cov
      - 43/43, 100%
@@ -170,7 +170,7 @@ of the coverage run.
      - 100%, 98.7%
    * - total
      - 714/714, 100%
-     - 905/907, 99.8%
+     - 906/908, 99.8%
      - 99.4%, 99.1%
 
 Every cover point of the bound checkers and of the top-level testbench was
