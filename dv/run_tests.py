@@ -94,6 +94,7 @@ def run_logged(cmd, work, log, timeout):
 
 
 def run_one(test, sim, build_root, timeout):
+    timeout = test.get('timeout') or timeout  # a manifest's own limit wins
     work = os.path.abspath(os.path.join(build_root, test['name']))
     os.makedirs(work, exist_ok=True)
     log_path = os.path.join(work, 'sim.log')
@@ -160,8 +161,7 @@ def main():
 
     def timed(test):
         start = time.time()
-        limit = test['timeout'] or args.timeout
-        return run_one(test, sim, args.build, limit) + (time.time() - start,)
+        return run_one(test, sim, args.build, args.timeout) + (time.time() - start,)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         outcomes = pool.map(timed, tests)
