@@ -12,7 +12,6 @@ from fg_top import fm, gc, REG  # noqa: E402
 
 SEEDS = {'top_random_traffic': 7101, 'top_random_traffic_large': 7202}
 DWELLS = {'small': 60, 'large': 80}
-T_FRONT = 29
 MARGIN = 2500  # clocks between a stage handoff and the end of the busy stage
 ACCESS_CLOCKS = 12  # rough length of one register access, for the pauses
 HANDOFF_RETRIES = 40
@@ -414,9 +413,9 @@ def timing_function(plan, sets, before):
 
     def timing(dwell):
         cfg = sets[dwell.seq]
-        return fm.StageTiming(handoff=T_FRONT + before(dwell.end_line),
-                              stage_a=stage_a_clocks(build, dwell.desc.sweeps),
-                              stage_b=stage_b_clocks(build, cfg.grids[dwell.desc.profile]),
+        terms = fm.latency_terms(build, cfg.grids[dwell.desc.profile], dwell.desc.sweeps)
+        return fm.StageTiming(handoff=terms['front'] + before(dwell.end_line),
+                              stage_a=terms['stage_a'], stage_b=terms['stage_b'],
                               margin=MARGIN)
     return timing
 
