@@ -3,7 +3,10 @@
 PNR_SAVED_GOAL := $(.DEFAULT_GOAL)
 
 UNIT       ?= rvt
-PNR_UNITS  := rvt csr dma
+# A unit past 40,000 cells is laid out as a reduced wrapper; PNR_SOURCE_<unit>
+# names the folder of its RTL where that differs from the unit's name.
+PNR_UNITS  := rvt csr dma ingest dwell valley cov rank steer jacobi spec
+PNR_SRC     = $(or $(PNR_SOURCE_$(UNIT)),$(UNIT))
 PNR_DIR    := $(BUILD_DIR)/pnr/$(UNIT)
 PNR_CONFIG := syn/pnr/config.mk
 PNR_CORES  ?= 4
@@ -13,7 +16,7 @@ PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	UNIT=$(UNIT) PNR_BUILD=$(CURDIR)/$(PNR_DIR) \
 	OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-synth pnr-report pnr-equiv
+.PHONY: pnr pnr-unit pnr-synth pnr-report pnr-equiv
 
 # Synthesis for layout reads the unit's files of synth.mk without the
 # register-file simulation models, so the macros stay Liberty cells.
@@ -23,8 +26,8 @@ pnr-synth:
 	@case " $(PNR_UNITS) " in *" $(UNIT) "*) ;; *) echo "pnr: unknown unit $(UNIT)"; exit 1;; esac
 	@mkdir -p $(PNR_DIR)/synth
 	@{ grep -E '^(pkg|if|common)/' rtl/fg_doa_common.f | grep -v '/fakeregfile_' | sed 's|^|$(CURDIR)/rtl/|'; \
-	  for d in $(UNIT) $(SYNTH_USES_$(UNIT)); do ls $(CURDIR)/rtl/$$d/*_pkg.sv 2>/dev/null; done; \
-	  for d in $(UNIT) $(SYNTH_USES_$(UNIT)); do ls $(CURDIR)/rtl/$$d/*.sv | grep -v -e '_chk\.sv$$' -e '_pkg\.sv$$'; done; \
+	  for d in $(PNR_SRC) $(SYNTH_USES_$(PNR_SRC)); do ls $(CURDIR)/rtl/$$d/*_pkg.sv 2>/dev/null; done; \
+	  for d in $(PNR_SRC) $(SYNTH_USES_$(PNR_SRC)); do ls $(CURDIR)/rtl/$$d/*.sv | grep -v -e '_chk\.sv$$' -e '_pkg\.sv$$'; done; \
 	  echo $(CURDIR)/syn/wrap/fg_$(UNIT)_wrap.sv; } > $(PNR_DIR)/synth/files.f
 	SYNTH_STAGES=$(CURDIR)/$(PNR_DIR)/synth/stages gatesyn $(SYNTH_SCRIPT) fg_$(UNIT)_wrap $(PNR_DIR)/synth/files.f $(SYNTH_SDC) $(PNR_DIR)/synth \
 	  $(SYNTH_THREADS) $(SYNTH_EFFORT) $(SYNTH_LIBS) > $(PNR_DIR)/synth/synth.log 2>&1 \
@@ -32,8 +35,27 @@ pnr-synth:
 	@! grep -q '^module fakeregfile_' $(PNR_DIR)/synth/netlist.v \
 	  || { echo "pnr: netlist holds a register-file model"; exit 1; }
 
+# make pnr lays out and checks every unit, or only UNIT where it is given on
+# the command line, and fails if one of them fails.
+ifeq ($(origin UNIT),command line)
+PNR_LIST := $(UNIT)
+else
+PNR_LIST := $(PNR_UNITS)
+endif
+
+pnr:
+	@mkdir -p $(BUILD_DIR)/pnr; rm -f $(BUILD_DIR)/pnr/summary.txt; \
+	for u in $(PNR_LIST); do \
+	  layout=pass; equiv=pass; \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$u || layout=fail; \
+	  if [ $$layout = pass ]; then $(MAKE) --no-print-directory pnr-equiv UNIT=$$u || equiv=fail; else equiv=not-run; fi; \
+	  echo "$$u layout $$layout equivalence $$equiv" >> $(BUILD_DIR)/pnr/summary.txt; \
+	done; \
+	cat $(BUILD_DIR)/pnr/summary.txt; \
+	! grep -Eq 'fail|not-run' $(BUILD_DIR)/pnr/summary.txt
+
 # A unit whose flow stops still gets its report, which then fails.
-pnr: pnr-synth
+pnr-unit: pnr-synth
 	@rm -rf $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/results $(PNR_DIR)/objects
 	@start=$$(date +%s); \
 	$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1; status=$$?; \
