@@ -276,6 +276,12 @@ overwritten. The record retires when its write response arrives, which advances
 held in the record buffer, and up to 16 queued descriptors and four dwells in
 flight are never lost.
 
+The issue check takes ``seq - RING_TAIL`` modulo 2^32, so a ``RING_TAIL``
+written beyond ``RING_ISSUE`` looks like a full ring. Every record then waits until software writes a
+tail within the ring size behind ``RING_ISSUE``, and the records are held, not
+dropped. The dump check below takes the same difference with the dwell's own
+sequence number.
+
 A write response of SLVERR or DECERR still retires the record. The first such
 response while ``ERROR.BUS`` is clear captures its address and dwell ID in
 ``BUS_ERR_*``. Every one increments ``CNT_BUS_ERR`` and sets ``ERROR.BUS`` and
@@ -320,7 +326,11 @@ flag. With one code per clock the FIFO covers a bus stall of about 256 clocks.
 The record's dump-beats field holds the number of dump beats that were written
 to the slot, whole beats from the start of the grid. It is 0 when no dump was
 requested or the dump was not written, and the full count
-``ceil(AZ_COUNT EL_COUNT / 4)`` when the dump was not cut.
+``ceil(AZ_COUNT EL_COUNT / 4)`` when the dump was not cut. The beats of a
+dump burst answered with SLVERR or DECERR count as written. Late, overrun and
+profile records never carry the dump-cut flag and always have a dump-beats
+field of 0, even when their descriptor asked for a dump, because no spectrum
+exists for them.
 
 The cut point is exact. When ``m_axi_awready`` stays low from the dwell's
 stage B start until after its last coarse code, a dump that is written holds
