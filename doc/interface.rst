@@ -1081,6 +1081,23 @@ stage ever waits: a handoff that finds the next stage busy ends the dwell with
 an overrun record. Late and overrun records commit when they complete, which
 is not at a fixed latency.
 
+A dwell's handoff comes ``T_front`` clocks after its last beat and its stage B
+start ``T_A`` clocks after its handoff, each with the dwell's own terms. Which
+stage is busy then follows from these clocks alone:
+
+* Stage A takes a handoff that comes at least ``T_A - D_A`` clocks after the
+  handoff of the last dwell it took, with that dwell's ``T_A`` and
+  ``D_A = max(8, 75 - 3K) - 2`` (58 in the small build, 49 in the large). The
+  Jacobi unit is free once ranking has read its results, ``D_A`` clocks
+  before the end of ``T_A``.
+* Stage B takes a dwell whose stage B start comes at least ``T_B + 2`` clocks
+  after the stage B start of the last dwell it took, with that dwell's
+  ``T_B``.
+
+A handoff one clock earlier than either bound ends the dwell with an overrun
+record. A dwell that stage A refuses never reaches stage B, and the next dwell
+is measured against the last dwell each stage took.
+
 Events that meet
 ----------------
 

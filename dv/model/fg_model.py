@@ -232,6 +232,14 @@ def latency(build, grid, sweeps):
     return latency_terms(build, grid, sweeps)['total']
 
 
+# Stage A frees D_A clocks before the end of T_A, stage B two clocks after T_B.
+STAGE_B_GAP = 2
+
+
+def stage_a_early(build):
+    return max(8, 75 - 3 * build.k) - 2
+
+
 def stage_timing(build, grid, sweeps, margin=0):
     terms = latency_terms(build, grid, sweeps)
     return StageTiming(terms['front'], terms['stage_a'], terms['stage_b'], margin)
@@ -1735,7 +1743,7 @@ def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref')
                     outcomes.append((dwell, record, False))
                     continue
             request = handoff + stages.stage_a
-            stage_a_free = request
+            stage_a_free = request - stage_a_early(build)
             if stage_b_free is not None:
                 close |= abs(request - stage_b_free) <= stages.margin
                 if request < stage_b_free:
@@ -1743,7 +1751,7 @@ def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref')
                     record.margins = ['stage timing'] if close else []
                     outcomes.append((dwell, record, False))
                     continue
-            stage_b_free = request + stages.stage_b
+            stage_b_free = request + stages.stage_b + STAGE_B_GAP
         outcomes.append((dwell, None, close))
 
     jobs = [(build, dwell, config_of(cfg, dwell), mode)
