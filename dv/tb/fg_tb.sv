@@ -309,6 +309,14 @@ module fg_tb
     end
   end
 
+  // Set the reader's next record and write the same value to RING_TAIL.
+  task automatic set_tail(input logic [31:0] tail);
+    logic [1:0] resp;
+    reader_tail = tail;
+    u_axil.write(REG_RING_TAIL, tail, 4'hF, resp);
+    check_okay("RING_TAIL write", resp);
+  endtask
+
   task automatic stop_reader();
     reader_on = 1'b0;
     while (reader_busy) @(posedge clk);
@@ -415,6 +423,29 @@ module fg_tb
     $display("TB_INFO first error response %0d at 0x%010h, dwell ID %0d%s", u_mem.first_error_resp,
              u_mem.first_error_addr, u_mem.first_error_id,
              u_mem.first_error_dump_slot >= 0 ? " (dump burst)" : "");
+  endtask
+
+  // WRITE MASTER ACTIVITY
+  // Clocks with a valid on the address or data channel, so that a test can
+  // show that no burst was even offered while it held the ring.
+  int unsigned aw_clocks = 0;
+  int unsigned w_clocks = 0;
+  int unsigned aw_mark = 0;
+  int unsigned w_mark = 0;
+
+  always @(posedge clk) begin
+    if (rst_ni === 1'b1 && m_axi_awvalid === 1'b1) aw_clocks++;
+    if (rst_ni === 1'b1 && m_axi_wvalid === 1'b1) w_clocks++;
+  end
+
+  task automatic check_bus_quiet();
+    if (aw_clocks != aw_mark || w_clocks != w_mark) begin
+      $display("TB_ERROR write master active while held: %0d address and %0d data clocks",
+               aw_clocks - aw_mark, w_clocks - w_mark);
+      u_records.errors++;
+    end else begin
+      $display("TB_INFO %0d: write master quiet since the mark", cycle);
+    end
   endtask
 
   // RESET
@@ -559,6 +590,15 @@ module fg_tb
           void'($fscanf(handle, "%h %s", data, name));
           check_dump(data, {work, "/", name});
         end
+        "tail": begin
+          void'($fscanf(handle, "%h", data));
+          set_tail(data);
+        end
+        "bus_mark": begin
+          aw_mark = aw_clocks;
+          w_mark  = w_clocks;
+        end
+        "bus_quiet": check_bus_quiet();
         "reader": void'($fscanf(handle, "%d %d %d", reader_on, reader_delay, reader_poll));
         "stream": begin
           void'($fscanf(handle, "%s", name));
