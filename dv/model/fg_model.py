@@ -1765,6 +1765,25 @@ def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref')
     return records, details, trace
 
 
+# RING CHECKS
+def ring_room(seq, tail, log2):
+    """Issue check of a record, and dump check of a dwell, on seq - RING_TAIL modulo 2^32."""
+    return (seq - tail) % (1 << 32) < (1 << log2)
+
+
+def ring_issue(issue, committed, tail, log2):
+    """RING_ISSUE once the committed records below seq committed have gone out as far as
+    the tail lets them."""
+    while issue < committed and ring_room(issue, tail, log2):
+        issue += 1
+    return issue
+
+
+def dump_not_written(record):
+    record.flags |= 1 << FLAG_DUMP_CUT
+    record.dump_beats = 0
+
+
 # FILES
 DESC_FIELDS = ['push_at', 'dwell_id', 'start_time', 'snapshots', 'decim', 'rho', 'profile',
                'sources', 'sweeps', 'dump']
