@@ -432,6 +432,7 @@ module fg_tb
   int unsigned w_clocks = 0;
   int unsigned aw_mark = 0;
   int unsigned w_mark = 0;
+  int unsigned record_mark = 0;
 
   always @(posedge clk) begin
     if (rst_ni === 1'b1 && m_axi_awvalid === 1'b1) aw_clocks++;
@@ -445,6 +446,16 @@ module fg_tb
       u_records.errors++;
     end else begin
       $display("TB_INFO %0d: write master quiet since the mark", cycle);
+    end
+  endtask
+
+  task automatic check_ring_quiet();
+    if (u_mem.record_bursts != record_mark) begin
+      $display("TB_ERROR %0d record bursts while the ring was held",
+               u_mem.record_bursts - record_mark);
+      u_records.errors++;
+    end else begin
+      $display("TB_INFO %0d: no record burst since the mark", cycle);
     end
   endtask
 
@@ -595,10 +606,12 @@ module fg_tb
           set_tail(data);
         end
         "bus_mark": begin
-          aw_mark = aw_clocks;
-          w_mark  = w_clocks;
+          aw_mark     = aw_clocks;
+          w_mark      = w_clocks;
+          record_mark = u_mem.record_bursts;
         end
         "bus_quiet": check_bus_quiet();
+        "ring_quiet": check_ring_quiet();
         "reader": void'($fscanf(handle, "%d %d %d", reader_on, reader_delay, reader_poll));
         "stream": begin
           void'($fscanf(handle, "%s", name));

@@ -87,6 +87,7 @@ module fg_tb_axi_mem
   burst_t address_queue[$];
   response_t response_queue[$];
   int unsigned bursts_accepted;
+  int unsigned record_bursts;  // bursts outside the dump area
   int unsigned bursts_done;
   int unsigned beat_in_burst;
   int unsigned errors;
@@ -104,6 +105,7 @@ module fg_tb_axi_mem
     ring_base       = '0;
     ring_log2       = 0;
     bursts_accepted = 0;
+    record_bursts   = 0;
     bursts_done     = 0;
     beat_in_burst   = 0;
     errors          = 0;
@@ -268,6 +270,7 @@ module fg_tb_axi_mem
             errors++;
           end
           burst.dump_slot = check_address(awaddr_i, awlen_i);
+          if (burst.dump_slot < 0) record_bursts++;
           address_queue.push_back(burst);
         end
 

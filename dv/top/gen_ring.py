@@ -188,6 +188,76 @@ def tail_ahead(work):
     test.save()
 
 
+def tail_at_dwell(work):
+    """RING_TAIL beyond RING_ISSUE but equal to the sequence number of the dwell that runs:
+    the records are held, while the dump check of that dwell finds room and its dump is
+    written whole."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    s = test.script
+    log2 = 2
+    spacing = SPACING[build.name]
+    seed = SEEDS[build.name] + 30
+    length = 256
+    first = lines(build, cfg, length, seed, emitters=EMITTERS)
+    second = lines(build, cfg, length, seed + 1, spacing, emitters=EMITTERS)
+    beats = first + second
+    split = 200
+
+    def desc(seq, start, push_at, dump=0):
+        return fm.Descriptor(dwell_id=0x680 + seq, start_time=start,
+                             snapshots=length if dump else 64, sources=1, sweeps=6 if dump else 4,
+                             dump=dump, push_at=push_at)
+
+    descriptors = [desc(0, 0, 0, dump=1)]
+    descriptors += [desc(seq, 10 + seq, split) for seq in (1, 2, 3)]
+    descriptors += [desc(seq, 20 + seq, length) for seq in (4, 5, 6)]
+    descriptors.append(desc(7, length, length, dump=1))
+    records, details, trace = fm.run_case(build, beats, descriptors, cfg)
+    kinds = [r.kind for r in records]
+    if kinds != [fm.CMPL_RESULT] + [fm.CMPL_LATE] * 6 + [fm.CMPL_RESULT]:
+        raise SystemExit('records %s not as planned' % kinds)
+    callable_records(records)
+    issue, dwell = 4, 7
+    if fm.ring_issue(issue, dwell + 1, dwell, log2) != issue or \
+            not fm.ring_room(dwell, dwell, log2):
+        raise SystemExit('the tail does not split the two checks')
+
+    setup(test, cfg, log2)
+    test.push(descriptors[0])
+    test.stream(first[:split])
+    for item in descriptors[1:4]:
+        test.push(item)
+    test.stream(first[split:])
+    s.add('wait_records', issue)
+    write_dump(test, cfg, details, 0)
+
+    test.reader(False)
+    s.add('wait', 300)
+    s.rd(REG['RING_ISSUE'], issue)
+    s.wr(REG['RING_TAIL'], dwell)
+    s.add('bus_mark')
+    for item in descriptors[4:]:
+        test.push(item)
+    test.stream(second)
+    s.add('wait_strobes', dwell + 1)
+    s.add('wait', 500)
+    s.rd(REG['RING_ISSUE'], issue)
+    s.rd(REG['RING_HEAD'], issue)
+    s.rd(REG['LEVELS'], levels(0, dwell + 1 - issue))
+    s.add('ring_quiet')
+
+    s.add('tail', '%x' % issue)
+    test.reader(True)
+    test.expect(records, details, cfg=cfg)
+    test.drops += len(trace.drops)
+    test.wait_all()
+    write_dump(test, cfg, details, dwell)
+    test.final_checks()
+    test.save()
+
+
 # BUS ERRORS ON DUMP BURSTS
 def dump_bus_error(work):
     """SLVERR and DECERR on dump bursts: the beats count as written, the record carries the
@@ -369,6 +439,8 @@ def error_dump(work):
 TESTS = {
     'top_ring_tail_ahead': tail_ahead,
     'top_ring_tail_ahead_large': tail_ahead,
+    'top_ring_tail_dump': tail_at_dwell,
+    'top_ring_tail_dump_large': tail_at_dwell,
     'top_dump_bus_error': dump_bus_error,
     'top_dump_bus_error_large': dump_bus_error,
     'top_error_dump': error_dump,
