@@ -67,16 +67,15 @@ def levels(queued, pending):
 
 
 # TAIL BEYOND THE ISSUE POINTER
-def tail_ahead(work):
+def tail_ahead(work, log2=2):
     """RING_TAIL written beyond RING_ISSUE while dwells complete: the ring looks full, so
-    every record and the dump of the dwell that runs meanwhile are held. A tail three
-    records behind the issue pointer then lets exactly one record out, and a tail at the
-    reader's own position lets the rest out in order."""
+    every record is held and the dump of the dwell that runs meanwhile is not written. A
+    tail one less than the ring size behind the issue pointer then lets exactly one record
+    out, and a tail at the reader's own position lets the rest out in order."""
     build = ft.build_of(work)
     cfg = ft.config(build)
     test = ft.TopTest(work, build)
     s = test.script
-    log2 = 2
     size = 1 << log2
     spacing = SPACING[build.name]
     seed = SEEDS[build.name]
@@ -124,7 +123,9 @@ def tail_ahead(work):
     s.add('wait', 300)
     s.rd(REG['RING_ISSUE'], issue)
     s.rd(REG['RING_HEAD'], issue)
-    tails = [issue + 1, issue + (1 << 17) - 1, issue + (1 << 31), issue - size]
+    tails = [issue + 1, issue + 5, issue + size, issue + (1 << 17) - 1, issue + (1 << 31),
+             issue - size]
+    tails = [t % (1 << 32) for t in sorted(set(tails), key=tails.index)]
     s.wr(REG['RING_TAIL'], tails[0])
     s.add('bus_mark')
     for desc in descriptors[4:8]:
@@ -143,10 +144,11 @@ def tail_ahead(work):
         s.add('wait', 300)
         s.rd(REG['RING_ISSUE'], issue)
 
-    # Seven records ahead of the dwell's own sequence number is also a full ring for its
-    # dump, and a 3-bit subtraction would see room for both the record and the dump.
+    # A tail the ring size and one beyond the dwell's own sequence number is also a full
+    # ring for its dump, and a subtraction one bit wider than the size would see room for
+    # both the record and the dump.
     held = 7
-    beyond = held + 5
+    beyond = held + size + 1
     if fm.ring_room(held, beyond, log2) or fm.ring_room(issue, beyond, log2):
         raise SystemExit('tail 0x%x leaves room' % beyond)
     s.wr(REG['RING_TAIL'], beyond)
@@ -158,8 +160,8 @@ def tail_ahead(work):
     s.add('bus_quiet')
     fm.dump_not_written(records[held])
 
-    # a tail three behind the issue pointer: one record goes out
-    behind = issue - (size - 1)
+    # a tail one less than the ring size behind the issue pointer: one record goes out
+    behind = (issue - (size - 1)) % (1 << 32)
     released = fm.ring_issue(issue, 8, behind, log2)
     if released != issue + 1:
         raise SystemExit('tail %d releases %d records' % (behind, released - issue))
@@ -439,6 +441,7 @@ def error_dump(work):
 TESTS = {
     'top_ring_tail_ahead': tail_ahead,
     'top_ring_tail_ahead_large': tail_ahead,
+    'top_ring_tail_ahead_wide': lambda work: tail_ahead(work, 16),
     'top_ring_tail_dump': tail_at_dwell,
     'top_ring_tail_dump_large': tail_at_dwell,
     'top_dump_bus_error': dump_bus_error,
