@@ -90,13 +90,14 @@ def tail_ahead(work, log2=2):
         return fm.Descriptor(dwell_id=0x600 + seq, start_time=start, snapshots=length,
                              sources=1, sweeps=6, dump=1, push_at=push_at)
 
-    def late(seq, start, push_at):
+    def late(seq, start, push_at, dump=0):
         return fm.Descriptor(dwell_id=0x600 + seq, start_time=start, snapshots=64, sources=1,
-                             sweeps=4, push_at=push_at)
+                             sweeps=4, dump=dump, push_at=push_at)
 
+    # The late records held behind the tail also ask for a dump, which they never get.
     descriptors = [result(0, 0, 0)]
     descriptors += [late(seq, 10 + seq, split) for seq in (1, 2, 3)]
-    descriptors += [late(seq, 20 + seq, length) for seq in (4, 5, 6)]
+    descriptors += [late(seq, 20 + seq, length, dump=1) for seq in (4, 5, 6)]
     descriptors.append(result(7, length, length))
     descriptors.append(result(8, 2 * length, 2 * length))
     records, details, trace = fm.run_case(build, beats, descriptors, cfg)
@@ -357,7 +358,8 @@ def dump_bus_error(work):
 def error_dump(work):
     """Every descriptor asks for a dump: two overruns, two late records and a profile
     record carry no dump-cut flag and no dump beats, and nothing is written to their dump
-    slots, while the results around them dump in full."""
+    slots, while the results around them dump in full. The ring holds two records and the
+    reader starts late, so the second overrun is held behind a full ring."""
     build = ft.build_of(work)
     cfg = ft.config(build)
     # The profiles of a configuration can share one grid object, so profile 3 gets a copy
@@ -368,7 +370,7 @@ def error_dump(work):
         raise SystemExit('the broken profile is valid')
     test = ft.TopTest(work, build)
     s = test.script
-    log2 = 4
+    log2 = 1
     margin = 1000
     timing = stage_timing(build, cfg.grids[0], margin)
     probe = fm.Dwell(0, fm.Descriptor(0, 0, 64, sweeps=2))
@@ -419,12 +421,26 @@ def error_dump(work):
                              % record.seq)
 
     setup(test, cfg, log2, stall=0)
+    test.reader(False)
     for item in descriptors[:4]:
         test.push(item)
-    test.stream(beats[:late_line])
+    test.stream(beats[:run])
+    s.add('wait_strobes', 3)
+    s.add('wait', 300)
+    s.rd(REG['RING_ISSUE'], 2)
+    s.rd(REG['RING_HEAD'], 2)
+    test.reader(True)
+    s.add('wait_records', 1)
+    write_dump(test, cfg, details, 0)
+
+    # The pause ahead of the fourth dwell is counted from here, which only widens the
+    # gaps between the dwells.
+    test.stream(beats[run:late_line])
     for item in descriptors[4:6]:
         test.push(item)
     test.stream(beats[late_line:last_line])
+    s.add('wait_records', 4)
+    write_dump(test, cfg, details, 3)
     for item in descriptors[6:]:
         test.push(item)
     test.program(bad)
@@ -432,8 +448,7 @@ def error_dump(work):
     test.expect(records, details, cfg=sets)
     test.drops += len(trace.drops)
     test.wait_all()
-    for seq in (0, 3, 7):
-        write_dump(test, sets[seq], details, seq)
+    write_dump(test, sets[7], details, 7)
     test.final_checks()
     test.save()
 
