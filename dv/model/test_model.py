@@ -157,6 +157,16 @@ def test_backward_load_rejects_before_the_load():
     assert dwells[0].end_time == 3 + (68 - 10)
 
 
+def test_ring_check_is_modulo_2_32():
+    assert fm.ring_room(7, 4, 2) and not fm.ring_room(8, 4, 2)
+    # a tail beyond the issue pointer looks like a full ring
+    for tail in (5, 9, 8 + (1 << 16), 4 + (1 << 17) - 1, 4 + (1 << 31)):
+        assert fm.ring_issue(4, 8, tail, 2) == 4
+    assert fm.ring_issue(4, 8, (4 - 3) % (1 << 32), 2) == 5
+    assert fm.ring_issue(2, 8, (1 << 32) - 1, 2) == 3
+    assert not fm.ring_room(4, 4 + (1 << 16), 16)
+
+
 def test_dwell_flags():
     beats = beats_at([4 * (i + 1) for i in range(80)])
     beats[10].tuser = fm.TUSER_GAP
