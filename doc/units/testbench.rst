@@ -20,7 +20,7 @@ the test's work folder together with the snapshot stimulus and the expected
 records. The testbench reads the folder from ``+work=``. The generators call
 the reference model in ``dv/model`` for every expected record, so no expected
 value comes from the design. ``gen_registers.py``, ``gen_dwells.py``,
-``gen_emitters.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
+``gen_emitters.py``, ``gen_ring.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
 the name of the work folder, which the test runner sets to the test name.
 
 Components
@@ -94,6 +94,12 @@ it can fall in the clock of a beat.
    * - ``check_bus_error``
      -
      - compare ``BUS_ERR_*`` with the first error response the memory model sent
+   * - ``tail``
+     - sequence number
+     - move the ring reader to that record and write ``RING_TAIL``
+   * - ``bus_mark``, ``bus_quiet``, ``ring_quiet``
+     -
+     - mark the write channels' handshake counts, then check that no address or data beat, or no record burst, went out since the mark
    * - ``reader``
      - on, delay, poll
      - ring reader on or off, clocks per record before it is freed, clocks between head polls
@@ -413,6 +419,14 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
      - pointing angles at reset: a no-source record with flag 9 at the normal latency
    * - ``top_profile_ranges``, ``top_profile_ranges_large``
      - pushes just inside and just outside every range rule of a profile, and commits that make a profile invalid between push and start
+   * - ``top_ring_tail_ahead``, ``top_ring_tail_ahead_large``, ``top_ring_tail_ahead_wide``
+     - ``RING_TAIL`` written beyond ``RING_ISSUE`` while records complete (tails that a signed or narrower difference would let through): no write goes out, the running dwell's dump is not written, a tail one short of the ring size releases one record and a valid tail the rest in order; ``_wide`` on a ring of 2^16 records
+   * - ``top_ring_tail_dump``, ``top_ring_tail_dump_large``
+     - a tail beyond ``RING_ISSUE`` equal to the running dwell's sequence number: no record burst goes out, and that dwell's dump is written whole
+   * - ``top_dump_bus_error``, ``top_dump_bus_error_large``
+     - SLVERR and DECERR on dump bursts (one part-filled) and on a record burst: full dump-beat count, no cut flag, the bus-error registers, counter and interrupt; a dump cut at 64 beats with errors on two of its bursts still reads 64
+   * - ``top_error_dump``, ``top_error_dump_large``
+     - overrun (one held behind a full ring), late and profile records of descriptors that ask for a dump: no cut flag, 0 dump beats and an untouched slot
 
 Random traffic
 ~~~~~~~~~~~~~~
