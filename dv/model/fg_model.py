@@ -240,6 +240,13 @@ def stage_a_early(build):
     return max(8, 75 - 3 * build.k) - 2
 
 
+def near_decision(slack, margin):
+    """A stage takes a dwell at a slack of 0 or more. Timing known to within margin
+    clocks leaves that open only for slacks from -margin to margin - 1, so exact timing
+    (margin 0) leaves nothing open."""
+    return -margin <= slack < margin
+
+
 def stage_timing(build, grid, sweeps, margin=0):
     terms = latency_terms(build, grid, sweeps)
     return StageTiming(terms['front'], terms['stage_a'], terms['stage_b'], margin)
@@ -1736,7 +1743,7 @@ def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref')
             stages = timing(dwell) if callable(timing) else timing
             handoff = dwell.end_clock + stages.handoff
             if stage_a_free is not None:
-                close |= abs(handoff - stage_a_free) <= stages.margin
+                close |= near_decision(handoff - stage_a_free, stages.margin)
                 if handoff < stage_a_free:
                     record = error_expected(dwell, CMPL_OVERRUN, FLAG_OVERRUN)
                     record.margins = ['stage timing'] if close else []
@@ -1745,7 +1752,7 @@ def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref')
             request = handoff + stages.stage_a
             stage_a_free = request - stage_a_early(build)
             if stage_b_free is not None:
-                close |= abs(request - stage_b_free) <= stages.margin
+                close |= near_decision(request - stage_b_free, stages.margin)
                 if request < stage_b_free:
                     record = error_expected(dwell, CMPL_OVERRUN, FLAG_OVERRUN)
                     record.margins = ['stage timing'] if close else []
