@@ -697,6 +697,49 @@ def test_overrun_prediction():
     assert records[1].end_time == case.records[1].end_time
 
 
+def handoff_records(build, sweeps, profiles, ends):
+    """Records of 64-snapshot dwells that end on the given clocks, with exact stage timing.
+    Profile 1 is a small grid, so that its search is short."""
+    cfg = gen_cases.config(build)
+    cfg.grids[1] = fm.Grid(az_start=24000, az_step=200, az_count=12, el_start=400,
+                           el_step=400, el_count=5, fine_step=40, fine_size=3)
+    clocks = []
+    for end in ends:
+        clocks += [end - 4 * (63 - i) for i in range(64)]
+    descriptors = [fm.Descriptor(index + 1, 64 * index, 64, sources=1, sweeps=count,
+                                 profile=profile)
+                   for index, (count, profile) in enumerate(zip(sweeps, profiles))]
+
+    def timing(dwell):
+        return fm.stage_timing(build, cfg.grids[dwell.desc.profile], dwell.desc.sweeps)
+    records, _, _ = fm.run_case(build, beats_at(clocks, build.n), descriptors, cfg,
+                                timing=timing)
+    assert not any('stage timing' in r.margins for r in records)
+    return [r.kind for r in records]
+
+
+@pytest.mark.parametrize('build', [SMALL, LARGE], ids=['small', 'large'])
+@pytest.mark.parametrize('offset', [-1, 0])
+def test_stage_a_takes_a_handoff_from_its_bound(build, offset):
+    first = fm.latency_terms(build, None, 8)['stage_a']
+    assert fm.stage_a_early(build) == {'small': 58, 'large': 49}[build.name]
+    ends = [256, 256 + first - fm.stage_a_early(build) + offset]
+    kind = fm.CMPL_OVERRUN if offset < 0 else fm.CMPL_RESULT
+    assert handoff_records(build, [8, 3], [1, 1], ends) == [fm.CMPL_RESULT, kind]
+
+
+@pytest.mark.parametrize('build', [SMALL, LARGE], ids=['small', 'large'])
+@pytest.mark.parametrize('offset', [-1, 0])
+def test_stage_b_takes_a_start_from_its_bound(build, offset):
+    cfg = gen_cases.config(build)
+    first = fm.latency_terms(build, cfg.grids[0], 6)
+    second = fm.latency_terms(build, None, 2)['stage_a']
+    start = 256 + first['stage_a'] + first['stage_b'] + 2 + offset
+    ends = [256, start - second]
+    kind = fm.CMPL_OVERRUN if offset < 0 else fm.CMPL_RESULT
+    assert handoff_records(build, [6, 2], [0, 1], ends) == [fm.CMPL_RESULT, kind]
+
+
 # ACCURACY RUNS
 def test_small_build_accuracy_target():
     import accuracy
