@@ -244,3 +244,11 @@ The reviewers also listed places where a designer and a verifier could read
 the specification differently. We made these exact: the span of a decimated
 dwell, the placement of a window at the edge of the elevation range, and the
 hold time of a refused descriptor's queue entry.
+
+Four more of them were first left open and are now stated as well, each with
+its tests: the clock at which each stage takes the next dwell
+(``top_handoff_stage_a``, ``top_handoff_stage_b`` and their large versions,
+with each dwell on the bound and one clock before it), a ``RING_TAIL`` written
+beyond ``RING_ISSUE`` (``top_ring_tail_ahead``, ``top_ring_tail_dump``), the
+dump-beats count under a bus error (``top_dump_bus_error``), and the dump
+fields of late, overrun and profile records (``top_error_dump``).

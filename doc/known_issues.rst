@@ -108,8 +108,3 @@ Weaknesses
   specification states.
 * The random top-level traffic reaches dwells of up to 2,048 snapshots and
   fixed counts of up to three, and uses decimation above 16 in one dwell only.
-* The specification does not yet state the outcome of a stage handoff in the
-  clock in which the stage frees, whether a dump beat answered with SLVERR
-  counts in the dump-beats field, whether late, overrun and profile records
-  of a dwell that asked for a dump carry the dump-cut flag, or what a
-  ``RING_TAIL`` written beyond ``RING_ISSUE`` does.

@@ -20,7 +20,7 @@ the test's work folder together with the snapshot stimulus and the expected
 records. The testbench reads the folder from ``+work=``. The generators call
 the reference model in ``dv/model`` for every expected record, so no expected
 value comes from the design. ``gen_registers.py``, ``gen_dwells.py``,
-``gen_emitters.py``, ``gen_ring.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
+``gen_emitters.py``, ``gen_ring.py``, ``gen_handoff.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
 the name of the work folder, which the test runner sets to the test name.
 
 Components
@@ -425,6 +425,10 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
      - a tail beyond ``RING_ISSUE`` equal to the running dwell's sequence number: no record burst goes out, and that dwell's dump is written whole
    * - ``top_dump_bus_error``, ``top_dump_bus_error_large``
      - SLVERR and DECERR on dump bursts (one part-filled) and on a record burst: full dump-beat count, no cut flag, the bus-error registers, counter and interrupt; a dump cut at 64 beats with errors on two of its bursts still reads 64
+   * - ``top_handoff_stage_a``, ``top_handoff_stage_a_large``
+     - dwells with different sweep counts whose handoffs come exactly ``T_A - D_A`` clocks after the last dwell stage A took (taken) and one clock earlier (overrun), on short grids so that stage B never decides; a follow-up dwell after each decision overruns only if the stage had taken the dwell before it
+   * - ``top_handoff_stage_b``, ``top_handoff_stage_b_large``
+     - the same for stage B, with stage B starts ``T_B + 2`` and ``T_B + 1`` clocks after the last dwell it took, on two long grid profiles
    * - ``top_error_dump``, ``top_error_dump_large``
      - overrun (one held behind a full ring), late and profile records of descriptors that ask for a dump: no cut flag, 0 dump beats and an untouched slot
 
