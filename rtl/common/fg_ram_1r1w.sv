@@ -29,7 +29,8 @@ module fg_ram_1r1w #(
     end
   end else begin : g_macro
     // Platform register files, the smallest depth that holds the array,
-    // tiled in depth and width.
+    // tiled in depth and width. Unlike the register path, a read of the word
+    // written in the same clock gives an undefined word, so callers discard it.
     localparam int unsigned TILE_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
     localparam int unsigned TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
