@@ -23,6 +23,7 @@ module fg_tb
   localparam logic [11:0] REG_BUS_ERR_ADDR_LO = 12'h0C0;
   localparam logic [11:0] REG_BUS_ERR_ADDR_HI = 12'h0C4;
   localparam logic [11:0] REG_BUS_ERR_INFO = 12'h0C8;
+  localparam logic [11:0] REG_CFG_COMMIT = 12'h088;
 
   // CLOCK, RESET AND TIME
   logic clk;
@@ -241,6 +242,8 @@ module fg_tb
   );
 
   // RESULT STROBE AND LATENCY
+  longint unsigned strobe_cycle[int unsigned];  // clock of each strobe, by record ordinal
+
   always @(posedge clk) begin
     int unsigned index;
     int unsigned beat;
@@ -248,6 +251,7 @@ module fg_tb
     int unsigned latency;
     if (rst_ni === 1'b1 && res_strobe === 1'b1) begin
       index   = u_records.next_strobe;
+      strobe_cycle[index] = cycle;
       beat    = index < u_records.expected.size() ? u_records.expected_last_beat(index) : 0;
       timed   = u_snap.beat_cycle.exists(beat);
       latency = timed ? int'(cycle - u_snap.beat_cycle[beat]) : 0;
@@ -417,6 +421,102 @@ module fg_tb
              u_mem.first_error_dump_slot >= 0 ? " (dump burst)" : "");
   endtask
 
+  // STROBE CLOCKS
+  // A window bounds the clock of one strobe against the clock in which a beat
+  // of the stream was sampled, or against an earlier strobe.
+  typedef struct {
+    int unsigned index;
+    bit          after_strobe;
+    int unsigned reference;
+    int          low;
+    int          high;
+  } window_t;
+
+  window_t windows[$];
+
+  task automatic check_strobe_clocks();
+    longint unsigned anchor;
+    longint          offset;
+    string           what;
+    foreach (windows[i]) begin
+      what = windows[i].after_strobe ? $sformatf("strobe %0d", windows[i].reference) :
+          $sformatf("beat %0d", windows[i].reference);
+      if (!strobe_cycle.exists(windows[i].index)) begin
+        $display("TB_ERROR strobe %0d never seen, expected %0d to %0d clocks after %s",
+                 windows[i].index, windows[i].low, windows[i].high, what);
+        u_records.errors++;
+        continue;
+      end
+      if (windows[i].after_strobe ? !strobe_cycle.exists(windows[i].reference) :
+          !u_snap.beat_cycle.exists(windows[i].reference)) begin
+        $display("TB_ERROR strobe %0d: %s never seen", windows[i].index, what);
+        u_records.errors++;
+        continue;
+      end
+      anchor = windows[i].after_strobe ? strobe_cycle[windows[i].reference] :
+          u_snap.beat_cycle[windows[i].reference];
+      offset = longint'(strobe_cycle[windows[i].index]) - longint'(anchor);
+      if (offset < windows[i].low || offset > windows[i].high) begin
+        $display("TB_ERROR strobe %0d comes %0d clocks after %s, expected %0d to %0d",
+                 windows[i].index, offset, what, windows[i].low, windows[i].high);
+        u_records.errors++;
+      end else begin
+        $display("TB_INFO strobe %0d comes %0d clocks after %s", windows[i].index, offset,
+                 what);
+      end
+    end
+  endtask
+
+  // TIMED COMMIT
+  // CFG_COMMIT with its address and data handshakes at given offsets from the
+  // clock in which a beat is sampled. The beat's clock is predicted from the
+  // launch of its stream and checked once the beat has come, so a write that
+  // missed its clocks fails the test instead of testing another offset.
+  longint unsigned stream_cycle = 0;  // clock of the last stream launch
+
+  task automatic commit_at(input int unsigned line, input int unsigned rel,
+                           input int aw_offset, input int w_offset);
+    longint unsigned beat;
+    longint unsigned now;
+    longint          aw_wait;
+    longint          w_wait;
+    int unsigned     aw_at;
+    int unsigned     w_at;
+    int unsigned     waited;
+    logic [1:0]      resp;
+    beat = stream_cycle + rel;
+    now = cycle;
+    aw_wait = longint'(beat) + aw_offset - longint'(now) - 1;
+    w_wait = longint'(beat) + w_offset - longint'(now) - 1;
+    if (aw_wait < 0 || w_wait < 0) begin
+      $display("TB_ERROR commit at beat %0d: clock %0d has passed", line,
+               aw_wait < w_wait ? aw_offset : w_offset);
+      u_records.errors++;
+      return;
+    end
+    u_axil.write_timed(REG_CFG_COMMIT, 32'd1, int'(aw_wait), int'(w_wait), aw_at, w_at, resp);
+    check_okay("CFG_COMMIT write", resp);
+    waited = 0;
+    while (!u_snap.beat_cycle.exists(line) && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!u_snap.beat_cycle.exists(line) || u_snap.beat_cycle[line] != beat) begin
+      $display("TB_ERROR commit at beat %0d: the beat came in clock %0d, not %0d", line,
+               u_snap.beat_cycle.exists(line) ? u_snap.beat_cycle[line] : 0, beat);
+      u_records.errors++;
+    end else if (longint'(now + aw_at) != longint'(beat) + aw_offset ||
+                 longint'(now + w_at) != longint'(beat) + w_offset) begin
+      $display("TB_ERROR commit at beat %0d: handshakes %0d and %0d clocks after it, not %0d and %0d",
+               line, longint'(now + aw_at) - longint'(beat), longint'(now + w_at) - longint'(beat),
+               aw_offset, w_offset);
+      u_records.errors++;
+    end else begin
+      $display("TB_INFO commit at beat %0d: address %0d, data %0d clocks after it", line,
+               aw_offset, w_offset);
+    end
+  endtask
+
   // RESET
   task automatic apply_reset(input int unsigned clocks, input bit scramble);
     stop_reader();
@@ -424,6 +524,8 @@ module fg_tb
     u_snap.abort = 1'b1;
     u_records.restart();
     u_mem.clear();
+    strobe_cycle.delete();
+    windows.delete();
     @(posedge clk);
     rst_ni <= 1'b0;
     u_axil.idle();
@@ -503,6 +605,7 @@ module fg_tb
     int unsigned        count;
     int unsigned        arg;
     int                 offset;
+    int                 second;
     string              name;
     handle = $fopen(path, "r");
     if (handle == 0) begin
@@ -562,6 +665,7 @@ module fg_tb
         "reader": void'($fscanf(handle, "%d %d %d", reader_on, reader_delay, reader_poll));
         "stream": begin
           void'($fscanf(handle, "%s", name));
+          stream_cycle = cycle;
           fork
             u_snap.play({work, "/", name});
           join_none
@@ -621,6 +725,18 @@ module fg_tb
             $display("TB_INFO LATENCY register %0d clocks", value);
           end
         end
+        "commit_at": begin
+          void'($fscanf(handle, "%d %d %d %d", arg, count, offset, second));
+          commit_at(arg, count, offset, second);
+        end
+        "strobe_at": begin
+          window_t window;
+          void'($fscanf(handle, "%d %s %d %d %d", window.index, name, window.reference,
+                        window.low, window.high));
+          window.after_strobe = name == "strobe";
+          windows.push_back(window);
+        end
+        "strobe_clocks": check_strobe_clocks();
         "limit": void'($fscanf(handle, "%d", cycle_limit));
         "misses": void'($fscanf(handle, "%d", u_records.miss_limit));
         "note": begin

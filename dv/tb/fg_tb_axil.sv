@@ -120,6 +120,68 @@ module fg_tb_axil
     release_bus();
   endtask
 
+  // TIMED WRITE
+  // Each valid is raised so that the slave first samples it aw_wait + 1 (or
+  // w_wait + 1) clocks after the call, and the handshake clocks are returned in
+  // the same count, so a caller can hold a write against another event.
+  task automatic write_timed(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
+                             input int unsigned aw_wait, input int unsigned w_wait,
+                             output int unsigned aw_at, output int unsigned w_at,
+                             output logic [1:0] resp);
+    bit aw_done;
+    bit w_done;
+    int unsigned clock;
+    acquire();
+    aw_done = 1'b0;
+    w_done = 1'b0;
+    aw_at = 0;
+    w_at = 0;
+    clock = 0;
+    while (!(aw_done && w_done) && clock <= TIMEOUT) begin
+      if (!aw_done && clock == aw_wait) begin
+        awvalid_o <= 1'b1;
+        awaddr_o  <= addr;
+      end
+      if (!w_done && clock == w_wait) begin
+        wvalid_o <= 1'b1;
+        wdata_o  <= data;
+        wstrb_o  <= 4'hF;
+      end
+      @(posedge clk_i);
+      clock++;
+      if (!aw_done && awvalid_o && awready_i) begin
+        aw_done = 1'b1;
+        aw_at = clock;
+        awvalid_o <= 1'b0;
+      end
+      if (!w_done && wvalid_o && wready_i) begin
+        w_done = 1'b1;
+        w_at = clock;
+        wvalid_o <= 1'b0;
+      end
+    end
+    if (!(aw_done && w_done)) begin
+      $display("TB_ERROR axil timed write 0x%03h: no address or data handshake", addr);
+      errors++;
+    end
+    awvalid_o <= 1'b0;
+    wvalid_o  <= 1'b0;
+    bready_o  <= 1'b1;
+    clock = 0;
+    do begin
+      @(posedge clk_i);
+      clock++;
+    end while (!(bvalid_i && bready_o) && clock <= TIMEOUT);
+    resp = bresp_i;
+    if (clock > TIMEOUT) begin
+      $display("TB_ERROR axil timed write 0x%03h: no write response", addr);
+      errors++;
+      resp = 2'bxx;
+    end
+    bready_o <= 1'b0;
+    release_bus();
+  endtask
+
   // READ
   task automatic read(input logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data,
                       output logic [1:0] resp);
