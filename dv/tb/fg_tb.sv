@@ -423,13 +423,17 @@ module fg_tb
 
   // STROBE CLOCKS
   // A window bounds the clock of one strobe against the clock in which a beat
-  // of the stream was sampled, or against an earlier strobe.
+  // of the stream was sampled, or against an earlier strobe. A window of a
+  // group instead names the clock of the record's cause, low clocks after a
+  // beat, and every strobe of the group must follow its cause by the same
+  // number of clocks, at least the B clocks of the record's write.
   typedef struct {
     int unsigned index;
     bit          after_strobe;
     int unsigned reference;
     int          low;
     int          high;
+    int          group;
   } window_t;
 
   window_t windows[$];
@@ -437,6 +441,8 @@ module fg_tb
   task automatic check_strobe_clocks();
     longint unsigned anchor;
     longint          offset;
+    longint          delay_of[int];
+    int unsigned     first_of[int];
     string           what;
     foreach (windows[i]) begin
       what = windows[i].after_strobe ? $sformatf("strobe %0d", windows[i].reference) :
@@ -456,6 +462,23 @@ module fg_tb
       anchor = windows[i].after_strobe ? strobe_cycle[windows[i].reference] :
           u_snap.beat_cycle[windows[i].reference];
       offset = longint'(strobe_cycle[windows[i].index]) - longint'(anchor);
+      if (windows[i].group >= 0) begin
+        offset -= windows[i].low;
+        if (!delay_of.exists(windows[i].group)) begin
+          delay_of[windows[i].group] = offset;
+          first_of[windows[i].group] = windows[i].index;
+        end
+        if (offset < B || offset != delay_of[windows[i].group]) begin
+          $display("TB_ERROR strobe %0d comes %0d clocks after its cause, strobe %0d %0d clocks",
+                   windows[i].index, offset, first_of[windows[i].group],
+                   delay_of[windows[i].group]);
+          u_records.errors++;
+        end else begin
+          $display("TB_INFO strobe %0d comes %0d clocks after its cause", windows[i].index,
+                   offset);
+        end
+        continue;
+      end
       if (offset < windows[i].low || offset > windows[i].high) begin
         $display("TB_ERROR strobe %0d comes %0d clocks after %s, expected %0d to %0d",
                  windows[i].index, offset, what, windows[i].low, windows[i].high);
@@ -734,6 +757,15 @@ module fg_tb
           void'($fscanf(handle, "%d %s %d %d %d", window.index, name, window.reference,
                         window.low, window.high));
           window.after_strobe = name == "strobe";
+          window.group = -1;
+          windows.push_back(window);
+        end
+        "strobe_same": begin
+          window_t window;
+          void'($fscanf(handle, "%d %d %d %d", window.index, window.reference, window.low,
+                        window.group));
+          window.after_strobe = 1'b0;
+          window.high = 0;
           windows.push_back(window);
         end
         "strobe_clocks": check_strobe_clocks();

@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
+import copy
 import os
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fg_top as ft  # noqa: E402
-from fg_top import fm, REG  # noqa: E402
+from fg_top import fm  # noqa: E402
+from gen_dwells import SPACING as IDLE, lines, stage_timing  # noqa: E402
 from gen_review import (ReviewTest, SPACING, half_gain, identity, received,  # noqa: E402
                         small_search, with_cal)
 
@@ -80,8 +82,199 @@ def commit_boundary(work):
     test.finish()
 
 
+# COMMIT CLOCKS OF LATE, OVERRUN AND PROFILE RECORDS
+# The specification gives the cause of a late or profile record to the clock (the
+# dwell's start, or three clocks after the counter steps) and a write of B clocks, but
+# no clock from the write to the strobe. With the record path idle, every such record is
+# therefore held to one common delay from its cause, and the next of a run to B clocks
+# after it. A record that is complete while an earlier slot is open commits in the clock
+# after that slot.
+START_CLOCKS = 4  # accepted beat to the dwell sequencer
+LATE_CLOCKS = 3  # counter step to the removal of late descriptors
+IDLE_GROUP = 0
+
+
+class ClockTest(ft.TopTest):
+    """TopTest whose stream grows part by part, with strobe windows on its records."""
+
+    def __init__(self, work):
+        super().__init__(work)
+        self.profile_checks = True
+        self.stream_beats = []
+        self.descriptors = []
+        self.sets = []
+        self.events = []
+        self.windows = []
+        self.record_beats = fm.record_beats(self.build)
+
+    def add(self, desc, cfg):
+        desc.push_at = len(self.stream_beats)
+        self.descriptors.append(desc)
+        self.sets.append(cfg)
+        self.push(desc)
+        return desc
+
+    def play(self, part):
+        self.stream_beats += part
+        self.stream(part)
+
+    def stamps(self, part):
+        trace = fm.run_ingest(self.stream_beats + part, self.events)
+        return {a.line: a.stamp for a in trace.accepted}, fm.line_clocks(self.stream_beats + part)
+
+    def load(self, part, line, offset, pending):
+        """A PPS load offset clocks after a beat of the part that is played next."""
+        _, clocks = self.stamps(part)
+        first = len(self.stream_beats)
+        self.events += [fm.Event(clocks[first] - 1, fm.EVENT_ARM, pending),
+                        fm.Event(clocks[line] + offset, fm.EVENT_PPS)]
+        self.arm_pps(pending)
+        self.script.add('pps_beat', line, offset)
+
+    def late_run(self, part, line, offset, count, ident, cfg, group=IDLE_GROUP):
+        """count descriptors that a load offset clocks after a beat makes late, with the
+        record path idle."""
+        stamps, _ = self.stamps(part)
+        first = len(self.stream_beats)
+        self.load(part, line, offset, stamps[first] + 100000)
+        for index in range(count):
+            seq = len(self.descriptors)
+            if index == 0:
+                self.same(seq, line, offset + LATE_CLOCKS, group)
+            else:
+                self.after(seq, seq - 1, self.record_beats)
+            self.add(fm.Descriptor(dwell_id=ident + index, start_time=stamps[line] + 50 + index,
+                                   snapshots=64, sources=1, sweeps=4), cfg)
+
+    def same(self, seq, line, cause, group=IDLE_GROUP):
+        self.windows.append(('strobe_same', seq, line, cause, group))
+
+    def after(self, seq, earlier, clocks):
+        self.windows.append(('strobe_at', seq, 'strobe', earlier, clocks, clocks))
+
+    def model(self, timing=None, kinds=None):
+        records, details, trace = fm.run_case(self.build, self.stream_beats, self.descriptors,
+                                              self.sets, self.events, timing=timing)
+        found = [r.kind for r in records]
+        if kinds is not None and found != kinds:
+            raise SystemExit('records %s, planned %s' % (found, kinds))
+        if any('stage timing' in r.margins for r in records):
+            raise SystemExit('a stage handoff lies near its decision')
+        self.expect(records, details, cfg=self.sets)
+        self.drops += len(trace.drops)
+        for window in self.windows:
+            self.script.add(*window)
+        self.wait_all()
+        self.script.add('strobe_clocks')
+        self.final_checks()
+        self.save()
+
+
+def broken(cfg, profile):
+    """The set with the fine window of a profile one step past the elevation range."""
+    other = copy.deepcopy(cfg)
+    other.grids = [copy.copy(g) for g in other.grids]
+    grid = other.grids[profile]
+    grid.fine_step = (grid.el_count - 1) * grid.el_step // (grid.fine_size - 1) + 1
+    if fm.profile_valid(grid):
+        raise SystemExit('the broken profile is valid')
+    return other
+
+
+def error_clocks(work):
+    """Commit clocks of profile, late and overrun records against their causes: profile
+    records on consecutive beats, late records of PPS loads in the clock of a beat and in
+    the clock before the next, late records held behind a result, and overruns of the
+    search and the eigen stage."""
+    build = ft.build_of(work)
+    good = ft.config(build)
+    bad = broken(good, 1)
+    test = ClockTest(work)
+    test.program(good)
+    test.ring(5)
+    test.reader(True)
+    spacing = IDLE[build.name]
+    kinds = []
+
+    # profile records on the first two beats, then a dwell on the third
+    for index in range(2):
+        if index == 0:
+            test.same(0, 0, START_CLOCKS)
+        else:
+            test.after(1, 0, test.record_beats)
+        test.add(fm.Descriptor(dwell_id=0x700 + index, start_time=index, snapshots=64,
+                               profile=1, sources=1, sweeps=4), bad)
+    test.add(fm.Descriptor(dwell_id=0x702, start_time=2, snapshots=64, sources=1, sweeps=4),
+             bad)
+    kinds += [fm.CMPL_PROFILE, fm.CMPL_PROFILE, fm.CMPL_RESULT]
+    test.program(bad)
+    test.play(lines(build, good, 66, 301))
+
+    # late records of a load in the clock of a beat, and of one in the clock before the next
+    for load, offset in enumerate((0, fm.BEAT_SPACING - 1)):
+        part = lines(build, good, 200, 310 + load, first_delay=spacing)
+        test.late_run(part, len(test.stream_beats) + 100, offset, 3, 0x710 + 4 * load, good)
+        kinds += [fm.CMPL_LATE] * 3
+        test.play(part)
+
+    # late records of a load while a result is open commit right after it
+    first = len(test.stream_beats)
+    part = lines(build, good, 300, 320, first_delay=spacing)
+    stamps, _ = test.stamps(part)
+    test.add(fm.Descriptor(dwell_id=0x720, start_time=stamps[first], snapshots=64,
+                           sources=1, sweeps=2), good)
+    test.load(part, first + 150, 1, stamps[first] + 100000)
+    for index in range(3):
+        seq = len(test.descriptors)
+        test.after(seq, seq - 1, 1)
+        test.add(fm.Descriptor(dwell_id=0x721 + index, start_time=stamps[first + 200] + index,
+                               snapshots=64, sources=1, sweeps=4), good)
+    kinds += [fm.CMPL_RESULT] + [fm.CMPL_LATE] * 3
+    test.play(part)
+
+    # overruns: a handoff to the busy search stage, then one to the busy eigen stage
+    timing = stage_timing(build, good.grids[0], 1000)
+    stage_a = timing(fm.Dwell(0, fm.Descriptor(0, 0, 64, sweeps=2))).stage_a
+    second = (stage_a + 1500) // fm.BEAT_SPACING
+    third = stage_a // 8
+    first = len(test.stream_beats)
+    part = lines(build, good, 64 + second + third, 330, first_delay=spacing)
+    stamps, _ = test.stamps(part)
+    stamp = stamps[first]
+    for index, length in enumerate((64, second, third)):
+        seq = len(test.descriptors)
+        if index:
+            test.after(seq, seq - 1, 1)
+        test.add(fm.Descriptor(dwell_id=0x730 + index, start_time=stamp, snapshots=length,
+                               sources=1, sweeps=2), good)
+        stamp += length
+    kinds += [fm.CMPL_RESULT, fm.CMPL_OVERRUN, fm.CMPL_OVERRUN]
+    test.play(part)
+    test.model(timing, kinds)
+
+
+def late_load_phase(work):
+    """Late records of PPS loads one and two clocks after a beat, held against a load in
+    the clock of a beat: each is removed three clocks after the load."""
+    build = ft.build_of(work)
+    good = ft.config(build)
+    test = ClockTest(work)
+    test.program(good)
+    test.ring(5)
+    test.reader(True)
+    for load, offset in enumerate((0, 1, 2)):
+        part = lines(build, good, 200, 340 + load,
+                     first_delay=1 if load == 0 else IDLE[build.name])
+        test.late_run(part, len(test.stream_beats) + 100, offset, 2, 0x740 + 4 * load, good)
+        test.play(part)
+    test.model(kinds=[fm.CMPL_LATE] * 6)
+
+
 TESTS = {
     'top_commit_boundary': commit_boundary,
+    'top_error_clocks': error_clocks,
+    'top_error_clocks_large': error_clocks,
+    'top_late_load_phase': late_load_phase,
 }
 
 
