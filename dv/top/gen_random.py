@@ -15,6 +15,7 @@ DWELLS = {'small': 60, 'large': 80}
 MARGIN = 2500  # clocks between a stage handoff and the end of the busy stage
 ACCESS_CLOCKS = 12  # rough length of one register access, for the pauses
 HANDOFF_RETRIES = 40
+MARK_SEED = 1  # seed offset of the flag placement's own generator
 
 
 # CONFIGURATION SETS
@@ -114,6 +115,7 @@ class Plan:
     sets: list = field(default_factory=list)
     intended: dict = field(default_factory=dict)  # dwell ID -> first line
     order: int = 0
+    marks: np.random.Generator = None  # flags on beats that no dwell takes
 
     def act(self, line, kind, *args):
         self.order += 1
@@ -170,12 +172,65 @@ def scene(rng, build, cfg, profile, count):
     return emitters
 
 
+# FLAGS
+def saturate(cfg, beat, rng):
+    """Full-scale samples on one channel that the calibration saturates, or the overrange
+    bit where no channel's coefficient can saturate."""
+    for channel in rng.permutation(len(beat.re)):
+        for value in ((32767, 32767), (32767, -32768), (-32768, 32767), (-32768, -32768)):
+            re, im = beat.re.copy(), beat.im.copy()
+            re[channel], im[channel] = value
+            if fm.calibrate([re], [im], cfg.cal)[2][0]:
+                beat.re, beat.im = re, im
+                return
+    beat.tuser |= fm.TUSER_OVERRANGE
+
+
+def mark(cfg, beat, what, rng):
+    if what == 'gap':
+        beat.tuser |= fm.TUSER_GAP
+    elif what == 'overrange':
+        beat.tuser |= fm.TUSER_OVERRANGE
+    else:
+        saturate(cfg, beat, rng)
+
+
+def mark_skipped(plan, cfg, desc, beats, kind):
+    """Flags on beats inside the dwell's span that it does not take."""
+    rng = plan.marks
+    skipped = [i for i in range(len(beats)) if i % desc.decim]
+    if not skipped:
+        return
+    marks = ['gap'] if kind == 'gap' else []
+    if rng.random() < 0.6:
+        marks += list(rng.choice(['gap', 'overrange', 'saturate'], int(rng.integers(1, 3)),
+                                 replace=False))
+    for what in marks:
+        mark(cfg, beats[int(rng.choice(skipped))], what, rng)
+
+
+def outside_beats(plan, cfg, delay):
+    """One to three flagged beats in a pause ahead of a dwell, taken by no dwell. The
+    first takes the pause less the others' spacing."""
+    build, rng = plan.build, plan.marks
+    count = int(rng.integers(1, 4))
+    beats = []
+    for index in range(count):
+        re = rng.integers(-3000, 3000, build.n)
+        im = rng.integers(-3000, 3000, build.n)
+        gap = delay - count * fm.BEAT_SPACING if index == 0 else fm.BEAT_SPACING
+        beat = fm.Beat(gap, 0, re, im)
+        mark(cfg, beat, str(rng.choice(['gap', 'overrange', 'saturate'])), rng)
+        beats.append(beat)
+    return beats
+
+
 def dwell_beats(plan, cfg, desc, delay, kind):
     """Stimulus lines of one dwell: its snapshots with decimation, flags and drops."""
     build, rng = plan.build, plan.rng
     if kind == 'overrange':
-        # Saturated samples would fall on skipped beats too, and whether a skipped
-        # beat flags its dwell is left open by the specification.
+        # Saturated dwells keep decimation 1, so that the traffic's draws stay as they
+        # were. Skipped beats get their overrange from the marks below.
         desc.decim = 1
     count = (desc.snapshots - 1) * desc.decim + 1
     if kind == 'zero':
@@ -196,6 +251,7 @@ def dwell_beats(plan, cfg, desc, delay, kind):
     gaps = set(int(g) * desc.decim for g in rng.integers(0, desc.snapshots, 2)) \
         if kind == 'gap' else ()
     beats = fm.beats_from_samples(re, im, over, first_delay=delay, gaps=gaps)
+    mark_skipped(plan, cfg, desc, beats, kind)
     if kind == 'rate' and count > 8:
         # a beat dropped for spacing, between two taken ones
         at = int(rng.integers(2, count - 1))
@@ -229,6 +285,7 @@ def idle_clocks(build, cfg):
 def plan_traffic(name, build):
     rng = np.random.default_rng(SEEDS[name])
     plan = Plan(build, rng)
+    plan.marks = np.random.default_rng(SEEDS[name] + MARK_SEED)
     plan.sets.append(random_set(rng, build))
     current = 0
     dwell_id = 0x1000
@@ -258,7 +315,11 @@ def plan_traffic(name, build):
             plan.arms.append((first, pending))
             plan.pulses.append((first, 0))
             zero = np.zeros(build.n, dtype=np.int64)
-            plan.beats.append(fm.Beat(idle_clocks(build, cfg), 0, zero, zero.copy()))
+            idle = fm.Beat(idle_clocks(build, cfg), 0, zero, zero.copy())
+            if plan.marks.random() < 0.5:
+                mark(cfg, idle, str(plan.marks.choice(['gap', 'overrange', 'saturate'])),
+                     plan.marks)
+            plan.beats.append(idle)
             first += 1
         episode = []
         for index in range(size):
@@ -277,6 +338,9 @@ def plan_traffic(name, build):
                     if roll < 0.4 else int(rng.integers(2000, 12000)) if roll < 0.7 \
                     else idle_clocks(build, cfg)
             kind = special.get(made, kinds[int(rng.integers(0, len(kinds)))])
+            if delay >= 200 and plan.marks.random() < 0.3:
+                plan.beats += outside_beats(plan, cfg, delay)
+                delay = fm.BEAT_SPACING
             line = len(plan.beats)
             plan.beats += dwell_beats(plan, cfg, desc, delay, kind)
             plan.intended[desc.dwell_id] = line
@@ -560,12 +624,44 @@ def emit(work, plan):
          ((1 << ft.ERROR_BITS['PUSH_RANGE']) if plan.refused else 0), bits)
     s.add('check_bus_error')
     s.add('irq', 1)
+    print('dwells flagged by beats they skip: %d, flagged beats outside every dwell: %d'
+          % skipped_flags(dwells, trace, sets))
     summary = {}
     for record in records:
         summary[record.kind] = summary.get(record.kind, 0) + 1
     print('records by kind (result, late, overrun, profile): %s, refused pushes %d, sets %d'
           % ([summary.get(k, 0) for k in range(4)], len(plan.refused), len(plan.sets)))
     test.save()
+
+
+def skipped_flags(dwells, trace, sets):
+    """Dwells whose gap or overrange flag only their skipped beats set, and beats with a
+    flag or a full-scale sample that no dwell spans."""
+    flagged = set()
+    for beat in trace.accepted:
+        if beat.tuser & (fm.TUSER_GAP | fm.TUSER_OVERRANGE):
+            flagged.add(beat.line)
+    inside = set()
+    only_skipped = 0
+    for dwell in dwells:
+        if dwell.late or dwell.refused:
+            continue
+        cal = sets[dwell.seq].cal
+        span = [b for b in trace.accepted
+                if dwell.takes[0].clock <= b.clock <= dwell.takes[-1].clock]
+        inside |= {b.line for b in span}
+        taken = {b.line for b in dwell.takes}
+        saturated = fm.calibrate([b.re for b in span], [b.im for b in span], cal)[2]
+        marked = [b.line for b, hot in zip(span, saturated)
+                  if hot or b.tuser & (fm.TUSER_GAP | fm.TUSER_OVERRANGE)]
+        if marked and not taken & set(marked):
+            only_skipped += 1
+    outside = 0
+    for beat in trace.accepted:
+        full_scale = max(np.abs(beat.re).max(), np.abs(beat.im).max()) >= 32767
+        if beat.line not in inside and (beat.line in flagged or full_scale):
+            outside += 1
+    return only_skipped, outside
 
 
 def main(work):
