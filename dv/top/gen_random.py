@@ -615,7 +615,12 @@ def emit(work, plan):
     test.expect(records, details, cfg=sets)
     test.drops += len(trace.drops)
     test.clock_budget += sum(plan.pause_clocks(line) for line in plan.actions) + 200000
+    held = held_records(records, descriptors, trace)
+    for seq in held:
+        s.add('strobe_at', seq, 'strobe', seq - 1, 1, 1)
     test.wait_all()
+    if held:
+        s.add('strobe_clocks')
     test.final_checks()
     s.rd(REG['CNT_PUSH_REFUSED'], len(plan.refused))
     s.rd(REG['CNT_BUS_ERR'], len(errors))
@@ -632,6 +637,22 @@ def emit(work, plan):
     print('records by kind (result, late, overrun, profile): %s, refused pushes %d, sets %d'
           % ([summary.get(k, 0) for k in range(4)], len(plan.refused), len(plan.sets)))
     test.save()
+
+
+def held_records(records, descriptors, trace):
+    """Error records that are complete while the slot before them is still open, so
+    that they commit in the clock after it: every overrun, and a record whose start had
+    passed at its push while the dwell ahead of it had beats to come."""
+    held = []
+    for before, record in zip(records, records[1:]):
+        desc = descriptors[record.seq]
+        counter = next((a.counter for a in trace.accepted if a.line >= desc.push_at), None)
+        pushed_late = record.kind == fm.CMPL_LATE and counter is not None and \
+            desc.start_time < counter and \
+            before.kind in (fm.CMPL_RESULT, fm.CMPL_OVERRUN) and before.end_line >= desc.push_at
+        if record.kind == fm.CMPL_OVERRUN or pushed_late:
+            held.append(record.seq)
+    return held
 
 
 def skipped_flags(dwells, trace, sets):
