@@ -5,7 +5,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fg_top as ft  # noqa: E402
-from fg_top import fm  # noqa: E402
+from fg_top import fm, REG  # noqa: E402
 from gen_dwells import SPACING as IDLE, lines, stage_timing  # noqa: E402
 from gen_review import (ReviewTest, SPACING, half_gain, identity, received,  # noqa: E402
                         small_search, with_cal)
@@ -72,6 +72,8 @@ def commit_boundary(work):
             test.segment(part, wait=False, first_delay=LEAD)
             s.add('commit_at', first, LEAD, COMMIT_REACH + aw, COMMIT_REACH + w)
             s.add('wait_stream')
+        # a set that missed its dwell is still pending
+        s.rd(REG['CFG_COMMIT'], int(commit is not None and used != commit))
         s.add('wait', SPACING[build.name])
     dwell_sets = [sets[used] for _, _, used in dwells]
     records, details, _ = test.model(descriptors, dwell_sets)
