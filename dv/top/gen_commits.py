@@ -133,7 +133,7 @@ class ClockTest(ft.TopTest):
         self.arm_pps(pending)
         self.script.add('pps_beat', line, offset)
 
-    def late_run(self, part, line, offset, count, ident, cfg, group=IDLE_GROUP):
+    def late_run(self, part, line, offset, count, ident, cfg):
         """count descriptors that a load offset clocks after a beat makes late, with the
         record path idle."""
         stamps, _ = self.stamps(part)
@@ -142,14 +142,14 @@ class ClockTest(ft.TopTest):
         for index in range(count):
             seq = len(self.descriptors)
             if index == 0:
-                self.same(seq, line, offset + LATE_CLOCKS, group)
+                self.same(seq, line, offset + LATE_CLOCKS)
             else:
                 self.after(seq, seq - 1, self.record_beats)
             self.add(fm.Descriptor(dwell_id=ident + index, start_time=stamps[line] + 50 + index,
                                    snapshots=64, sources=1, sweeps=4), cfg)
 
-    def same(self, seq, line, cause, group=IDLE_GROUP):
-        self.windows.append(('strobe_same', seq, line, cause, group))
+    def same(self, seq, line, cause):
+        self.windows.append(('strobe_same', seq, line, cause, IDLE_GROUP))
 
     def after(self, seq, earlier, clocks):
         self.windows.append(('strobe_at', seq, 'strobe', earlier, clocks, clocks))
