@@ -251,4 +251,8 @@ its tests: the clock at which each stage takes the next dwell
 with each dwell on the bound and one clock before it), a ``RING_TAIL`` written
 beyond ``RING_ISSUE`` (``top_ring_tail_ahead``, ``top_ring_tail_dump``), the
 dump-beats count under a bus error (``top_dump_bus_error``), and the dump
-fields of late, overrun and profile records (``top_error_dump``).
+fields of late, overrun and profile records (``top_error_dump``). The clock at
+which late descriptors leave the queue after a PPS load between two beats, and
+the commit clock of late and profile records, were stated after a test found
+the block three clocks later than the first wording (``top_late_load_phase``,
+``top_error_clocks``).

@@ -210,9 +210,13 @@ dwell. A descriptor whose start time is below that sum can no longer start on
 time and is late. This includes a descriptor whose start falls inside the
 running dwell, which is rejected as soon as it is queued behind it. Late
 descriptors ahead of the first on-time descriptor are removed together, three
-clocks after the time counter steps, which is always before the next beat can
-reach the sequencer. They complete as late records, so a run of late
-descriptors never delays an on-time start behind them. When no dwell is running
+clocks after the stamp that makes them late becomes the stamp of the next beat
+to reach the sequencer. That is three clocks after the time counter steps, or,
+when a PPS load steps the counter while a beat accepted before the load is
+still on its way to the sequencer, six clocks after that beat was accepted,
+whichever is later. Either is before the next beat can reach the sequencer.
+They complete as late records, so a run of late descriptors never delays an
+on-time start behind them. When no dwell is running
 and the head's start time equals the stamp of an accepted beat, the dwell
 starts on that beat. The next dwell can start on the beat right after the
 previous dwell's last. A descriptor pushed behind a late one starts on time if
@@ -221,7 +225,9 @@ its first beat arrives at least three clocks after the push.
 Removed late descriptors keep their queue entries until their late records are
 written to the record buffer. A late, profile or overrun record is written one
 beat a clock, so it takes ``B`` clocks, and longer while a result or another
-such record is being written. A run of 16 late records therefore frees its
+such record is being written. With nothing else being written, a late record
+commits ``B + 2`` clocks after its removal and a profile record ``B + 2``
+clocks after the clock in which its dwell would have started. A run of 16 late records therefore frees its
 entries over about ``16 B`` clocks. ``LEVELS`` counts the entries in use, and
 a push that finds 16 entries in use is refused as full.
 

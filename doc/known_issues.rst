@@ -101,10 +101,5 @@ Weaknesses
   Jacobi schedule, not ``scipy.linalg.eigh``, and the top-level tests then
   take the expected result from the model's own Jacobi solver and do not
   check spectrum codes.
-* The commit clock of late, overrun and profile records is not checked by the
-  top-level tests, only their order and content.
-* A ``CFG_COMMIT`` within a few clocks of a dwell's first beat is tested only
-  at offsets of at least three clocks from the boundary that the
-  specification states.
 * The random top-level traffic reaches dwells of up to 2,048 snapshots and
   fixed counts of up to three, and uses decimation above 16 in one dwell only.

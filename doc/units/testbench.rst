@@ -20,7 +20,7 @@ the test's work folder together with the snapshot stimulus and the expected
 records. The testbench reads the folder from ``+work=``. The generators call
 the reference model in ``dv/model`` for every expected record, so no expected
 value comes from the design. ``gen_registers.py``, ``gen_dwells.py``,
-``gen_emitters.py``, ``gen_ring.py``, ``gen_handoff.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
+``gen_emitters.py``, ``gen_ring.py``, ``gen_handoff.py``, ``gen_commits.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
 the name of the work folder, which the test runner sets to the test name.
 
 Components
@@ -425,6 +425,12 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
      - a tail beyond ``RING_ISSUE`` equal to the running dwell's sequence number: no record burst goes out, and that dwell's dump is written whole
    * - ``top_dump_bus_error``, ``top_dump_bus_error_large``
      - SLVERR and DECERR on dump bursts (one part-filled) and on a record burst: full dump-beat count, no cut flag, the bus-error registers, counter and interrupt; a dump cut at 64 beats with errors on two of its bursts still reads 64
+   * - ``top_commit_boundary``
+     - the later handshake of ``CFG_COMMIT`` from three clocks before to three clocks after the last clock that still reaches a dwell, one offset per dwell, and four dwells with the two handshakes in different clocks; the testbench checks that each handshake landed on its planned clock
+   * - ``top_error_clocks``, ``top_error_clocks_large``
+     - strobe clocks of profile records on consecutive beats, of late records of PPS loads in the clock of a beat and in the clock before the next, of late records held behind an open result, and of overruns at each stage
+   * - ``top_late_load_phase``
+     - late records of PPS loads one and two clocks after a beat, against one in the clock of a beat
    * - ``top_handoff_stage_a``, ``top_handoff_stage_a_large``
      - dwells with different sweep counts whose handoffs come exactly ``T_A - D_A`` clocks after the last dwell stage A took (taken) and one clock earlier (overrun), on short grids so that stage B never decides; a follow-up dwell after each decision overruns only if the stage had taken the dwell before it
    * - ``top_handoff_stage_b``, ``top_handoff_stage_b_large``
@@ -467,9 +473,11 @@ The dump cut is allowed and held against memory, because whether a dump is
 written depends on the ring at its coarse pass. Stage durations come from the
 specification's latency formula, and the pauses of the testbench are counted
 into the handoff. A dwell whose handoff falls within 2,500 clocks of a busy
-stage's end is moved later until none does. Gap and overrange flags are put
-only on beats that the dwell takes, although the specification now says that
-every beat of the dwell's span flags it.
+stage's end is moved later until none does. Gap, overrange and calibration
+saturation are also put on beats inside a decimated dwell's span that it does
+not take, and on beats between dwells, so some dwells are flagged only by beats
+they skip. Overrun records, and late records pushed behind an open dwell, must
+strobe in the clock after the record before them.
 
 The long measurements are in ``dv/top/tests_long.txt`` (``make test-long``):
 

@@ -86,14 +86,23 @@ def commit_boundary(work):
 
 # COMMIT CLOCKS OF LATE, OVERRUN AND PROFILE RECORDS
 # The specification gives the cause of a late or profile record to the clock (the
-# dwell's start, or three clocks after the counter steps) and a write of B clocks, but
-# no clock from the write to the strobe. With the record path idle, every such record is
-# therefore held to one common delay from its cause, and the next of a run to B clocks
-# after it. A record that is complete while an earlier slot is open commits in the clock
+# dwell's start, or the removal of late descriptors) and its commit B + 2 clocks after
+# it on an idle record path. Every such record is held to one common delay from its
+# cause, and the next of a run to B clocks after it. A record that is complete while an earlier slot is open commits in the clock
 # after that slot.
 START_CLOCKS = 4  # accepted beat to the dwell sequencer
 LATE_CLOCKS = 3  # counter step to the removal of late descriptors
+IN_FLIGHT_CLOCKS = 6  # acceptance of a beat still in flight at a load to the removal
 IDLE_GROUP = 0
+
+
+def removal_offset(offset):
+    """Clocks from a beat to the removal of the descriptors that a load offset clocks
+    after it makes late. A load in the clock of the beat gives the beat its stamp, and a
+    later one finds the beat still on its way to the sequencer."""
+    if offset == 0:
+        return LATE_CLOCKS
+    return max(offset + LATE_CLOCKS, IN_FLIGHT_CLOCKS)
 
 
 class ClockTest(ft.TopTest):
@@ -142,7 +151,7 @@ class ClockTest(ft.TopTest):
         for index in range(count):
             seq = len(self.descriptors)
             if index == 0:
-                self.same(seq, line, offset + LATE_CLOCKS)
+                self.same(seq, line, removal_offset(offset))
             else:
                 self.after(seq, seq - 1, self.record_beats)
             self.add(fm.Descriptor(dwell_id=ident + index, start_time=stamps[line] + 50 + index,
@@ -257,7 +266,8 @@ def error_clocks(work):
 
 def late_load_phase(work):
     """Late records of PPS loads one and two clocks after a beat, held against a load in
-    the clock of a beat: each is removed three clocks after the load."""
+    the clock of a beat: those of a load while the beat is still on its way to the
+    sequencer are removed six clocks after the beat."""
     build = ft.build_of(work)
     good = ft.config(build)
     test = ClockTest(work)
