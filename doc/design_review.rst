@@ -254,5 +254,5 @@ dump-beats count under a bus error (``top_dump_bus_error``), and the dump
 fields of late, overrun and profile records (``top_error_dump``). The clock at
 which late descriptors leave the queue after a PPS load between two beats, and
 the commit clock of late and profile records, were stated after a test found
-the block three clocks later than the first wording (``top_late_load_phase``,
+the block up to two clocks later than the first wording (``top_late_load_phase``,
 ``top_error_clocks``).
