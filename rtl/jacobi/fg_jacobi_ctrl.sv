@@ -69,49 +69,36 @@ module fg_jacobi_ctrl
   end
 
   // STATE
+  logic load_last;
+  logic rotate;
+
+  assign load_last = load_count_q == LOAD_W'(LOAD_CLOCKS - 1);
+  assign rotate    = state_q == ROTATE;
   assign step_end  = step_clock_q == STEP_W'(STEP_CLOCKS - 1);
   assign sweep_end = step_q == IDX_W'(N - 2);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q      <= IDLE;
-      load_count_q <= '0;
-      step_clock_q <= '0;
-      step_q       <= '0;
-      sweep_q      <= '0;
-      sweeps_q     <= SWEEP_W'(MIN_SWEEPS);
+      state_q  <= IDLE;
+      sweeps_q <= SWEEP_W'(MIN_SWEEPS);
     end else begin
       unique case (state_q)
         IDLE: begin
           if (start_i) begin
-            state_q      <= LOAD;
-            load_count_q <= '0;
-            sweeps_q     <= sweeps_clamped;
+            state_q  <= LOAD;
+            sweeps_q <= sweeps_clamped;
           end
         end
 
         LOAD: begin
-          load_count_q <= load_count_q + 1'b1;
-          if (load_count_q == LOAD_W'(LOAD_CLOCKS - 1)) begin
-            state_q      <= ROTATE;
-            step_clock_q <= '0;
-            step_q       <= '0;
-            sweep_q      <= '0;
+          if (load_last) begin
+            state_q <= ROTATE;
           end
         end
 
         ROTATE: begin
-          step_clock_q <= step_clock_q + 1'b1;
-          if (step_end) begin
-            step_clock_q <= '0;
-            step_q       <= step_q + 1'b1;
-            if (sweep_end) begin
-              step_q  <= '0;
-              sweep_q <= sweep_q + 1'b1;
-              if (sweep_q == sweeps_q - 1'b1) begin
-                state_q <= HOLD;
-              end
-            end
+          if (step_end && sweep_end && sweep_q == sweeps_q - 1'b1) begin
+            state_q <= HOLD;
           end
         end
 
@@ -123,6 +110,42 @@ module fg_jacobi_ctrl
 
         default: state_q <= IDLE;
       endcase
+    end
+  end
+
+  // COUNTERS
+  // Each counter has one enable and one data select. As branches of the
+  // state case they gave the equivalence check's reference an x behind the
+  // enable, which the check refuses.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      load_count_q <= '0;
+    end else if (load_o || (ready_o && start_i)) begin
+      load_count_q <= load_o ? load_count_q + 1'b1 : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      step_clock_q <= '0;
+    end else if (rotate || (load_o && load_last)) begin
+      step_clock_q <= (rotate && !step_end) ? step_clock_q + 1'b1 : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else if ((rotate && step_end) || (load_o && load_last)) begin
+      step_q <= (rotate && !sweep_end) ? step_q + 1'b1 : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sweep_q <= '0;
+    end else if ((rotate && step_end && sweep_end) || (load_o && load_last)) begin
+      sweep_q <= rotate ? sweep_q + 1'b1 : '0;
     end
   end
 
