@@ -29,6 +29,15 @@ ifeq ($(UNIT),dma)
 export CORE_UTILIZATION = 30
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
+# The wrappers of the ranking and steering units have over 6,500 ports each,
+# more than every second track of their dies holds. Their pins take every
+# track.
+ifeq ($(UNIT),rank)
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
+ifeq ($(UNIT),steer)
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
