@@ -73,7 +73,8 @@ pnr-report:
 # synthesis as hints, then that netlist against the routed one register by
 # register. eqcheck refuses inputs in its own folder, so they lie in in/.
 PNR_EQ_DIR  := $(PNR_DIR)/eqcheck
-PNR_EQ_LIBS := $(filter-out $(SYNTH_LIB_DIR)/fakeregfile_%,$(SYNTH_LIBS))
+# The register files are compared at their pins, so their Liberty cells stay.
+PNR_EQ_LIBS := $(SYNTH_LIBS)
 PNR_EQ_TOP  := fg_$(UNIT)_wrap
 
 define pnr_eq_job
