@@ -18,7 +18,7 @@ PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	UNIT=$(UNIT) PNR_BUILD=$(CURDIR)/$(PNR_DIR) \
 	OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-unit pnr-synth pnr-report pnr-equiv
+.PHONY: pnr pnr-unit pnr-summary pnr-synth pnr-report pnr-equiv
 
 # Synthesis for layout reads the unit's files of synth.mk without the
 # register-file simulation models, so the macros stay Liberty cells.
@@ -37,8 +37,9 @@ pnr-synth:
 	@! grep -q '^module fakeregfile_' $(PNR_DIR)/synth/netlist.v \
 	  || { echo "pnr: netlist holds a register-file model"; exit 1; }
 
-# make pnr lays out and checks every unit, or only UNIT where it is given on
-# the command line, and fails if one of them fails.
+# make pnr lays out and checks every unit, or the units given as UNIT on the
+# command line, and fails if one of them fails. Each unit's outcome goes to
+# its own file, so that calls on different units can run side by side.
 ifeq ($(origin UNIT),command line)
 PNR_LIST := $(UNIT)
 else
@@ -46,14 +47,20 @@ PNR_LIST := $(PNR_UNITS)
 endif
 
 pnr:
-	@mkdir -p $(BUILD_DIR)/pnr; rm -f $(BUILD_DIR)/pnr/summary.txt; \
+	@mkdir -p $(BUILD_DIR)/pnr; \
 	for u in $(PNR_LIST); do \
-	  layout=pass; equiv=pass; \
+	  rm -f $(BUILD_DIR)/pnr/$$u.outcome; layout=pass; equiv=pass; \
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$u || layout=fail; \
 	  if [ $$layout = pass ]; then $(MAKE) --no-print-directory pnr-equiv UNIT=$$u || equiv=fail; else equiv=not-run; fi; \
-	  echo "$$u layout $$layout equivalence $$equiv" >> $(BUILD_DIR)/pnr/summary.txt; \
+	  echo "$$u layout $$layout equivalence $$equiv" > $(BUILD_DIR)/pnr/$$u.outcome; \
 	done; \
-	cat $(BUILD_DIR)/pnr/summary.txt; \
+	$(MAKE) --no-print-directory pnr-summary UNIT="$(PNR_LIST)"
+
+# Outcome of every unit of the list; a unit without one has not run.
+pnr-summary:
+	@for u in $(PNR_LIST); do \
+	  cat $(BUILD_DIR)/pnr/$$u.outcome 2>/dev/null || echo "$$u layout not-run equivalence not-run"; \
+	done | tee $(BUILD_DIR)/pnr/summary.txt; \
 	! grep -Eq 'fail|not-run' $(BUILD_DIR)/pnr/summary.txt
 
 # A unit whose flow stops still gets its report, which then fails.
