@@ -5,6 +5,7 @@ PYTHON ?= python3
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/gl.mk
 
 VERILATOR_LINT = verilator --lint-only -Wall --top-module fg_doa_$(1) \
 	rtl/lint/waivers.vlt -F rtl/fg_doa_$(1).f
