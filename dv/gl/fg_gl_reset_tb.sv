@@ -19,23 +19,24 @@ module fg_gl_reset_tb
   end
 
   // PORTS OF THE BLOCK
+  // A data input is unknown whenever its valid is low.
   logic                   s_axis_tvalid = 1'b0;
-  logic [          511:0] s_axis_tdata = '0;
-  logic [            1:0] s_axis_tuser = '0;
+  logic [          511:0] s_axis_tdata = 'x;
+  logic [            1:0] s_axis_tuser = 'x;
   logic                   pps = 1'b0;
   logic                   s_axil_awvalid = 1'b0;
   logic                   s_axil_awready;
-  logic [AXIL_ADDR_W-1:0] s_axil_awaddr = '0;
+  logic [AXIL_ADDR_W-1:0] s_axil_awaddr = 'x;
   logic                   s_axil_wvalid = 1'b0;
   logic                   s_axil_wready;
-  logic [AXIL_DATA_W-1:0] s_axil_wdata = '0;
-  logic [            3:0] s_axil_wstrb = '0;
+  logic [AXIL_DATA_W-1:0] s_axil_wdata = 'x;
+  logic [            3:0] s_axil_wstrb = 'x;
   logic                   s_axil_bvalid;
   logic                   s_axil_bready = 1'b1;
   logic [            1:0] s_axil_bresp;
   logic                   s_axil_arvalid = 1'b0;
   logic                   s_axil_arready;
-  logic [AXIL_ADDR_W-1:0] s_axil_araddr = '0;
+  logic [AXIL_ADDR_W-1:0] s_axil_araddr = 'x;
   logic                   s_axil_rvalid;
   logic                   s_axil_rready = 1'b1;
   logic [AXIL_DATA_W-1:0] s_axil_rdata;
@@ -55,7 +56,7 @@ module fg_gl_reset_tb
   logic                   m_axi_wlast;
   logic                   m_axi_bvalid = 1'b0;
   logic                   m_axi_bready;
-  logic [            1:0] m_axi_bresp = '0;
+  logic [            1:0] m_axi_bresp = 'x;
   logic                   irq;
   logic                   res_strobe;
   logic [       ID_W-1:0] res_dwell_id;
@@ -178,6 +179,7 @@ module fg_gl_reset_tb
       @(negedge clk);
     end while (!done);
     s_axil_arvalid = 1'b0;
+    s_axil_araddr  = 'x;
     do begin
       done = s_axil_rvalid === 1'b1;
       data = s_axil_rdata;
@@ -200,8 +202,15 @@ module fg_gl_reset_tb
       address_taken = s_axil_awvalid && s_axil_awready === 1'b1;
       data_taken = s_axil_wvalid && s_axil_wready === 1'b1;
       @(negedge clk);
-      if (address_taken) s_axil_awvalid = 1'b0;
-      if (data_taken) s_axil_wvalid = 1'b0;
+      if (address_taken) begin
+        s_axil_awvalid = 1'b0;
+        s_axil_awaddr  = 'x;
+      end
+      if (data_taken) begin
+        s_axil_wvalid = 1'b0;
+        s_axil_wdata  = 'x;
+        s_axil_wstrb  = 'x;
+      end
     end
     do begin
       done = s_axil_bvalid === 1'b1;
