@@ -29,6 +29,22 @@ def random_emitters(rng, build, grid):
 CHECKED_TARGET = 180
 
 
+def random_dwells(build, cfg, dwells=200):
+    """Emitters, SNR and fixed count of each random dwell of the latency run, in order."""
+    rng = np.random.default_rng(200)
+    for index in range(dwells):
+        emitters = random_emitters(rng, build, cfg.grids[0])
+        snr_db = float(rng.uniform(20, 40))
+        sources = int(rng.integers(0, len(emitters) + 1))
+        yield index, emitters, snr_db, sources
+
+
+def random_dwell(stream, build, cfg, index, emitters, snr_db, sources, delay):
+    re, im, over = ft.emitter_samples(build, cfg, emitters, 1024, snr_db, 1000 + index,
+                                      amplitude=1500.0)
+    return stream.dwell(re, im, over, dict(sources=sources, sweeps=6), delay=delay)
+
+
 def large_latency(work, dwells=200):
     """Dwells of one configuration with random content: one latency for all, and counts and
     sources checked wherever the model can call them. A fixed count never exceeds the
@@ -36,19 +52,29 @@ def large_latency(work, dwells=200):
     valleys deep against the spectrum bound."""
     build = fm.BUILDS['large']
     cfg = ft.config(build)
-    rng = np.random.default_rng(200)
     stream = gc.Stream(build)
-    for index in range(dwells):
-        emitters = random_emitters(rng, build, cfg.grids[0])
-        re, im, over = ft.emitter_samples(build, cfg, emitters, 1024,
-                                          float(rng.uniform(20, 40)), 1000 + index,
-                                          amplitude=1500.0)
-        stream.dwell(re, im, over, dict(sources=int(rng.integers(0, len(emitters) + 1)),
-                                        sweeps=6),
-                     delay=1 if index == 0 else SPACING['large'])
+    for index, emitters, snr_db, sources in random_dwells(build, cfg, dwells):
+        random_dwell(stream, build, cfg, index, emitters, snr_db, sources,
+                     1 if index == 0 else SPACING['large'])
     test = run(work, build, cfg, stream, save=False)
     require_checked(test, CHECKED_TARGET)
     test.save()
+
+
+def latency_dwell(work, chosen):
+    """One dwell of the latency run on its own, with its stimulus, descriptor and dwell ID."""
+    build = fm.BUILDS['large']
+    cfg = ft.config(build)
+    stream = gc.Stream(build)
+    for index, emitters, snr_db, sources in random_dwells(build, cfg, chosen + 1):
+        if index == chosen:
+            desc = random_dwell(stream, build, cfg, index, emitters, snr_db, sources, 1)
+            desc.dwell_id = index + 1
+            print('dwell %d: SNR %.2f dB, sources %d, %s'
+                  % (index, snr_db, sources,
+                     ', '.join('az %.3f el %.3f gamma %.1f eta %.0f power %.2f dB'
+                               % (e.az, e.el, e.gamma, e.eta, e.power_db) for e in emitters)))
+    run(work, build, cfg, stream)
 
 
 def require_checked(test, target):
@@ -127,6 +153,7 @@ TESTS = {
     'long_large_latency': large_latency,
     'long_large_back_to_back': large_back_to_back,
     'long_paper_accuracy': paper_accuracy,
+    'top_latency_seq60_large': lambda work: latency_dwell(work, 60),
 }
 
 
