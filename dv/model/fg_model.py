@@ -1374,6 +1374,7 @@ OUTCOME_LIMIT = 128  # outcomes of one record, beyond which it is not callable
 COARSE_LIMIT = 8  # coarse lists per subspace
 AMBIGUOUS_LIMIT = 7  # coarse entries of open order, searched in every combination
 NODE_LIMIT = 20000  # merge orders explored per coarse list
+SPLIT_LIMIT = 16  # ways of splitting the fine valley groups of one search
 
 
 @dataclass
@@ -1505,10 +1506,8 @@ def subspace_variants(build, desc, thresh, a, jac):
     return variants
 
 
-def clusters(valleys, step, model_points, el_step=None):
-    """Possible valleys joined into clusters of neighbouring points. The block's valley can lie
-    anywhere in a cluster, whose code range runs from its lowest low to its lowest high. A
-    cluster that holds a valley of the model's own codes is taken as present."""
+def cluster_groups(valleys, step, el_step=None):
+    """Possible valleys joined into groups of neighbouring points."""
     parent = list(range(len(valleys)))
 
     def root(i):
@@ -1527,24 +1526,62 @@ def clusters(valleys, step, model_points, el_step=None):
     groups = {}
     for i in range(len(valleys)):
         groups.setdefault(root(i), []).append(valleys[i])
+    return list(groups.values())
+
+
+def cluster_parts(members, model_points, anchors=None):
+    """A group split among its anchors, nearest first, by default every valley of the model's
+    codes in it. The block's valley can lie anywhere in a part, whose code range runs from its
+    lowest low to its lowest high. A part that holds a valley of the model's own codes is taken
+    as present."""
+    if anchors is None:
+        anchors = {(v.az, v.el) for v in members if (v.az, v.el) in model_points}
+    own = [v for v in members if (v.az, v.el) in anchors]
+    parts = {}
+    for v in members:
+        nearest = min(own, key=lambda o: (max(angle_distance(v.az, o.az), abs(v.el - o.el)),
+                                          o.value)) if own else None
+        parts.setdefault(None if nearest is None else (nearest.az, nearest.el), []).append(v)
     result = []
-    for members in groups.values():
-        # A cluster with several valleys of the model's codes is split among them, nearest
-        # first.
-        own = [v for v in members if (v.az, v.el) in model_points]
-        parts = {}
-        for v in members:
-            nearest = min(own, key=lambda o: (max(angle_distance(v.az, o.az), abs(v.el - o.el)),
-                                              o.value)) if own else None
-            parts.setdefault(None if nearest is None else (nearest.az, nearest.el), []).append(v)
-        for part in parts.values():
-            part.sort(key=lambda v: ((v.az, v.el) not in model_points, v.value, v.az, v.el))
-            first = part[0]
-            sure = any(v.sure or (v.az, v.el) in model_points for v in part)
-            result.append(Valley(first.az, first.el, first.value, first.key,
-                                 min(v.low for v in part), min(v.high for v in part), sure,
-                                 [(v.az, v.el) for v in part]))
-    return sorted(result, key=lambda v: (v.value, v.az, v.el))
+    for part in parts.values():
+        part.sort(key=lambda v: ((v.az, v.el) not in anchors, v.value, v.az, v.el))
+        first = part[0]
+        sure = any(v.sure or (v.az, v.el) in model_points for v in part)
+        result.append(Valley(first.az, first.el, first.value, first.key,
+                             min(v.low for v in part), min(v.high for v in part), sure,
+                             [(v.az, v.el) for v in part]))
+    return result
+
+
+def by_value(valleys):
+    return sorted(valleys, key=lambda v: (v.value, v.az, v.el))
+
+
+def clusters(valleys, step, model_points, el_step=None):
+    """Possible valleys in clusters, each group split among the model's valleys in it."""
+    return by_value(part for members in cluster_groups(valleys, step, el_step)
+                    for part in cluster_parts(members, model_points))
+
+
+def cluster_variants(valleys, step, model_points):
+    """Clusters of every way the block may split the groups. A group that holds several of the
+    model's valleys, such as a valley stretched along a ridge, may give the block a valley for
+    any two or more of them, or only one valley anywhere in the group."""
+    choices = []
+    for members in cluster_groups(valleys, step):
+        own = by_value(v for v in members if (v.az, v.el) in model_points)
+        options = [cluster_parts(members, model_points)]
+        if len(own) > 1:
+            # One valley anywhere in the group gives the same part whichever anchor it keeps.
+            for size in range(len(own) - 1, 0, -1):
+                for kept in itertools.combinations(own[:1] if size == 1 else own, size):
+                    options.append(cluster_parts(members, model_points,
+                                                 {(v.az, v.el) for v in kept}))
+        choices.append(options)
+    if math.prod(len(options) for options in choices) > SPLIT_LIMIT:
+        raise Uncallable('too many splits of valley groups')
+    return [by_value(part for parts in chosen for part in parts)
+            for chosen in itertools.product(*choices)]
 
 
 def report_bound(build, desc, ranked, thresh, candidates, separation):
@@ -1622,38 +1659,50 @@ def search_outcomes(build, desc, cfg, ranked, sub, jsub):
         return ranges[(az, el)]
 
     base = run_search(build, grid, value_fn, thresh.merge_sep, range_fn=range_fn)
-    fine = clusters(base.fine_possible, grid.fine_step, {(v.az, v.el) for v in base.candidates})
-    bound = report_bound(build, desc, ranked, thresh, fine, separation)
+    bound = max(report_bound(build, desc, ranked, thresh, fine, separation)
+                for fine in cluster_variants(base.fine_possible, grid.fine_step,
+                                             {(v.az, v.el) for v in base.candidates}))
     coarse = clusters(base.coarse_possible, grid.az_step,
                       {(v.az, v.el) for v in base.coarse_all}, grid.el_step)
     outcomes = {}
     for entry in coarse_lists(build, grid, coarse, bound, range_fn):
         search = run_search(build, grid, value_fn, thresh.merge_sep, entry, range_fn)
-        candidates = [v for v in clusters(search.fine_possible, grid.fine_step,
-                                          {(v.az, v.el) for v in search.candidates})
-                      if v.low < bound]
-        low = [v.low for v in candidates]
-        high = [v.high for v in candidates]
-        accepted_sets = merge_orders(candidates, separation, POOL_DEPTH * build.m_max,
-                                     build.m_max)
-        for accepted in accepted_sets:
-            for reported in reported_sets(accepted, low, high, desc.sources == 0,
-                                          ranked.sources_max, thresh.depth_thresh):
-                outcome = Outcome(len(reported), ranked.dim, [], [], [], [])
-                for index in sorted(reported, key=lambda i: (candidates[i].value,
-                                                             candidates[i].az,
-                                                             candidates[i].el)):
-                    valley = candidates[index]
-                    region = [(az, el) + region_of(az, el) for az, el in valley.members]
-                    outcome.az.append(valley.az)
-                    outcome.el.append(valley.el)
-                    outcome.depth_low.append(region[0][2])
-                    outcome.depth_high.append(region[0][3])
-                    outcome.regions.append(region[1:])
-                outcomes.setdefault(outcome.key(), outcome)
-                if len(outcomes) > OUTCOME_LIMIT:
-                    raise Uncallable('too many outcomes')
+        for variant in cluster_variants(search.fine_possible, grid.fine_step,
+                                        {(v.az, v.el) for v in search.candidates}):
+            candidates = [v for v in variant if v.low < bound]
+            low = [v.low for v in candidates]
+            high = [v.high for v in candidates]
+            accepted_sets = merge_orders(candidates, separation, POOL_DEPTH * build.m_max,
+                                         build.m_max)
+            for accepted in accepted_sets:
+                for reported in reported_sets(accepted, low, high, desc.sources == 0,
+                                              ranked.sources_max, thresh.depth_thresh):
+                    outcome = Outcome(len(reported), ranked.dim, [], [], [], [])
+                    for index in sorted(reported, key=lambda i: (candidates[i].value,
+                                                                 candidates[i].az,
+                                                                 candidates[i].el)):
+                        valley = candidates[index]
+                        region = [(az, el) + region_of(az, el) for az, el in valley.members]
+                        outcome.az.append(valley.az)
+                        outcome.el.append(valley.el)
+                        outcome.depth_low.append(region[0][2])
+                        outcome.depth_high.append(region[0][3])
+                        outcome.regions.append(region[1:])
+                    known = outcomes.setdefault(outcome.key(), outcome)
+                    if known is not outcome:
+                        widen_regions(known, outcome)
+                    if len(outcomes) > OUTCOME_LIMIT:
+                        raise Uncallable('too many outcomes')
     return list(outcomes.values())
+
+
+def widen_regions(known, outcome):
+    """Add the further points of an outcome found again under another split of its groups."""
+    further = {(az, el): region for az, el, region in zip(outcome.az, outcome.el,
+                                                          outcome.regions)}
+    for index, point in enumerate(zip(known.az, known.el)):
+        have = {p[:2] for p in known.regions[index]} | {point}
+        known.regions[index] += [p for p in further[point] if p[:2] not in have]
 
 
 def record_outcomes(build, dwell, cfg, a, jac, expected):

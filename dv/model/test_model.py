@@ -614,6 +614,30 @@ def test_merge_orders_follow_overlapping_ranges():
     assert fm.merge_orders([first, second, far], 40, 2, 6) == {frozenset({0})}
 
 
+def test_ridge_may_give_one_valley():
+    ridge = [ranged(29000 + 10 * i, 7620, 100 + i % 3, 200, sure=False) for i in range(20)]
+    ridge[11].value, ridge[19].value = 90, 95
+    model_points = {(29110, 7620), (29190, 7620)}
+    variants = fm.cluster_variants(ridge, 10, model_points)
+    assert len(variants) == 2
+    split, single = variants
+    assert [(v.az, v.sure, len(v.members)) for v in split] == [(29110, True, 16),
+                                                               (29190, True, 4)]
+    assert [(v.az, v.sure, len(v.members)) for v in single] == [(29110, True, 20)]
+    # a lone model valley and a group without one are not split
+    assert len(fm.cluster_variants(ridge[:15], 10, model_points)) == 1
+    assert len(fm.cluster_variants(ridge[:5], 10, model_points)) == 1
+    assert fm.clusters(ridge, 10, model_points) == split
+
+
+def test_outcome_found_again_gains_further_points():
+    known = fm.Outcome(1, 2, [29110], [7620], [5], [9], [[(29100, 7620, 5, 9)]])
+    again = fm.Outcome(1, 2, [29110], [7620], [5], [9],
+                       [[(29100, 7620, 5, 9), (29190, 7620, 4, 8), (29110, 7620, 5, 9)]])
+    fm.widen_regions(known, again)
+    assert known.regions == [[(29100, 7620, 5, 9), (29190, 7620, 4, 8)]]
+
+
 def test_reported_sets_at_the_depth_threshold():
     low, high = [10, 30, 60], [20, 50, 70]
     sets = fm.reported_sets(frozenset({0, 1, 2}), low, high, True, 3, 40)
