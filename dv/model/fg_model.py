@@ -1027,6 +1027,7 @@ class Valley:
     high: int = 0
     sure: bool = True  # a valley whatever the codes within their ranges
     members: list = field(default_factory=list)  # points of a cluster of possible valleys
+    group: tuple = ()  # every point of its group, where the parts of a group may be absent
 
 
 def window_el_start(grid, centre, size, step):
@@ -1374,7 +1375,6 @@ OUTCOME_LIMIT = 128  # outcomes of one record, beyond which it is not callable
 COARSE_LIMIT = 8  # coarse lists per subspace
 AMBIGUOUS_LIMIT = 7  # coarse entries of open order, searched in every combination
 NODE_LIMIT = 20000  # merge orders explored per coarse list
-SPLIT_LIMIT = 16  # ways of splitting the fine valley groups of one search
 
 
 @dataclass
@@ -1529,22 +1529,24 @@ def cluster_groups(valleys, step, el_step=None):
     return list(groups.values())
 
 
-def cluster_parts(members, model_points, anchors=None):
-    """A group split among its anchors, nearest first, by default every valley of the model's
-    codes in it. The block's valley can lie anywhere in a part, whose code range runs from its
-    lowest low to its lowest high. A part that holds a valley of the model's own codes is taken
-    as present."""
-    if anchors is None:
-        anchors = {(v.az, v.el) for v in members if (v.az, v.el) in model_points}
-    own = [v for v in members if (v.az, v.el) in anchors]
+def nearest(point, anchors):
+    """The anchor nearest a point, ties to the lower code."""
+    return min(anchors, key=lambda o: (max(angle_distance(point[0], o.az),
+                                           abs(point[1] - o.el)), o.value))
+
+
+def cluster_parts(members, model_points):
+    """A group split among the model's valleys in it. The block's valley can lie anywhere in a
+    part, whose code range runs from its lowest low to its lowest high. A part that holds a
+    valley of the model's own codes is taken as present."""
+    own = [v for v in members if (v.az, v.el) in model_points]
     parts = {}
     for v in members:
-        nearest = min(own, key=lambda o: (max(angle_distance(v.az, o.az), abs(v.el - o.el)),
-                                          o.value)) if own else None
-        parts.setdefault(None if nearest is None else (nearest.az, nearest.el), []).append(v)
+        anchor = nearest((v.az, v.el), own) if own else None
+        parts.setdefault(None if anchor is None else (anchor.az, anchor.el), []).append(v)
     result = []
     for part in parts.values():
-        part.sort(key=lambda v: ((v.az, v.el) not in anchors, v.value, v.az, v.el))
+        part.sort(key=lambda v: ((v.az, v.el) not in model_points, v.value, v.az, v.el))
         first = part[0]
         sure = any(v.sure or (v.az, v.el) in model_points for v in part)
         result.append(Valley(first.az, first.el, first.value, first.key,
@@ -1557,31 +1559,30 @@ def by_value(valleys):
     return sorted(valleys, key=lambda v: (v.value, v.az, v.el))
 
 
-def clusters(valleys, step, model_points, el_step=None):
-    """Possible valleys in clusters, each group split among the model's valleys in it."""
-    return by_value(part for members in cluster_groups(valleys, step, el_step)
-                    for part in cluster_parts(members, model_points))
+def clusters(valleys, step, model_points, el_step=None, optional=False):
+    """Possible valleys joined into groups of neighbouring points, each split among the model's
+    valleys in it. With optional, a group that holds several of the model's valleys, such as a
+    valley stretched along a ridge, is taken to give at least its lowest part's valley, and its
+    parts note the group so that the points of an absent part can go to the parts present."""
+    result = []
+    for members in cluster_groups(valleys, step, el_step):
+        parts = by_value(cluster_parts(members, model_points))
+        if optional and len(parts) > 1 and all(p.members[0] in model_points for p in parts):
+            points = tuple((v.az, v.el) for v in members)
+            certain = {(v.az, v.el) for v in members if v.sure}
+            for index, part in enumerate(parts):
+                part.sure = index == 0 or any(m in certain for m in part.members)
+                part.group = points
+        result += parts
+    return by_value(result)
 
 
-def cluster_variants(valleys, step, model_points):
-    """Clusters of every way the block may split the groups. A group that holds several of the
-    model's valleys, such as a valley stretched along a ridge, may give the block a valley for
-    any two or more of them, or only one valley anywhere in the group."""
-    choices = []
-    for members in cluster_groups(valleys, step):
-        own = by_value(v for v in members if (v.az, v.el) in model_points)
-        options = [cluster_parts(members, model_points)]
-        if len(own) > 1:
-            # One valley anywhere in the group gives the same part whichever anchor it keeps.
-            for size in range(len(own) - 1, 0, -1):
-                for kept in itertools.combinations(own[:1] if size == 1 else own, size):
-                    options.append(cluster_parts(members, model_points,
-                                                 {(v.az, v.el) for v in kept}))
-        choices.append(options)
-    if math.prod(len(options) for options in choices) > SPLIT_LIMIT:
-        raise Uncallable('too many splits of valley groups')
-    return [by_value(part for parts in chosen for part in parts)
-            for chosen in itertools.product(*choices)]
+def present_region(valley, accepted):
+    """Points of a valley's group nearer to it than to the other accepted valleys of the
+    group, the valley first."""
+    anchors = [v for v in accepted if v.group is valley.group]
+    points = [p for p in valley.group if nearest(p, anchors) is valley]
+    return sorted(points, key=lambda p: p != (valley.az, valley.el))
 
 
 def report_bound(build, desc, ranked, thresh, candidates, separation):
@@ -1659,40 +1660,44 @@ def search_outcomes(build, desc, cfg, ranked, sub, jsub):
         return ranges[(az, el)]
 
     base = run_search(build, grid, value_fn, thresh.merge_sep, range_fn=range_fn)
-    bound = max(report_bound(build, desc, ranked, thresh, fine, separation)
-                for fine in cluster_variants(base.fine_possible, grid.fine_step,
-                                             {(v.az, v.el) for v in base.candidates}))
+    fine = clusters(base.fine_possible, grid.fine_step, {(v.az, v.el) for v in base.candidates},
+                    optional=True)
+    bound = report_bound(build, desc, ranked, thresh, fine, separation)
     coarse = clusters(base.coarse_possible, grid.az_step,
                       {(v.az, v.el) for v in base.coarse_all}, grid.el_step)
     outcomes = {}
     for entry in coarse_lists(build, grid, coarse, bound, range_fn):
         search = run_search(build, grid, value_fn, thresh.merge_sep, entry, range_fn)
-        for variant in cluster_variants(search.fine_possible, grid.fine_step,
-                                        {(v.az, v.el) for v in search.candidates}):
-            candidates = [v for v in variant if v.low < bound]
-            low = [v.low for v in candidates]
-            high = [v.high for v in candidates]
-            accepted_sets = merge_orders(candidates, separation, POOL_DEPTH * build.m_max,
-                                         build.m_max)
-            for accepted in accepted_sets:
-                for reported in reported_sets(accepted, low, high, desc.sources == 0,
-                                              ranked.sources_max, thresh.depth_thresh):
-                    outcome = Outcome(len(reported), ranked.dim, [], [], [], [])
-                    for index in sorted(reported, key=lambda i: (candidates[i].value,
-                                                                 candidates[i].az,
-                                                                 candidates[i].el)):
-                        valley = candidates[index]
-                        region = [(az, el) + region_of(az, el) for az, el in valley.members]
-                        outcome.az.append(valley.az)
-                        outcome.el.append(valley.el)
-                        outcome.depth_low.append(region[0][2])
-                        outcome.depth_high.append(region[0][3])
-                        outcome.regions.append(region[1:])
-                    known = outcomes.setdefault(outcome.key(), outcome)
-                    if known is not outcome:
-                        widen_regions(known, outcome)
-                    if len(outcomes) > OUTCOME_LIMIT:
-                        raise Uncallable('too many outcomes')
+        candidates = [v for v in clusters(search.fine_possible, grid.fine_step,
+                                          {(v.az, v.el) for v in search.candidates},
+                                          optional=True)
+                      if v.low < bound]
+        low = [v.low for v in candidates]
+        high = [v.high for v in candidates]
+        accepted_sets = merge_orders(candidates, separation, POOL_DEPTH * build.m_max,
+                                     build.m_max)
+        for accepted in accepted_sets:
+            present = [candidates[i] for i in accepted]
+            for reported in reported_sets(accepted, low, high, desc.sources == 0,
+                                          ranked.sources_max, thresh.depth_thresh):
+                outcome = Outcome(len(reported), ranked.dim, [], [], [], [])
+                for index in sorted(reported, key=lambda i: (candidates[i].value,
+                                                             candidates[i].az,
+                                                             candidates[i].el)):
+                    valley = candidates[index]
+                    points = present_region(valley, present) if valley.group else \
+                        valley.members
+                    region = [(az, el) + region_of(az, el) for az, el in points]
+                    outcome.az.append(valley.az)
+                    outcome.el.append(valley.el)
+                    outcome.depth_low.append(region[0][2])
+                    outcome.depth_high.append(region[0][3])
+                    outcome.regions.append(region[1:])
+                known = outcomes.setdefault(outcome.key(), outcome)
+                if known is not outcome:
+                    widen_regions(known, outcome)
+                if len(outcomes) > OUTCOME_LIMIT:
+                    raise Uncallable('too many outcomes')
     return list(outcomes.values())
 
 

@@ -618,16 +618,21 @@ def test_ridge_may_give_one_valley():
     ridge = [ranged(29000 + 10 * i, 7620, 100 + i % 3, 200, sure=False) for i in range(20)]
     ridge[11].value, ridge[19].value = 90, 95
     model_points = {(29110, 7620), (29190, 7620)}
-    variants = fm.cluster_variants(ridge, 10, model_points)
-    assert len(variants) == 2
-    split, single = variants
-    assert [(v.az, v.sure, len(v.members)) for v in split] == [(29110, True, 16),
-                                                               (29190, True, 4)]
-    assert [(v.az, v.sure, len(v.members)) for v in single] == [(29110, True, 20)]
-    # a lone model valley and a group without one are not split
-    assert len(fm.cluster_variants(ridge[:15], 10, model_points)) == 1
-    assert len(fm.cluster_variants(ridge[:5], 10, model_points)) == 1
-    assert fm.clusters(ridge, 10, model_points) == split
+    lowest, other = fm.clusters(ridge, 10, model_points, optional=True)
+    assert [(v.az, v.sure, len(v.members)) for v in (lowest, other)] == [(29110, True, 16),
+                                                                         (29190, False, 4)]
+    assert len(lowest.group) == 20 and other.group is lowest.group
+    # the points of an absent part go to the parts present
+    assert len(fm.present_region(lowest, [lowest])) == 20
+    assert len(fm.present_region(other, [other])) == 20
+    both = fm.present_region(other, [lowest, other])
+    assert both[0] == (29190, 7620) and len(both) == 4
+    # a sure point keeps its part present
+    ridge[17].sure = True
+    assert fm.clusters(ridge, 10, model_points, optional=True)[1].sure
+    # without optional, and for a group with one model valley, every part is present
+    assert all(v.sure and not v.group for v in fm.clusters(ridge, 10, model_points))
+    assert all(not v.group for v in fm.clusters(ridge[:15], 10, model_points, optional=True))
 
 
 def test_outcome_found_again_gains_further_points():
