@@ -1702,7 +1702,8 @@ def search_outcomes(build, desc, cfg, ranked, sub, jsub):
 
 
 def widen_regions(known, outcome):
-    """Add the further points of an outcome found again under another split of its groups."""
+    """Add the further points of an outcome found again, from another coarse list or another
+    accepted set whose groups give their points to other parts."""
     further = {(az, el): region for az, el, region in zip(outcome.az, outcome.el,
                                                           outcome.regions)}
     for index, point in enumerate(zip(known.az, known.el)):
