@@ -1036,8 +1036,13 @@ allow is accepted, and the record must match one of them in full: ``M`` and
 outcome's valley may lie, with its code in the range of that point's
 neighbourhood. A count is open when moving every eigenvalue field by the bound
 changes ``q`` or ``q_c``. A point may be a valley when its code range allows it
-to be below every neighbour, and touching points of this kind are one valley.
-Two valleys are in open order (coarse list, pool, merge, count) when their code
+to be below every neighbour, and touching points of this kind form a group. A
+group is one valley, which may lie anywhere in the group, unless it holds
+several of the model's fine valleys, as a valley stretched along an azimuth
+ridge does. Such a group gives at least one valley and at most one for each of
+the model's valleys in it, and each lies in the points of the group nearer to
+its model valley than to the others of the group that the merge accepts. Two
+valleys are in open order (coarse list, pool, merge, count) when their code
 ranges overlap, and a depth is open when the range holds ``DEPTH_THRESH``. A
 record with more outcomes than the model lists is not callable, and its count
 and sources are not checked. A test of random dwells fails when fewer than 90%

@@ -425,6 +425,8 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
      - a tail beyond ``RING_ISSUE`` equal to the running dwell's sequence number: no record burst goes out, and that dwell's dump is written whole
    * - ``top_dump_bus_error``, ``top_dump_bus_error_large``
      - SLVERR and DECERR on dump bursts (one part-filled) and on a record burst: full dump-beat count, no cut flag, the bus-error registers, counter and interrupt; a dump cut at 64 beats with errors on two of its bursts still reads 64
+   * - ``top_latency_seq60_large``
+     - random dwell 60 of ``long_large_latency`` replayed alone: six emitters at 28 dB, one of them on a shallow azimuth ridge near elevation 76 degrees, where the block may report one valley where the model finds two
    * - ``top_commit_boundary``
      - the later handshake of ``CFG_COMMIT`` from three clocks before to three clocks after the last clock that still reaches a dwell, one offset per dwell, and four dwells with the two handshakes in different clocks; the testbench checks that each handshake landed on its planned clock
    * - ``top_error_clocks``, ``top_error_clocks_large``
