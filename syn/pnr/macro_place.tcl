@@ -28,7 +28,10 @@ proc edge_tracks {block tech master} {
         set layer [$box getTechLayer]
         if {$layer ne "NULL" && [$layer getType] eq "ROUTING"} {
           set above [$tech findRoutingLayer [expr {[$layer getRoutingLevel] + 1}]]
-          return [lsort -integer [[$block findTrackGrid $above] getGridX]]
+          if {$above eq "NULL" || [set grid [$block findTrackGrid $above]] eq "NULL"} {
+            return {}
+          }
+          return [lsort -integer [$grid getGridX]]
         }
       }
     }
