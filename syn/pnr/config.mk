@@ -29,6 +29,11 @@ ifeq ($(UNIT),dma)
 export CORE_UTILIZATION = 30
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
+# The ingest's wrapper has 4,763 ports, more than every second track of its
+# die's perimeter holds, so its pins take every track.
+ifeq ($(UNIT),ingest)
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
