@@ -70,6 +70,12 @@ pnr-report:
 # Two proofs: the RTL against the synthesized netlist with the stages of
 # synthesis as hints, then that netlist against the routed one register by
 # register. eqcheck refuses inputs in its own folder, so they lie in in/.
+# An x of the reference is allowed, because the jobs keep golden_x: free, under
+# which the netlist must agree with every value of the x. gatesyn ref writes
+# one as the unused arm of an if chain whose registers hold otherwise.
+# The first proof starts from one tick of the synchronous reset. Synthesis
+# copies registers with a reset and merges equal ones, and without the reset
+# eqcheck finds no relation for them and gives no answer.
 PNR_EQ_DIR  := $(PNR_DIR)/eqcheck
 PNR_EQ_LIBS := $(filter-out $(SYNTH_LIB_DIR)/fakeregfile_%,$(SYNTH_LIBS))
 PNR_EQ_TOP  := fg_$(UNIT)_wrap
@@ -97,9 +103,9 @@ pnr-equiv:
 	@cp -r $(PNR_DIR)/synth/stages $(PNR_EQ_DIR)/in/stages
 	gatesyn ref --top $(PNR_EQ_TOP) $(addprefix --lib ,$(PNR_EQ_LIBS)) -o $(PNR_EQ_DIR)/in/ref.v \
 	  --findings $(PNR_EQ_DIR)/findings.txt $$(cat $(PNR_DIR)/synth/files.f) > $(PNR_EQ_DIR)/ref.log 2>&1
-	@! grep -Eq '^(x|z|undriven|full_case|parallel_case|stop) ' $(PNR_EQ_DIR)/findings.txt \
-	  || { echo "pnr-equiv: the reference holds x or undriven nets, see findings.txt"; exit 1; }
-	@$(call pnr_eq_job,ref.v,synth.v,synth,mode: replace\ngolden_x: free\ncoarse_cells: true\nhints: ['in/stages']\n)
+	@! grep -Eq '^(z|undriven|full_case|parallel_case|stop) ' $(PNR_EQ_DIR)/findings.txt \
+	  || { echo "pnr-equiv: the reference holds z or undriven nets, see findings.txt"; exit 1; }
+	@$(call pnr_eq_job,ref.v,synth.v,synth,mode: replace\ngolden_x: free\ncoarse_cells: true\nhints: ['in/stages']\nreset: {rst_ni: 0}\nreset_cycles: 1\n)
 	@$(call pnr_eq_job,synth.v,route.v,route,registers: paired\n)
 	cd $(PNR_EQ_DIR) && eqcheck --config synth.yaml > synth.out 2>&1 || { tail -n 3 synth.out; exit 1; }
 	cd $(PNR_EQ_DIR) && eqcheck --config route.yaml > route.out 2>&1 || { tail -n 3 route.out; exit 1; }
