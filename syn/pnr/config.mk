@@ -34,6 +34,12 @@ endif
 ifeq ($(UNIT),ingest)
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
+# The dwell sequencer's wrapper has 6,692 ports, almost every track of a die
+# at 50%. Its core is sized at 40% to leave the pins some room.
+ifeq ($(UNIT),dwell)
+export CORE_UTILIZATION = 40
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
