@@ -29,13 +29,16 @@ ifeq ($(UNIT),dma)
 export CORE_UTILIZATION = 30
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
-# The wrappers of the ranking and steering units have over 6,500 ports each,
-# more than every second track of their dies holds. Their pins take every
-# track.
-ifeq ($(UNIT),rank)
+# The wrappers of the ingest, ranking and steering units have 4,700 to 9,100
+# ports, more than every second track of their dies holds. Their pins take
+# every track.
+ifneq ($(filter $(UNIT),ingest rank steer),)
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
-ifeq ($(UNIT),steer)
+# The dwell sequencer's wrapper has 6,692 ports, almost every track of a die
+# at 50%. Its core is sized at 40% to leave the pins some room.
+ifeq ($(UNIT),dwell)
+export CORE_UTILIZATION = 40
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
 export CORE_UTILIZATION ?= 50
