@@ -9,6 +9,10 @@ PNR_UNITS  := rvt csr dma ingest dwell valley cov rank steer jacobi_n6 spec_n6
 PNR_SOURCE_jacobi_n6 := jacobi
 PNR_SOURCE_spec_n6   := spec
 PNR_SRC     = $(or $(PNR_SOURCE_$(UNIT)),$(UNIT))
+# Units synthesized for layout with every register paired to one of the RTL,
+# because the equivalence proof gave no answer on registers that synthesis
+# had merged by an invariant of the design.
+PNR_KEEP_REGISTERS := dwell
 PNR_DIR    := $(BUILD_DIR)/pnr/$(UNIT)
 PNR_CONFIG := syn/pnr/config.mk
 PNR_CORES  ?= 4
@@ -31,7 +35,8 @@ pnr-synth:
 	  for d in $(PNR_SRC) $(SYNTH_USES_$(PNR_SRC)); do ls $(CURDIR)/rtl/$$d/*_pkg.sv 2>/dev/null; done; \
 	  for d in $(PNR_SRC) $(SYNTH_USES_$(PNR_SRC)); do ls $(CURDIR)/rtl/$$d/*.sv | grep -v -e '_chk\.sv$$' -e '_pkg\.sv$$'; done; \
 	  echo $(CURDIR)/syn/wrap/fg_$(UNIT)_wrap.sv; } > $(PNR_DIR)/synth/files.f
-	SYNTH_STAGES=$(CURDIR)/$(PNR_DIR)/synth/stages gatesyn $(SYNTH_SCRIPT) fg_$(UNIT)_wrap $(PNR_DIR)/synth/files.f $(SYNTH_SDC) $(PNR_DIR)/synth \
+	SYNTH_STAGES=$(CURDIR)/$(PNR_DIR)/synth/stages \
+	$(if $(filter $(UNIT),$(PNR_KEEP_REGISTERS)),SYNTH_REGISTER_POLICY=keep) gatesyn $(SYNTH_SCRIPT) fg_$(UNIT)_wrap $(PNR_DIR)/synth/files.f $(SYNTH_SDC) $(PNR_DIR)/synth \
 	  $(SYNTH_THREADS) $(SYNTH_EFFORT) $(SYNTH_LIBS) > $(PNR_DIR)/synth/synth.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/synth/synth.log; exit 1; }
 	@! grep -q '^module fakeregfile_' $(PNR_DIR)/synth/netlist.v \

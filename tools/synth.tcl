@@ -25,6 +25,11 @@ set_memory_limit -mock 4096
 # Registers that feed wide datapaths (steering terms, Jacobi angles) are
 # copied so that no copy drives more than 24 pins.
 set_register_copies -max_fanout 24
+# SYNTH_REGISTER_POLICY=keep pairs every register with one of the source, for
+# units whose equivalence proof finds no relation for merged registers.
+if {[info exists ::env(SYNTH_REGISTER_POLICY)]} {
+  set_register_policy $::env(SYNTH_REGISTER_POLICY)
+}
 set_design_rules -same_polarity
 read_rtl -top $top {*}$sources
 read_sdc $sdc_file
