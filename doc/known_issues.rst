@@ -40,20 +40,25 @@ signal pairs of the small build in one hour. The two ranking rows are caught
 only by assertions on internal state, because neither fault can be seen at the
 ranking unit's ports.
 
-Not run
--------
+Layout and equivalence
+----------------------
 
-* The layout (``make pnr``) has been set up and run for some units only (see
-  ``doc/layout.rst``). Routed-netlist equivalence of every unit and the
-  gate-level start from X have not been run. They are release steps and run
-  outside the per-landing checks.
-* Timing is known from synthesis of each unit at the slow corner (see
-  ``doc/synthesis.rst``). The estimate meets 1,667 ps in every unit, with a
-  few picoseconds to spare, and the static timing of the mapped netlists reads
-  100 to 300 ps short in most units. No layout of the large units has
-  confirmed 600 MHz.
+* The RTL of ``fg_dma`` is not proved equal to its synthesized netlist. The
+  proof gives no answer within its budget, because it finds no relation for
+  the registers that synthesis copies from the ring pointers, with and
+  without every register paired to the RTL. The synthesized netlist is proved
+  equal to the routed one, and the layout meets every target, but ``make
+  pnr`` fails on this unit.
+* The whole block is not laid out. ``fg_jacobi`` and ``fg_spec`` are laid out
+  at six elements only, a size the specification does not name and the tests
+  do not simulate (see ``doc/layout.rst``).
+* DRC and LVS of the merged GDS, IR drop and several placement seeds are not
+  run.
 * The register-file macros have a typical-corner Liberty only, so paths
-  through them are timed at typical conditions.
+  through them are timed at typical conditions at both corners.
+* Synthesis's netlist timing of the whole large build reads -391 ps (``make
+  synth-top``). The units' layouts close their own such paths, but the block
+  as a whole is not timed after layout.
 
 Weaknesses
 ----------

@@ -1,11 +1,14 @@
 Layout
 ======
 
-We lay out single units of the large build with the stock OpenROAD flow
-scripts on the ASAP7 platform. A unit is laid out alone, inside its synthesis
-wrapper, from the netlist of synthesis and with the constraints of synthesis
-(see "Synthesis", section "Constraints"). The whole block has not been laid
-out yet.
+We lay out the units of the large build one by one with the stock OpenROAD
+flow scripts on the ASAP7 platform. A unit is laid out alone, inside its
+synthesis wrapper, from the netlist of synthesis and with the constraints of
+synthesis (see "Synthesis", section "Constraints"). Nine units are laid out
+whole. The Jacobi unit (219,045 cells) and the spectrum unit (407,531 cells)
+are past 40,000 cells by far and are laid out at a reduced size, with six
+elements in place of 16 (see "Reduced units"). The whole block has not been
+laid out.
 
 Targets
 -------
@@ -24,8 +27,12 @@ RTL.
 Flow
 ----
 
-``make pnr UNIT=rvt`` lays out ``fg_rvt``, and ``UNIT=csr`` and ``UNIT=dma``
-the other units set up so far. The target runs in two steps:
+``make pnr`` lays out every unit and proves each routed netlist equal to its
+RTL (see "Equivalence"). ``make pnr UNIT="cov rank"`` does the same for the
+units named. Each unit writes its outcome to ``build/pnr/<unit>.outcome``, so
+several calls on different units can run side by side, and the call prints the
+outcomes of its units and fails if one of them failed. ``make pnr-unit
+UNIT=rvt`` lays out one unit without the proofs. A layout runs in two steps:
 
 #. Synthesis of the unit as ``make synth`` runs it, except that the
    simulation models of the register files are left out of the file list. The
@@ -38,9 +45,8 @@ the other units set up so far. The target runs in two steps:
 Everything goes to ``build/pnr/<unit>``, with the flow's ``logs``,
 ``reports`` and ``results`` below it. At the end the target prints the summary
 of ``syn/pnr/report.py`` and fails if the flow stopped or a target was missed.
-``make pnr-report UNIT=rvt`` prints the summary again. The flow runs on four
-threads (``PNR_CORES``), and only one layout should run at a time on a shared
-machine.
+``make pnr-report UNIT=rvt`` prints the summary again. The flow runs on
+``PNR_CORES`` threads (four by default).
 
 The report reads the router's violation count from the metrics of the routing
 step, the cell count and cell area from the metrics of the final report, and
@@ -77,8 +83,13 @@ by ``UNIT``.
      - 2 um by 2 um
      - the platform's 10 um would take more room than the register files
    * - ``CORE_UTILIZATION``
-     - 50% (30% for ``fg_dma``)
+     - 50% (30% for ``fg_dma``, 40% for ``fg_dwell``)
      - room for port buffers, the reset tree and hold buffers
+   * - ``PLACE_PINS_ARGS``
+     - every track, for ``fg_dma``, ``fg_dwell``, ``fg_ingest``, ``fg_rank``
+       and ``fg_steer``
+     - their wrappers have 4,763 to 9,024 ports, more than every second track
+       of the die's edge holds
    * - ``PLACE_DENSITY_LB_ADDON``
      - 0.20
      - spreads cells for routing
@@ -91,8 +102,9 @@ by ``UNIT``.
      - the reset is timed like any input, except in the floorplan step
 
 The wrapper of ``fg_dma`` has 8,111 ports, which do not fit the perimeter of
-a die at 50% utilization. Its pins take every track
-(``PLACE_PINS_ARGS``), and its core is sized at 30%.
+a die at 50% utilization even on every track, so its core is sized at 30%.
+The dwell sequencer's 6,692 ports almost fill every track at 50%, so its core
+is sized at 40%.
 
 Hooks
 -----
@@ -117,10 +129,15 @@ constraints and the macros at the steps where it matters.
   capturing clock. At the fast corner every output was then checked against
   the slow corner's tree, and ``fg_csr`` missed hold by 20.9 ps there.
 * Macros (``POST_MACRO_PLACE_TCL``). Every signal pin of a register file lies
-  on its left edge, one on each M4 track. The hook places the macros in rows,
-  unturned, so that each channel of 6 um between them holds one edge of pins.
-  It gave ``fg_dma`` fewer router violations than the flow's macro placer, but
-  does not clear them (see below).
+  on its left edge, one on each M4 track, and a supply rail of the macro runs
+  24 nm behind the pins. The hook places the macros in rows, unturned, so
+  that each channel of 6 um between them holds one edge of pins, and moves
+  each left edge right, by at most 47 nm, onto a track of M5. Where an M5
+  track ran just inside the edge, the router put its vias on the pins and
+  their M4 enclosure came within 17 nm of the rail (24 nm is the minimum). On
+  a track, a via on a pin stays 25 nm from the rail. This cleared the 377
+  router violations that ``fg_dma`` had with rows alone, 369 of them at one
+  tile whose edge lay 8 nm off a track.
 * Final checks (``POST_FINAL_REPORT_TCL``). Writes the worst setup and hold
   slack of each corner and the count of signal nets without wires to
   ``6_corners.rpt``.
@@ -128,10 +145,14 @@ constraints and the macros at the steps where it matters.
 Results
 -------
 
-Each unit at the large build, 1,667 ps, from ``make pnr UNIT=<unit>``. Cells
-and area count every standard cell except fill cells, so they include tap
-cells, port buffers, the reset and clock trees and hold buffers. The run time
-is that of the flow on four threads of a shared machine, without synthesis.
+Each unit at the large build, 1,667 ps, from ``make pnr`` (the reduced units
+at six elements). Cells and area count every standard cell except fill cells,
+so they include tap cells, port buffers, the reset and clock trees and hold
+buffers. Macro area is not included. The run time is that of the flow on two
+threads of a shared machine, without synthesis and the proofs. Slacks are in
+ps. All rows come from one run of ``make pnr`` on three unit lists side by
+side, except ``fg_dwell``, which was run again after its synthesis setting
+changed (see "Equivalence").
 
 .. list-table::
    :header-rows: 1
@@ -139,10 +160,10 @@ is that of the flow on four threads of a shared machine, without synthesis.
    * - unit
      - cells
      - area (um2)
-     - setup WC (ps)
-     - hold WC (ps)
-     - setup BC (ps)
-     - hold BC (ps)
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
      - unrouted nets
      - router violations
      - run time (s)
@@ -155,66 +176,214 @@ is that of the flow on four threads of a shared machine, without synthesis.
      - +29.6
      - 0 of 3,999
      - 0
-     - 71
+     - 53
    * - ``fg_csr``
      - 30,122
-     - 3,927
+     - 3,926
      - +95.9
      - +54.5
      - +437.5
      - +27.8
      - 0 of 30,307
      - 0
-     - 117
+     - 189
+   * - ``fg_dma``
+     - 23,152
+     - 2,587
+     - +98.0
+     - +52.7
+     - +408.5
+     - +30.6
+     - 0 of 25,197
+     - 0
+     - 262
+   * - ``fg_ingest``
+     - 35,611
+     - 4,914
+     - +81.6
+     - +45.4
+     - +649.3
+     - +20.6
+     - 0 of 39,250
+     - 0
+     - 387
+   * - ``fg_dwell``
+     - 29,869
+     - 3,715
+     - +74.4
+     - +53.4
+     - +394.1
+     - +24.4
+     - 0 of 30,962
+     - 0
+     - 348
+   * - ``fg_valley``
+     - 48,826
+     - 6,875
+     - +147.4
+     - +54.1
+     - +774.4
+     - +22.4
+     - 0 of 48,640
+     - 0
+     - 257
+   * - ``fg_cov``
+     - 124,941
+     - 16,445
+     - +95.5
+     - +31.9
+     - +679.5
+     - +24.2
+     - 0 of 128,121
+     - 0
+     - 968
+   * - ``fg_rank``
+     - 102,537
+     - 13,435
+     - +104.3
+     - +51.5
+     - +616.3
+     - +15.6
+     - 0 of 104,540
+     - 0
+     - 745
+   * - ``fg_steer``
+     - 77,091
+     - 11,308
+     - +109.8
+     - +36.0
+     - +631.7
+     - +15.5
+     - 0 of 86,464
+     - 0
+     - 743
+   * - ``fg_jacobi_n6``
+     - 73,053
+     - 10,249
+     - +108.8
+     - +54.4
+     - +747.4
+     - +23.1
+     - 0 of 79,030
+     - 0
+     - 530
+   * - ``fg_spec_n6``
+     - 80,477
+     - 11,731
+     - +80.1
+     - +31.4
+     - +621.4
+     - +16.6
+     - 0 of 90,267
+     - 0
+     - 748
 
-Both units meet every target. Synthesis counted 2,390 cells for ``fg_rvt``
-and 24,487 for ``fg_csr``. The rest are tap cells, the buffers that the flow
-puts on every port, the reset and clock trees and the buffers of the timing
-repair.
+Every unit meets every layout target: every net routed, no router violation,
+and positive setup and hold slack at both corners. Synthesis's netlist timing
+read 37 to 257 ps short in most units (see "Synthesis"), and the repair after
+global routing closed all of it without an RTL change. In the first layouts
+of the units the latest setup paths at the slow corner were those that
+synthesis named: the first multiplier stage
+of a MAC behind its operand select in ``fg_cov``, the phase-lookup multiplier
+in ``fg_steer``, a rotator's gain stage into its partial sums in the Jacobi
+unit, and the determinant stage's valid into the shared multiplier's operand
+select in the spectrum unit. The closest hold path of ``fg_cov`` ran from a
+register file of its overrun queue to an overrun record output.
 
-``fg_dma`` (13,225 cells and 8 register files after synthesis) misses. The
-routing step's own check finds every net routed, but the router leaves
-violations on M4 at the pin edge of one register file, where it reports more
-nets than tracks and pins hemmed in by the macro's supply rails. Extraction then refuses the layout's shorts, so the
-final report and its timing are missing and ``make pnr UNIT=dma`` fails. The
-three placements tried gave these counts:
+The register files of ``fg_dma`` (eight), ``fg_cov`` (six) and ``fg_rank``
+(six) are placed by the macro hook and route without a violation at their pin
+edges.
 
-.. list-table::
-   :header-rows: 1
+Reduced units
+-------------
 
-   * - macro placement
-     - router violations
-     - where
-   * - the flow's macro placer
-     - 428
-     - one pin edge, 2.6 um from the next macro
-   * - pairs back to back, pin edges facing channels of 10 um
-     - 1,157
-     - channels with two pin edges
-   * - rows, one pin edge in each channel of 6 um (kept)
-     - 377
-     - 369 at the pin edge of one ``fg_ram_1r1w`` tile of the record buffer
+``jacobi_n6`` is ``fg_jacobi`` with ``N = 6``: three of the eight rotation
+units, with the control block, the pair schedule and the read port.
+``spec_n6`` is ``fg_spec`` with ``N = 6`` and two clocks per point. It keeps
+every multiplier bank (W, H, squares, correction, determinant and scale), the
+sums and the tag store, each bank sized for ``K = 3``. Their wrappers are
+``syn/wrap/fg_jacobi_n6_wrap.sv`` and ``fg_spec_n6_wrap.sv``. Synthesis
+counts 66,606 and 74,780 cells. Eight and ten elements gave 92,984 and
+121,311 cells for the Jacobi unit, and the spectrum unit at eight elements or
+at one clock per point was past 98,000.
 
-After global routing the estimate of the kept run showed +83 ps of setup and
-+34 ps of hold slack over both corners, with 23,476 cells and
-2,596 um2 of cell area. The flow took 129 s. A placement that spreads the
-record buffer's tiles, or a wider channel in front of each pin edge, is the
-next step.
+Six elements is not a build of the specification, so these parameters are
+not simulated, and the proofs tie the layouts to the RTL at six elements
+only. The reduced units also test the latest paths of the full units only in
+part: the direction bits reach three rotators in place of eight, the die is
+smaller, and the spectrum unit at two clocks per point puts an operand select
+ahead of each multiplier, which the large build does not have, but lacks the
+large build's spread of the W bank.
 
 Equivalence
 -----------
 
-``make pnr-equiv UNIT=rvt`` proves the routed netlist of ``fg_rvt`` equal to
-its RTL in two steps. The RTL is proved against the synthesized netlist with
-the inner stages of synthesis as hints and free registers, and the
-synthesized netlist against the routed one register by register. Both proofs
-pass. The other units have not been checked.
+``make pnr-equiv UNIT=<unit>``, which ``make pnr`` runs after each layout,
+proves the routed netlist equal to the RTL in two steps. The RTL is proved
+against the synthesized netlist with the inner stages of synthesis as hints
+and free registers, from one clock of reset. The synthesized netlist is then
+proved against the routed one register by register. The register files are
+compared at their pins. An unknown value in the RTL's reference is accepted,
+because the proof must then hold for every value of it, and the reference
+writer puts one only in the unused arm of an if chain whose register holds
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - RTL against synthesis
+     - synthesis against layout
+   * - ``fg_rvt``
+     - equal
+     - equal
+   * - ``fg_csr``
+     - equal
+     - equal
+   * - ``fg_dma``
+     - no answer
+     - equal
+   * - ``fg_ingest``
+     - equal
+     - equal
+   * - ``fg_dwell``
+     - equal
+     - equal
+   * - ``fg_valley``
+     - equal
+     - equal
+   * - ``fg_cov``
+     - equal
+     - equal
+   * - ``fg_rank``
+     - equal
+     - equal
+   * - ``fg_steer``
+     - equal
+     - equal
+   * - ``fg_jacobi_n6``
+     - equal
+     - equal
+   * - ``fg_spec_n6``
+     - equal
+     - equal
+
+``fg_dwell`` is synthesized for layout with every register paired to one of
+the RTL (``PNR_KEEP_REGISTERS`` in ``tools/pnr.mk``). Otherwise synthesis
+merges bit 0 of ``span_less_q`` with the complement of bit 0 of ``span_q``,
+which holds by an invariant of the sequencer, and the proof found no relation
+for it within 1,800 s. With the registers paired the proof passes, and the
+layout still meets every target. The same setting did not help ``fg_dma``
+(see the known issues), whose proof finds no relation for the registers that
+synthesis copies from the ring pointers within 1,500 s. Its routed netlist is
+proved equal to the synthesized one.
 
 Not run
 -------
 
-* The other eight units and the whole large build.
-* The equivalence check of ``fg_csr`` and ``fg_dma``.
-* Sign-off timing of ``fg_dma``, which has no final report.
+* The whole block, and ``fg_jacobi`` and ``fg_spec`` at their full size.
 * DRC and LVS of the merged GDS in KLayout, IR drop and a comparison of
   several placement seeds.
+* Timing of the register files at the slow and fast corners. Their Liberty
+  files are typical only, so paths through them are timed at typical
+  conditions at both corners.

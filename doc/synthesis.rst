@@ -207,12 +207,13 @@ machine.
      - -198
      - 62
 
-The whole large build (``make synth-top``) has 1,048,877 cells, 199,491 of
-them registers, and 159,024 square micrometres of cell area, macros included.
-It meets the clock with 3 ps by the estimate, and the netlist timing reads
--383 ps. The latest path by the estimate runs from a copy of the steering term
-``c_q`` in ``fg_spec`` into a W-bank multiplier. The run took 39 minutes on
-four threads, with other jobs sharing the machine.
+The whole large build (``make synth-top``) has 1,029,421 cells, 199,233 of
+them registers, and 157,080 square micrometres of cell area, macros included.
+It meets the clock with 15 ps by the estimate, and the netlist timing reads
+-391 ps. The latest path by the estimate runs from a copy of the steering term
+``c_q`` in ``fg_spec`` into a W-bank multiplier. The run took 52 minutes on
+three threads, with other jobs sharing the machine. The unit figures above are
+from before the Jacobi unit's step counters got registers of their own.
 
 Paths near the limit
 --------------------
@@ -222,7 +223,8 @@ steering, spectrum and Jacobi units. A miss of a few picoseconds lies well
 inside the 3% by which layouts differ from the estimate, but more effort in
 synthesis no longer helps there. The static timing of the netlists reads 100 to
 260 ps short in most units, on wide nets that synthesis leaves to placement to
-buffer. Only a layout can tell which of them are real.
+buffer. The layouts (see "Layout") closed them without an RTL change in every
+unit laid out whole and in the Jacobi and spectrum units at six elements.
 
 .. list-table::
    :header-rows: 1
@@ -252,3 +254,32 @@ buffer. Only a layout can tell which of them are real.
      - first multiplier stage of a MAC behind its operand select, 5 ps to
        spare
      - none needed now
+
+Gate-level simulation
+---------------------
+
+We simulate the netlist of ``make synth-top`` with the platform's RVT cell
+models and without their timing, so every cell has zero delay. The register
+files stay macro instances and run on their simulation models in
+``rtl/common``. The simulator runs the netlist in four states at 46 to 145
+clocks per second on a shared machine.
+
+``make gl-test`` runs ``top_large_target`` against the netlist, with the
+generator, testbench and model checks of the RTL run and the port checker
+bound to ``fg_doa_large``. The unit checkers are left out, because they read
+signals that synthesis removes. The dwell of 1,024 snapshots, four sources and
+six sweeps on the target grid is checked in full in 34,131 clocks.
+
+``make gl-reset`` starts the netlist with every register and register-file
+word unknown, holds ``rst_ni`` low for one clock, and in a second run for two,
+and reads ``BUILD`` in the first clock after reset, followed by a write and a
+read-back of ``IRQ_ENABLE``. For 1,000 clocks every valid, ready, interrupt
+and strobe output must be known, each data output must be known while its
+valid is high, and the outputs that the specification's reset rules name must
+be low while ``rst_ni`` is low. Data inputs are unknown while their valid is
+low. ``m_axi_wlast_o`` is unknown after reset while ``m_axi_wvalid_o`` is low,
+in the RTL as well, which AXI allows.
+
+``make gl`` runs both, and synthesizes the netlist again first when an RTL
+file, the constraints or the synthesis script is newer than it. These targets
+are not part of CI.

@@ -56,17 +56,42 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| latency, large build, target configuration | 29,728 clocks, identical over 200 random dwells (the test is listed as failing on one source, see the known issues) | at most 36,000, identical | `make test` (`long_large_latency`, `top_large_target`) |
+| latency, large build, target configuration | 29,728 clocks, identical over 200 random dwells; counts and sources checked on the 185 that the model can call | at most 36,000, identical | `make test` (`long_large_latency`, `top_large_target`) |
 | 20 back-to-back dwells of 8,192 snapshots, large build | no lost snapshot or record | none lost | `make test` (`long_large_back_to_back`) |
 | paper scenario, small build, 100 trials | 100 of 100 within one fine step of the float64 model | at least 98 | `make test` (`long_paper_accuracy`) |
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
-| synthesis, whole large build, slow corner | 1,048,877 cells, 159,024 um^2, +3 ps by the estimate, -383 ps by netlist timing | 1,667 ps | `make synth-top` |
-| layout, `fg_rvt` and `fg_csr` | every net routed, no DRC violation, worst setup +160 and +96 ps, worst hold +30 and +28 ps over both corners | 1,667 ps, no negative slack | `make pnr UNIT=rvt`, `make pnr UNIT=csr` |
-| layout, `fg_dma` | every net routed, 377 router DRC violations at one macro's pins | none | `make pnr UNIT=dma` |
+| line and branch coverage of the RTL | 100% of lines (722 of 722) and 99.8% of branches (918 of 920), every unit at least 98%; every cover point of the test plan hit | 90% | `make coverage` |
+| mutants | 28 of 30 caught, one proved equivalent (outside CI), one waived | a test or a proof for each, at most two waived | `make mutants` |
+| synthesis, whole large build, slow corner | 1,029,421 cells, 157,080 um^2, +15 ps by the estimate, -391 ps by netlist timing | 1,667 ps | `make synth-top` |
+| gate-level, synthesized large build | `top_large_target` passes on the netlist; from unknown state, every control output known from the first clock after a reset of one or two clocks | passes | `make gl` |
+| layout, every unit at 1,667 ps | all 11 units: every net routed, no router violation, worst setup +74.4 ps (WC) and worst hold +15.5 ps (BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
+| routed netlist equal to the RTL | 10 of 11 units proved; the proof of `fg_dma`'s RTL against its synthesized netlist gives no answer (known issue) | every unit | `make pnr` (`make pnr-equiv`) |
 
-Line and branch coverage of the RTL, measured by `make coverage` over the unit
-and top-level tests: 100% of lines and 99.8% of branches, every unit at least
-98% (target 90%), and every cover point of the test plan hit.
+Cells, area and worst slack of every unit from `make pnr`: after its synthesis
+step (slow corner, area with macros) and after layout (cell area without
+macros, worst slack at each corner in ps). The synthesis of each unit alone
+is in [doc/synthesis.rst](doc/synthesis.rst) (`make synth-<unit>`).
+
+| unit | synthesis cells | synthesis area (um^2) | layout cells | layout area (um^2) | setup WC | hold WC | setup BC | hold BC |
+|---|---|---|---|---|---|---|---|---|
+| `fg_rvt` | 2,390 | 339 | 3,479 | 412 | +160.1 | +65.1 | +646.8 | +29.6 |
+| `fg_csr` | 24,487 | 3,522 | 30,122 | 3,926 | +95.9 | +54.5 | +437.5 | +27.8 |
+| `fg_dma` | 13,225 | 4,087 | 23,152 | 2,587 | +98.0 | +52.7 | +408.5 | +30.6 |
+| `fg_ingest` | 30,642 | 4,550 | 35,611 | 4,914 | +81.6 | +45.4 | +649.3 | +20.6 |
+| `fg_dwell` | 23,962 | 3,320 | 29,869 | 3,715 | +74.4 | +53.4 | +394.1 | +24.4 |
+| `fg_valley` | 42,654 | 6,418 | 48,826 | 6,875 | +147.4 | +54.1 | +774.4 | +22.4 |
+| `fg_cov` | 108,299 | 15,847 | 124,941 | 16,445 | +95.5 | +31.9 | +679.5 | +24.2 |
+| `fg_rank` | 84,691 | 12,702 | 102,537 | 13,435 | +104.3 | +51.5 | +616.3 | +15.6 |
+| `fg_steer` | 72,048 | 10,942 | 77,091 | 11,308 | +109.8 | +36.0 | +631.7 | +15.5 |
+| `fg_jacobi_n6` | 66,606 | 9,786 | 73,053 | 10,249 | +108.8 | +54.4 | +747.4 | +23.1 |
+| `fg_spec_n6` | 74,780 | 11,324 | 80,477 | 11,731 | +80.1 | +31.4 | +621.4 | +16.6 |
+
+`jacobi_n6` and `spec_n6` are the Jacobi and spectrum units at six elements,
+laid out in place of the full units (219,045 and 407,531 cells after
+synthesis), which are past 40,000 cells. All other units are laid out whole.
+The layout figures and the equivalence proofs are in
+[doc/layout.rst](doc/layout.rst), and the gate-level runs in
+[doc/synthesis.rst](doc/synthesis.rst).
 
 `make formal` proves by k-induction that ingest never skips or double-counts a
 snapshot, that the record buffer commits, issues and retires in sequence order
@@ -75,19 +100,17 @@ the descriptor queue lets every descriptor leave exactly once and in push order
 and that a queued head starts or is rejected on time. At the design size the
 queue properties are a bounded check of depth 8.
 
-`make mutants` runs the 30 rows of the mutation table: 28 are caught by their
-tests, one is proved equivalent outside CI and one is waived with its reason.
+Run times of the CI steps on eight cores, as `make ci` prints them: lint
+22 s, elab 2 s, formal 132 s, mutants 20 s, test 1,012 s (201 passed, 0
+failed) and coverage 907 s, with layouts running beside them. The whole
+`.ci/run` took 35 minutes.
 
-Synthesis figures of every unit are in [doc/synthesis.rst](doc/synthesis.rst)
-and the layout figures in [doc/layout.rst](doc/layout.rst). The layout has been
-run on three units only.
+The block is not yet named a release. `make ci` passes, but `make pnr` fails
+on one unit, because the proof of `fg_dma`'s RTL against its synthesized
+netlist gives no answer.
 
-Run times of the CI steps on eight cores, as `make ci` prints them: lint 22 s,
-elab 2 s, formal 147 s, mutants 22 s, test 659 s and coverage 476 s. The whole
-`.ci/run`, with its package installs, took 22 minutes.
-
-The known issues, including tests that fail and checks not run yet, are listed
-in [doc/known_issues.rst](doc/known_issues.rst).
+The known issues, including checks not run yet, are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
 
 ## Layout
 
@@ -110,8 +133,10 @@ make mutants  # one-line faults of the mutation table against their tests
 make coverage # line and branch coverage of the RTL over all tests
 make formal   # proofs of snapshot counting, queue order and the record buffer
 make synth    # synthesis of each unit at the large build, slow corner
-make pnr UNIT=rvt  # layout of one unit: rvt, csr or dma
-make pnr-equiv UNIT=rvt  # routed netlist against the RTL
+make synth-top # synthesis of the whole large build
+make gl       # the large build's netlist: one top-level test, and a start from X
+make pnr      # layout of every unit, each routed netlist proved equal to its RTL
+make pnr UNIT=rvt  # the same for one unit (or a list of units)
 make ci       # lint, elab, formal, mutants, test and coverage; .ci/run calls this
 ```
 
