@@ -101,9 +101,8 @@ and that a queued head starts or is rejected on time. At the design size the
 queue properties are a bounded check of depth 8.
 
 Run times of the CI steps on eight cores, as `make ci` prints them: lint
-22 s, elab 2 s, formal 132 s, mutants 20 s, test 1,012 s (201 passed, 0
-failed) and coverage 907 s, with layouts running beside them. The whole
-`.ci/run` took 35 minutes.
+20 s, elab 2 s, formal 142 s, mutants 21 s, test 804 s (201 passed, 0 failed)
+and coverage 521 s. The whole `.ci/run` took 25 minutes.
 
 The block is not yet named a release. `make ci` passes, but `make pnr` fails
 on one unit, because the proof of `fg_dma`'s RTL against its synthesized
