@@ -104,6 +104,14 @@ module fg_tb_axil
     awvalid_o <= 1'b0;
     wvalid_o  <= 1'b0;
     repeat (random_delay()) @(posedge clk_i);
+    take_response(addr, "write", resp);
+    release_bus();
+  endtask
+
+  // WRITE RESPONSE
+  task automatic take_response(input logic [AXIL_ADDR_W-1:0] addr, input string what,
+                               output logic [1:0] resp);
+    int unsigned wait_count;
     bready_o <= 1'b1;
     wait_count = 0;
     do begin
@@ -112,12 +120,11 @@ module fg_tb_axil
     end while (!(bvalid_i && bready_o) && wait_count <= TIMEOUT);
     resp = bresp_i;
     if (wait_count > TIMEOUT) begin
-      $display("TB_ERROR axil write 0x%03h: no write response", addr);
+      $display("TB_ERROR axil %s 0x%03h: no write response", what, addr);
       errors++;
       resp = 2'bxx;
     end
     bready_o <= 1'b0;
-    release_bus();
   endtask
 
   // TIMED WRITE
@@ -166,19 +173,7 @@ module fg_tb_axil
     end
     awvalid_o <= 1'b0;
     wvalid_o  <= 1'b0;
-    bready_o  <= 1'b1;
-    clock = 0;
-    do begin
-      @(posedge clk_i);
-      clock++;
-    end while (!(bvalid_i && bready_o) && clock <= TIMEOUT);
-    resp = bresp_i;
-    if (clock > TIMEOUT) begin
-      $display("TB_ERROR axil timed write 0x%03h: no write response", addr);
-      errors++;
-      resp = 2'bxx;
-    end
-    bready_o <= 1'b0;
+    take_response(addr, "timed write", resp);
     release_bus();
   endtask
 
