@@ -501,13 +501,13 @@ def close_handoffs(plan, descriptors, sets, events, timing):
             if handoff < a_free:
                 continue
         request = handoff + stages.stage_a
-        a_free = request
+        a_free = request - fm.stage_a_early(plan.build)
         if b_free is not None:
             if abs(request - b_free) <= MARGIN:
                 close.append(dwell)
             if request < b_free:
                 continue
-        b_free = request + stages.stage_b
+        b_free = request + stages.stage_b + fm.STAGE_B_GAP
     return close, dwells, trace
 
 
