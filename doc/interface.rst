@@ -223,12 +223,9 @@ previous dwell's last. A descriptor pushed behind a late one starts on time if
 its first beat arrives at least three clocks after the push.
 
 Removed late descriptors keep their queue entries until their late records are
-written to the record buffer. A late, profile or overrun record is written one
-beat a clock, so it takes ``B`` clocks, and longer while a result or another
-such record is being written. With nothing else being written, a late record
-commits ``B + 2`` clocks after its removal and a profile record ``B + 2``
-clocks after the clock in which its dwell would have started. A run of 16 late records therefore frees its
-entries over about ``16 B`` clocks. ``LEVELS`` counts the entries in use, and
+written to the record buffer, which takes ``B`` clocks a record (see "Error
+record clocks"). A run of 16 late records therefore frees its entries over
+about ``16 B`` clocks. ``LEVELS`` counts the entries in use, and
 a push that finds 16 entries in use is refused as full.
 
 At its start a dwell captures its descriptor, its grid profile, the pointing
@@ -1089,8 +1086,9 @@ and elevation 0 to 90 degrees at 2 degrees, six 41x41 fine windows, no middle
 pass) this gives ``T_front = 29``, ``T_A = 11,051`` and ``T_B = 18,647``, so
 ``T = 29,728`` clocks. ``LATENCY`` reads ``T`` for the most recent result. No
 stage ever waits: a handoff that finds the next stage busy ends the dwell with
-an overrun record. Late and overrun records commit when they complete, which
-is not at a fixed latency.
+an overrun record. Late, overrun and profile records are not at a fixed
+latency from their dwell's beats. Their commit clocks are given under "Error
+record clocks" below.
 
 A dwell's handoff comes ``T_front`` clocks after its last beat and its stage B
 start ``T_A`` clocks after its handoff, each with the dwell's own terms. Which
@@ -1108,6 +1106,42 @@ stage is busy then follows from these clocks alone:
 A handoff one clock earlier than either bound ends the dwell with an overrun
 record. A dwell that stage A refuses never reaches stage B, and the next dwell
 is measured against the last dwell each stage took.
+
+Error record clocks
+~~~~~~~~~~~~~~~~~~~
+
+The record buffer writes one record at a time, one beat a clock. A result is
+written in the ``B`` clocks from its strobe. A late, overrun or profile record
+is written in ``B`` clocks from the clock in which it is ready, or from the
+clock after the last beat of the record being written, whichever is later.
+Its strobe comes ``B`` clocks after its first beat is written, or in the clock
+after the strobe of the slot before it, whichever is later. When several such records are ready together, the order in which
+they are written is free, and their strobes still come in sequence order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - ready in the clock
+     - strobe with nothing else being written
+   * - late
+     - two clocks after the removal of the late descriptors
+     - ``B + 2`` clocks after the removal
+   * - profile
+     - two clocks after the clock in which its dwell would have started
+     - ``B + 2`` clocks after that clock
+   * - overrun at stage A
+     - one clock before the refused handoff
+     - ``B - 1`` clocks after the refused handoff
+   * - overrun at stage B
+     - one clock after the refused stage B start
+     - ``B + 1`` clocks after the refused stage B start
+
+A dwell refused at stage A always has the dwell ahead of it still open, so its
+strobe comes in the clock after that dwell's strobe. A dwell refused at stage B
+one clock before the stage B bound meets the result ahead of it on the record
+path. That result's strobe comes at ``R``, so the overrun strobe comes at
+``max(S + B + 1, R + 2B)``, with ``S`` the refused stage B start.
 
 Events that meet
 ----------------
