@@ -1295,6 +1295,7 @@ class Expected:
     # Other outcomes accepted on the margin rule. None when the record is not callable.
     outcomes: Optional[list] = field(default_factory=list)
     regions: List[list] = field(default_factory=list)  # as in Outcome
+    stages: dict = field(default_factory=dict)  # handoff, stage B start, slacks, refusing stage
 
 
 @dataclass
@@ -1784,43 +1785,51 @@ def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref')
     StageTiming or a function of the dwell that returns one."""
     trace = run_ingest(beats, events)
     dwells = run_dwells(build, trace, descriptors, cfg)
-    outcomes = []  # (dwell, error record) or (dwell, None, close) for a result
+    outcomes = []  # (dwell, error record or None for a result, close, stage clocks)
     stage_a_free = stage_b_free = None
     for dwell in dwells:
         if dwell.late:
-            outcomes.append((dwell, error_expected(dwell, CMPL_LATE, FLAG_LATE), False))
+            outcomes.append((dwell, error_expected(dwell, CMPL_LATE, FLAG_LATE), False, {}))
             continue
         if dwell.refused:
-            outcomes.append((dwell, error_expected(dwell, CMPL_PROFILE, FLAG_PROFILE), False))
+            record = error_expected(dwell, CMPL_PROFILE, FLAG_PROFILE)
+            outcomes.append((dwell, record, False, {}))
             continue
         close = False
+        clocks = {}
         if timing is not None:
             stages = timing(dwell) if callable(timing) else timing
             handoff = dwell.end_clock + stages.handoff
+            request = handoff + stages.stage_a
+            clocks = dict(handoff=handoff, start=request, refused=None,
+                          slack_a=None if stage_a_free is None else handoff - stage_a_free,
+                          slack_b=None if stage_b_free is None else request - stage_b_free)
             if stage_a_free is not None:
                 close |= near_decision(handoff - stage_a_free, stages.margin)
                 if handoff < stage_a_free:
                     record = error_expected(dwell, CMPL_OVERRUN, FLAG_OVERRUN)
                     record.margins = ['stage timing'] if close else []
-                    outcomes.append((dwell, record, False))
+                    record.stages = dict(clocks, refused='a')
+                    outcomes.append((dwell, record, False, {}))
                     continue
-            request = handoff + stages.stage_a
             stage_a_free = request - stage_a_early(build)
             if stage_b_free is not None:
                 close |= near_decision(request - stage_b_free, stages.margin)
                 if request < stage_b_free:
                     record = error_expected(dwell, CMPL_OVERRUN, FLAG_OVERRUN)
                     record.margins = ['stage timing'] if close else []
-                    outcomes.append((dwell, record, False))
+                    record.stages = dict(clocks, refused='b')
+                    outcomes.append((dwell, record, False, {}))
                     continue
             stage_b_free = request + stages.stage_b + STAGE_B_GAP
-        outcomes.append((dwell, None, close))
+            clocks['strobe'] = request + stages.stage_b + 1
+        outcomes.append((dwell, None, close, clocks))
 
     jobs = [(build, dwell, config_of(cfg, dwell), mode)
-            for dwell, record, _ in outcomes if record is None]
+            for dwell, record, _, _ in outcomes if record is None]
     results = iter(process_results(build, jobs))
     records, details = [], {}
-    for dwell, record, close in outcomes:
+    for dwell, record, close, clocks in outcomes:
         if record is not None:
             records.append(record)
             continue
@@ -1830,9 +1839,61 @@ def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref')
             expected.dump_beats = dump_beats(dwell_cfg.grids[dwell.desc.profile])
         if close:
             expected.margins.append('stage timing')
+        expected.stages = clocks
         records.append(expected)
         details[dwell.seq] = (dwell, a, search)
     return records, details, trace
+
+
+# RECORD PATH CLOCKS
+# Ready clock of an error record, from its cause.
+ERROR_READY = {'late': 2, 'profile': 2, 'a': -1, 'b': 1}
+
+
+def record_strobes(build, path):
+    """Strobe clocks of a record path by the specification's error record clocks, for
+    every order in which error records that wait together may be written. path lists the
+    slots in sequence order as ('result', strobe) or ('error', ready clock). A case that
+    the rule leaves open (a result that meets an error record's write, or a slot that
+    strobes after a later result) raises ValueError."""
+    beats = record_beats(build)
+    results = sorted(clock for kind, clock in path if kind == 'result')
+    orders = []
+
+    # one record at a time, a result in the B clocks from its strobe
+    def write(waiting, free, starts):
+        if not waiting:
+            orders.append(dict(starts))
+            return
+        start = max(free, min(path[i][1] for i in waiting))
+        for result in results:
+            if free <= result <= start:
+                write(waiting, result + beats, starts)
+                return
+            if free - beats < result < free or start < result < start + beats:
+                raise ValueError('a result at %d meets an error record being written'
+                                 % result)
+        for index in sorted(waiting):
+            if path[index][1] <= start:
+                write(waiting - {index}, start + beats, starts + ((index, start),))
+
+    errors = frozenset(i for i, (kind, _) in enumerate(path) if kind == 'error')
+    write(errors, min(clock for _, clock in path), ())
+
+    # strobes in sequence order
+    vectors = set()
+    for starts in orders:
+        strobes = []
+        for index, (kind, clock) in enumerate(path):
+            after = strobes[-1] + 1 if strobes else clock
+            if kind == 'result':
+                if after > clock:
+                    raise ValueError('slot %d strobes after the result behind it' % (index - 1))
+                strobes.append(clock)
+            else:
+                strobes.append(max(starts[index] + beats, after))
+        vectors.add(tuple(strobes))
+    return vectors
 
 
 # RING CHECKS

@@ -769,6 +769,61 @@ def test_stage_b_takes_a_start_from_its_bound(build, offset):
     assert handoff_records(build, [6, 2], [0, 1], ends) == [fm.CMPL_RESULT, kind]
 
 
+@pytest.mark.parametrize('build', [SMALL, LARGE], ids=['small', 'large'])
+def test_error_record_on_an_idle_path(build):
+    b = fm.record_beats(build)
+    assert fm.record_strobes(build, [('error', 100)]) == {(100 + b,)}
+    assert fm.record_strobes(build, [('error', 100), ('error', 104)]) == \
+        {(100 + b, 100 + 2 * b)}
+
+
+def test_error_records_ready_together_in_either_order():
+    b = fm.record_beats(SMALL)
+    assert fm.record_strobes(SMALL, [('error', 100), ('error', 100)]) == \
+        {(100 + b, 100 + 2 * b), (100 + 2 * b, 100 + 2 * b + 1)}
+
+
+@pytest.mark.parametrize('build', [SMALL, LARGE], ids=['small', 'large'])
+def test_overrun_clocks_against_the_result_ahead(build):
+    b = fm.record_beats(build)
+    # stage B start one clock before the bound, which is the result's strobe
+    assert fm.record_strobes(build, [('result', 5000), ('error', 5001)]) == {(5000, 5000 + 2 * b)}
+    # stage A refusal long before the result ahead
+    assert fm.record_strobes(build, [('result', 5000), ('error', 3000)]) == {(5000, 5001)}
+    # an error record behind an overrun that waits for the result ahead
+    assert fm.record_strobes(build, [('result', 5000), ('error', 4000), ('error', 3000)]) == \
+        {(5000, 5001, 5002)}
+
+
+def test_result_meeting_an_error_write_is_left_open():
+    with pytest.raises(ValueError):
+        fm.record_strobes(SMALL, [('error', 100), ('result', 103)])
+    with pytest.raises(ValueError):
+        fm.record_strobes(SMALL, [('error', 100), ('result', 104)])
+
+
+@pytest.mark.parametrize('build', [SMALL, LARGE], ids=['small', 'large'])
+def test_stage_clocks_of_a_refusal(build):
+    first = fm.latency_terms(build, None, 8)['stage_a']
+    ends = [256, 256 + first - fm.stage_a_early(build) - 1]
+    cfg = gen_cases.config(build)
+    clocks = []
+    for end in ends:
+        clocks += [end - 4 * (63 - i) for i in range(64)]
+    descriptors = [fm.Descriptor(index + 1, 64 * index, 64, sources=1, sweeps=count)
+                   for index, count in enumerate([8, 3])]
+
+    def timing(dwell):
+        return fm.stage_timing(build, cfg.grids[0], dwell.desc.sweeps)
+    records, _, _ = fm.run_case(build, beats_at(clocks, build.n), descriptors, cfg,
+                                timing=timing)
+    front = fm.latency_terms(build, None, 8)['front']
+    assert records[0].stages['handoff'] == 256 + front
+    assert records[0].stages['strobe'] == 256 + fm.latency(build, cfg.grids[0], 8)
+    assert records[1].stages['handoff'] == ends[1] + front
+    assert (records[1].stages['refused'], records[1].stages['slack_a']) == ('a', -1)
+
+
 # ACCURACY RUNS
 def test_small_build_accuracy_target():
     import accuracy
