@@ -465,10 +465,10 @@ module fg_tb
 
   // STROBE CLOCKS
   // A window bounds the clock of one strobe against the clock in which a beat
-  // of the stream was sampled, or against an earlier strobe. A window of a
-  // group instead names the clock of the record's cause, low clocks after a
-  // beat, and every strobe of the group must follow its cause by the same
-  // number of clocks, at least the B clocks of the record's write.
+  // of the stream was sampled, or against an earlier strobe. Records that wait
+  // together for the record path may be written in any order, so their
+  // windows form a group with one exact clock per strobe for each write
+  // order, and the group passes when every strobe of one order fits.
   typedef struct {
     int unsigned index;
     bit          after_strobe;
@@ -476,58 +476,81 @@ module fg_tb
     int          low;
     int          high;
     int          group;
+    int          order;
   } window_t;
 
   window_t windows[$];
 
-  task automatic check_strobe_clocks();
+  function automatic bit strobe_offset(input window_t window, output longint offset);
     longint unsigned anchor;
-    longint          offset;
-    longint          delay_of[int];
-    int unsigned     first_of[int];
-    string           what;
+    offset = 0;
+    if (!strobe_cycle.exists(window.index)) return 1'b0;
+    if (window.after_strobe ? !strobe_cycle.exists(window.reference) :
+        !u_snap.beat_cycle.exists(window.reference))
+      return 1'b0;
+    anchor = window.after_strobe ? strobe_cycle[window.reference] :
+        u_snap.beat_cycle[window.reference];
+    offset = longint'(strobe_cycle[window.index]) - longint'(anchor);
+    return 1'b1;
+  endfunction
+
+  task automatic check_strobe_clocks();
+    longint offset;
+    string  what;
+    bit     grouped[int];
+    bit     orders[int];
+    bit     fits;
+    bit     found;
+    string  seen;
     foreach (windows[i]) begin
+      if (windows[i].group >= 0) begin
+        grouped[windows[i].group] = 1'b1;
+        continue;
+      end
       what = windows[i].after_strobe ? $sformatf("strobe %0d", windows[i].reference) :
           $sformatf("beat %0d", windows[i].reference);
-      if (!strobe_cycle.exists(windows[i].index)) begin
-        $display("TB_ERROR strobe %0d never seen, expected %0d to %0d clocks after %s",
-                 windows[i].index, windows[i].low, windows[i].high, what);
+      if (!strobe_offset(windows[i], offset)) begin
+        $display("TB_ERROR strobe %0d or %s never seen, expected %0d to %0d clocks apart",
+                 windows[i].index, what, windows[i].low, windows[i].high);
         u_records.errors++;
-        continue;
-      end
-      if (windows[i].after_strobe ? !strobe_cycle.exists(windows[i].reference) :
-          !u_snap.beat_cycle.exists(windows[i].reference)) begin
-        $display("TB_ERROR strobe %0d: %s never seen", windows[i].index, what);
-        u_records.errors++;
-        continue;
-      end
-      anchor = windows[i].after_strobe ? strobe_cycle[windows[i].reference] :
-          u_snap.beat_cycle[windows[i].reference];
-      offset = longint'(strobe_cycle[windows[i].index]) - longint'(anchor);
-      if (windows[i].group >= 0) begin
-        offset -= windows[i].low;
-        if (!delay_of.exists(windows[i].group)) begin
-          delay_of[windows[i].group] = offset;
-          first_of[windows[i].group] = windows[i].index;
-        end
-        if (offset < B || offset != delay_of[windows[i].group]) begin
-          $display("TB_ERROR strobe %0d comes %0d clocks after its cause, strobe %0d %0d clocks",
-                   windows[i].index, offset, first_of[windows[i].group],
-                   delay_of[windows[i].group]);
-          u_records.errors++;
-        end else begin
-          $display("TB_INFO strobe %0d comes %0d clocks after its cause", windows[i].index,
-                   offset);
-        end
-        continue;
-      end
-      if (offset < windows[i].low || offset > windows[i].high) begin
+      end else if (offset < windows[i].low || offset > windows[i].high) begin
         $display("TB_ERROR strobe %0d comes %0d clocks after %s, expected %0d to %0d",
                  windows[i].index, offset, what, windows[i].low, windows[i].high);
         u_records.errors++;
       end else begin
         $display("TB_INFO strobe %0d comes %0d clocks after %s", windows[i].index, offset,
                  what);
+      end
+    end
+
+    // groups of write orders
+    foreach (grouped[group]) begin
+      orders.delete();
+      foreach (windows[i]) if (windows[i].group == group) orders[windows[i].order] = 1'b1;
+      found = 1'b0;
+      foreach (orders[order]) begin
+        fits = 1'b1;
+        foreach (windows[i])
+          if (windows[i].group == group && windows[i].order == order)
+            if (!strobe_offset(windows[i], offset) || offset != windows[i].low) fits = 1'b0;
+        if (fits && !found) begin
+          found = 1'b1;
+          $display("TB_INFO strobes of group %0d come in the clocks of write order %0d", group,
+                   order);
+        end
+      end
+      seen = "";
+      foreach (windows[i])
+        if (windows[i].group == group && windows[i].order == 0)
+          seen = {seen, strobe_offset(windows[i], offset) ?
+                  $sformatf(" strobe %0d at beat %0d + %0d (order 0: %0d)", windows[i].index,
+                            windows[i].reference, offset, windows[i].low) :
+                  $sformatf(" strobe %0d never seen", windows[i].index)};
+      if (!found) begin
+        $display("TB_ERROR strobes of group %0d fit no write order:%s", group, seen);
+        u_records.errors++;
+      end else begin
+        $display("TB_INFO group %0d:%s", group, seen);
       end
     end
   endtask
@@ -811,14 +834,15 @@ module fg_tb
                         window.low, window.high));
           window.after_strobe = name == "strobe";
           window.group = -1;
+          window.order = 0;
           windows.push_back(window);
         end
-        "strobe_same": begin
+        "strobe_order": begin
           window_t window;
-          void'($fscanf(handle, "%d %d %d %d", window.index, window.reference, window.low,
-                        window.group));
+          void'($fscanf(handle, "%d %d %d %d %d", window.index, window.reference, window.low,
+                        window.group, window.order));
           window.after_strobe = 1'b0;
-          window.high = 0;
+          window.high = window.low;
           windows.push_back(window);
         end
         "strobe_clocks": check_strobe_clocks();

@@ -85,15 +85,13 @@ def commit_boundary(work):
 
 
 # COMMIT CLOCKS OF LATE, OVERRUN AND PROFILE RECORDS
-# The specification gives the cause of a late or profile record to the clock (the
-# dwell's start, or the removal of late descriptors) and its commit B + 2 clocks after
-# it on an idle record path. Every such record is held to one common delay from its
-# cause, and the next of a run to B clocks after it. A record that is complete while an earlier slot is open commits in the clock
-# after that slot.
+# Every record of these tests has a window of exactly one clock, from the specification's
+# error record clocks: its cause (a dwell's start, the removal of late descriptors or a
+# stage decision), its ready clock and the record path ahead of it. Records that wait
+# together may be written in any order, so they get one window for every order.
 START_CLOCKS = 4  # accepted beat to the dwell sequencer
 LATE_CLOCKS = 3  # counter step to the removal of late descriptors
 IN_FLIGHT_CLOCKS = 6  # acceptance of a beat still in flight at a load to the removal
-IDLE_GROUP = 0
 
 
 def removal_offset(offset):
@@ -112,10 +110,11 @@ class ClockTest(ft.TopTest):
         super().__init__(work)
         self.profile_checks = True
         self.stream_beats = []
+        self.parts = []  # first line of every part
         self.descriptors = []
         self.sets = []
         self.events = []
-        self.windows = []
+        self.causes = {}  # seq -> (late or profile, line, clocks after the line)
         self.record_beats = fm.record_beats(self.build)
 
     def add(self, desc, cfg):
@@ -126,6 +125,7 @@ class ClockTest(ft.TopTest):
         return desc
 
     def play(self, part):
+        self.parts.append(len(self.stream_beats))
         self.stream_beats += part
         self.stream(part)
 
@@ -143,25 +143,68 @@ class ClockTest(ft.TopTest):
         self.script.add('pps_beat', line, offset)
 
     def late_run(self, part, line, offset, count, ident, cfg):
-        """count descriptors that a load offset clocks after a beat makes late, with the
-        record path idle."""
+        """count descriptors that a load offset clocks after a beat makes late."""
         stamps, _ = self.stamps(part)
         first = len(self.stream_beats)
         self.load(part, line, offset, stamps[first] + 100000)
         for index in range(count):
-            seq = len(self.descriptors)
-            if index == 0:
-                self.same(seq, line, removal_offset(offset))
-            else:
-                self.after(seq, seq - 1, self.record_beats)
+            self.late(line, offset)
             self.add(fm.Descriptor(dwell_id=ident + index, start_time=stamps[line] + 50 + index,
                                    snapshots=64, sources=1, sweeps=4), cfg)
 
-    def same(self, seq, line, cause):
-        self.windows.append(('strobe_same', seq, line, cause, IDLE_GROUP))
+    def late(self, line, offset):
+        """The next descriptor is removed as late by a load offset clocks after a beat."""
+        self.causes[len(self.descriptors)] = ('late', line, removal_offset(offset))
 
-    def after(self, seq, earlier, clocks):
-        self.windows.append(('strobe_at', seq, 'strobe', earlier, clocks, clocks))
+    def profile(self, line):
+        """The next descriptor would start on a beat, and its profile is refused there."""
+        self.causes[len(self.descriptors)] = ('profile', line, START_CLOCKS)
+
+    def anchor(self, record, clocks):
+        """Beat line and record path slot of a record, in the clocks of the model's stream."""
+        if record.kind in (fm.CMPL_LATE, fm.CMPL_PROFILE):
+            kind, line, offset = self.causes[record.seq]
+            return line, ('error', clocks[line] + offset + fm.ERROR_READY[kind])
+        stages = record.stages
+        if not stages:
+            raise SystemExit('seq %d has no stage clocks' % record.seq)
+        if record.kind == fm.CMPL_RESULT:
+            return record.end_line, ('result', stages['strobe'])
+        cause = stages['handoff'] if stages['refused'] == 'a' else stages['start']
+        return record.end_line, ('error', cause + fm.ERROR_READY[stages['refused']])
+
+    def strobe_windows(self, records):
+        """Exact windows of every record, part by part. The record path must be idle at
+        the start of each part, so the pauses between parts change no clock."""
+        clocks = fm.line_clocks(self.stream_beats)
+        anchors = [self.anchor(record, clocks) for record in records]
+        parts = {}
+        for record, (line, slot) in zip(records, anchors):
+            part = max(index for index, first in enumerate(self.parts) if first <= line)
+            parts.setdefault(part, []).append((record, line, slot))
+        idle = None
+        for part, slots in sorted(parts.items()):
+            path = [slot for _, _, slot in slots]
+            try:
+                vectors = sorted(fm.record_strobes(self.build, path))
+            except ValueError as reason:
+                raise SystemExit('part %d: %s' % (part, reason))
+            if idle is not None and min(clock for _, clock in path) < idle:
+                raise SystemExit('part %d starts before the record path is idle' % part)
+            idle = max(max(v) for v in vectors) + self.record_beats
+            for (kind, ready), strobe in zip(path, vectors[0]):
+                if kind == 'error' and ready > strobe - self.record_beats:
+                    raise SystemExit('a strobe at %d comes sooner than B clocks after its '
+                                     'ready clock %d' % (strobe, ready))
+            for position, (record, line, _) in enumerate(slots):
+                offsets = {v[position] - clocks[line] for v in vectors}
+                if len(offsets) == 1:
+                    offset = offsets.pop()
+                    self.script.add('strobe_at', record.seq, 'beat', line, offset, offset)
+                    continue
+                for order, vector in enumerate(vectors):
+                    self.script.add('strobe_order', record.seq, line, vector[position]
+                                    - clocks[line], part, order)
 
     def model(self, timing=None, kinds=None):
         records, details, trace = fm.run_case(self.build, self.stream_beats, self.descriptors,
@@ -173,8 +216,7 @@ class ClockTest(ft.TopTest):
             raise SystemExit('a stage handoff lies near its decision')
         self.expect(records, details, cfg=self.sets)
         self.drops += len(trace.drops)
-        for window in self.windows:
-            self.script.add(*window)
+        self.strobe_windows(records)
         self.wait_all()
         self.script.add('strobe_clocks')
         self.final_checks()
@@ -209,10 +251,7 @@ def error_clocks(work):
 
     # profile records on the first two beats, then a dwell on the third
     for index in range(2):
-        if index == 0:
-            test.same(0, 0, START_CLOCKS)
-        else:
-            test.after(1, 0, test.record_beats)
+        test.profile(index)
         test.add(fm.Descriptor(dwell_id=0x700 + index, start_time=index, snapshots=64,
                                profile=1, sources=1, sweeps=4), bad)
     test.add(fm.Descriptor(dwell_id=0x702, start_time=2, snapshots=64, sources=1, sweeps=4),
@@ -236,8 +275,7 @@ def error_clocks(work):
                            sources=1, sweeps=2), good)
     test.load(part, first + 150, 1, stamps[first] + 100000)
     for index in range(3):
-        seq = len(test.descriptors)
-        test.after(seq, seq - 1, 1)
+        test.late(first + 150, 1)
         test.add(fm.Descriptor(dwell_id=0x721 + index, start_time=stamps[first + 200] + index,
                                snapshots=64, sources=1, sweeps=4), good)
     kinds += [fm.CMPL_RESULT] + [fm.CMPL_LATE] * 3
@@ -253,9 +291,6 @@ def error_clocks(work):
     stamps, _ = test.stamps(part)
     stamp = stamps[first]
     for index, length in enumerate((64, second, third)):
-        seq = len(test.descriptors)
-        if index:
-            test.after(seq, seq - 1, 1)
         test.add(fm.Descriptor(dwell_id=0x730 + index, start_time=stamp, snapshots=length,
                                sources=1, sweeps=2), good)
         stamp += length
