@@ -5,6 +5,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fg_top as ft  # noqa: E402
+import gen_handoff as handoff  # noqa: E402
 from fg_top import fm, REG  # noqa: E402
 from gen_dwells import SPACING as IDLE, lines, stage_timing  # noqa: E402
 from gen_review import (ReviewTest, SPACING, half_gain, identity, received,  # noqa: E402
@@ -206,7 +207,7 @@ class ClockTest(ft.TopTest):
                     self.script.add('strobe_order', record.seq, line, vector[position]
                                     - clocks[line], part, order)
 
-    def model(self, timing=None, kinds=None):
+    def model(self, timing=None, kinds=None, check=None):
         records, details, trace = fm.run_case(self.build, self.stream_beats, self.descriptors,
                                               self.sets, self.events, timing=timing)
         found = [r.kind for r in records]
@@ -214,6 +215,8 @@ class ClockTest(ft.TopTest):
             raise SystemExit('records %s, planned %s' % (found, kinds))
         if any('stage timing' in r.margins for r in records):
             raise SystemExit('a stage handoff lies near its decision')
+        if check is not None:
+            check(records)
         self.expect(records, details, cfg=self.sets)
         self.drops += len(trace.drops)
         self.strobe_windows(records)
@@ -317,11 +320,66 @@ def late_load_phase(work):
     test.model(kinds=[fm.CMPL_LATE] * 6)
 
 
+# A stage B start one clock before the bound meets the result ahead on the record path,
+# and a handoff one clock before the stage A bound finds the dwell ahead open. Each
+# refusal is followed by a dwell that the refusing stage would have refused.
+OVERRUN_STEPS = [
+    handoff.Step(6, 0, 'first'),
+    handoff.Step(3, 3, 'stage_b', -1, handoff.OVERRUN),
+    handoff.Step(2, 1, 'stage_a', handoff.FOLLOW),
+    handoff.Step(3, 2, 'stage_a', -1, handoff.OVERRUN),
+    handoff.Step(2, 2, 'stage_a', handoff.FOLLOW),
+]
+
+
+def overrun_clocks(work):
+    """Strobe clocks of overruns at both stages, one clock before each bound."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    cfg.grids = handoff.grids(build)
+    steps = OVERRUN_STEPS
+    ends = handoff.plan(build, cfg, steps)
+    front = fm.latency_terms(build, None, 2)['front']
+    test = ClockTest(work)
+    test.program(cfg)
+    test.ring(5)
+    test.reader(True)
+    for index, step in enumerate(steps):
+        test.add(fm.Descriptor(dwell_id=0x760 + index, start_time=handoff.SNAPSHOTS * index,
+                               snapshots=handoff.SNAPSHOTS, sources=1, sweeps=step.sweeps,
+                               profile=step.profile), cfg)
+    test.play(handoff.beats_of(build, cfg, ends, handoff.SEEDS[build.name]))
+
+    def timing(dwell):
+        return fm.stage_timing(build, cfg.grids[dwell.desc.profile], dwell.desc.sweeps)
+
+    # the model's handoffs and slacks against the plan
+    def check(records):
+        for record, step, end in zip(records, steps, ends):
+            stages = record.stages
+            if stages['handoff'] != end + front:
+                raise SystemExit('seq %d hands off at %d, planned %d'
+                                 % (record.seq, stages['handoff'], end + front))
+            if step.place in ('stage_a', 'stage_b'):
+                slack = stages['slack_' + step.place[-1]]
+                if slack != step.offset:
+                    raise SystemExit('seq %d has a slack of %s at %s, planned %d'
+                                     % (record.seq, slack, step.place, step.offset))
+            refused = step.place[-1] if step.kind == handoff.OVERRUN else None
+            if stages['refused'] != refused:
+                raise SystemExit('seq %d refused by stage %s, planned %s'
+                                 % (record.seq, stages['refused'], refused))
+
+    test.model(timing, [step.kind for step in steps], check)
+
+
 TESTS = {
     'top_commit_boundary': commit_boundary,
     'top_error_clocks': error_clocks,
     'top_error_clocks_large': error_clocks,
     'top_late_load_phase': late_load_phase,
+    'top_overrun_clocks': overrun_clocks,
+    'top_overrun_clocks_large': overrun_clocks,
 }
 
 
