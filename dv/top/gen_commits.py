@@ -166,13 +166,9 @@ class ClockTest(ft.TopTest):
         if record.kind in (fm.CMPL_LATE, fm.CMPL_PROFILE):
             kind, line, offset = self.causes[record.seq]
             return line, ('error', clocks[line] + offset + fm.ERROR_READY[kind])
-        stages = record.stages
-        if not stages:
+        if not record.stages:
             raise SystemExit('seq %d has no stage clocks' % record.seq)
-        if record.kind == fm.CMPL_RESULT:
-            return record.end_line, ('result', stages['strobe'])
-        cause = stages['handoff'] if stages['refused'] == 'a' else stages['start']
-        return record.end_line, ('error', cause + fm.ERROR_READY[stages['refused']])
+        return record.end_line, handoff.stage_slot(record)
 
     def strobe_windows(self, records):
         """Exact windows of every record, part by part. The record path must be idle at

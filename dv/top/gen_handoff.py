@@ -132,6 +132,15 @@ def plan(build, cfg, steps):
     return ends
 
 
+def stage_slot(record):
+    """Record path slot of a result or an overrun, from the model's stage clocks."""
+    stages = record.stages
+    if record.kind == RESULT:
+        return 'result', stages['strobe']
+    cause = stages['handoff'] if stages['refused'] == 'a' else stages['start']
+    return 'error', cause + fm.ERROR_READY[stages['refused']]
+
+
 def beats_of(build, cfg, ends, seed):
     beats = []
     previous = 0
@@ -177,6 +186,20 @@ def handoff_test(work, steps, dwell_id):
             test.script.add('wait_strobes', record.seq + 1)
             test.script.rd(REG['LATENCY'], fm.latency(build, cfg.grids[step.profile],
                                                       step.sweeps))
+
+    # strobe clock of every record, from its last beat
+    try:
+        vectors = fm.record_strobes(build, [stage_slot(record) for record in records])
+    except ValueError as reason:
+        raise SystemExit(str(reason))
+    if len(vectors) != 1:
+        raise SystemExit('overruns wait together for the record path')
+    clocks = fm.line_clocks(beats)
+    for record, strobe in zip(records, vectors.pop()):
+        offset = strobe - clocks[record.end_line]
+        test.script.add('strobe_at', record.seq, 'beat', record.end_line, offset, offset)
+    test.wait_all()
+    test.script.add('strobe_clocks')
     finish(test)
 
 
