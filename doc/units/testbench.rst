@@ -133,6 +133,15 @@ it can fall in the clock of a beat.
    * - ``limit``, ``misses``
      - clocks, count
      - watchdog limit, and the number of sources allowed outside the angle tolerance
+   * - ``strobe_at``
+     - seq, ``beat`` or ``strobe``, line or seq, low, high
+     - window of a strobe's clock, counted from a beat's clock or from an earlier strobe
+   * - ``strobe_order``
+     - seq, line, clocks, group, order
+     - exact clock of a strobe after a beat, for one write order of a group
+   * - ``strobe_clocks``
+     -
+     - check every window given so far
 
 The software model is split between the generator and the testbench. The
 generator writes the register sequences (grid profiles, pointing angles,
@@ -194,12 +203,24 @@ with their other fields zero.
 ``res_strobe_o`` is compared with the same list. Every clock with the strobe
 high is one commit, so commits in consecutive clocks count separately. Each
 must carry the next record's dwell ID, and ``res_error_o`` must be set exactly
-for late, overrun and profile records. The clock of their commit is not
-checked. For a result, the latency is the clock of its strobe minus the clock
-of the beat of its last snapshot (the model gives the beat). All results of
-one configuration (sweep count and grid profile values) must have the same
-latency, and the ``latency`` command compares ``LATENCY`` with the latency of
-the last result.
+for late, overrun and profile records. For a result, the latency is the clock
+of its strobe minus the clock of the beat of its last snapshot (the model gives
+the beat). All results of one configuration (sweep count and grid profile
+values) must have the same latency, and the ``latency`` command compares
+``LATENCY`` with the latency of the last result.
+
+The commit-clock and handoff tests also hold every strobe to one clock. The
+generator takes the cause of each record from the specification: the start
+beat of a refused profile, the removal of late descriptors after a PPS load,
+and for results and overruns the handoff and stage B start of the model's
+stage timing. ``record_strobes`` in the model then lays the records on the
+record path in sequence order by the rule of the error record clocks. Records
+that wait together may be written in any order, so each of them gets one exact
+window for every order (``strobe_order``), and the group passes when all its
+strobes fit one order. A case that the rule leaves open, such as an error
+record whose write would meet a result's, stops the generator. In the tests
+that play several parts, the record path must be idle in the model's clocks
+before each part starts, so the pauses between parts change no window.
 
 The memory model refuses a burst outside the ring, off a slot boundary, or to a
 slot that software has not freed since it was last written, and checks the
@@ -430,11 +451,13 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
    * - ``top_commit_boundary``
      - the later handshake of ``CFG_COMMIT`` from three clocks before to three clocks after the last clock that still reaches a dwell, one offset per dwell, and four dwells with the two handshakes in different clocks; the testbench checks that each handshake landed on its planned clock
    * - ``top_error_clocks``, ``top_error_clocks_large``
-     - strobe clocks of profile records on consecutive beats, of late records of PPS loads in the clock of a beat and in the clock before the next, of late records held behind an open result, and of overruns at each stage
+     - exact strobe clocks of profile records on consecutive beats, of late records of PPS loads in the clock of a beat and in the clock before the next, of late records held behind an open result, and of overruns at each stage behind the result ahead
    * - ``top_late_load_phase``
-     - late records of PPS loads one and two clocks after a beat, against one in the clock of a beat
+     - exact strobe clocks of late records of PPS loads one and two clocks after a beat, against one in the clock of a beat
+   * - ``top_overrun_clocks``, ``top_overrun_clocks_large``
+     - a stage B start one clock before the bound, whose overrun meets the result ahead on the record path (strobe ``2B`` after that result's), and a handoff one clock before the stage A bound (strobe in the clock after the open dwell ahead); placed by the handoff tests' plan, with every handoff and slack compared with the model's stage clocks
    * - ``top_handoff_stage_a``, ``top_handoff_stage_a_large``
-     - dwells with different sweep counts whose handoffs come exactly ``T_A - D_A`` clocks after the last dwell stage A took (taken) and one clock earlier (overrun), on short grids so that stage B never decides; a follow-up dwell after each decision overruns only if the stage had taken the dwell before it
+     - dwells with different sweep counts whose handoffs come exactly ``T_A - D_A`` clocks after the last dwell stage A took (taken) and one clock earlier (overrun), on short grids so that stage B never decides; a follow-up dwell after each decision overruns only if the stage had taken the dwell before it; every strobe at its exact clock
    * - ``top_handoff_stage_b``, ``top_handoff_stage_b_large``
      - the same for stage B, with stage B starts ``T_B + 2`` and ``T_B + 1`` clocks after the last dwell it took, on two long grid profiles
    * - ``top_error_dump``, ``top_error_dump_large``
