@@ -255,4 +255,7 @@ fields of late, overrun and profile records (``top_error_dump``). The clock at
 which late descriptors leave the queue after a PPS load between two beats, and
 the commit clock of late and profile records, were stated after a test found
 the block up to two clocks later than the first wording (``top_late_load_phase``,
-``top_error_clocks``).
+``top_error_clocks``). The strobe clocks of late, profile and overrun records,
+including an overrun one clock before either stage bound, are now stated too.
+Those two tests, ``top_overrun_clocks`` and the handoff tests now hold every
+such strobe to its exact clock, and the block meets each one.
