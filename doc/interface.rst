@@ -1110,13 +1110,16 @@ is measured against the last dwell each stage took.
 Error record clocks
 ~~~~~~~~~~~~~~~~~~~
 
-The record buffer writes one record at a time, one beat a clock. A result is
-written in the ``B`` clocks from its strobe. A late, overrun or profile record
-is written in ``B`` clocks from the clock in which it is ready, or from the
-clock after the last beat of the record being written, whichever is later.
-Its strobe comes ``B`` clocks after its first beat is written, or in the clock
-after the strobe of the slot before it, whichever is later. When several such records are ready together, the order in which
-they are written is free, and their strobes still come in sequence order.
+The record buffer writes one beat a clock. A result never waits: it is written
+in the ``B`` clocks from its strobe. A late, overrun or profile record starts
+in the clock in which it is ready, or in the clock after the last beat of the
+late, overrun or profile record before it, whichever is later. It writes one
+beat in every clock from then on, except in the clock before a result's
+strobe and in the ``B`` clocks in which that result is written, where it
+pauses. Its strobe comes in the clock after its last beat is written, or in
+the clock after the strobe of the slot before it, whichever is later. When
+several such records are ready together, the order in which they are written
+is free, and their strobes still come in sequence order.
 
 .. list-table::
    :header-rows: 1
