@@ -29,10 +29,10 @@ ifeq ($(UNIT),dma)
 export CORE_UTILIZATION = 30
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
-# The wrappers of the ingest, ranking and steering units have 4,700 to 9,100
-# ports, more than every second track of their dies holds. Their pins take
-# every track.
-ifneq ($(filter $(UNIT),ingest rank steer),)
+# The wrappers of the ingest, ranking and steering units and of one Jacobi
+# rotation unit have 4,300 to 9,100 ports, more than every second track of
+# their dies holds. Their pins take every track.
+ifneq ($(filter $(UNIT),ingest rank steer jacobi_rot16),)
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
 # The dwell sequencer's wrapper has 6,692 ports, almost every track of a die
