@@ -7,8 +7,9 @@ synthesis wrapper, from the netlist of synthesis and with the constraints of
 synthesis (see "Synthesis", section "Constraints"). Nine units are laid out
 whole. The Jacobi unit (219,045 cells) and the spectrum unit (407,531 cells)
 are past 40,000 cells by far and are laid out at a reduced size, with six
-elements in place of 16 (see "Reduced units"). The whole block has not been
-laid out.
+elements in place of 16 (see "Reduced units"). One rotation unit of the
+Jacobi unit and one W column of the spectrum unit are laid out at 16 elements
+as well (see "Partial units"). The whole block has not been laid out.
 
 Targets
 -------
@@ -86,9 +87,9 @@ by ``UNIT``.
      - 50% (30% for ``fg_dma``, 40% for ``fg_dwell``)
      - room for port buffers, the reset tree and hold buffers
    * - ``PLACE_PINS_ARGS``
-     - every track, for ``fg_dma``, ``fg_dwell``, ``fg_ingest``, ``fg_rank``
-       and ``fg_steer``
-     - their wrappers have 4,763 to 9,024 ports, more than every second track
+     - every track, for ``fg_dma``, ``fg_dwell``, ``fg_ingest``, ``fg_rank``,
+       ``fg_steer`` and ``fg_jacobi_rot16``
+     - their wrappers have 4,375 to 9,024 ports, more than every second track
        of the die's edge holds
    * - ``PLACE_DENSITY_LB_ADDON``
      - 0.20
@@ -152,7 +153,8 @@ buffers. Macro area is not included. The run time is that of the flow on two
 threads of a shared machine, without synthesis and the proofs. Slacks are in
 ps. All rows come from one run of ``make pnr`` on three unit lists side by
 side, except ``fg_dwell``, which was run again after its synthesis setting
-changed (see "Equivalence").
+changed (see "Equivalence"), and the two partial units, which were run later,
+one call each, side by side.
 
 .. list-table::
    :header-rows: 1
@@ -277,6 +279,26 @@ changed (see "Equivalence").
      - 0 of 90,267
      - 0
      - 748
+   * - ``fg_jacobi_rot16``
+     - 39,529
+     - 5,351
+     - +126.4
+     - +29.1
+     - +877.1
+     - +21.6
+     - 0 of 42,970
+     - 0
+     - 415
+   * - ``fg_spec_wcol16``
+     - 36,687
+     - 5,372
+     - +105.1
+     - +27.9
+     - +876.4
+     - +19.3
+     - 0 of 43,177
+     - 0
+     - 384
 
 Every unit meets every layout target: every net routed, no router violation,
 and positive setup and hold slack at both corners. Synthesis's netlist timing
@@ -314,6 +336,51 @@ part: the direction bits reach three rotators in place of eight, the die is
 smaller, and the spectrum unit at two clocks per point puts an operand select
 ahead of each multiplier, which the large build does not have, but lacks the
 large build's spread of the W bank.
+
+Partial units
+-------------
+
+The reduced units do not hold the widest paths of the large build, so we also
+lay out one part of each full unit at 16 elements, with the settings and
+constraints of the other units. Their wrappers are
+``syn/wrap/fg_jacobi_rot16_wrap.sv`` and ``fg_spec_wcol16_wrap.sv``.
+
+* ``jacobi_rot16`` is one ``fg_jacobi_unit`` as ``fg_jacobi`` instantiates it
+  at ``N = 16``. It holds the vectoring CORDIC, the rotator with its 28
+  micro-rotations and gain compensation, the operand select and the unit's
+  two rows of the matrix and of the eigenvectors. We take the fourth unit
+  (``INDEX = 3``), whose operand select sees blocks of units below and above
+  it. Its own direction bits reach its rotator as in the full unit, and those
+  of the other seven units come from input registers.
+* ``spec_wcol16`` is one W column of ``fg_spec`` at ``N = 16`` and one clock
+  per point. It holds the column's 32 products (c and s of eight elements
+  against the four parts of the column) in one ``fg_spec_mul_bank``, the two
+  ``fg_spec_sum`` trees of 16 terms that reduce them to W0 and W1, and the
+  valid strobe. The c and s registers load on valid as the column's own copy
+  does in ``fg_spec``.
+
+Every input of both wrappers goes to a register. Outputs that leave the unit
+from a register go straight to a port, and the direction bits, which pass a
+select on the turn count, have an output register. Synthesis counts 32,244
+cells (4,814 um2) for ``jacobi_rot16`` and 33,010 cells (5,123 um2) for
+``spec_wcol16``.
+
+The wrappers leave out the parts around these paths in the full units:
+
+* In the Jacobi unit, the control block, the other seven rotation units, the
+  exchange between them and the eigenvector read port. There the control
+  signals are decoded from the step counter in the same clock, the matrix
+  entries and the start come from ports, and the direction bits of every unit
+  reach all eight rotators across a far larger die.
+* In the spectrum unit, the other seven W columns, the W block shift that
+  takes the sums, the H, G and determinant stages and the tag store.
+
+Synthesis's netlist timing read -98.7 ps on the direction bits from the
+vectoring CORDIC's turn count into the last micro-rotation, and -128.2 ps from
+a column register into a multiplier's partial products. The repair after
+global routing closed both. After layout the latest setup paths at the slow
+corner are the final sum of the rotator's gain compensation (+126.4 ps) and
+the sum of the partial products in one W multiplier (+105.1 ps).
 
 Equivalence
 -----------
@@ -365,6 +432,12 @@ otherwise.
      - equal
      - equal
    * - ``fg_spec_n6``
+     - equal
+     - equal
+   * - ``fg_jacobi_rot16``
+     - equal
+     - equal
+   * - ``fg_spec_wcol16``
      - equal
      - equal
 
