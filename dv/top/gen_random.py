@@ -16,6 +16,11 @@ MARGIN = 2500  # clocks between a stage handoff and the end of the busy stage
 ACCESS_CLOCKS = 12  # rough length of one register access, for the pauses
 HANDOFF_RETRIES = 40
 MARK_SEED = 1  # seed offset of the flag placement's own generator
+WIDE_DECIM = 16  # decimation above this is drawn with a short dwell
+WIDE_SPAN = 16384  # most beats a dwell of wide decimation spans
+# dwell number -> (snapshots, decimation), drawn otherwise at random
+DIRECTED = {'small': {11: (65536, 1), 30: (64, 256), 47: (64, 200)},
+            'large': {11: (65536, 1), 38: (64, 256), 61: (80, 180)}}
 
 
 # CONFIGURATION SETS
@@ -239,7 +244,7 @@ def dwell_beats(plan, cfg, desc, delay, kind):
         over = np.zeros(count, dtype=bool)
     else:
         emitters = scene(rng, build, cfg, desc.profile, max(1, desc.sources) if desc.sources
-                         else int(rng.integers(1, 3)))
+                         else int(rng.integers(1, build.m_max + 1)))
         amplitude = 24000.0 if kind == 'overrange' else float(rng.uniform(1500, 4000))
         x = fm.synthesize(build, desc.rho, cfg.alpha, emitters, count,
                           float(rng.uniform(20, 30)), amplitude, rng)
@@ -268,13 +273,16 @@ def random_descriptor(plan, cfg, dwell_id):
     snapshots = int(rng.integers(64, 257)) if roll < 0.7 else \
         int(rng.integers(257, 1025)) if roll < 0.95 else int(rng.integers(1025, 2049))
     roll = rng.random()
-    decim = 1 if roll < 0.65 else int(rng.integers(2, 5)) if roll < 0.9 else \
-        int(rng.integers(5, 17))
+    decim = 1 if roll < 0.6 else int(rng.integers(2, 5)) if roll < 0.84 else \
+        int(rng.integers(5, WIDE_DECIM + 1)) if roll < 0.93 else \
+        int(rng.integers(WIDE_DECIM + 1, 257))
+    if decim > WIDE_DECIM:
+        snapshots = int(rng.integers(64, max(64, WIDE_SPAN // decim) + 1))
     valid = [p for p in range(4) if fm.profile_valid(cfg.grids[p])]
     return fm.Descriptor(
         dwell_id=dwell_id, start_time=0, snapshots=snapshots, decim=decim,
         rho=int(rng.choice([3072, 2048, 3500])), profile=int(rng.choice(valid)),
-        sources=int(rng.integers(1, min(3, build.m_max) + 1)) if rng.random() < 0.5 else 0,
+        sources=int(rng.integers(1, build.m_max + 1)) if rng.random() < 0.5 else 0,
         sweeps=int(rng.integers(2, 9)), dump=int(rng.random() < 0.3))
 
 
@@ -292,12 +300,15 @@ def plan_traffic(name, build):
     kinds = ['normal'] * 10 + ['gap', 'rate', 'overrange', 'dead', 'zero']
     special = {4: 'zero', 9: 'dead', 14: 'overrange', 19: 'rate', 24: 'gap'}
     made = 0
-    wide_decimation = build.name == 'small'
+    directed = DIRECTED[build.name]
+    kept = set()  # directed dwells, which must run to a result
     while made < DWELLS[build.name]:
         first = len(plan.beats)
         size = int(rng.integers(1, 5))
-        # a new set for the episode, committed ahead of its pushes
-        if made and rng.random() < 0.35:
+        # A new set for the episode, committed ahead of its pushes. The commits between
+        # push and start can leave the current set without a valid profile.
+        stale = not any(fm.profile_valid(g) for g in plan.sets[current].grids)
+        if made and (stale or rng.random() < 0.35):
             plan.sets.append(random_set(rng, build))
             current = len(plan.sets) - 1
             plan.act(first, 'commit', current)
@@ -325,9 +336,9 @@ def plan_traffic(name, build):
         for index in range(size):
             desc = random_descriptor(plan, cfg, dwell_id)
             dwell_id += 1
-            if wide_decimation and made == 30:
-                desc.snapshots, desc.decim = 64, 256
-                wide_decimation = False
+            if made in directed:
+                desc.snapshots, desc.decim = directed[made]
+                kept.add(desc.dwell_id)
             if index == 0 and loaded:
                 delay = int(rng.integers(100, 3000))
             elif index == 0:
@@ -338,6 +349,8 @@ def plan_traffic(name, build):
                     if roll < 0.4 else int(rng.integers(2000, 12000)) if roll < 0.7 \
                     else idle_clocks(build, cfg)
             kind = special.get(made, kinds[int(rng.integers(0, len(kinds)))])
+            if made in directed:
+                kind = 'normal'
             if delay >= 200 and plan.marks.random() < 0.3:
                 plan.beats += outside_beats(plan, cfg, delay)
                 delay = fm.BEAT_SPACING
@@ -346,9 +359,13 @@ def plan_traffic(name, build):
             plan.intended[desc.dwell_id] = line
             episode.append((desc, line, kind))
             made += 1
+        # A directed dwell is pushed at the start of its episode, and the episode gets
+        # neither the load inside it nor the commit that invalidates a profile, because
+        # a later push or either of these can make that dwell late or refuse its push.
+        steady = not any(desc.dwell_id in kept for desc, _, _ in episode)
         # a forward load inside the episode makes the dwells pushed ahead of it late
         pulse_line = None
-        if size > 1 and not loaded and rng.random() < 0.25:
+        if size > 1 and not loaded and rng.random() < 0.25 and steady:
             desc, line, _ = episode[int(rng.integers(0, size - 1))]
             pulse_line = line + int(rng.integers(1, desc.snapshots))
             if plan.beats[pulse_line].delay < fm.BEAT_SPACING:
@@ -357,7 +374,7 @@ def plan_traffic(name, build):
             arm_action = plan.actions[first][-1]
         # pushes: at the episode's start, or at a split inside the previous dwell
         for index, (desc, line, _) in enumerate(episode):
-            if index and rng.random() < 0.35:
+            if index and rng.random() < 0.35 and desc.dwell_id not in kept:
                 before, before_line, _ = episode[index - 1]
                 push_line = before_line + int(rng.integers(1, max(2, before.snapshots // 2)))
                 while plan.beats[push_line].delay < fm.BEAT_SPACING:
@@ -383,7 +400,7 @@ def plan_traffic(name, build):
             plan.act(first, 'commit', current)
             plan.commits.append((first, plan.order, current))
         # a commit between push and start that makes one dwell's profile invalid
-        if rng.random() < 0.2:
+        if rng.random() < 0.2 and steady:
             desc, line, _ = episode[-1]
             plan.sets.append(outside_variant(plan.sets[current], desc.profile, rng))
             current = len(plan.sets) - 1
@@ -631,12 +648,43 @@ def emit(work, plan):
     s.add('irq', 1)
     print('dwells flagged by beats they skip: %d, flagged beats outside every dwell: %d'
           % skipped_flags(dwells, trace, sets))
+    reach(build, records, details)
     summary = {}
     for record in records:
         summary[record.kind] = summary.get(record.kind, 0) + 1
     print('records by kind (result, late, overrun, profile): %s, refused pushes %d, sets %d'
           % ([summary.get(k, 0) for k in range(4)], len(plan.refused), len(plan.sets)))
     test.save()
+
+
+def reach(build, records, details):
+    """Print the results by snapshots, decimation and source count, and stop when the
+    traffic misses the longest dwell, a fixed count, or wide decimation."""
+    ran = [details[r.seq][0].desc for r in records if r.kind == fm.CMPL_RESULT]
+    lengths = [(64, 256), (257, 1024), (1025, 2048), (2049, 65535), (65536, 65536)]
+    decims = [(1, 1), (2, 4), (5, WIDE_DECIM), (WIDE_DECIM + 1, 255), (256, 256)]
+
+    def spread(values, ranges):
+        return ', '.join('%s: %d' % ('%d' % low if low == high else '%d-%d' % (low, high),
+                                     sum(low <= v <= high for v in values))
+                         for low, high in ranges)
+    sources = ['%s: %d' % (count or 'auto', sum(d.sources == count for d in ran))
+               for count in range(build.m_max + 1)]
+    wide = sorted(d.decim for d in ran if d.decim > WIDE_DECIM)
+    print('results by snapshots L: %s' % spread([d.snapshots for d in ran], lengths))
+    print('results by decimation: %s (above %d: %s)'
+          % (spread([d.decim for d in ran], decims), WIDE_DECIM,
+             ' '.join(str(d) for d in wide)))
+    print('results by source count: %s' % ', '.join(sources))
+    missing = []
+    if not any(d.snapshots == 65536 for d in ran):
+        missing.append('65,536 snapshots')
+    missing += ['sources %d' % count for count in range(build.m_max + 1)
+                if not any(d.sources == count for d in ran)]
+    if len(wide) < 3 or 256 not in wide:
+        missing.append('decimation above %d' % WIDE_DECIM)
+    if missing:
+        raise SystemExit('no result with %s' % ', '.join(missing))
 
 
 def held_records(records, descriptors, trace):
