@@ -101,5 +101,7 @@ Weaknesses
   Jacobi schedule, not ``scipy.linalg.eigh``, and the top-level tests then
   take the expected result from the model's own Jacobi solver and do not
   check spectrum codes.
-* The random top-level traffic reaches dwells of up to 2,048 snapshots and
-  fixed counts of up to three, and uses decimation above 16 in one dwell only.
+* The random top-level traffic draws ``L`` up to 2,048 and adds one dwell of
+  65,536 snapshots per build, so lengths between these two are not reached.
+  The longest dwell has decimation 1, and a dwell with decimation above 16
+  spans at most 16,384 beats.

@@ -473,8 +473,9 @@ seed, in episodes of one to four dwells. Each draws:
   range, full circle or sector, up to 64 elevation rows, windows up to the
   range, with and without a middle pass, pointing angles, thresholds and
   calibration), committed ahead of its pushes;
-* descriptors with ``L`` from 64 to 2,048, decimation from 1 to 16 (one dwell
-  of 64 snapshots at 256 in the small build), automatic or fixed count, 2 to 8
+* descriptors with ``L`` from 64 to 2,048, decimation from 1 to 256 (above
+  16 on dwells that span at most 16,384 beats), automatic count or a fixed
+  count from 1 to ``M_MAX`` on scenes of up to ``M_MAX`` emitters, 2 to 8
   sweeps, dump on or off;
 * gaps between dwells: back to back, short enough to overrun, or idle;
 * pushes at the episode start or inside the previous dwell, pushes that are
@@ -487,6 +488,35 @@ seed, in episodes of one to four dwells. Each draws:
   spacing;
 * write backpressure, reader speed, reads of ``TIME_LO`` and ``TIME_HI`` at a
   pause, and register reads and writes while the stream plays.
+
+Three dwells of each build are directed: one of 65,536 snapshots (the
+specification's maximum ``L``) at decimation 1, and two of 64 or 80 snapshots
+at decimation 256 and 200 (180 in the large build). A directed dwell is pushed
+at the start of its episode, and its episode gets no PPS load inside it and no
+commit that invalidates a profile, so it always runs to a result. The
+generator prints the results by ``L``, decimation and source count into the
+log. It fails when no result has 65,536 snapshots, when a source count from
+automatic to ``M_MAX`` has no result, or when fewer than three results have
+decimation above 16 or none has 256. The seeds give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - results
+     - ``L`` = 65,536
+     - decimations above 16
+     - automatic, then fixed 1 to ``M_MAX``
+   * - small
+     - 45 of 73 records
+     - 1
+     - 37, 115, 200, 256
+     - 26, 5, 7, 7
+   * - large
+     - 59 of 91 records
+     - 1
+     - 164, 180, 187, 197, 256
+     - 37, 2, 7, 4, 2, 3, 4
 
 Four bursts get SLVERR or DECERR. The ring has four records (eight in the
 large build), and the reader's delay per record changes during the run. Every
