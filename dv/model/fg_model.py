@@ -1854,35 +1854,47 @@ def record_strobes(build, path):
     """Strobe clocks of a record path by the specification's error record clocks, for
     every order in which error records that wait together may be written. path lists the
     slots in sequence order as ('result', strobe) or ('error', ready clock). A case that
-    the rule leaves open (a result that meets an error record's write, or a slot that
-    strobes after a later result) raises ValueError."""
+    the rule leaves open (two results whose writes overlap, or a slot that strobes after
+    a later result) raises ValueError."""
     beats = record_beats(build)
     results = sorted(clock for kind, clock in path if kind == 'result')
+    for first, second in zip(results, results[1:]):
+        if second < first + beats:
+            raise ValueError('results at %d and %d are written together' % (first, second))
+
+    # error records pause from the clock before a result's strobe to the result's last beat
+    pauses = [(result - 1, result + beats) for result in results]
+
+    def last_beat(start):
+        clock, left = start, beats
+        for low, high in pauses:
+            if high <= clock:
+                continue
+            if clock + left <= low:
+                break
+            left -= max(0, low - clock)
+            clock = high
+        return clock + left - 1
+
+    # one record at a time, any of those waiting when the path frees
     orders = []
 
-    # one record at a time, a result in the B clocks from its strobe
-    def write(waiting, free, starts):
+    def write(waiting, free, ends):
         if not waiting:
-            orders.append(dict(starts))
+            orders.append(dict(ends))
             return
         start = max(free, min(path[i][1] for i in waiting))
-        for result in results:
-            if free <= result <= start:
-                write(waiting, result + beats, starts)
-                return
-            if free - beats < result < free or start < result < start + beats:
-                raise ValueError('a result at %d meets an error record being written'
-                                 % result)
+        end = last_beat(start) + 1
         for index in sorted(waiting):
             if path[index][1] <= start:
-                write(waiting - {index}, start + beats, starts + ((index, start),))
+                write(waiting - {index}, end, ends + ((index, end),))
 
     errors = frozenset(i for i, (kind, _) in enumerate(path) if kind == 'error')
     write(errors, min(clock for _, clock in path), ())
 
     # strobes in sequence order
     vectors = set()
-    for starts in orders:
+    for ends in orders:
         strobes = []
         for index, (kind, clock) in enumerate(path):
             after = strobes[-1] + 1 if strobes else clock
@@ -1891,7 +1903,7 @@ def record_strobes(build, path):
                     raise ValueError('slot %d strobes after the result behind it' % (index - 1))
                 strobes.append(clock)
             else:
-                strobes.append(max(starts[index] + beats, after))
+                strobes.append(max(ends[index], after))
         vectors.add(tuple(strobes))
     return vectors
 

@@ -795,11 +795,38 @@ def test_overrun_clocks_against_the_result_ahead(build):
         {(5000, 5001, 5002)}
 
 
-def test_result_meeting_an_error_write_is_left_open():
+# An error record behind a result, ready some clocks before the result's strobe, and its
+# strobe after that one. B is 7 in the small build and 9 in the large one.
+@pytest.mark.parametrize('build, before, strobe', [
+    (SMALL, 0, 14), (SMALL, 1, 14), (SMALL, 2, 13), (SMALL, 6, 9), (SMALL, 7, 8), (SMALL, 8, 1),
+    (LARGE, 0, 18), (LARGE, 1, 18), (LARGE, 2, 17), (LARGE, 8, 11), (LARGE, 9, 10),
+    (LARGE, 10, 1)])
+def test_error_record_pauses_for_a_result(build, before, strobe):
+    assert fm.record_strobes(build, [('result', 5000), ('error', 5000 - before)]) == \
+        {(5000, 5000 + strobe)}
+
+
+def test_error_records_around_a_pause():
+    # ahead of the result, written before the pause
+    assert fm.record_strobes(SMALL, [('error', 4990), ('result', 5000)]) == {(4997, 5000)}
+    # the second starts in the pause and writes after the result
+    assert fm.record_strobes(SMALL, [('result', 5000), ('error', 4992), ('error', 4996)]) == \
+        {(5000, 5001, 5014)}
+    # written between a result and the next, in sequence order
+    assert fm.record_strobes(SMALL, [('result', 5000), ('error', 4998), ('result', 5020)]) \
+        == {(5000, 5013, 5020)}
+    # one beat, pause, two beats, pause, four beats
+    assert fm.record_strobes(SMALL, [('result', 5000), ('result', 5010), ('error', 4998)]) \
+        == {(5000, 5010, 5021)}
+
+
+def test_record_path_cases_left_open():
+    # an error record ahead of a result whose write delays it past the result
     with pytest.raises(ValueError):
-        fm.record_strobes(SMALL, [('error', 100), ('result', 103)])
+        fm.record_strobes(SMALL, [('error', 4993), ('result', 5000)])
+    # results whose writes overlap
     with pytest.raises(ValueError):
-        fm.record_strobes(SMALL, [('error', 100), ('result', 104)])
+        fm.record_strobes(SMALL, [('result', 5000), ('result', 5006)])
 
 
 @pytest.mark.parametrize('build', [SMALL, LARGE], ids=['small', 'large'])
