@@ -108,11 +108,11 @@ def plan(build, cfg, steps):
         if kind != step.kind:
             raise SystemExit('step %d: outcome %d, planned %d' % (index, kind, step.kind))
         aimed = {'stage_a': slack_a, 'stage_b': slack_b}.get(step.place)
-        if step.place in ('stage_a', 'stage_b') and step.offset in (-1, 0) and \
-                aimed != step.offset:
+        at_bound = step.place in ('stage_a', 'stage_b') and abs(step.offset) < CLEAR
+        if at_bound and aimed != step.offset:
             raise SystemExit('step %d: slack %s, aimed at %d' % (index, aimed, step.offset))
         others = [s for name, s in (('stage_a', slack_a), ('stage_b', slack_b))
-                  if s is not None and (name != step.place or step.offset not in (-1, 0))]
+                  if s is not None and (name != step.place or not at_bound)]
         if stage != 'a' and any(s < CLEAR for s in others):
             raise SystemExit('step %d: another decision lies within %d clocks' % (index, CLEAR))
         if refused is not None:
