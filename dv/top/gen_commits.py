@@ -328,34 +328,33 @@ OVERRUN_STEPS = [
 ]
 
 
-def overrun_clocks(work):
-    """Strobe clocks of overruns at both stages, one clock before each bound."""
-    build = ft.build_of(work)
-    cfg = ft.config(build)
-    cfg.grids = handoff.grids(build)
-    steps = OVERRUN_STEPS
+def play_plan(test, cfg, steps, ident, seed, first_delay=1):
+    """Descriptors and beats of a handoff plan, played as one part. Returns a check of
+    the model's handoffs, slacks and refusals against the plan."""
+    build = test.build
     ends = handoff.plan(build, cfg, steps)
-    front = fm.latency_terms(build, None, 2)['front']
-    test = ClockTest(work)
-    test.program(cfg)
-    test.ring(5)
-    test.reader(True)
+    beats = handoff.beats_of(build, cfg, ends, seed)
+    beats[0].delay = first_delay
+    first = len(test.descriptors)
+    line = len(test.stream_beats)
+    stamps, clocks = test.stamps(beats)
     for index, step in enumerate(steps):
-        test.add(fm.Descriptor(dwell_id=0x760 + index, start_time=handoff.SNAPSHOTS * index,
+        test.add(fm.Descriptor(dwell_id=ident + index,
+                               start_time=stamps[line] + handoff.SNAPSHOTS * index,
                                snapshots=handoff.SNAPSHOTS, sources=1, sweeps=step.sweeps,
                                profile=step.profile), cfg)
-    test.play(handoff.beats_of(build, cfg, ends, handoff.SEEDS[build.name]))
+    test.play(beats)
 
-    def timing(dwell):
-        return fm.stage_timing(build, cfg.grids[dwell.desc.profile], dwell.desc.sweeps)
+    # the plan counts from its first beat at clock 1
+    shift = clocks[line] - 1
+    front = fm.latency_terms(build, None, 2)['front']
 
-    # the model's handoffs and slacks against the plan
     def check(records):
-        for record, step, end in zip(records, steps, ends):
+        for record, step, end in zip(records[first:], steps, ends):
             stages = record.stages
-            if stages['handoff'] != end + front:
+            if stages['handoff'] != end + shift + front:
                 raise SystemExit('seq %d hands off at %d, planned %d'
-                                 % (record.seq, stages['handoff'], end + front))
+                                 % (record.seq, stages['handoff'], end + shift + front))
             if step.place in ('stage_a', 'stage_b'):
                 slack = stages['slack_' + step.place[-1]]
                 if slack != step.offset:
@@ -365,8 +364,26 @@ def overrun_clocks(work):
             if stages['refused'] != refused:
                 raise SystemExit('seq %d refused by stage %s, planned %s'
                                  % (record.seq, stages['refused'], refused))
+    return check
 
-    test.model(timing, [step.kind for step in steps], check)
+
+def plan_timing(build, cfg):
+    def timing(dwell):
+        return fm.stage_timing(build, cfg.grids[dwell.desc.profile], dwell.desc.sweeps)
+    return timing
+
+
+def overrun_clocks(work):
+    """Strobe clocks of overruns at both stages, one clock before each bound."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    cfg.grids = handoff.grids(build)
+    test = ClockTest(work)
+    test.program(cfg)
+    test.ring(5)
+    test.reader(True)
+    check = play_plan(test, cfg, OVERRUN_STEPS, 0x760, handoff.SEEDS[build.name])
+    test.model(plan_timing(build, cfg), [step.kind for step in OVERRUN_STEPS], check)
 
 
 TESTS = {
