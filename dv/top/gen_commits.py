@@ -386,6 +386,85 @@ def overrun_clocks(work):
     test.model(plan_timing(build, cfg), [step.kind for step in OVERRUN_STEPS], check)
 
 
+# A stage B start 2 to B + 3 clocks before the bound gives an overrun that is ready from
+# the clock of the result ahead's strobe back to B + 1 clocks before it, so the pause
+# falls at every point of its write. Each refusal is followed by a dwell on a long grid,
+# which is the result ahead of the next refusal. Every descriptor of a part is pushed
+# before it plays, so a part has at most six refusals (13 descriptors).
+PAUSE_PART = 6
+
+
+def pause_steps(offsets):
+    steps = [handoff.Step(6, 0, 'first')]
+    for offset in offsets:
+        steps += [handoff.Step(3, 3, 'stage_b', offset, handoff.OVERRUN),
+                  handoff.Step(2, 0, 'stage_a', handoff.FOLLOW)]
+    return steps
+
+
+def late_before(test, cfg, before, count, ident, seed, first_delay):
+    """count descriptors made late by a PPS load so that their records are ready before
+    clocks ahead of the strobe of the result queued ahead of them."""
+    build = test.build
+    grid, sweeps = 1, 2
+    total = fm.latency(build, cfg.grids[grid], sweeps)
+    part = lines(build, cfg, 64 + total // fm.BEAT_SPACING + 40, seed, first_delay=first_delay)
+    first = len(test.stream_beats)
+    stamps, clocks = test.stamps(part)
+    strobe = clocks[first + 63] + total
+
+    # beat of the load, with the beats after the dwell moved onto its clock
+    load = strobe - before - fm.ERROR_READY['late'] - removal_offset(0)
+    lead, extra = divmod(load - clocks[first + 63], fm.BEAT_SPACING)
+    part[64].delay += extra
+    line = first + 63 + lead
+    stamps, clocks = test.stamps(part)
+    if clocks[line] != load:
+        raise SystemExit('the load beat comes at %d, planned %d' % (clocks[line], load))
+
+    test.add(fm.Descriptor(dwell_id=ident, start_time=stamps[first], snapshots=64, sources=1,
+                           sweeps=sweeps, profile=grid), cfg)
+    test.late_run(part, line, 0, count, ident + 1, cfg)
+    test.play(part)
+    return [fm.CMPL_RESULT] + [fm.CMPL_LATE] * count
+
+
+def overrun_pause(work):
+    """Strobe clocks of overruns and late records that are ready around the strobe of the
+    result ahead of them."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    cfg.grids = handoff.grids(build)
+    test = ClockTest(work)
+    test.program(cfg)
+    test.ring(5)
+    test.reader(True)
+    beats = test.record_beats
+
+    # overruns
+    offsets = list(range(-2, -beats - 4, -1))
+    kinds = []
+    checks = []
+    for part, index in enumerate(range(0, len(offsets), PAUSE_PART)):
+        steps = pause_steps(offsets[index:index + PAUSE_PART])
+        checks.append(play_plan(test, cfg, steps, 0x780 + 0x10 * part,
+                                handoff.SEEDS[build.name] + 20 * part,
+                                1 if part == 0 else IDLE[build.name]))
+        kinds += [step.kind for step in steps]
+
+    # late records, one load a part, two records waiting together in the last
+    delay = IDLE[build.name]
+    for index, before in enumerate([0, 1, 2, beats - 1, beats, beats + 1, 3]):
+        count = 2 if before == 3 else 1
+        kinds += late_before(test, cfg, before, count, 0x7C0 + 4 * index, 360 + index, delay)
+        delay = 1000
+
+    def check(records):
+        for step_check in checks:
+            step_check(records)
+    test.model(plan_timing(build, cfg), kinds, check)
+
+
 TESTS = {
     'top_commit_boundary': commit_boundary,
     'top_error_clocks': error_clocks,
@@ -393,6 +472,8 @@ TESTS = {
     'top_late_load_phase': late_load_phase,
     'top_overrun_clocks': overrun_clocks,
     'top_overrun_clocks_large': overrun_clocks,
+    'top_overrun_pause': overrun_pause,
+    'top_overrun_pause_large': overrun_pause,
 }
 
 
