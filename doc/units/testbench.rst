@@ -214,13 +214,15 @@ generator takes the cause of each record from the specification: the start
 beat of a refused profile, the removal of late descriptors after a PPS load,
 and for results and overruns the handoff and stage B start of the model's
 stage timing. ``record_strobes`` in the model then lays the records on the
-record path in sequence order by the rule of the error record clocks. Records
-that wait together may be written in any order, so each of them gets one exact
-window for every order (``strobe_order``), and the group passes when all its
-strobes fit one order. A case that the rule leaves open, such as an error
-record whose write would meet a result's, stops the generator. In the tests
-that play several parts, the record path must be idle in the model's clocks
-before each part starts, so the pauses between parts change no window.
+record path in sequence order by the rule of the error record clocks, with an
+error record paused in the clock before a result's strobe and while that
+result is written. Records that wait together may be written in any order, so
+each of them gets one exact window for every order (``strobe_order``), and the
+group passes when all its strobes fit one order. A case that the rule leaves
+open, such as an error record that would strobe after the result behind it,
+stops the generator. In the tests that play several parts, the record path must
+be idle in the model's clocks before each part starts, so the pauses between
+parts change no window.
 
 The memory model refuses a burst outside the ring, off a slot boundary, or to a
 slot that software has not freed since it was last written, and checks the
@@ -456,6 +458,8 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
      - exact strobe clocks of late records of PPS loads one and two clocks after a beat, against one in the clock of a beat
    * - ``top_overrun_clocks``, ``top_overrun_clocks_large``
      - a stage B start one clock before the bound, whose overrun meets the result ahead on the record path (strobe ``2B`` after that result's), and a handoff one clock before the stage A bound (strobe in the clock after the open dwell ahead); placed by the handoff tests' plan, with every handoff and slack compared with the model's stage clocks
+   * - ``top_overrun_pause``, ``top_overrun_pause_large``
+     - stage B starts from 2 to ``B + 3`` clocks before the bound, whose overruns are ready from the clock of the result ahead's strobe back to ``B + 1`` clocks before it, so that the result's write falls at every point of theirs, and late records of PPS loads ready at the same clocks behind a short dwell's result (two of them waiting together once). Every strobe is held to its exact clock. The handoffs are placed by the handoff tests' plan, in parts of up to six refusals, and compared with the model's stage clocks
    * - ``top_handoff_stage_a``, ``top_handoff_stage_a_large``
      - dwells with different sweep counts whose handoffs come exactly ``T_A - D_A`` clocks after the last dwell stage A took (taken) and one clock earlier (overrun), on short grids so that stage B never decides; a follow-up dwell after each decision overruns only if the stage had taken the dwell before it; every strobe at its exact clock
    * - ``top_handoff_stage_b``, ``top_handoff_stage_b_large``
