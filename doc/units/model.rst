@@ -90,6 +90,64 @@ Gaussian, and the SNR is the emitter power over the noise power of one channel.
 Samples are rounded half up and saturated to signed 16 bits, and a saturated
 snapshot carries the overrange bit in ``tuser``.
 
+Stage and record path clocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Given stage durations, ``run_case`` applies the specification's stage rules
+to every dwell that reaches the handoff and keeps the clocks it used in
+``Expected.stages``, in the clocks of the model's stream (``line_clocks``).
+Late and profile records have none, because their cause is a PPS load or a
+dwell start that the test places.
+
+.. list-table::
+   :header-rows: 1
+
+   * - key
+     - value
+   * - ``handoff``
+     - clock of the covariance handoff, ``T_front`` after the last beat
+   * - ``start``
+     - clock of the stage B start, ``T_A`` after the handoff
+   * - ``slack_a``, ``slack_b``
+     - clocks by which the handoff clears the stage A bound and the stage B start clears the stage B bound, ``None`` while that stage has taken no dwell
+   * - ``refused``
+     - ``a`` or ``b`` for an overrun, ``None`` for a result
+   * - ``strobe``
+     - clock of a result's strobe, ``T_B + 1`` after the stage B start
+
+``record_strobes`` turns a stretch of the record path into strobe clocks. It
+takes the slots in sequence order, a result with its strobe clock or a late,
+overrun or profile record with the clock in which it is ready (``ERROR_READY``
+gives that clock from the cause). Error records are written one at a time,
+``B`` beats each, from the later of their ready clock and the clock after the
+last beat of the error record before. They pause in the clock before a
+result's strobe and in the ``B`` clocks in which the result is written. An
+error record strobes in the clock after its last beat, or in the clock after
+the strobe of the slot before it if that is later. Records that wait when the
+path frees may be written in any order, so the function returns the set of
+strobe vectors over all these orders. It raises ``ValueError`` for the two
+cases that the rule leaves open, results whose writes overlap and a slot that
+would strobe after the result behind it.
+
+With a result whose strobe comes at ``R``, an error record behind it strobes
+as follows (``B`` is 7 in the small build and 9 in the large one):
+
+.. list-table::
+   :header-rows: 1
+
+   * - ready
+     - beats before the pause
+     - strobe
+   * - ``R - B - 1`` or earlier
+     - ``B``
+     - ``R + 1``
+   * - ``R - k``, ``2 <= k <= B``
+     - ``k - 1``
+     - ``R + 2B + 1 - k``
+   * - ``R - 1`` to ``R + B``
+     - 0
+     - ``R + 2B``
+
 Bounds
 ------
 
@@ -386,6 +444,9 @@ Self-tests
 * the acceptance rule: merge orders of overlapping ranges, an absent valley
   that is not sure, the depth threshold and the comparison against other
   outcomes and further points;
+* the record path clocks: error records on an idle path, ready together, ready
+  from ``B + 1`` clocks before a result's strobe to the strobe, written across
+  two results' pauses, and the cases that the rule leaves open;
 * the record and file formats, a configuration set per descriptor, and both
   accuracy runs;
 * that the committed stimulus is what the generator writes.
@@ -455,6 +516,9 @@ Where the specification leaves room, the model decides as follows:
   forms such values, and no case reaches them.
 * A fine valley found by two windows enters the candidate pool once, with the
   code it has in both.
+* An error record starts in its ready clock even when that clock falls in a
+  pause. A record that becomes ready later in the same pause is therefore
+  written after it, not in either order.
 * The pointing terms ``cos^2``, ``cos sin`` and ``sin^2`` are products of the
   rounded 18-bit cosine and sine, rounded half up, and ``1/det G0`` is
   ``floor(2^s / det G0)`` with its MSB set. Against the exact ``G0`` this
