@@ -392,6 +392,7 @@ def overrun_clocks(work):
 # which is the result ahead of the next refusal. Every descriptor of a part is pushed
 # before it plays, so a part has at most six refusals (13 descriptors).
 PAUSE_PART = 6
+PAUSE_SWEEPS = 2  # sweeps of the result ahead of a late or profile record
 
 
 def pause_steps(offsets):
@@ -402,31 +403,54 @@ def pause_steps(offsets):
     return steps
 
 
-def late_before(test, cfg, before, count, ident, seed, first_delay):
-    """count descriptors made late by a PPS load so that their records are ready before
-    clocks ahead of the strobe of the result queued ahead of them."""
-    build = test.build
-    grid, sweeps = 1, 2
-    total = fm.latency(build, cfg.grids[grid], sweeps)
-    part = lines(build, cfg, 64 + total // fm.BEAT_SPACING + 40, seed, first_delay=first_delay)
+def behind_result(test, cfg, grid, lead, seed, first_delay):
+    """Part of a short dwell and the beats after it, moved so that a beat comes lead
+    clocks before the dwell's strobe. Returns the part, its first line and that beat's
+    line."""
+    total = fm.latency(test.build, cfg.grids[grid], PAUSE_SWEEPS)
+    part = lines(test.build, cfg, 64 + total // fm.BEAT_SPACING + 40, seed,
+                 first_delay=first_delay)
     first = len(test.stream_beats)
-    stamps, clocks = test.stamps(part)
-    strobe = clocks[first + 63] + total
-
-    # beat of the load, with the beats after the dwell moved onto its clock
-    load = strobe - before - fm.ERROR_READY['late'] - removal_offset(0)
-    lead, extra = divmod(load - clocks[first + 63], fm.BEAT_SPACING)
+    _, clocks = test.stamps(part)
+    end = clocks[first + 63]
+    after, extra = divmod(total - lead, fm.BEAT_SPACING)
     part[64].delay += extra
-    line = first + 63 + lead
-    stamps, clocks = test.stamps(part)
-    if clocks[line] != load:
-        raise SystemExit('the load beat comes at %d, planned %d' % (clocks[line], load))
+    line = first + 63 + after
+    _, clocks = test.stamps(part)
+    if clocks[line] != end + total - lead:
+        raise SystemExit('beat %d comes at %d, planned %d' % (line, clocks[line],
+                                                              end + total - lead))
+    return part, first, line
 
+
+def late_before(test, cfg, before, count, ident, seed, first_delay):
+    """count descriptors made late by a PPS load, whose records are ready before clocks
+    ahead of the strobe of the result queued ahead of them."""
+    lead = before + fm.ERROR_READY['late'] + removal_offset(0)
+    part, first, line = behind_result(test, cfg, 1, lead, seed, first_delay)
+    stamps, _ = test.stamps(part)
     test.add(fm.Descriptor(dwell_id=ident, start_time=stamps[first], snapshots=64, sources=1,
-                           sweeps=sweeps, profile=grid), cfg)
+                           sweeps=PAUSE_SWEEPS, profile=1), cfg)
     test.late_run(part, line, 0, count, ident + 1, cfg)
     test.play(part)
     return [fm.CMPL_RESULT] + [fm.CMPL_LATE] * count
+
+
+def profile_before(test, good, bad, before, ident, seed, first_delay):
+    """A profile record ready before clocks ahead of the strobe of the result ahead of
+    it. The result's start applies a set that breaks the next descriptor's profile."""
+    lead = before + fm.ERROR_READY['profile'] + START_CLOCKS
+    part, first, line = behind_result(test, good, 2, lead, seed, first_delay)
+    stamps, _ = test.stamps(part)
+    test.program(good)
+    test.add(fm.Descriptor(dwell_id=ident, start_time=stamps[first], snapshots=64, sources=1,
+                           sweeps=PAUSE_SWEEPS, profile=2), bad)
+    test.profile(line)
+    test.add(fm.Descriptor(dwell_id=ident + 1, start_time=stamps[line], snapshots=64,
+                           profile=1, sources=1, sweeps=4), bad)
+    test.program(bad)
+    test.play(part)
+    return [fm.CMPL_RESULT, fm.CMPL_PROFILE]
 
 
 def overrun_pause(work):
@@ -458,6 +482,11 @@ def overrun_pause(work):
         count = 2 if before == 3 else 1
         kinds += late_before(test, cfg, before, count, 0x7C0 + 4 * index, 360 + index, delay)
         delay = 1000
+
+    # profile records, last because they leave the broken set active
+    bad = broken(cfg, 1)
+    for index, before in enumerate([0, 2, beats]):
+        kinds += profile_before(test, cfg, bad, before, 0x7E0 + 4 * index, 370 + index, delay)
 
     def check(records):
         for step_check in checks:
