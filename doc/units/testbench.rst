@@ -459,7 +459,7 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
    * - ``top_overrun_clocks``, ``top_overrun_clocks_large``
      - a stage B start one clock before the bound, whose overrun meets the result ahead on the record path (strobe ``2B`` after that result's), and a handoff one clock before the stage A bound (strobe in the clock after the open dwell ahead); placed by the handoff tests' plan, with every handoff and slack compared with the model's stage clocks
    * - ``top_overrun_pause``, ``top_overrun_pause_large``
-     - stage B starts from 2 to ``B + 3`` clocks before the bound, whose overruns are ready from the clock of the result ahead's strobe back to ``B + 1`` clocks before it, so that the result's write falls at every point of theirs, and late records of PPS loads ready at the same clocks behind a short dwell's result (two of them waiting together once). Every strobe is held to its exact clock. The handoffs are placed by the handoff tests' plan, in parts of up to six refusals, and compared with the model's stage clocks
+     - stage B starts from 2 to ``B + 3`` clocks before the bound, whose overruns are ready from the clock of the result ahead's strobe back to ``B + 1`` clocks before it, so that the result's write falls at every point of theirs, then late records of PPS loads and profile records ready at such clocks behind a short dwell's result (two late records waiting together once). Every strobe is held to its exact clock. The handoffs are placed by the handoff tests' plan, in parts of up to six refusals, and compared with the model's stage clocks
    * - ``top_handoff_stage_a``, ``top_handoff_stage_a_large``
      - dwells with different sweep counts whose handoffs come exactly ``T_A - D_A`` clocks after the last dwell stage A took (taken) and one clock earlier (overrun), on short grids so that stage B never decides; a follow-up dwell after each decision overruns only if the stage had taken the dwell before it; every strobe at its exact clock
    * - ``top_handoff_stage_b``, ``top_handoff_stage_b_large``
