@@ -1111,15 +1111,16 @@ Error record clocks
 ~~~~~~~~~~~~~~~~~~~
 
 The record buffer writes one beat a clock. A result never waits: it is written
-in the ``B`` clocks from its strobe. A late, overrun or profile record starts
-in the clock in which it is ready, or in the clock after the last beat of the
-late, overrun or profile record before it, whichever is later. It writes one
-beat in every clock from then on, except in the clock before a result's
-strobe and in the ``B`` clocks in which that result is written, where it
-pauses. Its strobe comes in the clock after its last beat is written, or in
-the clock after the strobe of the slot before it, whichever is later. When
-several such records are ready together, the order in which they are written
-is free, and their strobes still come in sequence order.
+in the ``B`` clocks from its strobe. A late, overrun or profile record is
+written one beat in each free clock, and the free clocks are all clocks except
+the clock before a result's strobe and the ``B`` clocks in which that result is
+written. The record starts in the first free clock at or after both the clock
+in which it is ready and the clock after the last beat of the late, overrun or
+profile record before it. Its strobe comes in the clock after its last beat is
+written, or in the clock after the strobe of the slot before it, whichever is
+later. When several such records are ready at the clock in which one can
+start, the order in which they are written is free, and their strobes still
+come in sequence order.
 
 .. list-table::
    :header-rows: 1

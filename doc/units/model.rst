@@ -123,8 +123,9 @@ gives that clock from the cause). Error records are written one at a time,
 last beat of the error record before. They pause in the clock before a
 result's strobe and in the ``B`` clocks in which the result is written. An
 error record strobes in the clock after its last beat, or in the clock after
-the strobe of the slot before it if that is later. Records that wait when the
-path frees may be written in any order, so the function returns the set of
+the strobe of the slot before it if that is later. Records that are ready at
+the first free clock in which one can start may be written in any order, also
+when they became ready in different clocks of one pause, so the function returns the set of
 strobe vectors over all these orders. It raises ``ValueError`` for the two
 cases that the rule leaves open, results whose writes overlap and a slot that
 would strobe after the result behind it.
@@ -516,9 +517,6 @@ Where the specification leaves room, the model decides as follows:
   forms such values, and no case reaches them.
 * A fine valley found by two windows enters the candidate pool once, with the
   code it has in both.
-* An error record starts in its ready clock even when that clock falls in a
-  pause. A record that becomes ready later in the same pause is therefore
-  written after it, not in either order.
 * The pointing terms ``cos^2``, ``cos sin`` and ``sin^2`` are products of the
   rounded 18-bit cosine and sine, rounded half up, and ``1/det G0`` is
   ``floor(2^s / det G0)`` with its MSB set. Against the exact ``G0`` this

@@ -1876,14 +1876,20 @@ def record_strobes(build, path):
             clock = high
         return clock + left - 1
 
-    # one record at a time, any of those waiting when the path frees
+    def first_free(clock):
+        for low, high in pauses:
+            if low <= clock < high:
+                clock = high
+        return clock
+
+    # one record at a time, any of those waiting when one can start
     orders = []
 
     def write(waiting, free, ends):
         if not waiting:
             orders.append(dict(ends))
             return
-        start = max(free, min(path[i][1] for i in waiting))
+        start = first_free(max(free, min(path[i][1] for i in waiting)))
         end = last_beat(start) + 1
         for index in sorted(waiting):
             if path[index][1] <= start:

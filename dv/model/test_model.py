@@ -820,6 +820,12 @@ def test_error_records_around_a_pause():
         == {(5000, 5010, 5021)}
 
 
+def test_error_records_ready_in_one_pause_in_either_order():
+    # both wait for the first free clock after the result, so either may go first
+    assert fm.record_strobes(SMALL, [('result', 5000), ('error', 4999), ('error', 5003)]) == \
+        {(5000, 5014, 5021), (5000, 5021, 5022)}
+
+
 def test_record_path_cases_left_open():
     # an error record ahead of a result whose write delays it past the result
     with pytest.raises(ValueError):
