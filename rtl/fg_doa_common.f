@@ -39,6 +39,7 @@ jacobi/fg_jacobi_ctrl.sv
 jacobi/fg_jacobi.sv
 rank/fg_rank_trig.sv
 rank/fg_rank_recip.sv
+rank/fg_rank_overrun.sv
 rank/fg_rank.sv
 steer/fg_steer_angle.sv
 steer/fg_steer_phase.sv

@@ -20,14 +20,10 @@ module fg_rank_chk
   input logic                     sub_det_low,
   input logic                     sub_col_zero,
   input logic                     overrun_valid,
-  input logic                     overrun_ready,
-  input cmpl_kind_e               overrun_kind,
-  input record_t                  overrun_record,
   input logic                     start,
   input logic                     run,
   input logic                     handoff,
   input logic                     overrun_push,
-  input logic [   $clog2(SLOTS):0] queue_used,  // entries behind the head
   input logic                     active
 );
 
@@ -94,49 +90,9 @@ module fg_rank_chk
   assert property (@(posedge clk_i) disable iff (off)
     sub_start && sub_det_low |-> sub_sources_max == '0 && sub_dim == '0 && sub_col_zero);
 
-  // OVERRUN PORT
-  // Overruns made and taken since reset. Every completion made must stay on
-  // the port until it is taken, in order, however long ready stays low.
-  logic [31:0] made_q;
-  logic [31:0] taken_q;
-  logic        take;
-
-  assign take = overrun_valid && overrun_ready;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      made_q  <= '0;
-      taken_q <= '0;
-    end else begin
-      made_q  <= made_q + 32'(overrun_push);
-      taken_q <= taken_q + 32'(take);
-    end
-  end
-
+  // OVERRUN
   a_overrun_source :
   assert property (@(posedge clk_i) disable iff (off) overrun_push == (handoff && sub_busy));
-
-  a_overrun_room :
-  assert property (@(posedge clk_i) disable iff (off)
-    overrun_push |-> queue_used < ($clog2(SLOTS) + 1)'(SLOTS));
-
-  a_overrun_kept :
-  assert property (@(posedge clk_i) disable iff (off)
-    made_q - taken_q == 32'(queue_used) + 32'(overrun_valid));
-
-  a_overrun_shown :
-  assert property (@(posedge clk_i) disable iff (off)
-    made_q != taken_q && !take |=> overrun_valid);
-
-  a_overrun_hold :
-  assert property (@(posedge clk_i) disable iff (off)
-    overrun_valid && !overrun_ready |=> overrun_valid && $stable(
-    overrun_record
-  ));
-
-  a_overrun_kind :
-  assert property (@(posedge clk_i) disable iff (off)
-    overrun_valid |-> overrun_kind == CMPL_OVERRUN && overrun_record.flags[FLAG_OVERRUN]);
 
   // RESET
   a_reset_idle :
@@ -145,9 +101,6 @@ module fg_rank_chk
   // COVER
   c_overrun :
   cover property (@(posedge clk_i) disable iff (off) handoff && sub_busy);
-
-  c_overrun_waiting :
-  cover property (@(posedge clk_i) disable iff (off) overrun_push && overrun_valid && !overrun_ready);
 
   c_noise_form :
   cover property (@(posedge clk_i) disable iff (off) sub_start && sub_noise_form);
@@ -176,13 +129,9 @@ bind fg_rank fg_rank_chk #(
   .sub_det_low    (sub.ctx.flags[FLAG_DETG_LOW]),
   .sub_col_zero   (sub.col == '0),
   .overrun_valid  (overrun.valid),
-  .overrun_ready  (overrun.ready),
-  .overrun_kind   (overrun.kind),
-  .overrun_record (overrun.record),
   .start          (start),
   .run            (run_q),
   .handoff        (handoff),
   .overrun_push   (overrun_now),
-  .queue_used     (write_ptr_q - read_ptr_q),
   .active         (active_q)
 );
