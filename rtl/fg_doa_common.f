@@ -50,6 +50,7 @@ spec/fg_spec_mul.sv
 spec/fg_spec_mul_wide.sv
 spec/fg_spec_mul_bank.sv
 spec/fg_spec_sum.sv
+spec/fg_spec_code.sv
 spec/fg_spec.sv
 valley/fg_valley_list.sv
 valley/fg_valley_scan.sv

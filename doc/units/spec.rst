@@ -129,7 +129,10 @@ With ``lz`` the leading zeros of the 44-bit ``num``, the 19-bit mantissa
 
 with the fraction taken as the 24 bits below bit ``L`` (truncated). A zero
 ``num`` gives the product 0 and the code 0. The constant is
-``160 + (44 - 19) + (32 - 19) - 24``.
+``160 + (44 - 19) + (32 - 19) - 24``. The steps from the determinant squares
+to the code, including the product with ``recip``, are a module of their own
+(``fg_spec_code``), which takes the exponent parts of ``sigma``, ``tau`` and
+``recip_shift`` as one input.
 
 Range of the code
 ~~~~~~~~~~~~~~~~~
@@ -398,5 +401,6 @@ tests have not been repeated since the floating code.
 
 ``fg_spec_chk`` asserts the fixed latency, the passed azimuth, elevation and
 tag, the spacing of inputs and outputs when ``SPEC_II = 2``, known outputs
-while valid, ``|c_n^2 + s_n^2 - 1| < 2^-15`` on every point, and an exponent
-of 1 to 255 before it is cut to 8 bits.
+while valid, and ``|c_n^2 + s_n^2 - 1| < 2^-15`` on every point.
+``fg_spec_code_chk`` asserts an exponent of 1 to 255 before it is cut to 8
+bits.

@@ -10,6 +10,7 @@
 ../../rtl/rank/fg_rank_overrun_chk.sv
 ../../rtl/steer/fg_steer_chk.sv
 ../../rtl/spec/fg_spec_chk.sv
+../../rtl/spec/fg_spec_code_chk.sv
 ../../rtl/valley/fg_valley_chk.sv
 ../../rtl/dma/fg_dma_chk.sv
 ../../rtl/csr/fg_csr_chk.sv

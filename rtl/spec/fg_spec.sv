@@ -55,12 +55,10 @@ module fg_spec
   localparam int unsigned DET_W = 37;
   localparam int unsigned DET_DROP = TERM_W - DET_W;
   localparam int unsigned D_W = 2 * DET_W - SQ_DROP;
-  localparam int unsigned NUM_RAW_W = D_W + 1;
   localparam int unsigned NUM_W = 44;
   localparam int unsigned NUM_FRAC = 2 * TERM_FRAC - 2 * DET_DROP - SQ_DROP;
   localparam int unsigned NUM_MANT_W = 19;
   localparam int unsigned RECIP_TOP_W = 19;
-  localparam int unsigned P_W = NUM_MANT_W + RECIP_TOP_W + 2;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned COUNT_W = 6;
   localparam int unsigned CODE_EXP_W = 10;  // signed exponent before it is placed in the code
@@ -144,20 +142,8 @@ module fg_spec
   logic signed [CODE_EXP_W-1:0] exp_a_late;
   logic signed [D_W-1:0] det_prod[3];
   logic det_prod_valid;
-  logic num_raw_valid_q;
-  logic signed [NUM_RAW_W-1:0] num_raw_q;
-  logic num_valid_q;
-  logic [NUM_W-1:0] num_q;
-  logic [COUNT_W-1:0] num_zeros_q;
-  logic mant_valid_q;
-  logic signed [NUM_MANT_W:0] mant_q[1];
-  logic signed [CODE_EXP_W-1:0] exp_b_q;
-  logic signed [CODE_EXP_W-1:0] exp_b_late;
-  logic signed [RECIP_TOP_W:0] recip_top[1];
-  logic signed [P_W-1:0] p_prod[1];
-  logic p_valid;
-  logic signed [CODE_EXP_W-1:0] code_exp;
-  logic code_zero;
+  logic code_valid;
+  logic [PCODE_W-1:0] code;
   logic [TAG_W-1:0] tag_mem_q[TAG_DEPTH];
   logic [TAG_PTR_W-1:0] tag_write_q;
   logic [TAG_PTR_W-1:0] tag_read_q;
@@ -603,72 +589,23 @@ module fg_spec
       .q_o  (exp_a_late)
   );
 
-  // NUMERATOR
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      num_raw_valid_q <= 1'b0;
-      num_valid_q     <= 1'b0;
-      mant_valid_q    <= 1'b0;
-    end else begin
-      num_raw_valid_q <= det_prod_valid;
-      num_valid_q     <= num_raw_valid_q;
-      mant_valid_q    <= num_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    num_raw_q <= ((NUM_RAW_W'(det_prod[0]) - NUM_RAW_W'(det_prod[1])) >>> 2) - NUM_RAW_W'(det_prod[2]);
-  end
-
-  // A negative numerator comes from rounding where det A is near zero or A is indefinite, and is
-  // clamped to zero. The count is taken from the unclamped value in parallel and is unused then.
-  always_ff @(posedge clk_i) begin
-    if (num_raw_q < 0) begin
-      num_q <= '0;
-    end else begin
-      num_q <= NUM_W'(num_raw_q);
-    end
-    num_zeros_q <= COUNT_W'(leading_zeros(64'(NUM_W'(num_raw_q)), NUM_W));
-  end
-
-  // MANTISSA
-  always_ff @(posedge clk_i) begin
-    if (num_valid_q) begin
-      mant_q[0] <= {1'b0, NUM_MANT_W'((num_q << num_zeros_q) >> (NUM_W - NUM_MANT_W))};
-      exp_b_q   <= exp_a_late - CODE_EXP_W'(num_zeros_q);
-    end
-  end
-
-  // SCALE BY 1/det G0
-  assign recip_top[0] = {1'b0, sub.recip[RECIP_W-1-:RECIP_TOP_W]};
-
-  logic unused_recip;
-  assign unused_recip = ^sub.recip[RECIP_W-RECIP_TOP_W-1:0];
-
-  fg_spec_mul_bank #(
-      .COUNT (1),
-      .A_W   (NUM_MANT_W + 1),
-      .B_W   (RECIP_TOP_W + 1),
-      .DROP  (0),
-      .SQUARE(1'b0),
-      .SHARE (SHARE)
-  ) u_p_bank (
+  // CODE
+  fg_spec_code #(
+      .D_W        (D_W),
+      .NUM_W      (NUM_W),
+      .NUM_MANT_W (NUM_MANT_W),
+      .RECIP_TOP_W(RECIP_TOP_W),
+      .CODE_EXP_W (CODE_EXP_W),
+      .SHARE      (SHARE)
+  ) u_code (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(mant_valid_q),
-      .a_i    (mant_q),
-      .b_i    (recip_top),
-      .valid_o(p_valid),
-      .p_o    (p_prod)
-  );
-
-  fg_spec_delay #(
-      .W    (CODE_EXP_W),
-      .DEPTH(NARROW_LATENCY)
-  ) u_exp_b_delay (
-      .clk_i(clk_i),
-      .d_i  (exp_b_q),
-      .q_o  (exp_b_late)
+      .valid_i(det_prod_valid),
+      .det_i  (det_prod),
+      .exp_i  (exp_a_late),
+      .recip_i(sub.recip),
+      .valid_o(code_valid),
+      .code_o (code)
   );
 
   // POINT TAG
@@ -680,7 +617,7 @@ module fg_spec
       if (steer.valid) begin
         tag_write_q <= tag_write_q + 1'b1;
       end
-      if (p_valid) begin
+      if (code_valid) begin
         tag_read_q <= tag_read_q + 1'b1;
       end
     end
@@ -692,34 +629,19 @@ module fg_spec
     end
   end
 
-  // CODE
-  // The product of two mantissas with top bit 18 has its top bit at 36 or 37, and is zero only for
-  // a zero numerator. The fraction is cut from the bits below the top bit.
-  assign code_exp  = exp_b_late + (p_prod[0][P_W-3] ? CODE_EXP_W'(P_W - 3) : CODE_EXP_W'(P_W - 4));
-  assign code_zero = !p_prod[0][P_W-3] && !p_prod[0][P_W-4];
-
-  // The checker reads the whole exponent to show that it lands in 1 to 255.
-  logic unused_code_exp;
-  assign unused_code_exp = ^code_exp[CODE_EXP_W-1:PCODE_EXP_W];
-
+  // OUTPUT
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= p_valid;
+      out_valid_q <= code_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (p_valid) begin
-      if (p_prod[0][P_W-3]) begin
-        pcode_q <= {code_exp[PCODE_EXP_W-1:0], p_prod[0][P_W-4-:PCODE_FRAC_W]};
-      end else if (code_zero) begin
-        pcode_q <= '0;
-      end else begin
-        pcode_q <= {code_exp[PCODE_EXP_W-1:0], p_prod[0][P_W-5-:PCODE_FRAC_W]};
-      end
-      tag_q <= tag_mem_q[tag_read_q];
+    if (code_valid) begin
+      pcode_q <= code;
+      tag_q   <= tag_mem_q[tag_read_q];
     end
   end
 

@@ -2,27 +2,23 @@
 module fg_spec_chk
   import fg_pkg::*;
 #(
-    parameter int unsigned N          = 16,
-    parameter int unsigned SPEC_II    = 1,
-    parameter int unsigned LATENCY    = 31,
-    parameter int unsigned CODE_EXP_W = 10
+    parameter int unsigned N       = 16,
+    parameter int unsigned SPEC_II = 1,
+    parameter int unsigned LATENCY = 31
 ) (
-    input logic                                    clk_i,
-    input logic                                    rst_ni,
-    input logic                                    steer_valid,
-    input logic        [       N/2-1:0][VEC_W-1:0] steer_c,
-    input logic        [       N/2-1:0][VEC_W-1:0] steer_s,
-    input logic                                    code_valid,
-    input logic                                    code_zero,
-    input logic signed [CODE_EXP_W-1:0]            code_exponent,
-    input logic        [   ANGLE_W-1:0]            steer_az,
-    input logic        [   ANGLE_W-1:0]            steer_el,
-    input logic        [    META_W-1:0]            steer_meta,
-    input logic                                    pval_valid,
-    input logic        [   PCODE_W-1:0]            pval_pcode,
-    input logic        [   ANGLE_W-1:0]            pval_az,
-    input logic        [   ANGLE_W-1:0]            pval_el,
-    input logic        [    META_W-1:0]            pval_meta
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          steer_valid,
+    input logic [    N/2-1:0][VEC_W-1:0] steer_c,
+    input logic [    N/2-1:0][VEC_W-1:0] steer_s,
+    input logic [ANGLE_W-1:0]            steer_az,
+    input logic [ANGLE_W-1:0]            steer_el,
+    input logic [ META_W-1:0]            steer_meta,
+    input logic                          pval_valid,
+    input logic [PCODE_W-1:0]            pval_pcode,
+    input logic [ANGLE_W-1:0]            pval_az,
+    input logic [ANGLE_W-1:0]            pval_el,
+    input logic [ META_W-1:0]            pval_meta
 );
 
   localparam int unsigned K = N / 2;
@@ -84,12 +80,6 @@ module fg_spec_chk
     else $error("c^2 + s^2 - 1 of element %0d outside 20 bits", element);
   end
 
-  // CODE RANGE
-  // The code exponent must land in 1 to 255 before it is cut to 8 bits.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   code_valid && !code_zero |-> code_exponent >= 1 && code_exponent <= 255)
-  else $error("spectrum code exponent %0d outside 1 to 255", code_exponent);
-
   // KNOWN VALUES
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(pval_valid))
   else $error("spectrum valid unknown");
@@ -102,25 +92,21 @@ module fg_spec_chk
 endmodule
 
 bind fg_spec fg_spec_chk #(
-    .N         (N),
-    .SPEC_II   (SPEC_II),
-    .LATENCY   (LATENCY),
-    .CODE_EXP_W(CODE_EXP_W)
+    .N      (N),
+    .SPEC_II(SPEC_II),
+    .LATENCY(LATENCY)
 ) u_spec_chk (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .steer_valid  (steer.valid),
-    .steer_c      (steer.c),
-    .steer_s      (steer.s),
-    .code_valid   (p_valid),
-    .code_zero    (code_zero),
-    .code_exponent(code_exp),
-    .steer_az     (steer.az),
-    .steer_el     (steer.el),
-    .steer_meta   (steer.meta),
-    .pval_valid   (pval.valid),
-    .pval_pcode   (pval.pcode),
-    .pval_az      (pval.az),
-    .pval_el      (pval.el),
-    .pval_meta    (pval.meta)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .steer_valid(steer.valid),
+    .steer_c    (steer.c),
+    .steer_s    (steer.s),
+    .steer_az   (steer.az),
+    .steer_el   (steer.el),
+    .steer_meta (steer.meta),
+    .pval_valid (pval.valid),
+    .pval_pcode (pval.pcode),
+    .pval_az    (pval.az),
+    .pval_el    (pval.el),
+    .pval_meta  (pval.meta)
 );

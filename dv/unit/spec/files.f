@@ -14,8 +14,10 @@
 ../../../rtl/spec/fg_spec_mul_wide.sv
 ../../../rtl/spec/fg_spec_mul_bank.sv
 ../../../rtl/spec/fg_spec_sum.sv
+../../../rtl/spec/fg_spec_code.sv
 ../../../rtl/spec/fg_spec.sv
 ../../../rtl/spec/fg_spec_chk.sv
+../../../rtl/spec/fg_spec_code_chk.sv
 tb_fg_spec.sv
 tb_fg_spec_large.sv
 tb_fg_spec_small.sv
