@@ -70,9 +70,11 @@ module fg_jacobi_ctrl
 
   // STATE
   logic load_last;
+  logic load_end;  // last clock of the load window
   logic rotate;
 
   assign load_last = load_count_q == LOAD_W'(LOAD_CLOCKS - 1);
+  assign load_end  = load_o && load_last;
   assign rotate    = state_q == ROTATE;
   assign step_end  = step_clock_q == STEP_W'(STEP_CLOCKS - 1);
   assign sweep_end = step_q == IDX_W'(N - 2);
@@ -128,7 +130,7 @@ module fg_jacobi_ctrl
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       step_clock_q <= '0;
-    end else if (rotate || (load_o && load_last)) begin
+    end else if (rotate || load_end) begin
       step_clock_q <= (rotate && !step_end) ? step_clock_q + 1'b1 : '0;
     end
   end
@@ -136,7 +138,7 @@ module fg_jacobi_ctrl
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       step_q <= '0;
-    end else if ((rotate && step_end) || (load_o && load_last)) begin
+    end else if ((rotate && step_end) || load_end) begin
       step_q <= (rotate && !sweep_end) ? step_q + 1'b1 : '0;
     end
   end
@@ -144,7 +146,7 @@ module fg_jacobi_ctrl
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       sweep_q <= '0;
-    end else if ((rotate && step_end && sweep_end) || (load_o && load_last)) begin
+    end else if ((rotate && step_end && sweep_end) || load_end) begin
       sweep_q <= rotate ? sweep_q + 1'b1 : '0;
     end
   end
