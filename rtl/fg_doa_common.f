@@ -24,6 +24,7 @@ if/fg_dump_if.sv
 common/fakeregfile_32x46.sv
 common/fakeregfile_64x64.sv
 common/fakeregfile_128x64.sv
+common/fakeregfile_model.sv
 common/fg_ram_1r1w_tile.sv
 common/fg_ram_1r1w.sv
 ingest/fg_ingest_cal_lane.sv

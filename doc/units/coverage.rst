@@ -99,9 +99,6 @@ narrowed to one point label as the report prints it (``branch/cond_else``).
    * - ``fg_ingest_cal_lane.sv``
      - ``if`` arm of ``limit``
      - ends in a ``return``, which Verilator does not count
-   * - ``fakeregfile_64x64.sv``, ``fakeregfile_128x64.sv``
-     - undefined read of the word written in the same clock
-     - the record buffer and the dump FIFO never read the word they write
 
 Results
 -------

@@ -13,7 +13,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --top fg_dma_formal fg_pkg.sv fg_cmpl_if.sv fg_slot_if.sv fg_dump_if.sv fg_cfg_if.sv fg_axi_wr_if.sv fg_stat_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv fg_ram_1r1w_tile.sv fg_ram_1r1w.sv fg_dma_dump.sv fg_dma_wdata.sv fg_dma.sv fg_dma_formal.sv
+read_slang -DFORMAL --top fg_dma_formal fg_pkg.sv fg_cmpl_if.sv fg_slot_if.sv fg_dump_if.sv fg_cfg_if.sv fg_axi_wr_if.sv fg_stat_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv fakeregfile_model.sv fg_ram_1r1w_tile.sv fg_ram_1r1w.sv fg_dma_dump.sv fg_dma_wdata.sv fg_dma.sv fg_dma_formal.sv
 prep -top fg_dma_formal
 # Dump bursts are left free: they may be issued at any time, which covers
 # every way the dump path can share the write channels with records.
@@ -30,6 +30,7 @@ $FG_RTL/if/fg_stat_if.sv
 $FG_RTL/common/fakeregfile_32x46.sv
 $FG_RTL/common/fakeregfile_64x64.sv
 $FG_RTL/common/fakeregfile_128x64.sv
+$FG_RTL/common/fakeregfile_model.sv
 $FG_RTL/common/fg_ram_1r1w_tile.sv
 $FG_RTL/common/fg_ram_1r1w.sv
 $FG_RTL/dma/fg_dma_dump.sv

@@ -2,6 +2,7 @@
 ../../rtl/common/fakeregfile_32x46.sv
 ../../rtl/common/fakeregfile_64x64.sv
 ../../rtl/common/fakeregfile_128x64.sv
+../../rtl/common/fakeregfile_model.sv
 ../tb/fg_doa_chk.sv
 fg_gl_bind.sv
 ../tb/fg_tb_axil.sv

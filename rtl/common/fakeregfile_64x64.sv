@@ -11,20 +11,19 @@ module fakeregfile_64x64 (
   input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem_q[64];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // The two ports have their own clocks, so a read of the word written at
-  // the same edge is undefined and returns X.
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= (wen_in && waddr_in == raddr_in) ? 'x : mem_q[raddr_in];
-    end
-  end
+  fakeregfile_model #(
+    .DEPTH(64),
+    .WIDTH(64)
+  ) u_model (
+    .rclk     (rclk),
+    .wclk     (wclk),
+    .ren_in   (ren_in),
+    .raddr_in (raddr_in),
+    .rdata_out(rdata_out),
+    .wen_in   (wen_in),
+    .waddr_in (waddr_in),
+    .wdata_in (wdata_in),
+    .wmask_in (wmask_in)
+  );
 
 endmodule

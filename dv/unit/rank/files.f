@@ -6,6 +6,7 @@
 ../../../rtl/common/fakeregfile_32x46.sv
 ../../../rtl/common/fakeregfile_64x64.sv
 ../../../rtl/common/fakeregfile_128x64.sv
+../../../rtl/common/fakeregfile_model.sv
 ../../../rtl/common/fg_ram_1r1w_tile.sv
 ../../../rtl/common/fg_ram_1r1w.sv
 ../../../rtl/rank/fg_rank_trig.sv
