@@ -21,6 +21,8 @@ if/fg_stat_if.sv
 if/fg_axil_if.sv
 if/fg_axi_wr_if.sv
 if/fg_dump_if.sv
+if/fg_bulk_if.sv
+if/fg_record_if.sv
 common/fakeregfile_32x46.sv
 common/fakeregfile_64x64.sv
 common/fakeregfile_128x64.sv
@@ -56,8 +58,11 @@ spec/fg_spec.sv
 valley/fg_valley_list.sv
 valley/fg_valley_scan.sv
 valley/fg_valley.sv
+dma/fg_dma_records.sv
 dma/fg_dma_dump.sv
 dma/fg_dma_wdata.sv
+dma/fg_dma_writer.sv
+dma/fg_dma_status.sv
 dma/fg_dma.sv
 csr/fg_csr_pkg.sv
 csr/fg_csr_sets.sv

@@ -190,7 +190,8 @@ module fg_dma_formal
       end
     end
     if (result_valid_i) begin
-      assume (!u_dma.stage_busy_q || u_dma.stage_beat_q == BEAT_ADDR_W'(BEATS - 1));
+      assume (!u_dma.u_records.stage_busy_q
+              || u_dma.u_records.stage_beat_q == BEAT_ADDR_W'(BEATS - 1));
     end
     for (int w = 0; w < 3; w++) begin
       if (wait_hold_q[w]) begin
@@ -213,7 +214,7 @@ module fg_dma_formal
   // Completed slots, cleared when their record retires
   logic retire;
 
-  assign retire = axi.bvalid && axi.bready && !u_dma.b_dump;
+  assign retire = axi.bvalid && axi.bready && u_dma.u_writer.b_source == '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -269,7 +270,7 @@ module fg_dma_formal
   logic             record_aw;
   logic [SEQ_W-1:0] committed;
 
-  assign record_aw = axi.awvalid && axi.awready && !u_dma.aw_dump_q;
+  assign record_aw = axi.awvalid && axi.awready && u_dma.u_writer.aw_source_q == '0;
   assign committed = commit_count_q + SEQ_W'(res_strobe);
 
   always_ff @(posedge clk_i) begin
@@ -306,7 +307,8 @@ module fg_dma_formal
       if (record_aw) begin
         a_issue_committed : assert (issue_count_q != committed);
         a_issue_written :
-        assert (!(u_dma.stage_busy_q && u_dma.stage_slot_q == issue_count_q[SLOT_W-1:0]));
+        assert (!(u_dma.u_records.stage_busy_q
+                  && u_dma.u_records.stage_slot_q == issue_count_q[SLOT_W-1:0]));
         a_issue_address : assert (axi.awaddr == ring_address);
         a_issue_room : assert (issue_count_q - tail_q < ring_size);
       end
@@ -331,7 +333,7 @@ module fg_dma_formal
   logic [SLOTS-1:0] slot_ok;
   logic [SEQ_W-1:0] stage_age;  // of the result being written, from the head
 
-  assign stage_age = SEQ_W'(SLOT_W'(u_dma.stage_slot_q - stat.ring_head[SLOT_W-1:0]));
+  assign stage_age = SEQ_W'(SLOT_W'(u_dma.u_records.stage_slot_q - stat.ring_head[SLOT_W-1:0]));
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_slot
     logic [SLOT_W-1:0] offset;
@@ -343,12 +345,13 @@ module fg_dma_formal
     assign age = SEQ_W'(offset);
     assign is_committed = age < committed - stat.ring_head;
     assign is_reserved = age < reserved;
-    assign slot_ok[i]   = is_committed ? (!u_dma.complete_q[i] && done_q[i])
-                        : is_reserved ? (u_dma.complete_q[i] == done_q[i]
-                                         && (!u_dma.complete_q[i]
-                                             || (u_dma.dwell_id_q[i] == ID_W'(stat.ring_head + age)
-                                                 && u_dma.error_q[i] == error_q[i])))
-                        : (!u_dma.complete_q[i] && !done_q[i]);
+    assign slot_ok[i]   = is_committed ? (!u_dma.u_records.complete_q[i] && done_q[i])
+                        : is_reserved ? (u_dma.u_records.complete_q[i] == done_q[i]
+                                         && (!u_dma.u_records.complete_q[i]
+                                             || (u_dma.u_records.dwell_id_q[i]
+                                                 == ID_W'(stat.ring_head + age)
+                                                 && u_dma.u_records.error_q[i] == error_q[i])))
+                        : (!u_dma.u_records.complete_q[i] && !done_q[i]);
   end
 
   assign slots_match = &slot_ok;
@@ -356,8 +359,8 @@ module fg_dma_formal
   always_comb begin
     records_open = '0;
     for (int k = 0; k < OUTSTANDING_MAX; k++) begin
-      if (k < int'(u_dma.outstanding_q)
-          && !u_dma.resp_dump_q[TAG_W'(u_dma.resp_rd_q + TAG_W'(k))]) begin
+      if (k < int'(u_dma.u_writer.outstanding_q)
+          && u_dma.u_writer.resp_source_q[TAG_W'(u_dma.u_writer.resp_rd_q + TAG_W'(k))] == '0) begin
         records_open = records_open + 1'b1;
       end
     end
@@ -366,32 +369,36 @@ module fg_dma_formal
   always_comb begin
     if (checking) begin
       a_slots_match : assert (slots_match);
-      a_commit_pointer : assert (u_dma.commit_ptr_q == committed);
-      a_mask : assert (!settled_q || u_dma.ring_mask_q == ring_size - 1'b1);
+      a_commit_pointer : assert (u_dma.u_records.commit_ptr_q == committed);
+      a_mask : assert (!settled_q || u_dma.u_writer.ring_mask_q == ring_size - 1'b1);
       a_tail_behind :
       assert (stat.ring_head - tail_q <= issue_count_q - tail_q
                               && issue_count_q - tail_q <= ring_size);
       a_outstanding :
-      assert (SEQ_W'(u_dma.outstanding_q) == aw_count_q - b_count_q
-                              && u_dma.outstanding_q <= 3'(OUTSTANDING_MAX));
-      a_pending_slot : assert (!u_dma.awvalid_q || u_dma.outstanding_q < 3'(OUTSTANDING_MAX));
+      assert (SEQ_W'(u_dma.u_writer.outstanding_q) == aw_count_q - b_count_q
+                              && u_dma.u_writer.outstanding_q <= 3'(OUTSTANDING_MAX));
+      a_pending_slot :
+      assert (!u_dma.u_writer.awvalid_q || u_dma.u_writer.outstanding_q < 3'(OUTSTANDING_MAX));
       a_response_queue :
-      assert (u_dma.resp_wr_q == TAG_W'(u_dma.resp_rd_q + TAG_W'(u_dma.outstanding_q)));
+      assert (u_dma.u_writer.resp_wr_q
+              == TAG_W'(u_dma.u_writer.resp_rd_q + TAG_W'(u_dma.u_writer.outstanding_q)));
       a_records_open : assert (records_open == issue_count_q - retire_count_q);
-      if (u_dma.stage_busy_q) begin
-        a_stage_done : assert (done_q[u_dma.stage_slot_q] && !error_q[u_dma.stage_slot_q]);
+      if (u_dma.u_records.stage_busy_q) begin
+        a_stage_done :
+        assert (done_q[u_dma.u_records.stage_slot_q] && !error_q[u_dma.u_records.stage_slot_q]);
         a_stage_open : assert (stage_age >= issue_count_q - stat.ring_head && stage_age < reserved);
       end
-      if (u_dma.held_lock_q) begin
+      if (u_dma.u_records.held_lock_q) begin
         a_held_lock :
-        assert ((u_dma.held_port_q & wait_hold_q) != '0
-                && (u_dma.held_port_q & (u_dma.held_port_q - 1'b1)) == '0);
+        assert ((u_dma.u_records.held_port_q & wait_hold_q) != '0
+                && (u_dma.u_records.held_port_q & (u_dma.u_records.held_port_q - 1'b1)) == '0);
       end
-      if (u_dma.awvalid_q && !u_dma.aw_dump_q) begin
-        a_pending_committed : assert (u_dma.issue_ptr_q != u_dma.commit_ptr_q);
+      if (u_dma.u_writer.awvalid_q && u_dma.u_writer.aw_source_q == '0) begin
+        a_pending_committed : assert (u_dma.u_writer.issue_ptr_q != u_dma.u_records.commit_ptr_q);
         a_pending_written :
-        assert (!(u_dma.stage_busy_q && u_dma.stage_slot_q == u_dma.issue_ptr_q[SLOT_W-1:0]));
-        a_pending_address : assert (u_dma.awaddr_q == ring_address);
+        assert (!(u_dma.u_records.stage_busy_q
+                  && u_dma.u_records.stage_slot_q == u_dma.u_writer.issue_ptr_q[SLOT_W-1:0]));
+        a_pending_address : assert (u_dma.u_writer.awaddr_q == ring_address);
         a_pending_room : assert (issue_count_q - tail_q < ring_size);
       end
     end
@@ -402,9 +409,13 @@ module fg_dma_formal
     if (checking) begin
       c_retire : cover (retire);
       c_late_commit : cover (res_strobe && res_error);
-      c_ring_wait : cover (u_dma.issue_ptr_q != u_dma.commit_ptr_q && !u_dma.ring_room);
-      c_result_waits : cover (result_valid_i && result_record_i.seq != u_dma.commit_ptr_q);
-      c_commit_run : cover (res_strobe && u_dma.commit_now && !u_dma.commit_bypass);
+      c_ring_wait :
+      cover (u_dma.u_writer.issue_ptr_q != u_dma.u_records.commit_ptr_q
+             && !u_dma.u_writer.ring_room);
+      c_result_waits :
+      cover (result_valid_i && result_record_i.seq != u_dma.u_records.commit_ptr_q);
+      c_commit_run :
+      cover (res_strobe && u_dma.u_records.commit_now && !u_dma.u_records.commit_bypass);
     end
   end
 

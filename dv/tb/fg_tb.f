@@ -12,6 +12,8 @@
 ../../rtl/spec/fg_spec_chk.sv
 ../../rtl/spec/fg_spec_code_chk.sv
 ../../rtl/valley/fg_valley_chk.sv
+../../rtl/dma/fg_dma_records_chk.sv
+../../rtl/dma/fg_dma_writer_chk.sv
 ../../rtl/dma/fg_dma_chk.sv
 ../../rtl/csr/fg_csr_chk.sv
 fg_doa_chk.sv

@@ -14,20 +14,8 @@ module fg_dma_dump
   input  logic          [     SEQ_W-1:0] ring_tail_i,
   input  logic          [AXI_ADDR_W-1:0] dump_base_i,
   input  logic          [          31:0] dump_stride_i,
-  // burst offered to the address channel, claimed by burst_take_i
-  output logic                           burst_valid_o,
-  output logic          [AXI_ADDR_W-1:0] burst_addr_o,
-  output logic          [           7:0] burst_len_o,
-  output logic          [      ID_W-1:0] burst_id_o,
-  input  logic                           burst_take_i,
-  // beats in order, data one clock after the read
-  input  logic                           read_i,
-  output logic          [AXI_DATA_W-1:0] read_data_o,
-  // write response of a dump burst
-  input  logic                           response_i,
-  // the record of hold_seq_o waits for the dump
-  output logic                           hold_o,
-  output logic          [     SEQ_W-1:0] hold_seq_o,
+  // bursts, beats and responses on the write engine
+         fg_bulk_if.src                  burst,
   // flag of the dwell whose dump started last
   output logic                           cut_o,
   output logic          [     SEQ_W-1:0] cut_seq_o,
@@ -201,9 +189,9 @@ module fg_dma_dump
     .wr_en_i  (push),
     .wr_addr_i(wr_ptr_q[PTR_W-1:0]),
     .wr_data_i(beat_data),
-    .rd_en_i  (read_i),
+    .rd_en_i  (burst.read),
     .rd_addr_i(rd_ptr_q[PTR_W-1:0]),
-    .rd_data_o(read_data_o)
+    .rd_data_o(burst.data)
   );
 
   always_ff @(posedge clk_i) begin
@@ -214,7 +202,7 @@ module fg_dma_dump
       if (push) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
-      if (read_i) begin
+      if (burst.read) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
     end
@@ -240,27 +228,27 @@ module fg_dma_dump
   logic [ OPEN_W-1:0] open_q;  // claimed bursts without a response
   logic [COUNT_W-1:0] take_beats;
 
-  assign burst_valid_o = busy_q && addr_ready_q &&
-                         (ready_q >= BURST || (!streaming_q && ready_q != '0));
+  assign burst.valid = busy_q && addr_ready_q &&
+                       (ready_q >= BURST || (!streaming_q && ready_q != '0));
   assign take_beats = (ready_q >= BURST) ? BURST : ready_q;
-  assign burst_len_o = 8'(take_beats - 1'b1);
-  assign burst_addr_o = {block_q, BLOCK_SHIFT'(0)};
-  assign burst_id_o = dwell_id_q;
+  assign burst.len = 8'(take_beats - 1'b1);
+  assign burst.addr = {block_q, BLOCK_SHIFT'(0)};
+  assign burst.id = dwell_id_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || accept) begin
       ready_q <= '0;
     end else begin
-      ready_q <= ready_q + COUNT_W'(push) - (burst_take_i ? take_beats : '0);
+      ready_q <= ready_q + COUNT_W'(push) - (burst.take ? take_beats : '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       open_q <= '0;
-    end else if (burst_take_i && !response_i) begin
+    end else if (burst.take && !burst.response) begin
       open_q <= open_q + 1'b1;
-    end else if (response_i && !burst_take_i) begin
+    end else if (burst.response && !burst.take) begin
       open_q <= open_q - 1'b1;
     end
   end
@@ -268,7 +256,7 @@ module fg_dma_dump
   always_ff @(posedge clk_i) begin
     if (step_q == '0 && !addr_ready_q) begin
       block_q <= {page_high_q, page_low_q, (PAGE_SHIFT - BLOCK_SHIFT)'(0)};
-    end else if (burst_take_i) begin
+    end else if (burst.take) begin
       block_q <= block_q + 1'b1;
     end
   end
@@ -285,13 +273,13 @@ module fg_dma_dump
   end
 
   // OUTPUTS
-  assign hold_o      = busy_q;
-  assign hold_seq_o  = seq_q;
-  assign cut_o       = cut_q;
-  assign cut_seq_o   = cut_seq_q;
-  assign written_o   = written_q;
-  assign streaming_o = streaming_q;
-  assign overflow_o  = overflow;
+  assign burst.hold     = busy_q;
+  assign burst.hold_seq = seq_q;
+  assign cut_o          = cut_q;
+  assign cut_seq_o      = cut_seq_q;
+  assign written_o      = written_q;
+  assign streaming_o    = streaming_q;
+  assign overflow_o     = overflow;
 
   // The stride keeps its page bits only.
   logic unused;

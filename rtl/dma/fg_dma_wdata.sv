@@ -3,15 +3,17 @@ module fg_dma_wdata
   import fg_pkg::*;
 #(
   parameter int unsigned BEATS = 9,  // beats of a record
-  parameter int unsigned BURST_MAX = 16,  // beats of a dump burst
+  parameter int unsigned BURST_MAX = 16,  // beats of a bulk burst
+  parameter int unsigned BULK_SOURCES = 1,
   localparam int unsigned BEAT_W = $clog2(BURST_MAX),
-  localparam int unsigned BEAT_ADDR_W = $clog2(BEATS)
+  localparam int unsigned BEAT_ADDR_W = $clog2(BEATS),
+  localparam int unsigned SOURCE_W = $clog2(BULK_SOURCES + 1)
 ) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
   // oldest burst whose address handshake is done
   input  logic                   burst_valid_i,
-  input  logic                   burst_dump_i,
+  input  logic [   SOURCE_W-1:0] burst_source_i,  // 0 for a record, k + 1 for bulk source k
   input  logic [     BEAT_W-1:0] burst_last_i,
   output logic                   burst_pop_o,
   // record buffer read, data one clock later
@@ -19,9 +21,9 @@ module fg_dma_wdata
   output logic [BEAT_ADDR_W-1:0] record_beat_o,
   output logic [     SLOT_W-1:0] record_slot_o,
   input  logic [ AXI_DATA_W-1:0] record_data_i,
-  // dump FIFO read, data one clock later
-  output logic                   dump_read_o,
-  input  logic [ AXI_DATA_W-1:0] dump_data_i,
+  // bulk source reads, data one clock later
+  output logic [ BULK_SOURCES-1:0]                 bulk_read_o,
+  input  logic [ BULK_SOURCES-1:0][AXI_DATA_W-1:0] bulk_data_i,
   // write data channel
   output logic                   wvalid_o,
   input  logic                   wready_i,
@@ -31,14 +33,15 @@ module fg_dma_wdata
 
   localparam int unsigned WFIFO_DEPTH = 2;
   localparam int unsigned WFIFO_W = $clog2(WFIFO_DEPTH + 1);
+  localparam logic [SOURCE_W-1:0] SOURCE_RECORD = '0;
 
   // Beats are read only for bursts whose address handshake is done, from the
-  // record buffer or the dump FIFO. A two-entry FIFO holds them stable under
+  // record buffer or a bulk source. A two-entry FIFO holds them stable under
   // backpressure, and a read is started only when the FIFO has room for it.
   logic [BEAT_W-1:0] read_beat_q;
   logic [SLOT_W-1:0] read_slot_q;  // record whose beats are read next
   logic read_busy_q;  // a RAM read returns this clock
-  logic returned_dump_q;
+  logic [SOURCE_W-1:0] returned_source_q;
   logic returned_last_q;
   logic read_start;
   logic read_last;
@@ -56,28 +59,38 @@ module fg_dma_wdata
                        < WFIFO_W'(WFIFO_DEPTH));
   assign read_last = (read_beat_q == burst_last_i);
   assign burst_pop_o = read_start && read_last;
-  assign dump_read_o = read_start && burst_dump_i;
-
-  assign record_read_o = read_start && !burst_dump_i;
+  assign record_read_o = read_start && (burst_source_i == SOURCE_RECORD);
   assign record_beat_o = read_beat_q[BEAT_ADDR_W-1:0];
   assign record_slot_o = read_slot_q;
-  assign returned_data = returned_dump_q ? dump_data_i : record_data_i;
+
+  for (genvar source = 0; source < BULK_SOURCES; source++) begin : g_bulk_read
+    assign bulk_read_o[source] = read_start && (burst_source_i == SOURCE_W'(source + 1));
+  end
+
+  always_comb begin
+    returned_data = record_data_i;
+    for (int source = 0; source < BULK_SOURCES; source++) begin
+      if (returned_source_q == SOURCE_W'(source + 1)) begin
+        returned_data = bulk_data_i[source];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       read_beat_q     <= '0;
       read_slot_q     <= '0;
       read_busy_q     <= 1'b0;
-      returned_dump_q <= 1'b0;
+      returned_source_q <= SOURCE_RECORD;
       returned_last_q <= 1'b0;
     end else begin
       read_busy_q <= read_start;
       if (read_start) begin
-        returned_dump_q <= burst_dump_i;
+        returned_source_q <= burst_source_i;
         returned_last_q <= read_last;
         if (read_last) begin
           read_beat_q <= '0;
-          if (!burst_dump_i) begin
+          if (burst_source_i == SOURCE_RECORD) begin
             read_slot_q <= read_slot_q + 1'b1;
           end
         end else begin
