@@ -184,9 +184,9 @@ checker is bound in the top-level testbench of both builds.
 Not covered
 -----------
 
-* ``fg_dma.sv``: the arm that clears the wait for a result's latency when the
-  result commits after its completion clock. A result always commits in the
-  clock it completes, which the bound checker asserts, so the arm is reached
-  only if that rule breaks.
+* ``fg_dma_records.sv``: the arm that clears the wait for a result's latency
+  when the result commits after its completion clock. A result always commits
+  in the clock it completes, which the bound checker asserts, so the arm is
+  reached only if that rule breaks.
 * ``fg_spec_mul_wide.sv``: the constant arm of the low-digit select for an
   operand that is not split. Every instance splits its second operand.

@@ -6,8 +6,33 @@ Design
 
 The unit owns the record buffer, commits slots in sequence order and writes
 committed records to the ring with an AXI4 write master. The same master
-writes the coarse spectrum of a dwell that asks for it, which the submodule
-``fg_dma_dump`` packs, queues and cuts into bursts.
+writes the coarse spectrum of a dwell that asks for it. The top module
+``fg_dma`` only connects its submodules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - submodule
+     - contents
+   * - ``fg_dma_records``
+     - slot reservation, completion intake and staging, the record buffer,
+       in-order commit, the commit strobe, the latency and the overrun event
+   * - ``fg_dma_dump``
+     - packing, beat FIFO and burst planning of the spectrum dump
+   * - ``fg_dma_writer``
+     - ring mask and issue, burst arbitration, burst queues, response and
+       retire
+   * - ``fg_dma_wdata``
+     - write data reader and its output FIFO, inside ``fg_dma_writer``
+   * - ``fg_dma_status``
+     - capture of the last bus error
+
+``fg_dma_records`` hands committed records to the write engine through
+``fg_record_if``: the commit pointer, the slot whose staged beats are being
+written, the dwell ID of the record at the issue pointer, a read port of the
+record buffer and the retire strobe. Every other writer of bursts is a bulk
+source on an ``fg_bulk_if`` (see "Bulk sources"). The spectrum dump is the
+only bulk source of this design.
 
 Four sequence pointers, each a full 32-bit sequence number, describe every
 slot. A slot is the low five bits of its sequence number.
@@ -17,14 +42,19 @@ slot. A slot is the low five bits of its sequence number.
 
    * - pointer
      - meaning
+     - kept in
    * - alloc
      - next sequence number to reserve (``slot.next_seq``)
+     - ``fg_dma_records``
    * - commit
      - next slot to commit
+     - ``fg_dma_records``
    * - issue
      - next record whose address phase is sent (``RING_ISSUE``)
+     - ``fg_dma_writer``
    * - head
      - next record to retire on a write response (``RING_HEAD``)
+     - ``fg_dma_writer``
 
 The order alloc >= commit >= issue >= head always holds, and at most 32
 sequence numbers lie between head and alloc. ``slot.free_count`` is a
@@ -87,26 +117,70 @@ Write master
 
 A committed record is issued while ``cfg.ring_enable`` is set, fewer than four
 bursts are outstanding, ``(issue - RING_TAIL) >> RING_LOG2_SIZE`` is zero, its
-staged beats have been written and its own dump is not being written. A dump burst that is ready goes first. The
-address is ``RING_BASE + ((issue mod 2^RING_LOG2_SIZE) << 8)``, formed by a
-32-bit add on bits 39 to 8. The index mask is decoded from ``RING_LOG2_SIZE``
-into a register, so a size write takes effect one clock later. ``awvalid``, the
-address, the length and the burst's kind are registered and held until
+staged beats have been written and no bulk source holds its sequence number.
+A bulk burst that is ready goes first. The address is
+``RING_BASE + ((issue mod 2^RING_LOG2_SIZE) << 8)``, formed by a 32-bit add on
+bits 39 to 8. The index mask is decoded from ``RING_LOG2_SIZE`` into a
+register, so a size write takes effect one clock later. ``awvalid``, the
+address, the length and the burst's source are registered and held until
 ``awready``. After a handshake the next address can follow two clocks later.
 
 Every address handshake pushes the burst into two queues of four entries. The
-data queue holds its kind and last beat, and the reader works through it in
+data queue holds its source and last beat, and the reader works through it in
 order, so write data never leads its address. Record beats are read from the
-record buffer and dump beats from the dump FIFO. A read returns one clock later
+record buffer and bulk beats from their source. A read returns one clock later
 into a two-entry FIFO that drives ``wvalid``, ``wdata`` and ``wlast``. A read
 is started when the FIFO, counting the read in flight and the beat leaving in
 that clock, has room, which gives one beat per clock with ``wready`` high and
-stable outputs under backpressure. The response queue holds the kind, address
-and dwell ID. ``bready`` is high out of reset. A record response advances head
-and frees a slot, and a dump response counts down its dump's open bursts.
-SLVERR and DECERR still retire a record, and on either kind pulse
-``stat.bus_error`` one clock later with the response, the burst address and
-the dwell ID.
+stable outputs under backpressure. The response queue holds the source,
+address and dwell ID. ``bready`` is high out of reset. A record response
+advances head and frees a slot, and a bulk response goes back to its own
+source. SLVERR and DECERR still retire a record, and on either, whatever the
+source, ``fg_dma_status`` pulses ``stat.bus_error`` one clock later with the
+response, the burst address and the dwell ID.
+
+Bulk sources
+------------
+
+A bulk source offers bursts of at most 16 beats and streams their beats on
+request. ``fg_dma_writer`` takes an array of ``fg_bulk_if``, one per source,
+sized by ``BULK_SOURCES``. Sources are served in index order, all of them
+ahead of records, and the burst queues tag each burst with source 0 for a
+record and ``k + 1`` for bulk source ``k``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``valid``, ``addr``, ``len``, ``id``
+     - source to engine
+     - burst offered, held stable until taken
+   * - ``take``
+     - engine to source
+     - the burst is claimed, in the clock its address is registered
+   * - ``read``
+     - engine to source
+     - next beat of the claimed bursts, in order, only after their address
+       handshake
+   * - ``data``
+     - source to engine
+     - the beat, one clock after ``read``
+   * - ``response``, ``error``
+     - engine to source
+     - response to the source's oldest burst without one, and SLVERR or
+       DECERR on it
+   * - ``hold``, ``hold_seq``
+     - source to engine
+     - the record of ``hold_seq`` is not issued while ``hold`` is set
+
+A source keeps its own count of bursts in flight from ``take`` and
+``response`` if it needs a limit below the engine's four, and keeps its own
+error state from ``error``. Adding a source takes its instance, one more
+element of the ``fg_bulk_if`` array and its position in the priority order.
+The dump is source 0 and does not read ``error``, because its errors are
+reported through the bus error status only.
 
 Spectrum dump
 -------------
@@ -353,21 +427,31 @@ address, and checks:
        between them, so held ports wait up to several records and results
        complete behind younger completed slots
 
-The bound checker ``fg_dma_chk`` asserts the AXI4 rules (stable address and
-data under backpressure, the burst attributes, ``wlast`` on beat ``B - 1``, no
-data before its address, at most four outstanding bursts), no completion of a
-free or complete slot, no slot committed twice, the result commit in its own
-clock, the pointer order and the ring window at issue. It also carries the
-properties of the induction proof: every pointer equals the count of its
-events, the free count, a commit only of a completed slot and always of the
-oldest completed one, the strobe's dwell ID and qualifier from the slot's
-completion, issue only of committed records whose staged beats are written,
-the ring address, and retire only of issued records. On the intake it asserts
-the spacing of results, the completion kind of each port, stable held
-records, the locked port and the error qualifier, with cover points on a
-result during a held write and on a commit run. For the dump it
-asserts dump burst lengths, that no burst crosses 4 KB, ``wlast`` on the last
-beat of each burst's own length, no record issued while its dump is held, no
-dump start while a grid still streams, and the end of the stream after an
-overflow, with cover points on overflow, a held record and a record issued
-during a dump.
+Three bound checkers cover the unit. ``fg_dma_chk``, bound to ``fg_dma``,
+asserts the AXI4 rules (stable address and data under backpressure, no burst
+across 4 KB, ``wlast`` on the last beat of each burst's own length, no data
+before its address, at most four outstanding bursts), the pointer order, the
+free count against alloc and head, and for the dump no start while a grid
+still streams and the end of the stream after an overflow, with cover points
+on overflow, a held record and a record issued during a dump.
+
+``fg_dma_records_chk``, bound to ``fg_dma_records``, asserts no completion of
+a free or complete slot, no slot committed twice, the result commit in its
+own clock, and the properties of the induction proof for the buffer: the
+alloc and commit pointers equal the counts of their events, a commit only of
+a completed slot and always of the oldest completed one, the strobe's dwell
+ID and qualifier from the slot's completion, and a retire only of a committed
+slot. On the intake it asserts the spacing of results, the completion kind of
+each port, stable held records, the locked port and the error qualifier, with
+cover points on a result during a held write and on a commit run.
+
+``fg_dma_writer_chk``, bound to ``fg_dma_writer``, asserts the burst
+attributes (a record is ``B`` beats, a bulk burst at most 16), the issue and
+head pointers against the counts of their events, issue only of committed
+records whose staged beats are written and that no bulk source holds, the
+ring window and address at issue, and retire only of issued records. On the
+record port it asserts that beats are read only from issued records that have
+not retired and never from a slot being staged. On each bulk port it asserts
+a take only of an offered burst, an offer held stable until taken, at most
+one take a clock, beats read only after their burst's address handshake and
+responses only for the source's own issued bursts.

@@ -253,8 +253,9 @@ come in any order, results included, and results are at least a record's
 beat count apart. Waiting completions hold their record until taken. The write slave
 answers in order, one response per burst whose last beat has been taken, with
 random backpressure on every channel. Ring base and size are fixed for a run,
-and software moves the tail forward, never past the head. The dump path is
-cut free, so dump bursts may take the address channel at any time.
+and software moves the tail forward, never past the head. The bulk ports of
+the write engine are cut free, so dump bursts may take the address channel at
+any time.
 
 The properties are:
 
