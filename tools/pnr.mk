@@ -16,6 +16,11 @@ PNR_SRC     = $(or $(PNR_SOURCE_$(UNIT)),$(UNIT))
 # because the equivalence proof gave no answer on registers that synthesis
 # had merged by an invariant of the design.
 PNR_KEEP_REGISTERS := dwell
+# Units whose first proof takes the hints of write_hints in place of the
+# stages alone. These also tie each register copy to its source, which the
+# proof did not find by itself for the copies of the record writer's ring
+# pointers.
+PNR_COPY_HINTS := dma
 PNR_DIR    := $(BUILD_DIR)/pnr/$(UNIT)
 PNR_CONFIG := syn/pnr/config.mk
 PNR_CORES  ?= 4
@@ -39,7 +44,8 @@ pnr-synth:
 	  for d in $(PNR_SRC) $(SYNTH_USES_$(PNR_SRC)); do ls $(CURDIR)/rtl/$$d/*.sv | grep -v -e '_chk\.sv$$' -e '_pkg\.sv$$'; done; \
 	  echo $(CURDIR)/syn/wrap/fg_$(UNIT)_wrap.sv; } > $(PNR_DIR)/synth/files.f
 	SYNTH_STAGES=$(CURDIR)/$(PNR_DIR)/synth/stages \
-	$(if $(filter $(UNIT),$(PNR_KEEP_REGISTERS)),SYNTH_REGISTER_POLICY=keep) gatesyn $(SYNTH_SCRIPT) fg_$(UNIT)_wrap $(PNR_DIR)/synth/files.f $(SYNTH_SDC) $(PNR_DIR)/synth \
+	$(if $(filter $(UNIT),$(PNR_KEEP_REGISTERS)),SYNTH_REGISTER_POLICY=keep) \
+	$(if $(filter $(UNIT),$(PNR_COPY_HINTS)),SYNTH_HINTS=$(CURDIR)/$(PNR_DIR)/synth/hints) gatesyn $(SYNTH_SCRIPT) fg_$(UNIT)_wrap $(PNR_DIR)/synth/files.f $(SYNTH_SDC) $(PNR_DIR)/synth \
 	  $(SYNTH_THREADS) $(SYNTH_EFFORT) $(SYNTH_LIBS) > $(PNR_DIR)/synth/synth.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/synth/synth.log; exit 1; }
 	@! grep -q '^module fakeregfile_' $(PNR_DIR)/synth/netlist.v \
@@ -97,6 +103,7 @@ PNR_EQ_DIR  := $(PNR_DIR)/eqcheck
 # The register files are compared at their pins, so their Liberty cells stay.
 PNR_EQ_LIBS := $(SYNTH_LIBS)
 PNR_EQ_TOP  := fg_$(UNIT)_wrap
+PNR_EQ_HINTS = $(PNR_DIR)/synth/$(if $(filter $(UNIT),$(PNR_COPY_HINTS)),hints,stages)
 
 define pnr_eq_job
 { echo "input_paths:"; \
@@ -114,11 +121,11 @@ endef
 
 pnr-equiv:
 	@test -s $(PNR_DIR)/results/asap7/fg_$(UNIT)/base/6_final.v || { echo "pnr-equiv: no routed netlist of $(UNIT)"; exit 1; }
-	@test -s $(PNR_DIR)/synth/stages/hints.lec || { echo "pnr-equiv: no synthesis stages of $(UNIT)"; exit 1; }
+	@test -s $(PNR_EQ_HINTS)/hints.lec || { echo "pnr-equiv: no synthesis hints of $(UNIT)"; exit 1; }
 	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
 	@cp $(PNR_DIR)/synth/netlist.v $(PNR_EQ_DIR)/in/synth.v
 	@cp $(PNR_DIR)/results/asap7/fg_$(UNIT)/base/6_final.v $(PNR_EQ_DIR)/in/route.v
-	@cp -r $(PNR_DIR)/synth/stages $(PNR_EQ_DIR)/in/stages
+	@cp -r $(PNR_EQ_HINTS) $(PNR_EQ_DIR)/in/stages
 	gatesyn ref --top $(PNR_EQ_TOP) $(addprefix --lib ,$(PNR_EQ_LIBS)) -o $(PNR_EQ_DIR)/in/ref.v \
 	  --findings $(PNR_EQ_DIR)/findings.txt $$(cat $(PNR_DIR)/synth/files.f) > $(PNR_EQ_DIR)/ref.log 2>&1
 	@! grep -Eq '^(z|undriven|full_case|parallel_case|stop) ' $(PNR_EQ_DIR)/findings.txt \

@@ -41,6 +41,11 @@ if {[info exists ::env(SYNTH_STAGES)]} {
 } else {
   synthesize -effort $effort
 }
+# SYNTH_HINTS names a folder for write_hints: the stages together with the
+# ties of each register copy to its source, as hints for eqcheck.
+if {[info exists ::env(SYNTH_HINTS)]} {
+  write_hints $::env(SYNTH_HINTS)
+}
 
 # REPORTS
 report_results > $out_dir/results.txt
