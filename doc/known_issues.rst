@@ -43,12 +43,6 @@ ranking unit's ports.
 Layout and equivalence
 ----------------------
 
-* The RTL of ``fg_dma`` is not proved equal to its synthesized netlist. The
-  proof gives no answer within its budget, because it finds no relation for
-  the registers that synthesis copies from the ring pointers, with and
-  without every register paired to the RTL. The synthesized netlist is proved
-  equal to the routed one, and the layout meets every target, but ``make
-  pnr`` fails on this unit.
 * The whole block is not laid out. ``fg_jacobi`` and ``fg_spec`` are laid out
   at six elements only, a size the specification does not name and the tests
   do not simulate (see ``doc/layout.rst``).

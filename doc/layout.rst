@@ -152,9 +152,9 @@ so they include tap cells, port buffers, the reset and clock trees and hold
 buffers. Macro area is not included. The run time is that of the flow on two
 threads of a shared machine, without synthesis and the proofs. Slacks are in
 ps. All rows come from one run of ``make pnr`` on three unit lists side by
-side, except ``fg_dwell``, which was run again after its synthesis setting
-changed (see "Equivalence"), and the two partial units, which were run later,
-one call each, side by side.
+side, except ``fg_dwell`` and ``fg_dma``, which were run again alone after
+their synthesis settings changed (see "Equivalence"), and the two partial
+units, which were run later, one call each, side by side.
 
 .. list-table::
    :header-rows: 1
@@ -190,15 +190,15 @@ one call each, side by side.
      - 0
      - 189
    * - ``fg_dma``
-     - 23,152
-     - 2,587
-     - +98.0
-     - +52.7
-     - +408.5
-     - +30.6
-     - 0 of 25,197
+     - 23,178
+     - 2,583
+     - +106.3
+     - +52.2
+     - +425.9
+     - +29.1
+     - 0 of 25,223
      - 0
-     - 262
+     - 265
    * - ``fg_ingest``
      - 35,611
      - 4,914
@@ -408,7 +408,7 @@ otherwise.
      - equal
      - equal
    * - ``fg_dma``
-     - no answer
+     - equal
      - equal
    * - ``fg_ingest``
      - equal
@@ -446,10 +446,17 @@ the RTL (``PNR_KEEP_REGISTERS`` in ``tools/pnr.mk``). Otherwise synthesis
 merges bit 0 of ``span_less_q`` with the complement of bit 0 of ``span_q``,
 which holds by an invariant of the sequencer, and the proof found no relation
 for it within 1,800 s. With the registers paired the proof passes, and the
-layout still meets every target. The same setting did not help ``fg_dma``
-(see the known issues), whose proof finds no relation for the registers that
-synthesis copies from the ring pointers within 1,500 s. Its routed netlist is
-proved equal to the synthesized one.
+layout still meets every target.
+
+Synthesis copies bits of the commit and issue pointers of ``fg_dma`` for
+their fan-out, and the proof with the inner stages alone found no relation
+for these copies within 1,500 s, whether or not every register was paired to
+the RTL. The unit is synthesized for layout with its hints for the proof
+written as well (``PNR_COPY_HINTS`` in ``tools/pnr.mk``), which add the
+netlist before the copies and tie each copy to its source. With these hints
+the RTL is proved equal to the synthesized netlist in 48 s, and that netlist
+to the routed one in 4 s. The synthesized netlist has the same 13,225 cells
+as before, and the layout still meets every target.
 
 Not run
 -------

@@ -65,7 +65,7 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | synthesis, whole large build, slow corner | 1,029,421 cells, 157,080 um^2, +15 ps by the estimate, -391 ps by netlist timing | 1,667 ps | `make synth-top` |
 | gate-level, synthesized large build | `top_large_target` passes on the netlist; from unknown state, every control output known from the first clock after a reset of one or two clocks | passes | `make gl` |
 | layout, every unit at 1,667 ps | all 11 units: every net routed, no router violation, worst setup +74.4 ps (WC) and worst hold +15.5 ps (BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
-| routed netlist equal to the RTL | 10 of 11 units proved; the proof of `fg_dma`'s RTL against its synthesized netlist gives no answer (known issue) | every unit | `make pnr` (`make pnr-equiv`) |
+| routed netlist equal to the RTL | 11 of 11 units proved | every unit | `make pnr` (`make pnr-equiv`) |
 
 Cells, area and worst slack of every unit from `make pnr`: after its synthesis
 step (slow corner, area with macros) and after layout (cell area without
@@ -76,7 +76,7 @@ is in [doc/synthesis.rst](doc/synthesis.rst) (`make synth-<unit>`).
 |---|---|---|---|---|---|---|---|---|
 | `fg_rvt` | 2,390 | 339 | 3,479 | 412 | +160.1 | +65.1 | +646.8 | +29.6 |
 | `fg_csr` | 24,487 | 3,522 | 30,122 | 3,926 | +95.9 | +54.5 | +437.5 | +27.8 |
-| `fg_dma` | 13,225 | 4,087 | 23,152 | 2,587 | +98.0 | +52.7 | +408.5 | +30.6 |
+| `fg_dma` | 13,225 | 4,087 | 23,178 | 2,583 | +106.3 | +52.2 | +425.9 | +29.1 |
 | `fg_ingest` | 30,642 | 4,550 | 35,611 | 4,914 | +81.6 | +45.4 | +649.3 | +20.6 |
 | `fg_dwell` | 23,962 | 3,320 | 29,869 | 3,715 | +74.4 | +53.4 | +394.1 | +24.4 |
 | `fg_valley` | 42,654 | 6,418 | 48,826 | 6,875 | +147.4 | +54.1 | +774.4 | +22.4 |
@@ -104,9 +104,8 @@ Run times of the CI steps on eight cores, as `make ci` prints them: lint
 20 s, elab 2 s, formal 142 s, mutants 21 s, test 804 s (201 passed, 0 failed)
 and coverage 521 s. The whole `.ci/run` took 25 minutes.
 
-The block is not yet named a release. `make ci` passes, but `make pnr` fails
-on one unit, because the proof of `fg_dma`'s RTL against its synthesized
-netlist gives no answer.
+The block is not yet named a release. `make ci` passes, and every unit of
+`make pnr` has passed its layout and both equivalence proofs.
 
 The known issues, including checks not run yet, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
