@@ -142,11 +142,11 @@ response, the burst address and the dwell ID.
 Bulk sources
 ------------
 
-A bulk source offers bursts of at most 16 beats and streams their beats on
-request. ``fg_dma_writer`` takes an array of ``fg_bulk_if``, one per source,
-sized by ``BULK_SOURCES``. Sources are served in index order, all of them
-ahead of records, and the burst queues tag each burst with source 0 for a
-record and ``k + 1`` for bulk source ``k``.
+A bulk source offers bursts of at most 16 beats, none across a 4 KB boundary,
+and streams their beats on request. ``fg_dma_writer`` takes an array of
+``fg_bulk_if``, one per source, sized by ``BULK_SOURCES``. Sources are served
+in index order, all of them ahead of records, and the burst queues tag each
+burst with source 0 for a record and ``k + 1`` for bulk source ``k``.
 
 .. list-table::
    :header-rows: 1
