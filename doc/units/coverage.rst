@@ -14,11 +14,11 @@ and runs every line of the unit manifests (``dv/unit/*/tests.txt``) and of the
 top-level manifest (``dv/top/tests.txt``) against that binary, with the
 test's generator run first, exactly as the test runner does. A test counts
 only when it passes by the runner's rule, and only passing tests contribute
-data. The per-test files are rewritten so that every build names a source file
-by its path in the repository, merged with ``verilator_coverage --write``, and
-annotated with ``verilator_coverage --annotate`` (``build/coverage/annotated``,
-with ``rtl.info`` beside it for lcov). Builds and tests run in parallel on all
-cores.
+data. The per-test files are merged with ``verilator_coverage --write`` into
+``build/coverage/merged.dat``, which ``verilator_coverage --annotate`` can show
+against the source. Builds and tests run in parallel on all cores. A build is
+stopped after an hour, and a test after 900 s unless its manifest line sets
+its own limit.
 
 Verilator's line coverage counts statement blocks, and it counts each arm of
 every ``if``, ``case`` item and conditional operator as a branch point. We
@@ -41,25 +41,21 @@ Checks
 
 The run ends with ``N passed, N failed`` and exits non-zero on any failure.
 
-* Each unit (a folder under ``rtl/``) is one check, ``coverage_<unit>``: at
-  least 90% of its lines and at least 90% of its branches, the
-  specification's figure. The total is one more check, ``coverage_total``.
+* Each unit (a folder under ``rtl/``) is one check: at least 90% of its lines
+  and at least 90% of its branches, the specification's figure. The total is
+  one more check.
 * The cover points of each unit (cover properties of its checker, and
-  covergroups or cover properties of its testbench) are one check,
-  ``coverage_<unit>_covers``, which needs every point hit at least once.
-* A miss whose check name is listed in ``dv/known_failures.txt`` is reported
-  as known and does not fail the run. A test listed there by its own name is
-  treated the same way.
-* A build that fails, any other test that fails, a missing file, an unparsed
-  line of a coverage file or of the exclusions, and an exclusion that matches
-  no point are failures.
+  covergroups or cover properties of its testbench) are one check, which
+  needs every point hit at least once.
+* A test listed by its own name in ``dv/known_failures.txt`` is reported as
+  known and does not fail the run, as in the test runner.
+* A missing tool, a build that fails or runs out of time, any other test that
+  fails, an unparsed line of a coverage file or of the exclusions, a merged
+  file without line, branch or cover points, and an exclusion that matches no
+  point are failures.
 
-``build/coverage/report.txt`` holds the figures per unit and per file, the
-cover points with their hit counts, every exclusion with the points it
-removed, every point not hit, excluded points that were hit anyway, and the
-time of each build and test. ``--only NAME`` runs a subset, and ``--reuse``
-reports again on the data of the last run, which is quick when only the
-exclusions changed.
+Ahead of the tables, the run prints every point that is still not hit after
+the exclusions (``not hit:``, with its file, line, column, kind and label).
 
 Exclusions
 ----------
@@ -67,7 +63,8 @@ Exclusions
 An exclusion names a file, a selector and a point kind, then its reason. The
 selector is ``*``, a line range or a quoted piece of the line's text, which
 keeps the entry valid while the file changes around it. The kind can be
-narrowed to one point label as the report prints it (``branch/cond_else``).
+narrowed to one point label as the ``not hit:`` lines print it
+(``branch/cond_else``).
 
 .. list-table::
    :header-rows: 1
@@ -105,10 +102,10 @@ Results
 
 The figures below were measured by ``make coverage``
 (``dv/coverage/run_coverage.py``), which ended with ``19 passed, 0 failed``
-in 8 minutes on eight cores. Every unit and
-top-level test of ``dv/unit/*/tests.txt`` and ``dv/top/tests.txt`` was run,
-and every one passed. The long measurements of ``tests_long.txt`` are not part
-of the coverage run.
+in 13 minutes on eight cores shared with other jobs (67 minutes of CPU time).
+Every unit and top-level test of ``dv/unit/*/tests.txt`` and
+``dv/top/tests.txt`` was run, and every one passed. The long measurements of
+``tests_long.txt`` are not part of the coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -116,70 +113,55 @@ of the coverage run.
    * - unit
      - lines
      - branches
-     - top-level tests alone (lines, branches)
    * - common
      - 8/8, 100%
      - 22/22, 100%
-     - 100%, 100%
    * - cov
      - 43/43, 100%
      - 52/52, 100%
-     - 100%, 100%
    * - csr
      - 109/109, 100%
      - 122/122, 100%
-     - 100%, 100%
    * - dma
      - 70/70, 100%
      - 147/148, 99.3%
-     - 100%, 99.3%
    * - dwell
      - 49/49, 100%
      - 74/74, 100%
-     - 100%, 100%
    * - ingest
      - 35/35, 100%
      - 41/41, 100%
-     - 100%, 100%
    * - jacobi
-     - 84/84, 100%
-     - 84/84, 100%
-     - 98.8%, 97.6%
+     - 92/92, 100%
+     - 96/96, 100%
    * - rank
      - 116/116, 100%
      - 122/122, 100%
-     - 97.4%, 98.4%
    * - rvt
      - 6/6, 100%
      - 10/10, 100%
-     - 100%, 100%
    * - spec
      - 76/76, 100%
      - 69/70, 98.6%
-     - 100%, 98.6%
    * - steer
      - 31/31, 100%
      - 4/4, 100%
-     - 100%, 100%
    * - valley
      - 87/87, 100%
      - 159/159, 100%
-     - 100%, 98.7%
    * - total
-     - 714/714, 100%
-     - 906/908, 99.8%
-     - 99.4%, 99.1%
+     - 722/722, 100%
+     - 918/920, 99.8%
 
 Every cover point of the bound checkers and of the top-level testbench was
 hit: cov 3 of 3, dma 5 of 5, jacobi 2 of 2, rank 4 of 4, valley 12 of 12 and
-top 10 of 10. The top-level points include the corner cases of the test plan,
-each with its hits in the run: two emitters in one coarse cell
-(``c_one_cell_pair``, 4), a valley on the 0/360-degree seam
-(``c_seam_valley``, 5), a valley on an elevation edge (``c_el_edge_valley``,
-47), all-zero input (``c_all_zero_input``, 9), a dead channel
-(``c_dead_channel``, 14), and a ring full while dwells arrive
-(``c_ring_full_commit``, 119, and ``c_ring_full_result``, 4). Every unit
-checker is bound in the top-level testbench of both builds.
+top 10 of 10. The top-level points include the corner cases of the test plan:
+two emitters in one coarse cell (``c_one_cell_pair``), a valley on the
+0/360-degree seam (``c_seam_valley``), a valley on an elevation edge
+(``c_el_edge_valley``), all-zero input (``c_all_zero_input``), a dead channel
+(``c_dead_channel``), and a ring full while dwells arrive
+(``c_ring_full_commit`` and ``c_ring_full_result``). Every unit checker is
+bound in the top-level testbench of both builds.
 
 Not covered
 -----------
