@@ -5,7 +5,7 @@ We lay out the units of the large build one by one with the stock OpenROAD
 flow scripts on the ASAP7 platform. A unit is laid out alone, inside its
 synthesis wrapper, from the netlist of synthesis and with the constraints of
 synthesis (see "Synthesis", section "Constraints"). Nine units are laid out
-whole. The Jacobi unit (219,045 cells) and the spectrum unit (407,531 cells)
+whole. The Jacobi unit (217,643 cells) and the spectrum unit (407,531 cells)
 are past 40,000 cells by far and are laid out at a reduced size, with six
 elements in place of 16 (see "Reduced units"). One rotation unit of the
 Jacobi unit and one W column of the spectrum unit are laid out at 16 elements
@@ -151,10 +151,8 @@ at six elements). Cells and area count every standard cell except fill cells,
 so they include tap cells, port buffers, the reset and clock trees and hold
 buffers. Macro area is not included. The run time is that of the flow on two
 threads of a shared machine, without synthesis and the proofs. Slacks are in
-ps. All rows come from one run of ``make pnr`` on three unit lists side by
-side, except ``fg_dwell`` and ``fg_dma``, which were run again alone after
-their synthesis settings changed (see "Equivalence"), and the two partial
-units, which were run later, one call each, side by side.
+ps. All rows come from one run of ``make pnr`` on four unit lists side by
+side, on the same commit as the release run of ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -178,7 +176,7 @@ units, which were run later, one call each, side by side.
      - +29.6
      - 0 of 3,999
      - 0
-     - 53
+     - 193
    * - ``fg_csr``
      - 30,122
      - 3,926
@@ -188,7 +186,7 @@ units, which were run later, one call each, side by side.
      - +27.8
      - 0 of 30,307
      - 0
-     - 189
+     - 178
    * - ``fg_dma``
      - 23,178
      - 2,583
@@ -198,7 +196,7 @@ units, which were run later, one call each, side by side.
      - +29.1
      - 0 of 25,223
      - 0
-     - 265
+     - 385
    * - ``fg_ingest``
      - 35,611
      - 4,914
@@ -208,7 +206,7 @@ units, which were run later, one call each, side by side.
      - +20.6
      - 0 of 39,250
      - 0
-     - 387
+     - 371
    * - ``fg_dwell``
      - 29,869
      - 3,715
@@ -218,7 +216,7 @@ units, which were run later, one call each, side by side.
      - +24.4
      - 0 of 30,962
      - 0
-     - 348
+     - 464
    * - ``fg_valley``
      - 48,826
      - 6,875
@@ -228,7 +226,7 @@ units, which were run later, one call each, side by side.
      - +22.4
      - 0 of 48,640
      - 0
-     - 257
+     - 570
    * - ``fg_cov``
      - 124,941
      - 16,445
@@ -238,17 +236,17 @@ units, which were run later, one call each, side by side.
      - +24.2
      - 0 of 128,121
      - 0
-     - 968
+     - 1291
    * - ``fg_rank``
-     - 102,537
-     - 13,435
-     - +104.3
-     - +51.5
-     - +616.3
-     - +15.6
-     - 0 of 104,540
+     - 102,607
+     - 13,432
+     - +89.4
+     - +47.0
+     - +610.1
+     - +16.4
+     - 0 of 104,610
      - 0
-     - 745
+     - 1158
    * - ``fg_steer``
      - 77,091
      - 11,308
@@ -258,7 +256,7 @@ units, which were run later, one call each, side by side.
      - +15.5
      - 0 of 86,464
      - 0
-     - 743
+     - 336
    * - ``fg_jacobi_n6``
      - 73,053
      - 10,249
@@ -268,17 +266,17 @@ units, which were run later, one call each, side by side.
      - +23.1
      - 0 of 79,030
      - 0
-     - 530
+     - 378
    * - ``fg_spec_n6``
-     - 80,477
-     - 11,731
-     - +80.1
-     - +31.4
-     - +621.4
-     - +16.6
-     - 0 of 90,267
+     - 80,754
+     - 11,756
+     - +91.3
+     - +25.6
+     - +621.5
+     - +17.4
+     - 0 of 90,544
      - 0
-     - 748
+     - 886
    * - ``fg_jacobi_rot16``
      - 39,529
      - 5,351
@@ -288,7 +286,7 @@ units, which were run later, one call each, side by side.
      - +21.6
      - 0 of 42,970
      - 0
-     - 415
+     - 499
    * - ``fg_spec_wcol16``
      - 36,687
      - 5,372
@@ -298,19 +296,19 @@ units, which were run later, one call each, side by side.
      - +19.3
      - 0 of 43,177
      - 0
-     - 384
+     - 172
 
 Every unit meets every layout target: every net routed, no router violation,
 and positive setup and hold slack at both corners. Synthesis's netlist timing
-read 37 to 257 ps short in most units (see "Synthesis"), and the repair after
-global routing closed all of it without an RTL change. In the first layouts
-of the units the latest setup paths at the slow corner were those that
-synthesis named: the first multiplier stage
-of a MAC behind its operand select in ``fg_cov``, the phase-lookup multiplier
-in ``fg_steer``, a rotator's gain stage into its partial sums in the Jacobi
-unit, and the determinant stage's valid into the shared multiplier's operand
-select in the spectrum unit. The closest hold path of ``fg_cov`` ran from a
-register file of its overrun queue to an overrun record output.
+read 31 to 291 ps short in every unit but ``fg_rvt`` (see "Synthesis"), and
+the repair after global routing closed all of it without an RTL change. In the
+first layouts of the units the latest setup paths at the slow corner were
+those that synthesis named: the first multiplier stage of a MAC behind its
+operand select in ``fg_cov``, the phase-lookup multiplier in ``fg_steer``, a
+rotator's gain stage into its partial sums in the Jacobi unit, and the
+determinant stage's valid into the shared multiplier's operand select in the
+spectrum unit. The closest hold path of ``fg_cov`` ran from a register file of
+its overrun queue to an overrun record output.
 
 The register files of ``fg_dma`` (eight), ``fg_cov`` (six) and ``fg_rank``
 (six) are placed by the macro hook and route without a violation at their pin

@@ -165,11 +165,11 @@ machine.
      - -236
      - 211
    * - ``fg_jacobi``
-     - 219,045
-     - 32,708
-     - +12
-     - -257
-     - 387
+     - 217,643
+     - 32,591
+     - +9
+     - -267
+     - 229
    * - ``fg_rank``
      - 85,022
      - 12,708
@@ -212,8 +212,7 @@ them registers, and 157,080 square micrometres of cell area, macros included.
 It meets the clock with 15 ps by the estimate, and the netlist timing reads
 -391 ps. The latest path by the estimate runs from a copy of the steering term
 ``c_q`` in ``fg_spec`` into a W-bank multiplier. The run took 52 minutes on
-three threads, with other jobs sharing the machine. The unit figures above are
-from before the Jacobi unit's step counters got registers of their own.
+three threads, with other jobs sharing the machine.
 
 Paths near the limit
 --------------------

@@ -374,11 +374,11 @@ the large build for the slow corner of ASAP7 at 1,667 ps.
      - slack, estimate (ps)
      - slack, netlist (ps)
    * - high
-     - 219,045
+     - 217,643
      - 42,295
-     - 32,708
-     - +12
-     - -257
+     - 32,591
+     - +9
+     - -267
    * - medium
      - 228,572
      - 42,295
@@ -386,8 +386,8 @@ the large build for the slow corner of ASAP7 at 1,667 ps.
      - +9
      - -323
 
-At high effort the latest path by the estimate runs from the direction-bit counter of
-a vectoring unit through the broadcast direction bits into a rotator stage.
+At high effort the latest path by the estimate runs from the bypass flag of a
+vectoring unit through the broadcast direction bits into a rotator stage.
 At medium effort it is the vectoring subtraction from the registered diagonal
 entries (``a_pp_q`` to ``diff_q``), followed by the first stage of the
 rotation product with 26 ps to spare. The diagonal entries are registered in
