@@ -44,8 +44,15 @@ Layout and equivalence
 ----------------------
 
 * The whole block is not laid out. ``fg_jacobi`` and ``fg_spec`` are laid out
-  at six elements only, a size the specification does not name and the tests
-  do not simulate (see ``doc/layout.rst``).
+  at six elements, a size the specification does not name and the tests do
+  not simulate, and their widest paths at the large build's parameters only as
+  one rotation unit and one W column (see ``doc/layout.rst``). The routing
+  between the eight rotation units and the eight W columns of the full units
+  is not laid out.
+* The layout wrapper of one W column repeats the operand order of the
+  spectrum unit's W products in its own code, because the unit forms all its
+  W products in one multiplier bank. A change of that order must be made in
+  both places.
 * DRC and LVS of the merged GDS, IR drop and several placement seeds are not
   run.
 * The register-file macros have a typical-corner Liberty only, so paths
@@ -53,6 +60,34 @@ Layout and equivalence
 * Synthesis's netlist timing of the whole large build reads -391 ps (``make
   synth-top``). The units' layouts close their own such paths, but the block
   as a whole is not timed after layout.
+
+Structure
+---------
+
+A read of the restructured record writer, ranking, spectrum and layout
+wrappers left these open. None changes behaviour at the ports.
+
+* The record buffer keeps a waiting register for the latency of a result that
+  does not commit in the clock it completes. A result always commits in that
+  clock (an assertion checks it), so the register could be derived.
+* The write engine reads the record buffer's staging slot to hold back the
+  issue of a record whose beats are still being staged, and the issue slot
+  returns from the buffer as the record's ID in the same clock. A written
+  sequence number exported by the buffer would keep the engine out of the
+  buffer's internals.
+* A bulk source that annotates its own record (the spectrum dump's cut flag
+  and beat count) needs ports of its own into the record buffer. The array of
+  bulk-source ports carries no per-slot flags.
+* The overrun queues of the covariance and ranking units hold the same fields
+  with different read policies (read at every clock and masked for one clock
+  after a write, or fetched on demand). One module could serve both.
+* ``fg_spec_code`` leaves its code output unregistered, and the spectrum unit
+  counts its inner stages in its own pipeline length. The narrow multiplier's
+  latency and the leading-zero function are defined in both files.
+* ``stat.commit_id`` and ``stat.commit_error`` are driven by the record writer
+  and read by no unit.
+* The layout wrapper of one rotation unit repeats three widths of the Jacobi
+  unit as literals and has one input register without a reset.
 
 Weaknesses
 ----------
