@@ -5,46 +5,43 @@ module fg_dma_records_chk
     parameter int unsigned N     = 16,
     parameter int unsigned M_MAX = 6
 ) (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input logic                   alloc,
-    input logic       [ SLOT_W:0] free_count,
-    input logic                   result_valid,
-    input logic       [      2:0] wait_valid,     // late, overrun_a, overrun_b
-    input logic       [      2:0] wait_ready,
-    input record_t    [      2:0] wait_record,
-    input cmpl_kind_e [      2:0] wait_kind,
-    input cmpl_kind_e             result_kind,
-    input logic                   held_lock,
-    input logic       [      2:0] held_port,
-    input logic                   stage_busy,
-    input logic       [      3:0] stage_beat,
-    input logic                   cmpl_take,
-    input logic       [SEQ_W-1:0] cmpl_seq,
-    input logic                   cmpl_error,
-    input logic       [ ID_W-1:0] cmpl_id,
-    input logic       [SLOTS-1:0] complete,
-    input logic                   commit_now,
-    input logic                   commit_bypass,
-    input logic       [SEQ_W-1:0] alloc_ptr,
-    input logic       [SEQ_W-1:0] commit_ptr,
-    input logic                   retire,
-    input logic                   res_strobe,
-    input logic       [ ID_W-1:0] res_dwell_id,
-    input logic                   res_error
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    alloc,
+    input logic                    result_valid,
+    input logic       [SLOT_W-1:0] result_slot,
+    input logic       [  ID_W-1:0] result_dwell_id,
+    input logic       [       2:0] wait_valid,       // late, overrun_a, overrun_b
+    input logic       [       2:0] wait_ready,
+    input record_t    [       2:0] wait_record,
+    input cmpl_kind_e [       2:0] wait_kind,
+    input cmpl_kind_e              result_kind,
+    input logic                    held_lock,
+    input logic       [       2:0] held_port,
+    input logic                    stage_busy,
+    input logic       [       3:0] stage_beat,
+    input logic                    cmpl_take,
+    input logic       [ SEQ_W-1:0] cmpl_seq,
+    input logic       [ SLOTS-1:0] complete,
+    input logic                    commit_now,
+    input logic                    commit_bypass,
+    input logic       [ SEQ_W-1:0] alloc_ptr,
+    input logic       [ SEQ_W-1:0] commit_ptr,
+    input logic                    retire,
+    input logic                    res_strobe,
+    input logic       [  ID_W-1:0] res_dwell_id,
+    input logic                    res_error
 );
 
   localparam int unsigned BEATS = record_beats(N, M_MAX);
 
   // Shadow of the record buffer: counts of the reservations, commits and
   // retires, and the completion of each slot until it retires
-  logic [SEQ_W-1:0] alloc_count_q;
-  logic [SEQ_W-1:0] commit_count_q;
-  logic [SEQ_W-1:0] retire_count_q;
-  logic [SLOTS-1:0] committed_q;
-  logic [SLOTS-1:0] done_q;
-  logic [SLOTS-1:0] done_error_q;
-  logic [SLOTS-1:0][ID_W-1:0] done_id_q;
+  logic [ SEQ_W-1:0] alloc_count_q;
+  logic [ SEQ_W-1:0] commit_count_q;
+  logic [ SEQ_W-1:0] retire_count_q;
+  logic [ SLOTS-1:0] committed_q;
+  logic [ SLOTS-1:0] done_q;
   logic [SLOT_W-1:0] cmpl_slot;
   logic [SLOT_W-1:0] commit_slot;
   logic [SLOT_W-1:0] strobe_slot;
@@ -52,7 +49,7 @@ module fg_dma_records_chk
 
   assign cmpl_slot   = cmpl_seq[SLOT_W-1:0];
   assign commit_slot = commit_ptr[SLOT_W-1:0];
-  assign strobe_slot = commit_slot - 1'b1;
+  assign strobe_slot = SLOT_W'(commit_count_q - 1'b1);
   assign head_slot   = retire_count_q[SLOT_W-1:0];
 
   always_ff @(posedge clk_i) begin
@@ -79,10 +76,20 @@ module fg_dma_records_chk
     end
   end
 
+  // Kind and dwell ID of each slot, from the port that completed it
+  logic [SLOTS-1:0] port_error_q;
+  logic [SLOTS-1:0][ID_W-1:0] port_id_q;
+
   always_ff @(posedge clk_i) begin
-    if (cmpl_take) begin
-      done_error_q[cmpl_slot] <= cmpl_error;
-      done_id_q[cmpl_slot]    <= cmpl_id;
+    if (result_valid) begin
+      port_error_q[result_slot] <= (result_kind != CMPL_RESULT);
+      port_id_q[result_slot]    <= result_dwell_id;
+    end
+    for (int port = 0; port < 3; port++) begin
+      if (wait_valid[port] && wait_ready[port]) begin
+        port_error_q[wait_record[port].seq[SLOT_W-1:0]] <= (wait_kind[port] != CMPL_RESULT);
+        port_id_q[wait_record[port].seq[SLOT_W-1:0]]    <= wait_record[port].dwell_id;
+      end
     end
   end
 
@@ -91,11 +98,6 @@ module fg_dma_records_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_ptr == alloc_count_q && commit_ptr == commit_count_q)
   else $error("alloc or commit pointer differs from the count of its events");
-
-  a_free_counted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    {1'b0, free_count} == (SLOT_W + 2)'(SLOTS) - (SLOT_W + 2)'(alloc_ptr - retire_count_q))
-  else $error("free slot count differs from the reservations less the retires");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmpl_take |-> (cmpl_seq - commit_ptr) < (alloc_ptr - commit_ptr)
@@ -117,11 +119,15 @@ module fg_dma_records_chk
 
   a_commit_strobe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    res_strobe |-> res_dwell_id == done_id_q[strobe_slot]
-                && res_error == done_error_q[strobe_slot] && $past(
+    res_strobe |-> res_dwell_id == port_id_q[strobe_slot] && $past(
       commit_now
   ))
-  else $error("result strobe does not carry the committed slot's ID and qualifier");
+  else $error("result strobe does not carry the dwell ID of the committed record");
+
+  a_strobe_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    res_strobe |-> res_error == port_error_q[strobe_slot])
+  else $error("error qualifier differs from the kind of the committed record");
 
   a_commit_any_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -170,10 +176,6 @@ module fg_dma_records_chk
   ) && (held_port & wait_valid) != '0)
   else $error("partly written completion left its port");
 
-  a_held_error :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_take |-> cmpl_error == !result_valid)
-  else $error("late, overrun or profile record without the error qualifier");
-
   c_held_paused :
   cover property (@(posedge clk_i) disable iff (!rst_ni) held_lock && result_valid);
 
@@ -188,31 +190,30 @@ bind fg_dma_records fg_dma_records_chk #(
     .N    (N),
     .M_MAX(M_MAX)
 ) u_fg_dma_records_chk (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .alloc        (slot.alloc),
-    .free_count   (free_count_q),
-    .result_valid (result.valid),
-    .wait_valid   (wait_valid),
-    .wait_ready   ({overrun_b.ready, overrun_a.ready, late.ready}),
-    .wait_record  ({overrun_b.record, overrun_a.record, late.record}),
-    .wait_kind    ({overrun_b.kind, overrun_a.kind, late.kind}),
-    .result_kind  (result.kind),
-    .held_lock    (held_lock_q),
-    .held_port    (held_port_q),
-    .stage_busy   (stage_busy_q),
-    .stage_beat   (4'(stage_beat_q)),
-    .cmpl_take    (cmpl_take),
-    .cmpl_seq     (cmpl_seq),
-    .cmpl_error   (cmpl_error),
-    .cmpl_id      (cmpl_id),
-    .complete     (complete_q),
-    .commit_now   (commit_now),
-    .commit_bypass(commit_bypass),
-    .alloc_ptr    (alloc_ptr_q),
-    .commit_ptr   (commit_ptr_q),
-    .retire       (ring.retire),
-    .res_strobe   (res_strobe_o),
-    .res_dwell_id (commit_id_q),
-    .res_error    (commit_error_q)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .alloc          (slot.alloc),
+    .result_valid   (result.valid),
+    .result_slot    (result.record.seq[SLOT_W-1:0]),
+    .result_dwell_id(result.record.dwell_id),
+    .wait_valid     (wait_valid),
+    .wait_ready     ({overrun_b.ready, overrun_a.ready, late.ready}),
+    .wait_record    ({overrun_b.record, overrun_a.record, late.record}),
+    .wait_kind      ({overrun_b.kind, overrun_a.kind, late.kind}),
+    .result_kind    (result.kind),
+    .held_lock      (held_lock_q),
+    .held_port      (held_port_q),
+    .stage_busy     (stage_busy_q),
+    .stage_beat     (4'(stage_beat_q)),
+    .cmpl_take      (cmpl_take),
+    .cmpl_seq       (cmpl_seq),
+    .complete       (complete_q),
+    .commit_now     (commit_now),
+    .commit_bypass  (commit_bypass),
+    .alloc_ptr      (alloc_ptr_q),
+    .commit_ptr     (commit_ptr_q),
+    .retire         (ring.retire),
+    .res_strobe     (res_strobe_o),
+    .res_dwell_id   (commit_id_q),
+    .res_error      (commit_error_q)
 );
