@@ -5,7 +5,8 @@ module fg_dma_writer_chk
     parameter int unsigned BEATS = 9,
     parameter int unsigned BULK_SOURCES = 1,
     parameter int unsigned BURST_MAX = 16,
-    localparam int unsigned SOURCE_W = $clog2(BULK_SOURCES + 1)
+    localparam int unsigned SOURCE_W = $clog2(BULK_SOURCES + 1),
+    localparam int unsigned SLOT_SHIFT = $clog2(RECORD_BYTES)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,14 +20,14 @@ module fg_dma_writer_chk
     input logic [3:0] awcache,
     input logic [2:0] awprot,
     input logic [SOURCE_W-1:0] aw_source,
+    input logic [ID_W-1:0] aw_id,
     input logic aw_start,
     input logic bvalid,
     input logic bready,
     input logic [SOURCE_W-1:0] b_source,
     // ring
     input logic [SEQ_W-1:0] ring_tail,
-    input logic [4:0] ring_log2_size,
-    input logic [AXI_ADDR_W-1:0] ring_base,
+    input logic [AXI_ADDR_W-1:SLOT_SHIFT] ring_base_row,
     input logic [SEQ_W-1:0] ring_mask,
     input logic [SEQ_W-1:0] issue_ptr,
     input logic [SEQ_W-1:0] head_ptr,
@@ -53,10 +54,17 @@ module fg_dma_writer_chk
   logic record_start;
   logic aw_handshake;
   logic b_handshake;
+  logic awvalid_q;
+  logic aw_new;
 
   assign record_start = aw_start && bulk_take == '0;
   assign aw_handshake = awvalid && awready;
   assign b_handshake  = bvalid && bready;
+  assign aw_new       = awvalid && !awvalid_q;
+
+  always_ff @(posedge clk_i) begin
+    awvalid_q <= awvalid;
+  end
 
   // Shadow of the ring pointers
   logic [SEQ_W-1:0] issue_count_q;
@@ -85,19 +93,35 @@ module fg_dma_writer_chk
   else $error("issue or head pointer differs from the count of its events");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    record_start |-> ((issue_ptr - ring_tail) >> ring_log2_size) == 0)
+    record_start |-> ((issue_ptr - ring_tail) & ~ring_mask) == '0)
   else $error("record issued more than the ring size ahead of the tail");
 
   a_issue_committed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_start |-> issue_ptr != commit_seq)
   else $error("record issued before it committed");
 
+  // A new burst on AW with no take in the clock before is a record, and its
+  // address gives its sequence number.
+  logic [SEQ_W-1:0] ring_index;
+  logic record_held;
+
+  assign ring_index = issue_count_q & ring_mask;
+
+  always_comb begin
+    record_held = 1'b0;
+    for (int source = 0; source < BULK_SOURCES; source++) begin
+      record_held |= bulk_hold[source] && bulk_hold_seq[source] == issue_count_q;
+    end
+  end
+
   a_issue_address :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) record_start |=> awaddr == {$past(
-      ring_base[AXI_ADDR_W-1:8]
-  ) + (AXI_ADDR_W - 8)'($past(
-      issue_ptr & ring_mask
-  )), 8'h00})
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_new && $past(
+      bulk_take
+  ) == '0 |-> awaddr == {$past(
+      ring_base_row
+  ) + (AXI_ADDR_W - SLOT_SHIFT)'($past(
+      ring_index
+  )), SLOT_SHIFT'(0)})
   else $error("record address differs from its ring index");
 
   a_issue_written :
@@ -105,19 +129,12 @@ module fg_dma_writer_chk
     record_start |-> !(staging && staging_slot == issue_ptr[SLOT_W-1:0]))
   else $error("record issued before its staged beats were written");
 
-  logic issue_held;
-
-  always_comb begin
-    issue_held = 1'b0;
-    for (int source = 0; source < BULK_SOURCES; source++) begin
-      if (bulk_hold[source] && bulk_hold_seq[source] == issue_ptr) begin
-        issue_held = 1'b1;
-      end
-    end
-  end
-
   a_issue_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) record_start |-> !issue_held)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_new && $past(
+      bulk_take
+  ) == '0 |-> !$past(
+      record_held
+  ))
   else $error("record issued while a bulk source holds it");
 
   a_retire_issued :
@@ -165,9 +182,19 @@ module fg_dma_writer_chk
     end
 
     a_bulk_take :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bulk_take[source] |-> bulk_valid[source] && aw_start)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bulk_take[source] |-> bulk_valid[source])
     else $error("bulk burst claimed without being offered");
+
+    a_bulk_issue :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bulk_take[source] |-> !awvalid ##1 (awvalid && awaddr == $past(
+        bulk_addr[source]
+    ) && awlen == $past(
+        bulk_len[source]
+    ) && aw_id == $past(
+        bulk_id[source]
+    )))
+    else $error("bulk burst on AW differs from the one claimed");
 
     a_bulk_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -190,9 +217,6 @@ module fg_dma_writer_chk
     cover property (@(posedge clk_i) disable iff (!rst_ni) record_start && bulk_hold[source]);
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bulk_take))
-  else $error("more than one bulk burst claimed");
-
 endmodule
 
 bind fg_dma_writer fg_dma_writer_chk #(
@@ -211,13 +235,13 @@ bind fg_dma_writer fg_dma_writer_chk #(
     .awcache         (axi.awcache),
     .awprot          (axi.awprot),
     .aw_source       (aw_source_q),
+    .aw_id           (aw_id_q),
     .aw_start        (aw_start),
     .bvalid          (axi.bvalid),
     .bready          (axi.bready),
     .b_source        (b_source),
     .ring_tail       (cfg.ring_tail),
-    .ring_log2_size  (cfg.ring_log2_size),
-    .ring_base       (cfg.ring_base),
+    .ring_base_row   (cfg.ring_base[AXI_ADDR_W-1:SLOT_SHIFT]),
     .ring_mask       (ring_mask_q),
     .issue_ptr       (issue_ptr_q),
     .head_ptr        (head_ptr_q),
