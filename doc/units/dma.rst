@@ -182,6 +182,16 @@ element of the ``fg_bulk_if`` array and its position in the priority order.
 The dump is source 0 and does not read ``error``, because its errors are
 reported through the bus error status only.
 
+The port has no stall on ``data``. Once a burst is taken, the engine reads its
+beats whenever the write data FIFO has room, up to one a clock, and expects
+each beat one clock after its ``read``. A source must therefore raise
+``valid`` only when every beat of the burst is already available to it.
+
+The port carries no per-slot flags. A source that must annotate a record of
+its own dwell needs its own ports into the record buffer. The spectrum dump
+does this today, and sends its cut flag and the count of beats it wrote to
+``fg_dma_records`` beside its bulk port.
+
 Spectrum dump
 -------------
 
@@ -439,19 +449,25 @@ on overflow, a held record and a record issued during a dump.
 a free or complete slot, no slot committed twice, the result commit in its
 own clock, and the properties of the induction proof for the buffer: the
 alloc and commit pointers equal the counts of their events, a commit only of
-a completed slot and always of the oldest completed one, the strobe's dwell
-ID and qualifier from the slot's completion, and a retire only of a committed
-slot. On the intake it asserts the spacing of results, the completion kind of
-each port, stable held records, the locked port and the error qualifier, with
-cover points on a result during a held write and on a commit run.
+a completed slot and always of the oldest completed one, and a retire only of
+a committed slot. At the strobe it compares the dwell ID and the error
+qualifier with a shadow kept per slot from the record and kind of the port
+that completed it, so the qualifier must be set for late, overrun and profile
+records and clear for results. On the intake it asserts the spacing of
+results, the completion kind of each port, stable held records and the locked
+port, with cover points on a result during a held write and on a commit run.
 
 ``fg_dma_writer_chk``, bound to ``fg_dma_writer``, asserts the burst
 attributes (a record is ``B`` beats, a bulk burst at most 16), the issue and
 head pointers against the counts of their events, issue only of committed
-records whose staged beats are written and that no bulk source holds, the
-ring window and address at issue, and retire only of issued records. On the
-record port it asserts that beats are read only from issued records that have
-not retired and never from a slot being staged. On each bulk port it asserts
-a take only of an offered burst, an offer held stable until taken, at most
-one take a clock, beats read only after their burst's address handshake and
-responses only for the source's own issued bursts.
+records whose staged beats are written, the ring window with the registered
+mask, and retire only of issued records. A new burst on AW that follows no
+take is taken to be a record. Its address must be the ring slot of the next
+sequence number by the checker's own count of issues, and no bulk source may
+have held that number in the clock the burst started. On the record port it
+asserts that beats are read only from issued records that have not retired
+and never from a slot being staged. On each bulk port it asserts a take only
+while ``valid`` is high, the taken burst's address and length on AW in the
+next clock with its ID registered beside them, an offer held stable until
+taken, beats read only after their burst's address handshake and responses
+only for the source's own issued bursts.
