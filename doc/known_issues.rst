@@ -57,7 +57,7 @@ Layout and equivalence
   run.
 * The register-file macros have a typical-corner Liberty only, so paths
   through them are timed at typical conditions at both corners.
-* Synthesis's netlist timing of the whole large build reads -391 ps (``make
+* Synthesis's netlist timing of the whole large build reads -326 ps (``make
   synth-top``). The units' layouts close their own such paths, but the block
   as a whole is not timed after layout.
 

@@ -207,12 +207,12 @@ machine.
      - -198
      - 62
 
-The whole large build (``make synth-top``) has 1,029,421 cells, 199,233 of
-them registers, and 157,080 square micrometres of cell area, macros included.
-It meets the clock with 15 ps by the estimate, and the netlist timing reads
--391 ps. The latest path by the estimate runs from a copy of the steering term
-``c_q`` in ``fg_spec`` into a W-bank multiplier. The run took 52 minutes on
-three threads, with other jobs sharing the machine.
+The whole large build (``make synth-top``) has 1,027,051 cells, 199,501 of
+them registers, and 156,909 square micrometres of cell area, macros included.
+It meets the clock with 3 ps by the estimate, and the netlist timing reads
+-326 ps. The latest path by the estimate runs from a product register of the
+spectrum unit's unit-circle correction bank into a correction adder tree. The
+run took 79 minutes on two threads, with other jobs sharing the machine.
 
 Paths near the limit
 --------------------
@@ -267,7 +267,9 @@ clocks per second on a shared machine.
 generator, testbench and model checks of the RTL run and the port checker
 bound to ``fg_doa_large``. The unit checkers are left out, because they read
 signals that synthesis removes. The dwell of 1,024 snapshots, four sources and
-six sweeps on the target grid is checked in full in 34,131 clocks.
+six sweeps on the target grid is checked in full in 34,131 clocks. On the
+netlist of the release it passed in 558 s (61 clocks per second), and both
+reset runs of ``make gl-reset`` passed in 12 s.
 
 ``make gl-reset`` starts the netlist with every register and register-file
 word unknown, holds ``rst_ni`` low for one clock, and in a second run for two,

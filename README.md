@@ -60,12 +60,13 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | 20 back-to-back dwells of 8,192 snapshots, large build | no lost snapshot or record | none lost | `make test` (`long_large_back_to_back`) |
 | paper scenario, small build, 100 trials | 100 of 100 within one fine step of the float64 model | at least 98 | `make test` (`long_paper_accuracy`) |
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
-| line and branch coverage of the RTL | 100% of lines (722 of 722) and 99.8% of branches (918 of 920), every unit at least 98%; every cover point of the test plan hit | 90% | `make coverage` |
+| line and branch coverage of the RTL | 100% of lines (729 of 729) and 99.8% of branches (918 of 920), every unit at least 98.6%; every cover point of the test plan hit | 90% | `make coverage` |
 | mutants | 28 of 30 caught, one proved equivalent (outside CI), one waived | a test or a proof for each, at most two waived | `make mutants` |
-| synthesis, whole large build, slow corner | 1,029,421 cells, 157,080 um^2, +15 ps by the estimate, -391 ps by netlist timing | 1,667 ps | `make synth-top` |
+| formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
+| synthesis, whole large build, slow corner | 1,027,051 cells, 156,909 um^2, +3 ps by the estimate, -326 ps by netlist timing | 1,667 ps | `make synth-top` |
 | gate-level, synthesized large build | `top_large_target` passes on the netlist; from unknown state, every control output known from the first clock after a reset of one or two clocks | passes | `make gl` |
-| layout, every unit at 1,667 ps | all 11 units: every net routed, no router violation, worst setup +74.4 ps (WC) and worst hold +15.5 ps (BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
-| routed netlist equal to the RTL | 11 of 11 units proved | every unit | `make pnr` (`make pnr-equiv`) |
+| layout, every unit at 1,667 ps | all 13 layout units: every net routed, no router violation, worst setup +74.4 ps (WC) and worst hold +15.5 ps (BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
+| routed netlist equal to the RTL | 13 of 13 layout units proved | every unit | `make pnr` (`make pnr-equiv`) |
 
 Cells, area and worst slack of every unit from `make pnr`: after its synthesis
 step (slow corner, area with macros) and after layout (cell area without
@@ -81,14 +82,19 @@ is in [doc/synthesis.rst](doc/synthesis.rst) (`make synth-<unit>`).
 | `fg_dwell` | 23,962 | 3,320 | 29,869 | 3,715 | +74.4 | +53.4 | +394.1 | +24.4 |
 | `fg_valley` | 42,654 | 6,418 | 48,826 | 6,875 | +147.4 | +54.1 | +774.4 | +22.4 |
 | `fg_cov` | 108,299 | 15,847 | 124,941 | 16,445 | +95.5 | +31.9 | +679.5 | +24.2 |
-| `fg_rank` | 84,691 | 12,702 | 102,537 | 13,435 | +104.3 | +51.5 | +616.3 | +15.6 |
+| `fg_rank` | 84,691 | 12,702 | 102,607 | 13,432 | +89.4 | +47.0 | +610.1 | +16.4 |
 | `fg_steer` | 72,048 | 10,942 | 77,091 | 11,308 | +109.8 | +36.0 | +631.7 | +15.5 |
 | `fg_jacobi_n6` | 66,606 | 9,786 | 73,053 | 10,249 | +108.8 | +54.4 | +747.4 | +23.1 |
-| `fg_spec_n6` | 74,780 | 11,324 | 80,477 | 11,731 | +80.1 | +31.4 | +621.4 | +16.6 |
+| `fg_spec_n6` | 74,780 | 11,324 | 80,754 | 11,756 | +91.3 | +25.6 | +621.5 | +17.4 |
+| `fg_jacobi_rot16` | 32,244 | 4,814 | 39,529 | 5,351 | +126.4 | +29.1 | +877.1 | +21.6 |
+| `fg_spec_wcol16` | 33,010 | 5,123 | 36,687 | 5,372 | +105.1 | +27.9 | +876.4 | +19.3 |
 
 `jacobi_n6` and `spec_n6` are the Jacobi and spectrum units at six elements,
-laid out in place of the full units (219,045 and 407,531 cells after
-synthesis), which are past 40,000 cells. All other units are laid out whole.
+laid out in place of the full units (217,643 and 407,531 cells after
+synthesis), which are past 40,000 cells. `jacobi_rot16` (one rotation unit)
+and `spec_wcol16` (one W column with its adder trees) hold the widest paths of
+those two units at the large build's parameters. All other units are laid out
+whole, each from the same configuration and constraints.
 The layout figures and the equivalence proofs are in
 [doc/layout.rst](doc/layout.rst), and the gate-level runs in
 [doc/synthesis.rst](doc/synthesis.rst).
@@ -100,12 +106,14 @@ the descriptor queue lets every descriptor leave exactly once and in push order
 and that a queued head starts or is rejected on time. At the design size the
 queue properties are a bounded check of depth 8.
 
-Run times of the CI steps on eight cores, as `make ci` prints them: lint
-20 s, elab 2 s, formal 142 s, mutants 21 s, test 804 s (201 passed, 0 failed)
-and coverage 521 s. The whole `.ci/run` took 25 minutes.
-
-The block is not yet named a release. `make ci` passes, and every unit of
-`make pnr` has passed its layout and both equivalence proofs.
+This is release 1.0. `make pnr` passed on every layout unit, and `make ci`
+passed through `.ci/run` on a clean clone of the same commit. The commits
+after it change bound checkers, which synthesis does not read, and documents.
+`.ci/run` passed again after the last checker change. Its run times on eight
+cores,
+as `make ci` printed them: lint 26 s, elab 2 s, formal 205 s, mutants 26 s,
+test 1,143 s (205 passed, 0 failed) and coverage 959 s, 39 minutes in all.
+`make synth-top` and `make gl` ran on the RTL of the release.
 
 The known issues, including checks not run yet, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
