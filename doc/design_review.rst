@@ -258,4 +258,9 @@ the block up to two clocks later than the first wording (``top_late_load_phase``
 ``top_error_clocks``). The strobe clocks of late, profile and overrun records,
 including an overrun one clock before either stage bound, are now stated too.
 Those two tests, ``top_overrun_clocks`` and the handoff tests now hold every
-such strobe to its exact clock, and the block meets each one.
+such strobe to its exact clock, and the block meets each one. The first
+wording of that rule left open an error record that a result's write meets,
+and did not say which of several waiting records goes first. It now states
+that such a record pauses in the clock before the result's strobe and while
+the result is written, and that the order among records waiting when a free
+clock comes is free (``top_overrun_pause``, ``top_overrun_pause_large``).
