@@ -367,12 +367,6 @@ def play_plan(test, cfg, steps, ident, seed, first_delay=1):
     return check
 
 
-def plan_timing(build, cfg):
-    def timing(dwell):
-        return fm.stage_timing(build, cfg.grids[dwell.desc.profile], dwell.desc.sweeps)
-    return timing
-
-
 def overrun_clocks(work):
     """Strobe clocks of overruns at both stages, one clock before each bound."""
     build = ft.build_of(work)
@@ -383,7 +377,7 @@ def overrun_clocks(work):
     test.ring(5)
     test.reader(True)
     check = play_plan(test, cfg, OVERRUN_STEPS, 0x760, handoff.SEEDS[build.name])
-    test.model(plan_timing(build, cfg), [step.kind for step in OVERRUN_STEPS], check)
+    test.model(handoff.plan_timing(build, cfg), [step.kind for step in OVERRUN_STEPS], check)
 
 
 # A stage B start 2 to B + 3 clocks before the bound gives an overrun that is ready from
@@ -491,7 +485,7 @@ def overrun_pause(work):
     def check(records):
         for step_check in checks:
             step_check(records)
-    test.model(plan_timing(build, cfg), kinds, check)
+    test.model(handoff.plan_timing(build, cfg), kinds, check)
 
 
 TESTS = {

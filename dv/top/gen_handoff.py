@@ -132,6 +132,13 @@ def plan(build, cfg, steps):
     return ends
 
 
+def plan_timing(build, cfg):
+    """Stage durations of a dwell from its own profile and sweeps."""
+    def timing(dwell):
+        return fm.stage_timing(build, cfg.grids[dwell.desc.profile], dwell.desc.sweeps)
+    return timing
+
+
 def stage_slot(record):
     """Record path slot of a result or an overrun, from the model's stage clocks."""
     stages = record.stages
@@ -165,12 +172,9 @@ def handoff_test(work, steps, dwell_id):
                                  profile=step.profile)
                    for index, step in enumerate(steps)]
 
-    def timing(dwell):
-        return fm.stage_timing(build, cfg.grids[dwell.desc.profile], dwell.desc.sweeps)
-
     test = ft.TopTest(work, build)
     standard(test, cfg)
-    records, _, _ = test.run_case(beats, descriptors, cfg, timing=timing)
+    records, _, _ = test.run_case(beats, descriptors, cfg, timing=plan_timing(build, cfg))
     kinds = [r.kind for r in records]
     if kinds != [step.kind for step in steps]:
         raise SystemExit('the model gives %s' % kinds)
