@@ -37,8 +37,8 @@ wrappers ``fg_doa_small`` and ``fg_doa_large`` fix them.
      - 2
      - 1
    * - record beats ``B``
-     - 7
      - 9
+     - 12
 
 There is one clock, ``clk_i`` (600 MHz in the reference flow), and one
 synchronous active-low reset, ``rst_ni``. Every port is in this domain.
@@ -612,6 +612,16 @@ register is ignored with OKAY. Fields not listed read as zero.
      - RC
      - 0
      - profile records
+   * - 0x0F0
+     - ``POL_RATIO``
+     - RW, set
+     - 0x4000
+     - ``[15:0]`` largest ``mu1 / mu2`` of a determined polarization, 16 fraction bits (reset 0.25)
+   * - 0x0F4
+     - ``POL_EL_MIN``
+     - RW, set
+     - 500
+     - ``[15:0]`` lowest elevation of a determined polarization, in 0.01 degree (reset 5 degrees)
    * - 0x100 + 0x20p
      - ``AZ_START[p]``
      - RW, set
@@ -719,10 +729,45 @@ A record is ``B`` beats of 128 bits, little-endian, with unused bits zero.
    * - ``2 + ceil(M_MAX/2) + k/4``
      - ``32(k%4)`` up
      - eigenvalue ``k < N``, descending, signed, 4 fraction bits at exponent ``e``
+   * - ``2 + ceil(M_MAX/2) + ceil(N/4) + j/2``
+     - ``64(j%2)`` up
+     - polarization of source ``j < M_MAX``: ``[15:0]`` tilt, ``[18:16]`` marks,
+       ``[47:32]`` ``mu1`` code, ``[63:48]`` ``mu2`` code (see "Polarization state")
 
-Sources ``j < M`` are in ascending spectrum code, and the others are zero. An
-eigenvalue is ``field * 2^(e-4)`` in units of ``y`` squared summed over the
-dwell.
+Sources ``j < M`` are in ascending spectrum code, and the others are zero,
+including their polarization fields. An eigenvalue is ``field * 2^(e-4)`` in
+units of ``y`` squared summed over the dwell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - polarization bits
+     - name
+     - content
+   * - ``[15:0]``
+     - tilt
+     - ``tau`` in 0.01 degree, 0 to 17999 (0 horizontal, 9000 vertical), 0 when any mark is set
+   * - 16
+     - ratio mark
+     - ``mu1 > POL_RATIO 2^-16 mu2``
+   * - 17
+     - spread mark
+     - ``mu2 - mu1 < F_pol``
+   * - 18
+     - elevation mark
+     - the source's elevation is below ``POL_EL_MIN``, or is 0
+   * - ``[31:19]``
+     - 
+     - zero
+   * - ``[47:32]``
+     - ``mu1`` code
+     - the smaller pencil eigenvalue
+   * - ``[63:48]``
+     - ``mu2`` code
+     - the larger pencil eigenvalue
+
+A source with any mark set has an undetermined polarization. Its eigenvalue
+codes are still reported.
 
 .. list-table::
    :header-rows: 1
@@ -1045,6 +1090,164 @@ record with more outcomes than the model lists is not callable, and its count
 and sources are not checked. A test of random dwells fails when fewer than 90%
 of its results are callable.
 
+Polarization state
+~~~~~~~~~~~~~~~~~~
+
+After the merge the block issues the ``M_MAX`` entries of the merged list once
+more, in list order, as single points (the polarization pass). Every entry is
+issued whatever ``M`` is, so the pass has a fixed length. A point gives the
+same spectrum code as its merged valley, because the subspace and the point are
+the same. At each point the block solves the 2x2 pencil ``(Q, G0)``, where
+``Q`` is the spectrum's ``A`` at the point (``G - H`` in the signal form, ``H``
+in the noise form) and ``G0`` is the dwell's Gram matrix from the ``g`` terms.
+For a linearly polarized emitter ``Q g = 0`` at its direction, with ``g`` the
+emitter's field in the array plane, so the pencil's null vector gives the
+polarization.
+
+The polarization frame of a direction ``(az, el)`` has the unit vectors
+
+* ``u_H = (-sin az, cos az, 0)`` (horizontal);
+* ``u_V = (sin el cos az, sin el sin az, -cos el)`` (vertical),
+
+with ``x`` towards azimuth 0 and ``z`` towards the zenith. ``u_H x u_V`` is the
+direction of propagation. A field ``E_H u_H + E_V u_V`` reaches the array plane
+as ``Xi (E_H, E_V)`` with
+
+``Xi = [[-sin az, sin el cos az], [cos az, sin el sin az]]``,
+
+which is the polarization factor of the reference paper's equation 2 with the
+elevation measured from the array plane. The tilt ``tau`` is the angle of the
+field line from ``u_H`` towards ``u_V``, modulo 180 degrees. Seen from the
+array looking at the emitter, ``u_H`` points left and ``u_V`` down, so ``tau``
+counts counterclockwise from the horizontal and 45 degrees rises to the right.
+At the zenith the frame is that of the reported azimuth,
+``u_H = (-sin az, cos az, 0)`` and ``u_V = (cos az, sin az, 0)``.
+
+Estimate
+^^^^^^^^
+
+Let ``lambda1 <= lambda2`` be the eigenvalues of ``G0^-1 Q`` and ``x`` an
+eigenvector of ``lambda1``. The block reports
+
+* ``mu1 = lambda1 - o`` and ``mu2 = lambda2 - o``, where ``o = 2 eps - eps^2``
+  (``eps = 2^-13``) in the signal form and ``o = 0`` in the noise form. The
+  column scale ``1 - eps`` adds ``o G0`` to ``Q`` in the signal form, and the
+  offset removes it from both eigenvalues.
+* ``p = (sin el (-sin az x0 + cos az x1), cos az x0 + sin az x1)``, which is
+  ``Xi^-1 x`` times ``sin el``, and ``tau = atan2(p_V, p_H)`` reduced to
+  ``[0, 180)`` degrees and rounded to the nearest 0.01 degree (18000 reads as
+  0).
+
+``az`` and ``el`` are the reported source's own angles. In the signal form
+``mu1`` is near 0 and ``mu2`` near 1 for a source whose one real dimension is
+in the subspace, and both are near 0 when both dimensions are.
+
+For a linear emitter with the reference paper's polarization vector
+``(cos gamma, sin gamma e^(j eta))`` in the ``(u_H, u_V)`` frame (its equation
+9), ``eta`` is 0 or 180 degrees and
+
+* ``tau = gamma`` when ``eta = 0``, and ``tau = 180 - gamma`` when ``eta = 180``
+  (``0 <= gamma <= 90``);
+* conversely ``gamma = min(tau, 180 - tau)``, with ``eta = 0`` for
+  ``tau < 90`` and ``eta = 180`` for ``tau > 90``.
+
+Elliptical emitters
+^^^^^^^^^^^^^^^^^^^
+
+The real-valued transform keeps the real part of ``h s(t)``, which spans
+``Re h`` and ``Im h``. An emitter with ``(gamma, eta)`` and one with
+``(gamma, -eta)`` therefore give the same covariance, and the handedness of an
+elliptical emitter cannot be recovered.
+
+When only the stronger real dimension of an elliptical emitter is in the
+subspace, the null vector follows the component that dominates as the array
+sees it, which is not the major axis. The dipoles see the vertical field
+scaled by ``sin el``, so at low elevation that component leans towards the
+horizontal. With ``C = Re h Re h^T + Im h Im h^T``, ``S = diag(1, sin el)`` and
+pointing angles that give ``G0`` proportional to the identity, the noise-free
+tilt is the angle of ``S^-1 f``, where ``f`` is the eigenvector of the larger
+eigenvalue of ``S C S``. For example ``(gamma, eta) = (45, 45)`` at elevation
+10 degrees reads 35.7 degrees against a major axis of 45, and ``(60, 60)``
+reads 42.8 against 69.6. The tilt is the major axis only for a linear emitter
+or at the zenith.
+
+When both real dimensions are in the subspace, ``Q`` is close to zero at the
+source and ``mu1`` and ``mu2`` are residuals of the subspace estimate, larger
+along the weaker dimension. The null vector then still follows the major axis,
+with more noise. At high SNR and long dwells the spread ``mu2 - mu1`` falls to
+the rounding of the folded columns, and the source is marked (below).
+
+Marks
+^^^^^
+
+A source ``j < M`` gets each mark whose rule holds, independently of the
+others:
+
+* ratio mark: ``mu1 > POL_RATIO 2^-16 mu2``, compared by multiplication. The
+  emitter is then far from linear.
+* spread mark: ``mu2 - mu1 < F_pol``, with
+  ``F_pol = 2^-17 K (g00 + g11) / det G0`` from the ``g`` terms of ``G0``.
+  Below it the tilt is rounding noise. Pointing angles spread evenly over 180
+  degrees give ``G0`` close to ``(K/2) I`` and ``F_pol`` close to ``2^-15`` in
+  both builds.
+* elevation mark: the source's elevation is below ``POL_EL_MIN``, or is 0,
+  where ``Xi`` is singular and the vertical field cannot be seen.
+
+A marked source has ``tau = 0``. The rules use the block's own ``mu1`` and
+``mu2`` before coding.
+
+The floor ``F_pol`` comes from the fold, which rounds every column value to 17
+fraction bits. The rounding errors are independent and uniform within half an
+LSB (``2^-18``), so each ``W`` term moves by a standard deviation of
+``2^-18 sqrt(K/3)``. In the signal form, where ``H`` is close to ``G0`` at a
+source, the vector ``(q'00 - q'11, 2 q'01)`` of the whitened pencil
+``q' = G0^-1/2 Q G0^-1/2``, whose length is the spread, then moves by about
+``sigma = 2^-17 sqrt(K tr(G0^-1) / 3)`` in each of its two components. The
+floor ``F_pol = 2^-17 K tr(G0^-1)`` is ``sqrt(3 K tr(G0^-1))`` times ``sigma``
+(3.46 times for ``G0 = (K/2) I``), so a spread made of rounding alone reaches
+it with a probability of about 0.25%. The noise form has smaller errors at a
+source and uses the same floor.
+
+Eigenvalue codes
+^^^^^^^^^^^^^^^^
+
+``mu1`` and ``mu2`` are reported as 16-bit codes that order as unsigned
+integers. Bits ``[15:10]`` hold the exponent ``E`` and bits ``[9:0]`` the
+fraction ``F``. Code 0 means a value below ``2^-62``, including every value at
+or below 0. Any other code stands for ``2^(E - 63) (1 + F 2^-10)``, with the
+fraction truncated toward zero, and values of 2 or more read as 0xFFFF.
+
+Accuracy
+^^^^^^^^
+
+The block is held to a float64 evaluation of the rules above at the block's
+reported point, with the model's own folded columns, exact ``c_n`` and
+``s_n`` (so that ``G = G0`` in the signal form) and ``G0`` from the ``g``
+terms, which gives ``mu1_ref``, ``mu2_ref``, the spread
+``s_ref = mu2_ref - mu1_ref`` and ``tau_ref``. With ``d_ij`` and ``t`` the
+terms of the spectrum bound at the point, widened for folded columns that
+differ by up to half an LSB as for the codes, let
+
+* ``E_ij = d_ij + 2^-20 t``;
+* ``e = sqrt(E00^2 + E11^2 + 2 E01^2) / lambda_min(G0) + 2^-60``;
+* ``kappa = sqrt(lambda_max(G0) / lambda_min(G0)) / sin el``.
+
+Then:
+
+* ``mu1`` and ``mu2`` before coding are within ``e`` of ``mu1_ref`` and
+  ``mu2_ref``, and the spread within ``2 e`` of ``s_ref``. A decoded code
+  ``D`` of a value whose reference is ``mu_ref`` lies in
+  ``[max(0, mu_ref - e) (1 - 2^-10) - 2^-62, max(0, mu_ref + e)]``.
+* The tilt of a source that the block reports as determined is within
+  ``min(90, (90/pi) kappa asin(min(1, 2 e / s_ref))) + 0.02`` degrees of
+  ``tau_ref``, measured the short way round modulo 180 degrees.
+
+The ratio mark is open when some ``mu1`` and ``mu2`` within ``e`` of their
+references satisfy its rule and others do not, and the spread mark is open
+when ``|s_ref - F_pol| <= 2 e``. The model accepts either value of an open
+mark. The elevation mark is exact. Where the model's count or subspace is open,
+each of its outcomes gives its own pencil.
+
 Latency
 -------
 
@@ -1079,12 +1282,21 @@ build, 67 in the small), ``f = 1`` for a full-circle grid and ``m = 1`` when the
 middle pass runs,
 
 ``T_B = 2 PL + 5 M_MAX + 33 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2)
-+ (1 - f) EL_COUNT + m (PL + M_MAX + 10 + SPEC_II M_MAX MID_SIZE^2)``.
++ (1 - f) EL_COUNT + m (PL + M_MAX + 10 + SPEC_II M_MAX MID_SIZE^2) + T_P``.
+
+``T_P`` is the polarization pass (see "Polarization state"). Its ``M_MAX``
+points follow the merge one every ``SPEC_II`` clocks, and each point's
+polarization state is complete ``PP = PL + 72 - 2 SPEC_II`` clocks after the
+point is issued (135 in the small build, 133 in the large). Hence
+
+``T_P = SPEC_II (M_MAX - 1) + PP + 4``
+
+which is 143 clocks in the small build and 142 in the large.
 
 In the large build's target configuration (six sweeps, azimuth 0 to 358 degrees
 and elevation 0 to 90 degrees at 2 degrees, six 41x41 fine windows, no middle
-pass) this gives ``T_front = 29``, ``T_A = 11,051`` and ``T_B = 18,647``, so
-``T = 29,728`` clocks. ``LATENCY`` reads ``T`` for the most recent result. No
+pass) this gives ``T_front = 29``, ``T_A = 11,051`` and ``T_B = 18,789``, so
+``T = 29,870`` clocks. ``LATENCY`` reads ``T`` for the most recent result. No
 stage ever waits: a handoff that finds the next stage busy ends the dwell with
 an overrun record. Late, overrun and profile records are not at a fixed
 latency from their dwell's beats. Their commit clocks are given under "Error
