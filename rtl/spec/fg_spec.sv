@@ -5,11 +5,12 @@ module fg_spec
     parameter int unsigned N       = 16,
     parameter int unsigned SPEC_II = 1
 ) (
-    input logic           clk_i,
-    input logic           rst_ni,
-          fg_sub_if.dst   sub,
-          fg_steer_if.dst steer,
-          fg_pval_if.src  pval
+    input logic            clk_i,
+    input logic            rst_ni,
+          fg_sub_if.dst    sub,
+          fg_steer_if.dst  steer,
+          fg_pval_if.src   pval,
+          fg_pencil_if.src pencil
 );
 
   localparam int unsigned K = N / 2;
@@ -147,6 +148,9 @@ module fg_spec
   logic [TAG_W-1:0] tag_mem_q[TAG_DEPTH];
   logic [TAG_PTR_W-1:0] tag_write_q;
   logic [TAG_PTR_W-1:0] tag_read_q;
+  logic [TAG_PTR_W-1:0] pencil_read_q;
+  logic [TAG_W-1:0] pencil_tag_q;
+  logic [pencil.SHIFT_W-1:0] pencil_shift_q;
   logic out_valid_q;
   logic [PCODE_W-1:0] pcode_q;
   logic [TAG_W-1:0] tag_q;
@@ -611,14 +615,18 @@ module fg_spec
   // POINT TAG
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      tag_write_q <= '0;
-      tag_read_q  <= '0;
+      tag_write_q   <= '0;
+      tag_read_q    <= '0;
+      pencil_read_q <= '0;
     end else begin
       if (steer.valid) begin
         tag_write_q <= tag_write_q + 1'b1;
       end
       if (code_valid) begin
         tag_read_q <= tag_read_q + 1'b1;
+      end
+      if (a_count_valid_q) begin
+        pencil_read_q <= pencil_read_q + 1'b1;
       end
     end
   end
@@ -628,6 +636,25 @@ module fg_spec
       tag_mem_q[tag_write_q] <= {steer.az, steer.el, steer.meta};
     end
   end
+
+  // PENCIL TAP
+  // The determinant operands are the pencil terms. Their tag is read from the same FIFO by a
+  // second pointer, which always trails the writer.
+  always_ff @(posedge clk_i) begin
+    if (a_count_valid_q) begin
+      pencil_tag_q   <= tag_mem_q[pencil_read_q];
+      pencil_shift_q <= (pencil.SHIFT_W'(sigma_late) <<< 1) + pencil.SHIFT_W'(tau_q);
+    end
+  end
+
+  assign pencil.valid = det_valid_q;
+  assign pencil.plus = det_in_q[0];
+  assign pencil.minus = det_in_q[1];
+  assign pencil.mixed = det_in_q[2];
+  assign pencil.shift = pencil_shift_q;
+  assign pencil.az = pencil_tag_q[TAG_W-1-:ANGLE_W];
+  assign pencil.el = pencil_tag_q[META_W+:ANGLE_W];
+  assign pencil.meta = pencil_tag_q[META_W-1:0];
 
   // OUTPUT
   always_ff @(posedge clk_i) begin

@@ -38,6 +38,7 @@ module fg_spec_wrap
   fg_sub_if #(.N(N)) sub ();
   fg_steer_if #(.N(N)) steer ();
   fg_pval_if pval ();
+  fg_pencil_if pencil ();
 
   // PORTS
   assign sub.start = sub_start_i;
@@ -74,7 +75,8 @@ module fg_spec_wrap
     .rst_ni(rst_ni),
     .sub(sub),
     .steer(steer),
-    .pval(pval)
+    .pval(pval),
+    .pencil(pencil)
   );
 
 endmodule

@@ -3,6 +3,7 @@
 ../../../rtl/if/fg_point_if.sv
 ../../../rtl/if/fg_steer_if.sv
 ../../../rtl/if/fg_pval_if.sv
+../../../rtl/if/fg_pencil_if.sv
 ../../../rtl/steer/fg_steer_table_pkg.sv
 ../../../rtl/steer/fg_steer_angle.sv
 ../../../rtl/steer/fg_steer_phase.sv

@@ -25,6 +25,7 @@ module tb_fg_spec #(
   fg_point_if point ();
   fg_steer_if #(.N(N)) steer ();
   fg_pval_if pval ();
+  fg_pencil_if pencil ();
 
   fg_steer #(
       .N(N)
@@ -44,7 +45,8 @@ module tb_fg_spec #(
       .rst_ni(rst_n),
       .sub   (sub),
       .steer (steer),
-      .pval  (pval)
+      .pval  (pval),
+      .pencil(pencil)
   );
 
   // EXPECTED VALUES
