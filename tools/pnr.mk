@@ -6,7 +6,7 @@ UNIT       ?= rvt
 # A unit past 40,000 cells is laid out as a reduced wrapper; PNR_SOURCE_<unit>
 # names the folder of its RTL where that differs from the unit's name.
 PNR_UNITS  := rvt csr dma ingest dwell valley cov rank steer jacobi_n6 spec_n6 \
-	jacobi_rot16 spec_wcol16
+	jacobi_rot16 spec_wcol16 polar
 PNR_SOURCE_jacobi_n6    := jacobi
 PNR_SOURCE_spec_n6      := spec
 PNR_SOURCE_jacobi_rot16 := jacobi

@@ -4,7 +4,7 @@ SYNTH_SAVED_GOAL := $(.DEFAULT_GOAL)
 
 BUILD_DIR     ?= build
 SYNTH_DIR     := $(BUILD_DIR)/syn
-SYNTH_UNITS   := ingest dwell rvt cov jacobi rank steer spec valley dma csr
+SYNTH_UNITS   := ingest dwell rvt cov jacobi rank steer spec polar valley dma csr
 SYNTH_SDC     := syn/fg_doa.sdc
 SYNTH_SCRIPT  := tools/synth.tcl
 SYNTH_THREADS ?= 4
@@ -54,6 +54,7 @@ synth: $(addprefix synth-,$(SYNTH_UNITS))
 
 # Folders of other units whose modules a unit instantiates
 SYNTH_USES_steer := spec
+SYNTH_USES_polar := spec
 
 # Each unit reads the shared package, the interfaces and the RAM wrapper of
 # the common list, its own folder (packages first, checkers left out) and its
