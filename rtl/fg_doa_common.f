@@ -1,6 +1,7 @@
 pkg/fg_pkg.sv
 rank/fg_rank_trig_pkg.sv
 steer/fg_steer_table_pkg.sv
+polar/fg_polar_pkg.sv
 if/fg_snap_if.sv
 if/fg_cal_if.sv
 if/fg_take_if.sv
@@ -12,6 +13,8 @@ if/fg_sub_if.sv
 if/fg_point_if.sv
 if/fg_steer_if.sv
 if/fg_pval_if.sv
+if/fg_pencil_if.sv
+if/fg_pol_if.sv
 if/fg_cmpl_if.sv
 if/fg_slot_if.sv
 if/fg_push_if.sv
@@ -55,6 +58,12 @@ spec/fg_spec_mul_bank.sv
 spec/fg_spec_sum.sv
 spec/fg_spec_code.sv
 spec/fg_spec.sv
+polar/fg_polar_vector.sv
+polar/fg_polar_trig.sv
+polar/fg_polar_sqrt.sv
+polar/fg_polar_recip.sv
+polar/fg_polar_setup.sv
+polar/fg_polar.sv
 valley/fg_valley_list.sv
 valley/fg_valley_scan.sv
 valley/fg_valley.sv

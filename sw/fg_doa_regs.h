@@ -51,6 +51,8 @@
 #define FG_CNT_RECORDS          0x0E0u
 #define FG_CNT_BUS_ERR          0x0E4u
 #define FG_CNT_PROFILE          0x0E8u
+#define FG_POL_RATIO            0x0F0u
+#define FG_POL_EL_MIN           0x0F4u
 
 /* Grid profiles p = 0 to 3 */
 #define FG_PROFILES             4u
@@ -150,6 +152,11 @@
 #define FG_DEAD_FLOOR_MASK      0x0000FFFFu
 #define FG_COUNT_RULE_WIDE      0x00000001u
 #define FG_MERGE_SEP_MASK       0x0000003Fu
+#define FG_POL_RATIO_MASK       0x0000FFFFu
+#define FG_POL_RATIO_FRAC       16
+#define FG_POL_RATIO_RESET      0x4000u     /* 0.25 */
+#define FG_POL_EL_MIN_MASK      0x0000FFFFu
+#define FG_POL_EL_MIN_RESET     500u        /* 0.01 degree */
 
 /* Spectrum code: P = 2^(E - 160) (1 + F 2^-24), code 0 is P = 0 */
 #define FG_PCODE_EXP_SHIFT      24
@@ -190,7 +197,7 @@
 
 /* Record: B beats of 16 bytes, byte offsets from the ring slot */
 #define FG_RECORD_BEAT_BYTES    16u
-#define FG_RECORD_BEATS(n, m)   (2u + ((m) + 1u) / 2u + ((n) + 3u) / 4u)
+#define FG_RECORD_BEATS(n, m)   (2u + 2u * (((m) + 1u) / 2u) + ((n) + 3u) / 4u)
 #define FG_REC_SEQ              0x00u   /* 32 bits */
 #define FG_REC_DWELL_ID         0x04u   /* 16 bits */
 #define FG_REC_FLAGS            0x06u   /* 16 bits */
@@ -210,6 +217,23 @@
 #define FG_REC_SOURCE_EL        0x2u    /* 16 bits, 0.01 degree */
 #define FG_REC_SOURCE_DEPTH     0x4u    /* 32 bits, spectrum code */
 #define FG_REC_EIG(m, k)        (0x20u + 16u * (((m) + 1u) / 2u) + 4u * (k))
+#define FG_REC_POL(n, m, j)     (0x20u + 16u * (((m) + 1u) / 2u) + 16u * (((n) + 3u) / 4u) + 8u * (j))
+
+/* Polarization field of a source, 64 bits */
+#define FG_POL_TILT_MASK        0x000000000000FFFFull   /* 0.01 degree, 0 to 17999 */
+#define FG_POL_MARK_RATIO       0x0000000000010000ull
+#define FG_POL_MARK_SPREAD      0x0000000000020000ull
+#define FG_POL_MARK_ELEVATION   0x0000000000040000ull
+#define FG_POL_MARKS_MASK       0x0000000000070000ull
+#define FG_POL_MU1_SHIFT        32
+#define FG_POL_MU2_SHIFT        48
+#define FG_POL_MU_MASK          0xFFFFull
+
+/* Pencil eigenvalue code: 2^(E - 63) (1 + F 2^-10), code 0 is below 2^-62 */
+#define FG_MU_EXP_SHIFT         10
+#define FG_MU_EXP_MASK          0xFC00u
+#define FG_MU_FRAC_MASK         0x03FFu
+#define FG_MU_BIAS              63u
 
 /* Record flags */
 #define FG_FLAG_LATE            0x0001u

@@ -109,6 +109,11 @@ is armed and the active set otherwise. On ``cfg.apply`` the active set takes
 in that same clock. Then the dwell starts with the set that was pending (or
 active) before the write, and the new set is pending for the next start.
 
+``POL_RATIO`` and ``POL_EL_MIN`` are thresholds of the set like
+``DEPTH_THRESH``. They travel with the other thresholds in the dwell context
+(``ctx.thresh``), which the dwell captures at its start and carries to stage
+B, where ``fg_polar`` reads them.
+
 The full-circle flag of each grid profile, ``AZ_STEP * AZ_COUNT == 36000``, is
 formed from the working set with a 16 x 10 product split over two register
 stages (two 16 x 5 products, then their sum and the compare). It settles two
@@ -174,8 +179,9 @@ register table written from the register map of the interface specification.
 * PPS arm and disarm pulses.
 * Coherent time read across a carry of the low half.
 * Configuration sets: commit and apply, and a commit in the clock of an apply
-  with and without a set already pending. ``MERGE_SEP`` is read back from the
-  working set and compared in the pending and active sets.
+  with and without a set already pending. ``MERGE_SEP``, ``POL_RATIO`` and
+  ``POL_EL_MIN`` are read back from the working set and compared in the
+  pending and active sets.
 * Profile bits against the testbench's own profile check, over 24 rounds of
   grids whose azimuth, elevation and window steps are the largest that fit or
   smaller, with one term at a time moved to its edge or one past it, and with

@@ -5,11 +5,13 @@ Design
 ------
 
 The unit runs stage B of a dwell. It issues grid points to the steering and
-spectrum pipeline, finds the valleys of the returned spectrum codes, and
-completes the result record. It is split in three modules:
+spectrum pipeline, finds the valleys of the returned spectrum codes, issues
+the merged valleys once more for their polarization states, and completes the
+result record. It is split in three modules:
 
 * ``fg_valley`` captures the dwell, runs the schedule, places the windows,
-  issues the points and assembles the record;
+  issues the points, collects the polarization states and assembles the
+  record;
 * ``fg_valley_scan`` holds the line buffers, the 3x3 valley test, the middle
   window minimum, the coarse list, the fine candidate pool and the merge;
 * ``fg_valley_list`` is a sorted list of keys with shift insertion and
@@ -31,9 +33,9 @@ returns unchanged. The tag is private to the unit:
    * - bits
      - field
    * - ``[15:14]``
-     - pass (0 coarse, 1 middle, 2 fine)
+     - pass (0 coarse, 1 middle, 2 fine, 3 polarization)
    * - ``[13:11]``
-     - window of the pass
+     - window of the pass, or the list entry of a polarization point
    * - ``[10]``
      - first point of the window
    * - ``[9]``
@@ -44,6 +46,10 @@ returns unchanged. The tag is private to the unit:
      - zero
    * - ``[6:0]``
      - row within the column
+
+The tag is private except for the polarization pass. ``fg_polar`` takes the
+pencil terms of the points whose pass field is 3 and returns one state per
+point, in issue order, on ``fg_pol_if``.
 
 Passes
 ------
@@ -69,6 +75,15 @@ from a shift-add multiply in the setup clocks. Points are issued one every
 ``SPEC_II`` clocks, and the windows of a pass run back to back. The middle
 pass (``MID_SIZE > 0``) keeps the lowest point of each window by
 (code, az, el), and the fine windows are then centred on those points.
+
+After the merge the unit runs the polarization pass. In the first of two
+plan clocks it copies the merged list into the window corners, with an empty
+entry at the first grid point (``AZ_START``, ``EL_START``). The pass then
+issues ``M_MAX`` single points, one every ``SPEC_II`` clocks, entry 0 first.
+The pass field of their tag keeps their codes out of the scan, so the lists
+and the merge stay as they are. The states arrive ``POL_LATENCY`` clocks after
+their points and are kept in order of arrival. The record takes the states of
+sources ``0`` to ``M - 1``, and the others are zero.
 
 Valley test
 -----------
@@ -194,19 +209,29 @@ clocks to the coarse drain for its virtual column.
      - ``SPEC_II M_MAX FINE_SIZE^2 + PIPE_LATENCY + 7``
    * - merge
      - ``4 M_MAX + 3``
+   * - polarization plan
+     - 2
+   * - polarization pass
+     - ``SPEC_II M_MAX``
+   * - wait for the last state
+     - ``POL_LATENCY + 2 - SPEC_II``
    * - count and record
      - 3
 
 Here ``f`` is 1 for a full-circle grid and 0 otherwise. With ``m`` 1 when the
 middle pass runs, ``result.valid`` is high exactly
 
-``T_B = 2 PIPE_LATENCY + 5 M_MAX + 33 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2) + (1 - f) EL_COUNT + m (PIPE_LATENCY + M_MAX + 10 + SPEC_II M_MAX MID_SIZE^2)``
+``T_B = 2 PIPE_LATENCY + 5 M_MAX + 33 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2) + (1 - f) EL_COUNT + m (PIPE_LATENCY + M_MAX + 10 + SPEC_II M_MAX MID_SIZE^2) + T_P``
 
-clocks after the clock of ``sub.start``. ``PIPE_LATENCY`` is the number of
-clocks from ``point.valid`` to ``pval.valid`` (61 in the large build and 65 in
-the small build), and the top sets it. The large-build target profile (180
-columns and 46 rows at 2 degrees, six 41 x 41 fine windows at 0.1 degree, no
-middle pass) takes 18,643 clocks, within the 18,800 of the budget.
+clocks after the clock of ``sub.start``, with
+``T_P = SPEC_II (M_MAX - 1) + POL_LATENCY + 4``. The result is therefore
+complete four clocks after the last state. ``PIPE_LATENCY`` is the number of
+clocks from ``point.valid`` to ``pval.valid`` (63 in the large build and 67 in
+the small build), and ``POL_LATENCY`` the number from ``point.valid`` to
+``pol.valid`` (133 and 135). The top sets both from the package functions. The
+large-build target profile (180 columns and 46 rows at 2 degrees, six 41 x 41
+fine windows at 0.1 degree, no middle pass) takes 18,789 clocks, within the
+18,800 of the budget.
 
 Limits
 ------
@@ -237,7 +262,10 @@ Verification
 
 The testbench (``dv/unit/valley``) replaces the steering and spectrum units
 with a delay line of ``PIPE_LATENCY`` clocks that returns an integer test
-spectrum. The spectrum is the lowest of several bowls, one per emitter, whose
+spectrum, and the polarization unit with a delay line of ``POL_LATENCY``
+clocks that returns, for every polarization point, a state formed from its
+coordinates and list entry. The testbench runs with ``PIPE_LATENCY`` two
+clocks below that of its build and ``POL_LATENCY`` equal to it. The spectrum is the lowest of several bowls, one per emitter, whose
 azimuth width shrinks to zero at the zenith, plus an optional hashed ripple
 that makes many small valleys. The same function in Python drives an
 independent model of the search written from the rules of the
@@ -246,8 +274,10 @@ the expected record, the stage duration, the number of issued points, a
 checksum over the issue order, and the count and checksum of the dump codes.
 The testbench also compares every dump code with the test spectrum at the
 grid point its position names, and checks the start, the dwell fields and a
-single ``dump.last``. Dwells ask for the dump at random, and the small full
-circles of the random case always do.
+single ``dump.last``. It checks the state of each reported source against
+the state of that source's own coordinates and entry, and zero beyond ``M``.
+Dwells ask for the dump at random, and the small full circles of the random
+case always do.
 
 The testbench scrambles the bank while the stage runs, and the checker
 ``fg_valley_chk`` asserts the issue spacing, the pipeline latency, busy from
@@ -257,7 +287,11 @@ requested. For the merge it asserts that at most ``M_MAX`` entries are
 accepted, that the accepted list ascends, that no two accepted entries lie
 within the separation (computed again from the captured ``MERGE_SEP`` and
 ``FINE_STEP``) and no two both at the zenith, that the pool takes no valley once the merge reads it, and
-that the merge has finished at completion.
+that the merge has finished at completion. For the polarization pass it
+asserts that a returned point of a merged entry has exactly that entry's
+spectrum code, that every point names an entry below ``M_MAX``, that states
+arrive only while busy, and that exactly ``M_MAX`` states have arrived at
+completion. ``c_pol_empty`` covers a point issued for an empty entry.
 
 Cover points of the checker mark a coarse valley in the first or last
 column of a full circle (``c_seam``), on the lowest and the highest row
@@ -288,8 +322,9 @@ entries (``c_merge_full``) and several entries accepted with ``MERGE_SEP =
        hold a duplicate point
    * - ``valley_small_reset``, ``valley_large_reset``
      - reset in mid-dwell, three clocks after start, one clock before
-       completion and in each of the eleven clocks around the start of the
-       fine flush, each followed by a normal dwell
+       completion, in each of the eleven clocks around the start of the
+       fine flush, and in the plan clocks, the points and the wait of the
+       polarization pass, each followed by a normal dwell
    * - ``valley_small_merge``, ``valley_large_merge``
      - two valleys of one emitter 2, 3 and 5 fine steps apart with a
        separation of six steps; two emitters exactly at the separation and

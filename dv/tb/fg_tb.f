@@ -11,6 +11,7 @@
 ../../rtl/steer/fg_steer_chk.sv
 ../../rtl/spec/fg_spec_chk.sv
 ../../rtl/spec/fg_spec_code_chk.sv
+../../rtl/polar/fg_polar_chk.sv
 ../../rtl/valley/fg_valley_chk.sv
 ../../rtl/dma/fg_dma_records_chk.sv
 ../../rtl/dma/fg_dma_writer_chk.sv

@@ -72,7 +72,8 @@ module fg_csr
         REG_RING_TAIL, REG_RING_ISSUE, REG_DUMP_BASE_LO, REG_DUMP_BASE_HI, REG_DUMP_STRIDE,
         REG_BUS_ERR_ADDR_LO, REG_BUS_ERR_ADDR_HI, REG_BUS_ERR_INFO, REG_CNT_FIRST + 12'h000,
         REG_CNT_FIRST + 12'h004, REG_CNT_FIRST + 12'h008, REG_CNT_FIRST + 12'h00C,
-        REG_CNT_FIRST + 12'h010, REG_CNT_FIRST + 12'h014, REG_CNT_FIRST + 12'h018:
+        REG_CNT_FIRST + 12'h010, REG_CNT_FIRST + 12'h014, REG_CNT_FIRST + 12'h018,
+        REG_POL_RATIO, REG_POL_EL_MIN:
         mapped = 1'b1;
         default: mapped = 1'b0;
       endcase
@@ -627,6 +628,8 @@ module fg_csr
         REG_CNT_FIRST + 12'h010: read_data = count_q[CNT_RECORDS];
         REG_CNT_FIRST + 12'h014: read_data = count_q[CNT_BUS_ERR];
         REG_CNT_FIRST + 12'h018: read_data = count_q[CNT_PROFILE];
+        REG_POL_RATIO: read_data = word_t'(working.thresh.pol_ratio);
+        REG_POL_EL_MIN: read_data = word_t'(working.thresh.pol_el_min);
         default: read_data = '0;
       endcase
     end

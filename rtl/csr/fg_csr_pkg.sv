@@ -50,6 +50,8 @@ package fg_csr_pkg;
   localparam addr_t REG_BUS_ERR_ADDR_HI = 12'h0C4;
   localparam addr_t REG_BUS_ERR_INFO = 12'h0C8;
   localparam addr_t REG_CNT_FIRST = 12'h0D0;  // seven counters, 4 bytes apart
+  localparam addr_t REG_POL_RATIO = 12'h0F0;
+  localparam addr_t REG_POL_EL_MIN = 12'h0F4;
 
   // Arrays: grid profiles at 0x100 + 0x20p, ALPHA at 0x200 + 4k, CAL at 0x300 + 8n
   localparam logic [4:0] GRID_PAGE = 5'b00010;

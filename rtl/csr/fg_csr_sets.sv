@@ -31,6 +31,8 @@ module fg_csr_sets
   localparam logic [FLOOR_W-1:0] SIGNAL_FLOOR_RESET = 32'd1;
   localparam logic [FLOOR_W-1:0] DEPTH_THRESH_RESET = 32'h9800_0000;  // P = 2^-8
   localparam logic [SEP_W-1:0] MERGE_SEP_RESET = 6'd4;
+  localparam logic [POL_RATIO_W-1:0] POL_RATIO_RESET = 16'h4000;  // 0.25
+  localparam logic [ANGLE_W-1:0] POL_EL_MIN_RESET = 16'd500;  // 5 degrees
   localparam logic [COEF_W-1:0] CAL_UNITY = COEF_W'(1 << COEF_FRAC);
 
   // Entries beyond the build's elements are forced to zero, so that their
@@ -55,6 +57,8 @@ module fg_csr_sets
     set.thresh.signal_floor = SIGNAL_FLOOR_RESET;
     set.thresh.depth_thresh = DEPTH_THRESH_RESET;
     set.thresh.merge_sep = MERGE_SEP_RESET;
+    set.thresh.pol_ratio = POL_RATIO_RESET;
+    set.thresh.pol_el_min = POL_EL_MIN_RESET;
     for (int n = 0; n < N; n++) begin
       set.cal[n][0] = CAL_UNITY;
     end
@@ -142,6 +146,14 @@ module fg_csr_sets
     if (write_i && word_match(write_addr_i, REG_MERGE_SEP)) begin
       working_d.thresh.merge_sep =
           SEP_W'(merge(word_t'(working_q.thresh.merge_sep), write_data_i, write_strb_i));
+    end
+    if (write_i && word_match(write_addr_i, REG_POL_RATIO)) begin
+      working_d.thresh.pol_ratio =
+          POL_RATIO_W'(merge(word_t'(working_q.thresh.pol_ratio), write_data_i, write_strb_i));
+    end
+    if (write_i && word_match(write_addr_i, REG_POL_EL_MIN)) begin
+      working_d.thresh.pol_el_min =
+          ANGLE_W'(merge(word_t'(working_q.thresh.pol_el_min), write_data_i, write_strb_i));
     end
 
     // Grid profiles

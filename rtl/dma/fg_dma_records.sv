@@ -32,6 +32,7 @@ module fg_dma_records
   localparam int unsigned BEAT_ADDR_W = $clog2(BEATS);  // beat within a record
   localparam int unsigned SOURCE_BEAT = 2;
   localparam int unsigned EIG_BEAT = SOURCE_BEAT + (M_MAX + 1) / 2;
+  localparam int unsigned POL_BEAT = EIG_BEAT + (N + 3) / 4;
   localparam int unsigned SOURCE_BITS = 64;
   localparam int unsigned EIG_BITS = 32;
   localparam int unsigned WAIT_PORTS = 3;  // late, overrun_a, overrun_b
@@ -65,6 +66,9 @@ module fg_dma_records
     end
     for (int k = 0; k < N; k++) begin
       beats[EIG_BEAT+k/4][EIG_BITS*(k%4)+:EIG_BITS] = record.eig[k];
+    end
+    for (int j = 0; j < M_MAX; j++) begin
+      beats[POL_BEAT+j/2][POL_W*(j%2)+:POL_W] = record.pol[j];
     end
     return beats;
   endfunction

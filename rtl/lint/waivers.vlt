@@ -11,3 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fg_cmpl_if.sv" -match "*'kind'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fg_stat_if.sv" -match "*'commit_*'*"
 // Ring slots are 256-byte aligned, so the low byte of the ring base is not read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fg_cfg_if.sv" -match "*'ring_base'*"
+// The pencil interface states the fraction bits of its terms, which its
+// reader takes as a fixed offset of the shift.
+lint_off -rule UNUSEDPARAM -file "*rtl/if/fg_pencil_if.sv" -match "*'TERM_FRAC'*"

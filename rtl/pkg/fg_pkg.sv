@@ -48,7 +48,9 @@ package fg_pkg;
   localparam int unsigned DEAD_W = 16;
   localparam int unsigned META_W = 16;  // search point tag, opaque to steer and spec
   localparam int unsigned SEP_W = 6;  // merge separation, fine steps
+  localparam int unsigned POL_RATIO_W = 16;  // mu1 / mu2 limit, 16 fraction bits
   localparam int unsigned DUMP_BEATS_W = 16;  // dump beats written, in the record
+  localparam int unsigned POL_W = 64;  // polarization state of a source, as in the record
 
   // PIPELINE
   localparam int unsigned INGEST_LATENCY = 4;  // beat on s_axis to snap.valid
@@ -114,13 +116,15 @@ package fg_pkg;
 
   // THRESHOLDS AND FLOORS
   typedef struct packed {
-    logic [SEP_W-1:0]     merge_sep;  // fine steps, 0 merges only equal coordinates
-    logic                 count_rule;  // 1 counts sources against the N-Mmax noise mean
-    logic [FLOOR_W-1:0]   depth_thresh;  // spectrum code below which a valley is a source
-    logic [DEAD_W-1:0]    dead_floor;
-    logic [FLOOR_W-1:0]   signal_floor;
-    logic [FLOOR_W-1:0]   noise_floor;
-    logic [THRESH_W-1:0]  auto_thresh;
+    logic [ANGLE_W-1:0]     pol_el_min;  // lowest elevation of a determined polarization
+    logic [POL_RATIO_W-1:0] pol_ratio;
+    logic [SEP_W-1:0]       merge_sep;  // fine steps, 0 merges only equal coordinates
+    logic                   count_rule;  // 1 counts sources against the N-Mmax noise mean
+    logic [FLOOR_W-1:0]     depth_thresh;  // spectrum code below which a valley is a source
+    logic [DEAD_W-1:0]      dead_floor;
+    logic [FLOOR_W-1:0]     signal_floor;
+    logic [FLOOR_W-1:0]     noise_floor;
+    logic [THRESH_W-1:0]    auto_thresh;
   } thresh_t;
 
   // DWELL CONTEXT, CAPTURED AT START AND CARRIED TO THE RECORD
@@ -139,6 +143,7 @@ package fg_pkg;
   typedef struct packed {
     logic [31:0]                     end_cycle;  // not written out, feeds the latency register
     logic [DUMP_BEATS_W-1:0]         dump_beats;
+    logic [M_LIMIT-1:0][POL_W-1:0]   pol;
     logic [N_MAX-1:0][EIG_W-1:0]     eig;  // descending
     logic [M_LIMIT-1:0][PCODE_W-1:0] depth;
     logic [M_LIMIT-1:0][ANGLE_W-1:0] el;
@@ -180,12 +185,17 @@ package fg_pkg;
 
   // Number of 128-bit beats in a record of a build.
   function automatic int unsigned record_beats(input int unsigned n, input int unsigned m);
-    return 2 + (m + 1) / 2 + (n + 3) / 4;
+    return 2 + 2 * ((m + 1) / 2) + (n + 3) / 4;
   endfunction
 
   // Steering terms to spectrum code, in clocks.
   function automatic int unsigned spec_latency(input int unsigned n, input int unsigned spec_ii);
     return 24 + ((spec_ii > 1) ? 4 : 0) + $clog2(n) + $clog2(n / 2);
+  endfunction
+
+  // Issued point to its polarization state, in clocks.
+  function automatic int unsigned pol_latency(input int unsigned n, input int unsigned spec_ii);
+    return STEER_LATENCY + spec_latency(n, spec_ii) + 72 - 2 * spec_ii;
   endfunction
 
   // Record of a dwell that never reached the search, from its context.

@@ -56,6 +56,9 @@ module fg_doa
   output logic                   res_error_o
 );
 
+  localparam int unsigned PIPE_LATENCY = STEER_LATENCY + spec_latency(N, SPEC_II);
+  localparam int unsigned POL_LATENCY = pol_latency(N, SPEC_II);
+
   // INTERFACES
   fg_axil_if axil ();
   fg_axi_wr_if axi ();
@@ -70,6 +73,8 @@ module fg_doa
   fg_point_if point ();
   fg_steer_if #(.N(N)) steer ();
   fg_pval_if pval ();
+  fg_pencil_if pencil ();
+  fg_pol_if pol ();
   fg_cmpl_if cmpl_result ();
   fg_cmpl_if cmpl_late ();
   fg_cmpl_if cmpl_overrun_a ();
@@ -214,20 +219,33 @@ module fg_doa
     .rst_ni(rst_ni),
     .sub   (sub),
     .steer (steer),
-    .pval  (pval)
+    .pval  (pval),
+    .pencil(pencil)
+  );
+
+  fg_polar #(
+    .N(N)
+  ) u_polar (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .sub   (sub),
+    .pencil(pencil),
+    .pol   (pol)
   );
 
   fg_valley #(
     .N           (N),
     .M_MAX       (M_MAX),
     .SPEC_II     (SPEC_II),
-    .PIPE_LATENCY(STEER_LATENCY + spec_latency(N, SPEC_II))
+    .PIPE_LATENCY(PIPE_LATENCY),
+    .POL_LATENCY (POL_LATENCY)
   ) u_valley (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .sub   (sub),
     .point (point),
     .pval  (pval),
+    .pol   (pol),
     .result(cmpl_result),
     .dump  (dump),
     .stat  (stat)

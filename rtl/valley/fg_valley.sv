@@ -5,13 +5,15 @@ module fg_valley
   parameter int unsigned N            = 16,
   parameter int unsigned M_MAX        = 6,
   parameter int unsigned SPEC_II      = 1,
-  parameter int unsigned PIPE_LATENCY = 63   // point to pval, steering and spectrum
+  parameter int unsigned PIPE_LATENCY = 63,  // point to pval, steering and spectrum
+  parameter int unsigned POL_LATENCY  = 133  // point to its polarization state
 ) (
   input logic              clk_i,
   input logic              rst_ni,
         fg_sub_if.stage    sub,
         fg_point_if.src    point,
         fg_pval_if.dst     pval,
+        fg_pol_if.dst      pol,
         fg_cmpl_if.src     result,
         fg_dump_if.src     dump,
         fg_stat_if.stage_b stat
@@ -23,6 +25,8 @@ module fg_valley
   localparam int unsigned MERGE_CLOCKS = 4 * M_MAX + 3;  // pool read and comparator bank
   localparam int unsigned FINISH_CLOCKS = 3;
   localparam int unsigned DRAIN_CLOCKS = PIPE_LATENCY + 7;  // last point to settled lists
+  localparam int unsigned POL_PLAN_CLOCKS = 2;
+  localparam int unsigned POL_DRAIN_CLOCKS = POL_LATENCY + 2 - SPEC_II;  // last state taken
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned EL_W = ANGLE_W + WIN_W + 3;  // signed elevation arithmetic
   localparam int unsigned AZ_W = ANGLE_W + 2;  // signed azimuth arithmetic
@@ -39,7 +43,8 @@ module fg_valley
   typedef enum logic [1:0] {
     PASS_COARSE = 2'd0,
     PASS_MID    = 2'd1,
-    PASS_FINE   = 2'd2
+    PASS_FINE   = 2'd2,
+    PASS_POL    = 2'd3
   } pass_e;
 
   typedef enum logic [2:0] {
@@ -195,6 +200,7 @@ module fg_valley
   logic [         2:0][        2:0] plan_window_q;
   logic [         2:0]              plan_next;
   logic [WINDOW_W-1:0]              plan_index;
+  logic                             pol_plan;
   logic [ ANGLE_W-1:0]              centre_az_q;
   logic [ ANGLE_W-1:0]              centre_el_q;
   logic [    AZ_W-1:0]              low_az_q;
@@ -223,12 +229,16 @@ module fg_valley
 
   assign plan_next        = 3'(PLAN_CLOCKS - count_q);
   assign plan_index       = (32'(plan_next) < M_MAX) ? WINDOW_W'(plan_next) : '0;
+  assign pol_plan         = (state_q == ST_PLAN) && (pass_q == PASS_POL) &&
+                            (count_q == COUNT_W'(POL_PLAN_CLOCKS));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       plan_valid_q <= '0;
     end else begin
-      plan_valid_q <= {plan_valid_q[1:0], (state_q == ST_PLAN) && (32'(plan_next) < M_MAX)};
+      plan_valid_q <= {
+        plan_valid_q[1:0], (state_q == ST_PLAN) && (pass_q != PASS_POL) && (32'(plan_next) < M_MAX)
+      };
     end
   end
 
@@ -262,7 +272,14 @@ module fg_valley
     wrap_az_q  <= ANGLE_W'(low_az_q[AZ_W-1] ? low_az_q + CIRCLE : low_az_q);
     clamp_el_q <= ($signed(low_el_q) < $signed(top_q)) ? low_el_q : top_q;
 
-    if (plan_valid_q[2]) begin
+    // The polarization pass takes the merged list as single points. Empty
+    // entries are issued at the first grid point, and their states are dropped.
+    if (pol_plan) begin
+      for (int i = 0; i < M_MAX; i++) begin
+        plan_az_q[i] <= fine_valid[i] ? fine_az[i] : grid_q.az_start;
+        plan_el_q[i] <= EL_W'(fine_valid[i] ? fine_el[i] : grid_q.el_start);
+      end
+    end else if (plan_valid_q[2]) begin
       plan_az_q[WINDOW_W'(plan_window_q[2])] <= wrap_az_q;
       if ($signed(clamp_el_q) < $signed(el_first_q)) begin
         plan_el_q[WINDOW_W'(plan_window_q[2])]     <= el_first_q;
@@ -308,6 +325,12 @@ module fg_valley
         row_last_q    <= grid_q.el_count - 1'b1;
         az_step_q     <= grid_q.az_step;
         el_step_q     <= grid_q.el_step;
+      end
+      PASS_POL: begin
+        column_last_q <= '0;
+        row_last_q    <= '0;
+        az_step_q     <= '0;
+        el_step_q     <= '0;
       end
       PASS_MID: begin
         column_last_q <= (AZ_COUNT_W + 1)'(grid_q.mid_size - 1'b1);
@@ -420,12 +443,15 @@ module fg_valley
   assign merge_start = (state_q == ST_DRAIN) && (pass_q == PASS_FINE) && (count_q == 1);
 
   // SPECTRUM STREAM
-  // The spare tag bit returns unread.
+  // The spare tag bit returns unread. The codes of the polarization pass
+  // only feed the checker, so the scan never sees them.
   /* verilator lint_off UNUSEDSIGNAL */
   tag_t pval_tag;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic scan_point;
 
-  assign pval_tag = tag_t'(pval.meta);
+  assign pval_tag   = tag_t'(pval.meta);
+  assign scan_point = pval.valid && (state_q != ST_IDLE) && (pval_tag.pass != PASS_POL);
 
   fg_valley_scan #(
     .M_MAX (M_MAX),
@@ -442,7 +468,7 @@ module fg_valley
     .fine_size_i      (grid_q.fine_size),
     .bottom_edge_i    (bottom_edge_q),
     .top_edge_i       (top_edge_q),
-    .point_valid_i    (pval.valid && (state_q != ST_IDLE)),
+    .point_valid_i    (scan_point),
     .point_pcode_i    (pval.pcode),
     .point_az_i       (pval.az),
     .point_el_i       (pval.el),
@@ -547,7 +573,9 @@ module fg_valley
           if (pass_done) begin
             state_q <= ST_DRAIN;
             // An open coarse grid adds one virtual column to the drain.
-            if (pass_q == PASS_COARSE && !grid_q.full_circle) begin
+            if (pass_q == PASS_POL) begin
+              count_q <= COUNT_W'(POL_DRAIN_CLOCKS);
+            end else if (pass_q == PASS_COARSE && !grid_q.full_circle) begin
               count_q <= COUNT_W'(DRAIN_CLOCKS) + COUNT_W'(grid_q.el_count);
             end else begin
               count_q <= COUNT_W'(DRAIN_CLOCKS);
@@ -556,7 +584,10 @@ module fg_valley
         end
         ST_DRAIN: begin
           if (count_q == 1) begin
-            if (pass_q == PASS_FINE) begin
+            if (pass_q == PASS_POL) begin
+              state_q <= ST_FINISH;
+              count_q <= COUNT_W'(FINISH_CLOCKS);
+            end else if (pass_q == PASS_FINE) begin
               state_q <= ST_MERGE;
               count_q <= COUNT_W'(MERGE_CLOCKS);
             end else begin
@@ -572,8 +603,9 @@ module fg_valley
         end
         ST_MERGE: begin
           if (count_q == 1) begin
-            state_q <= ST_FINISH;
-            count_q <= COUNT_W'(FINISH_CLOCKS);
+            state_q <= ST_PLAN;
+            pass_q  <= PASS_POL;
+            count_q <= COUNT_W'(POL_PLAN_CLOCKS);
           end
         end
         ST_FINISH: begin
@@ -585,6 +617,25 @@ module fg_valley
           state_q <= ST_IDLE;
         end
       endcase
+    end
+  end
+
+  // POLARIZATION STATES
+  // The states arrive in list order, one for each entry.
+  logic [   WINDOW_W-1:0]           pol_index_q;
+  logic [      M_MAX-1:0][POL_W-1:0] pol_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || launch) begin
+      pol_index_q <= '0;
+    end else if (pol.valid) begin
+      pol_index_q <= pol_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pol.valid) begin
+      pol_q[pol_index_q] <= pol.state;
     end
   end
 
@@ -627,6 +678,7 @@ module fg_valley
           record_q.az[i]    <= fine_az[i];
           record_q.el[i]    <= fine_el[i];
           record_q.depth[i] <= fine_pcode[i];
+          record_q.pol[i]   <= pol_q[i];
         end
       end
     end

@@ -5,6 +5,7 @@ module fg_valley_chk
   parameter int unsigned M_MAX        = 6,
   parameter int unsigned SPEC_II      = 1,
   parameter int unsigned PIPE_LATENCY = 63,
+  parameter int unsigned POL_LATENCY  = 133,
   parameter int unsigned COUNT_W      = 3,
   parameter int unsigned ENTRY_W      = PCODE_W + 2 * ANGLE_W + 3  // key over window tag
 ) (
@@ -22,6 +23,9 @@ module fg_valley_chk
   input logic                        stage_busy,
   input logic                        point_valid,
   input logic                        pval_valid,
+  input logic       [         15:11] pval_meta,  // pass and window of the tag
+  input logic       [   PCODE_W-1:0] pval_pcode,
+  input logic                        pol_valid,
   input logic                        result_valid,
   input cmpl_kind_e                  result_kind,
   input logic       [     DIM_W-1:0] result_sources,
@@ -39,7 +43,9 @@ module fg_valley_chk
   input logic                        merge_busy,
   input logic                        merge_drop,
   input logic       [   COUNT_W-1:0] kept_count,
-  input logic       [M_MAX-1:0][ENTRY_W-1:0] kept
+  input logic       [M_MAX-1:0][ENTRY_W-1:0] kept,
+  input logic       [     M_MAX-1:0] merged_valid,
+  input logic       [M_MAX-1:0][PCODE_W-1:0] merged_pcode
 );
 
   localparam int unsigned SETUP = 10;  // start clock and setup
@@ -47,6 +53,9 @@ module fg_valley_chk
   localparam int unsigned PLAN = M_MAX + 3;
   localparam int unsigned MERGE = 4 * M_MAX + 3;
   localparam int unsigned FINISH = 3;
+  localparam int unsigned POL_PLAN = 2;
+  localparam int unsigned POL_DRAIN = POL_LATENCY + 2 - SPEC_II;
+  localparam logic [1:0] PASS_POL = 2'd3;  // tag bits [15:14]
   localparam int unsigned CIRCLE = 36000;
 
   logic rst_q;
@@ -71,28 +80,45 @@ module fg_valley_chk
       clocks += PLAN + M_MAX * int'(mid_size) * int'(mid_size) * SPEC_II + DRAIN;
     end
     clocks += PLAN + M_MAX * int'(fine_size) * int'(fine_size) * SPEC_II + DRAIN;
-    clocks += MERGE + FINISH;
+    clocks += MERGE + POL_PLAN + M_MAX * SPEC_II + POL_DRAIN + FINISH;
     return clocks;
   endfunction
 
   int unsigned expected_q;
   int unsigned elapsed_q;
+  int unsigned states_q;  // polarization states since the start
   logic [1:0] open_q;  // starts not yet completed
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       elapsed_q <= 0;
+      states_q  <= 0;
       open_q    <= '0;
     end else begin
       if (start) begin
         expected_q <= duration();
         elapsed_q  <= 1;
-      end else if (busy) begin
-        elapsed_q <= elapsed_q + 1;
+        states_q   <= 0;
+      end else begin
+        if (busy) begin
+          elapsed_q <= elapsed_q + 1;
+        end
+        if (pol_valid) begin
+          states_q <= states_q + 1;
+        end
       end
       open_q <= open_q + 2'(start) - 2'(result_valid);
     end
   end
+
+  // Returned point of the polarization pass and its list entry
+  logic            pol_point;
+  logic [2:0]      pol_entry;
+  logic            pol_listed;
+
+  assign pol_point  = pval_valid && pval_meta[15:14] == PASS_POL;
+  assign pol_entry  = pval_meta[13:11];
+  assign pol_listed = 32'(pol_entry) < M_MAX && merged_valid[pol_entry];
 
   // Points on their way through steering and spectrum, cleared by reset like
   // the units themselves
@@ -240,6 +266,23 @@ module fg_valley_chk
   assert property (@(posedge clk_i) disable iff (off)
     busy && elapsed_q == expected_q |-> result_valid);
 
+  // POLARIZATION PASS
+  a_pol_code :
+  assert property (@(posedge clk_i) disable iff (off)
+    pol_point && pol_listed |-> pval_pcode == merged_pcode[pol_entry]);
+
+  a_pol_entry :
+  assert property (@(posedge clk_i) disable iff (off) pol_point |-> 32'(pol_entry) < M_MAX);
+
+  a_pol_busy :
+  assert property (@(posedge clk_i) disable iff (off) pol_valid |-> busy);
+
+  a_pol_states :
+  assert property (@(posedge clk_i) disable iff (off) result_valid |-> states_q == M_MAX);
+
+  c_pol_empty :
+  cover property (@(posedge clk_i) disable iff (off) pol_point && !pol_listed);
+
   // SPECTRUM DUMP
   a_dump_start :
   assert property (@(posedge clk_i) disable iff (off) start && !busy |=> dump_start);
@@ -318,6 +361,7 @@ bind fg_valley fg_valley_chk #(
   .M_MAX       (M_MAX),
   .SPEC_II     (SPEC_II),
   .PIPE_LATENCY(PIPE_LATENCY),
+  .POL_LATENCY (POL_LATENCY),
   .COUNT_W     ($clog2(M_MAX + 1))
 ) u_fg_valley_chk (
   .clk_i         (clk_i),
@@ -334,6 +378,9 @@ bind fg_valley fg_valley_chk #(
   .stage_busy    (stat.stage_b_busy),
   .point_valid   (point.valid),
   .pval_valid    (pval.valid),
+  .pval_meta     (pval.meta[15:11]),
+  .pval_pcode    (pval.pcode),
+  .pol_valid     (pol.valid),
   .result_valid  (result.valid),
   .result_kind   (result.kind),
   .result_sources(result.record.sources),
@@ -351,5 +398,7 @@ bind fg_valley fg_valley_chk #(
                   u_scan.near_valid_q),
   .merge_drop    (u_scan.near_valid_q && u_scan.conflict),
   .kept_count    (u_scan.kept_count_q),
-  .kept          (u_scan.kept_q)
+  .kept          (u_scan.kept_q),
+  .merged_valid  (fine_valid),
+  .merged_pcode  (fine_pcode)
 );

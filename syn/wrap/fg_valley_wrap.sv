@@ -4,7 +4,8 @@ module fg_valley_wrap
 #(
   parameter int unsigned N = 16,
   parameter int unsigned M_MAX = 6,
-  parameter int unsigned SPEC_II = 1
+  parameter int unsigned SPEC_II = 1,
+  parameter int unsigned POL_LATENCY = 133
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -28,6 +29,9 @@ module fg_valley_wrap
   input logic [ANGLE_W-1:0] pval_az_i,
   input logic [ANGLE_W-1:0] pval_el_i,
   input logic [META_W-1:0] pval_meta_i,
+  // pol
+  input logic pol_valid_i,
+  input logic [POL_W-1:0] pol_state_i,
   // result
   output logic result_valid_o,
   input logic result_ready_i,
@@ -49,6 +53,7 @@ module fg_valley_wrap
   fg_sub_if #(.N(N)) sub ();
   fg_point_if point ();
   fg_pval_if pval ();
+  fg_pol_if pol ();
   fg_cmpl_if result ();
   fg_dump_if dump ();
   fg_stat_if stat ();
@@ -74,6 +79,9 @@ module fg_valley_wrap
   assign pval.el = pval_el_i;
   assign pval.meta = pval_meta_i;
 
+  assign pol.valid = pol_valid_i;
+  assign pol.state = pol_state_i;
+
   assign result_valid_o = result.valid;
   assign result.ready = result_ready_i;
   assign result_kind_o = result.kind;
@@ -93,13 +101,15 @@ module fg_valley_wrap
   fg_valley #(
     .N(N),
     .M_MAX(M_MAX),
-    .SPEC_II(SPEC_II)
+    .SPEC_II(SPEC_II),
+    .POL_LATENCY(POL_LATENCY)
   ) u_valley (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .sub(sub),
     .point(point),
     .pval(pval),
+    .pol(pol),
     .result(result),
     .dump(dump),
     .stat(stat)

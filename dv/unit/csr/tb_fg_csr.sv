@@ -262,6 +262,8 @@ module tb_fg_csr
     add(12'h0E0, ACCESS_RC, 0, 0, "CNT_RECORDS");
     add(12'h0E4, ACCESS_RC, 0, 0, "CNT_BUS_ERR");
     add(12'h0E8, ACCESS_RC, 0, 0, "CNT_PROFILE");
+    add(12'h0F0, ACCESS_RW, 32'h4000, 32'hFFFF, "POL_RATIO");
+    add(12'h0F4, ACCESS_RW, 32'd500, 32'hFFFF, "POL_EL_MIN");
     for (int p = 0; p < 4; p++) begin
       logic [11:0] base;
       base = 12'h100 + 12'(32 * p);
@@ -742,6 +744,8 @@ module tb_fg_csr
     set.thresh.signal_floor = 1;
     set.thresh.depth_thresh = 32'h9800_0000;
     set.thresh.merge_sep = 6'd4;
+    set.thresh.pol_ratio = 16'h4000;
+    set.thresh.pol_el_min = 16'd500;
     for (int n = 0; n < int'(N); n++) begin
       set.cal[n][0] = 18'h1_0000;
     end
@@ -874,6 +878,8 @@ module tb_fg_csr
     model_working.thresh.depth_thresh = $urandom();
     model_working.thresh.count_rule   = 1'($urandom());
     model_working.thresh.merge_sep    = 6'($urandom());
+    model_working.thresh.pol_ratio    = 16'($urandom());
+    model_working.thresh.pol_el_min   = 16'($urandom());
     write_check(12'h070, 32'(model_working.thresh.auto_thresh));
     write_check(12'h074, model_working.thresh.noise_floor);
     write_check(12'h078, model_working.thresh.signal_floor);
@@ -882,6 +888,10 @@ module tb_fg_csr
     write_check(12'h084, 32'(model_working.thresh.count_rule));
     write_check(12'h08C, {$urandom_range(0, 3), 26'd0, model_working.thresh.merge_sep});
     read_check(12'h08C, 32'(model_working.thresh.merge_sep), "MERGE_SEP working");
+    write_check(12'h0F0, {16'($urandom()), model_working.thresh.pol_ratio});
+    write_check(12'h0F4, {16'($urandom()), model_working.thresh.pol_el_min});
+    read_check(12'h0F0, 32'(model_working.thresh.pol_ratio), "POL_RATIO working");
+    read_check(12'h0F4, 32'(model_working.thresh.pol_el_min), "POL_EL_MIN working");
   endtask
 
   int valid_profiles = 0;
@@ -901,6 +911,12 @@ module tb_fg_csr
     if (cfg.next_set.thresh.merge_sep !== expected_next.thresh.merge_sep
         || cfg.active_set.thresh.merge_sep !== model_active.thresh.merge_sep) begin
       fail({"MERGE_SEP in the sets ", when});
+    end
+    if (cfg.next_set.thresh.pol_ratio !== expected_next.thresh.pol_ratio
+        || cfg.active_set.thresh.pol_ratio !== model_active.thresh.pol_ratio
+        || cfg.next_set.thresh.pol_el_min !== expected_next.thresh.pol_el_min
+        || cfg.active_set.thresh.pol_el_min !== model_active.thresh.pol_el_min) begin
+      fail({"POL_RATIO or POL_EL_MIN in the sets ", when});
     end
     read_check(12'h088, 32'(model_armed), {"CFG_COMMIT ", when});
   endtask

@@ -231,6 +231,7 @@ module tb_fg_dma
   function automatic image_t expected_image(input record_t record);
     image_t image;
     int eig_beat;
+    int pol_beat;
     image = '0;
     place(image, 0, 0, 32, 64'(record.seq));
     place(image, 0, 32, 16, 64'(record.dwell_id));
@@ -250,6 +251,10 @@ module tb_fg_dma
     eig_beat = 2 + (int'(M_MAX) + 1) / 2;
     for (int k = 0; k < int'(N); k++) begin
       place(image, eig_beat + k / 4, 32 * (k % 4), 32, 64'(record.eig[k]));
+    end
+    pol_beat = eig_beat + (int'(N) + 3) / 4;
+    for (int j = 0; j < int'(M_MAX); j++) begin
+      place(image, pol_beat + j / 2, 64 * (j % 2), 64, record.pol[j]);
     end
     return image;
   endfunction

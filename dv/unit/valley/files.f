@@ -2,6 +2,7 @@
 ../../../rtl/if/fg_sub_if.sv
 ../../../rtl/if/fg_point_if.sv
 ../../../rtl/if/fg_pval_if.sv
+../../../rtl/if/fg_pol_if.sv
 ../../../rtl/if/fg_cmpl_if.sv
 ../../../rtl/if/fg_dump_if.sv
 ../../../rtl/if/fg_stat_if.sv

@@ -7,8 +7,8 @@ import sys
 import valley_model as vm
 
 BUILDS = {
-    'small': dict(n=10, m_max=3, spec_ii=2, pipe_latency=65),
-    'large': dict(n=16, m_max=6, spec_ii=1, pipe_latency=61),
+    'small': dict(n=10, m_max=3, spec_ii=2, pipe_latency=65, pol_latency=135),
+    'large': dict(n=16, m_max=6, spec_ii=1, pipe_latency=61, pol_latency=133),
 }
 
 FLAG_ZERO = 7
@@ -62,7 +62,8 @@ class Dwell:
         self.gap = gap
 
         merged, issued, self.stats = vm.search(grid, self.spec, m_max, merge_sep)
-        self.duration = vm.duration(grid, m_max, build['spec_ii'], build['pipe_latency'])
+        self.duration = vm.duration(grid, m_max, build['spec_ii'], build['pipe_latency'],
+                                    build['pol_latency'])
         self.points = len(issued)
         self.checksum = vm.issue_checksum(issued)
         self.count = vm.report_count(merged, automatic, self.sources_max, depth_thresh)
@@ -333,9 +334,18 @@ def reset_cases(name, build, rng):
     dwells = [first, aborted, after, early, late, after]
     # resets around the clock in which the last fine point starts the flush,
     # each followed by a normal dwell
+    tail = vm.pol_clocks(build['m_max'], build['spec_ii'], build['pol_latency'])
     for back in range(20, 31):
         dwells.append(Dwell(build, grid, spec([bowl(9000, 2000)]), rng,
-                            reset_at=first.duration - back))
+                            reset_at=first.duration - tail - back))
+        dwells.append(after)
+    # resets in the polarization pass: its first clocks, its points and the
+    # wait for the last state
+    pol_start = first.duration - vm.FINISH_CLOCKS - \
+        vm.pol_clocks(build['m_max'], build['spec_ii'], build['pol_latency'])
+    for offset in (0, 1, 2, 3, 2 + build['m_max'] * build['spec_ii'], 60):
+        dwells.append(Dwell(build, grid, spec([bowl(9000, 2000)]), rng,
+                            reset_at=pol_start + offset))
         dwells.append(after)
     return dwells
 
@@ -351,8 +361,9 @@ def main():
         for case_name, make in CASES.items():
             rng = random.Random('%s-%s' % (build_name, case_name))
             dwells = make(case_name, build, rng)
-            lines = ['%d %d %d %d %d' % (build['pipe_latency'], build['spec_ii'],
-                                         build['m_max'], build['n'], len(dwells))]
+            lines = ['%d %d %d %d %d %d' % (build['pipe_latency'], build['spec_ii'],
+                                            build['m_max'], build['n'], build['pol_latency'],
+                                            len(dwells))]
             for d in dwells:
                 lines += d.lines()
             path = os.path.join(work, '%s_%s.txt' % (build_name, case_name))

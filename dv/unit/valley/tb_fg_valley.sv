@@ -6,6 +6,7 @@ module tb_fg_valley
   parameter int unsigned M_MAX        = 6,
   parameter int unsigned SPEC_II      = 1,
   parameter int unsigned PIPE_LATENCY = 61,
+  parameter int unsigned POL_LATENCY  = 133,
   parameter string       BUILD        = "large"
 );
 
@@ -30,6 +31,7 @@ module tb_fg_valley
   fg_sub_if #(.N(N)) sub ();
   fg_point_if point ();
   fg_pval_if pval ();
+  fg_pol_if pol ();
   fg_cmpl_if result ();
   fg_dump_if dump ();
   fg_stat_if stat ();
@@ -38,13 +40,15 @@ module tb_fg_valley
     .N           (N),
     .M_MAX       (M_MAX),
     .SPEC_II     (SPEC_II),
-    .PIPE_LATENCY(PIPE_LATENCY)
+    .PIPE_LATENCY(PIPE_LATENCY),
+    .POL_LATENCY (POL_LATENCY)
   ) dut (
     .clk_i (clk),
     .rst_ni(rst_n),
     .sub   (sub),
     .point (point),
     .pval  (pval),
+    .pol   (pol),
     .result(result),
     .dump  (dump),
     .stat  (stat)
@@ -123,6 +127,33 @@ module tb_fg_valley
   assign pval.az    = line_az[PIPE_LATENCY-1];
   assign pval.el    = line_el[PIPE_LATENCY-1];
   assign pval.meta  = line_meta[PIPE_LATENCY-1];
+
+  // POLARIZATION STAND-IN
+  // Every point of the polarization pass (tag pass 3) returns a state that
+  // names its coordinates and list entry.
+  function automatic logic [POL_W-1:0] pol_state(logic [ANGLE_W-1:0] az, logic [ANGLE_W-1:0] el,
+                                                 logic [2:0] entry);
+    return {13'h0B40, entry, el, az, az ^ el ^ 16'h0F0F};
+  endfunction
+
+  logic [POL_LATENCY-1:0]            pol_valid_line;
+  logic [POL_LATENCY-1:0][POL_W-1:0] pol_state_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pol_valid_line <= '0;
+    end else begin
+      pol_valid_line <= {
+        pol_valid_line[POL_LATENCY-2:0], point.valid && point.meta[15:14] == 2'd3
+      };
+    end
+    pol_state_line <= {
+      pol_state_line[POL_LATENCY-2:0], pol_state(point.az, point.el, point.meta[13:11])
+    };
+  end
+
+  assign pol.valid = pol_valid_line[POL_LATENCY-1];
+  assign pol.state = pol_state_line[POL_LATENCY-1];
 
   // POINT AND RESULT MONITOR
   int        clocks;
@@ -363,6 +394,9 @@ module tb_fg_valley
             (i < int'(M_MAX)) ? expect_source[i][1] : 0);
       check($sformatf("depth[%0d]", i), longint'(record.depth[i]),
             (i < int'(M_MAX)) ? expect_source[i][2] : 0);
+      check($sformatf("pol[%0d]", i), longint'(record.pol[i]),
+            (i < expect_count) ? longint'(pol_state(
+            ANGLE_W'(expect_source[i][0]), ANGLE_W'(expect_source[i][1]), 3'(i))) : 0);
     end
   endtask
 
@@ -412,7 +446,7 @@ module tb_fg_valley
     string  work;
     string  case_name;
     string  path;
-    longint header    [5];
+    longint header    [6];
     int     got;
 
     errors    = 0;
@@ -431,21 +465,22 @@ module tb_fg_valley
       $fatal(1, "cannot open %s", path);
     end
     got = 0;
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < 6; i++) begin
       got += read_value(header[i]);
     end
-    if (got != 5 || header[0] != longint'(PIPE_LATENCY) || header[1] != longint'(SPEC_II) ||
-        header[2] != longint'(M_MAX) || header[3] != longint'(N)) begin
+    if (got != 6 || header[0] != longint'(PIPE_LATENCY) || header[1] != longint'(SPEC_II) ||
+        header[2] != longint'(M_MAX) || header[3] != longint'(N) ||
+        header[4] != longint'(POL_LATENCY)) begin
       $fatal(1, "case file %s does not match the testbench parameters", path);
     end
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    for (int d = 0; d < int'(header[4]); d++) begin
+    for (int d = 0; d < int'(header[5]); d++) begin
       read_dwell();
       run_dwell(d);
     end
-    repeat (PIPE_LATENCY + 10) @(negedge clk);
+    repeat (POL_LATENCY + 10) @(negedge clk);
     $fclose(fd);
     if (errors == 0) begin
       $display("TEST PASSED");

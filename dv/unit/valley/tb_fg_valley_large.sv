@@ -5,6 +5,7 @@ module tb_fg_valley_large;
     .M_MAX       (6),
     .SPEC_II     (1),
     .PIPE_LATENCY(61),
+    .POL_LATENCY (133),
     .BUILD       ("large")
   ) tb ();
 endmodule

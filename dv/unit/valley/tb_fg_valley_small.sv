@@ -5,6 +5,7 @@ module tb_fg_valley_small;
     .M_MAX       (3),
     .SPEC_II     (2),
     .PIPE_LATENCY(65),
+    .POL_LATENCY (135),
     .BUILD       ("small")
   ) tb ();
 endmodule

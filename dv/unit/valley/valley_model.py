@@ -10,6 +10,7 @@ SETUP_CLOCKS = 9
 DRAIN_EXTRA = 7
 MERGE_EXTRA = 3
 FINISH_CLOCKS = 3
+POL_PLAN_CLOCKS = 2
 
 
 def ripple(az, el, seed, mask):
@@ -208,6 +209,11 @@ def search(grid, spec, m_max, merge_sep=0):
 
     unique = sorted(set(merged))
     kept, pool, dropped = merge(merged, m_max, merge_sep * grid.fine_step)
+
+    # polarization pass: the merged list again, empty entries at the first grid point
+    for index in range(m_max):
+        issued.append(kept[index][1:] if index < len(kept) else (grid.az_start, grid.el_start))
+
     windows = [origin[v] for v in kept]
     stats = dict(coarse=len(coarse), fine=len(merged), duplicates=len(merged) - len(unique),
                  listed_duplicates=sorted(merged)[:4 * m_max] != pool,
@@ -228,7 +234,12 @@ def report_count(merged, automatic, sources_max, depth_thresh):
     return min(sources_max, len(merged))
 
 
-def duration(grid, m_max, spec_ii, pipe_latency):
+def pol_clocks(m_max, spec_ii, pol_latency):
+    """Clocks from the end of the merge to the first finishing clock."""
+    return POL_PLAN_CLOCKS + m_max * spec_ii + pol_latency + 2 - spec_ii
+
+
+def duration(grid, m_max, spec_ii, pipe_latency, pol_latency):
     """Clocks from the start pulse to the result completion."""
     drain = pipe_latency + DRAIN_EXTRA
     plan = m_max + 3
@@ -240,7 +251,7 @@ def duration(grid, m_max, spec_ii, pipe_latency):
     if grid.mid_size:
         total += plan + m_max * grid.mid_size ** 2 * spec_ii + drain
     total += plan + m_max * grid.fine_size ** 2 * spec_ii + drain
-    total += 4 * m_max + MERGE_EXTRA + FINISH_CLOCKS
+    total += 4 * m_max + MERGE_EXTRA + pol_clocks(m_max, spec_ii, pol_latency) + FINISH_CLOCKS
     return total
 
 
