@@ -15,8 +15,9 @@ writes the coarse spectrum of a dwell that asks for it. The top module
    * - submodule
      - contents
    * - ``fg_dma_records``
-     - slot reservation, completion intake and staging, the record buffer,
-       in-order commit, the commit strobe, the latency and the overrun event
+     - slot reservation, completion intake and staging with the bulk
+       sources' notes, the record buffer, in-order commit, the commit strobe,
+       the latency and the overrun event
    * - ``fg_dma_dump``
      - packing, beat FIFO and burst planning of the spectrum dump
    * - ``fg_dma_writer``
@@ -28,11 +29,38 @@ writes the coarse spectrum of a dwell that asks for it. The top module
      - capture of the last bus error
 
 ``fg_dma_records`` hands committed records to the write engine through
-``fg_record_if``: the commit pointer, the slot whose staged beats are being
-written, the dwell ID of the record at the issue pointer, a read port of the
-record buffer and the retire strobe. Every other writer of bursts is a bulk
-source on an ``fg_bulk_if`` (see "Bulk sources"). The spectrum dump is the
-only bulk source of this design.
+``fg_record_if``. The engine sees only what the buffer exports there and no
+internal of the buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``commit_seq``
+     - buffer to engine
+     - the commit pointer, read by the checkers only
+   * - ``written_seq``
+     - buffer to engine
+     - records below it are committed and all their beats are in the buffer
+   * - ``head_id``
+     - buffer to engine
+     - dwell ID of the oldest record not yet retired
+   * - ``read``, ``read_beat``, ``read_slot``
+     - engine to buffer
+     - read of one record beat
+   * - ``read_data``
+     - buffer to engine
+     - the beat, one clock after ``read``
+   * - ``retire``
+     - engine to buffer
+     - the oldest issued record has its response
+
+Every other writer of bursts is a bulk source on an ``fg_bulk_if`` (see
+"Bulk sources"). The same array of bulk ports also reaches the buffer, which
+reads only the sources' record notes from it. The spectrum dump is the only
+bulk source of this design.
 
 Four sequence pointers, each a full 32-bit sequence number, describe every
 slot. A slot is the low five bits of its sequence number.
@@ -95,29 +123,34 @@ by at most one per clock. The slot at the pointer commits when it completes in
 that clock, without setting its complete bit, or when its complete bit is set.
 So slots that completed ahead of an older one wait with their bits set and
 then commit one a clock, in sequence order. ``res_strobe_o``,
-``res_dwell_id_o``, ``res_error_o`` and the ``stat.commit`` group are
-registered, so they appear one clock after the commit. The error qualifier is
-set for every completion of a held port: late and profile records (the late
-port, kinds ``CMPL_LATE`` and ``CMPL_PROFILE``) and overrun records.
+``res_dwell_id_o``, ``res_error_o`` and ``stat.commit`` are registered, so
+they appear one clock after the commit. The error qualifier is set for every
+completion of a held port: late and profile records (the late port, kinds
+``CMPL_LATE`` and ``CMPL_PROFILE``) and overrun records.
 
 A result commits in the clock it completes when every older slot has
 committed, and so strobes exactly one clock after its completion. This holds
 because a result follows the last late or overrun completion of an older slot
 by at least a stage duration, and the bound checker asserts it. A result that
-arrived earlier would still commit, in order, but later.
+arrived earlier would still commit, in order, but later, and its latency
+would be reported two clocks after its completion instead of after its
+strobe.
 
 The latency of a result is measured in the clock of its strobe as
-``cfg.cycle - record.end_cycle``. The end cycle of the latest result is kept
-until that result commits. The latency is registered and reported on
-``stat.latency`` with ``stat.latency_valid`` one clock after the strobe.
+``cfg.cycle - record.end_cycle``. The end cycle is registered as the result
+completes, and the latency is taken in the next clock, which is the clock of
+the strobe because the result commits as it completes. The latency is
+registered and reported on ``stat.latency`` with ``stat.latency_valid`` one
+clock after the strobe, and the bound checker asserts that it follows the
+strobe of every result and of nothing else.
 ``stat.overrun_event`` pulses one clock after an overrun completion is taken.
 
 Write master
 ------------
 
-A committed record is issued while ``cfg.ring_enable`` is set, fewer than four
-bursts are outstanding, ``(issue - RING_TAIL) >> RING_LOG2_SIZE`` is zero, its
-staged beats have been written and no bulk source holds its sequence number.
+A record is issued while ``cfg.ring_enable`` is set, fewer than four bursts
+are outstanding, ``(issue - RING_TAIL) >> RING_LOG2_SIZE`` is zero, it lies
+below ``written_seq`` and no bulk source holds its sequence number.
 A bulk burst that is ready goes first. The address is
 ``RING_BASE + ((issue mod 2^RING_LOG2_SIZE) << 8)``, formed by a 32-bit add on
 bits 39 to 8. The index mask is decoded from ``RING_LOG2_SIZE`` into a
@@ -132,8 +165,9 @@ record buffer and bulk beats from their source. A read returns one clock later
 into a two-entry FIFO that drives ``wvalid``, ``wdata`` and ``wlast``. A read
 is started when the FIFO, counting the read in flight and the beat leaving in
 that clock, has room, which gives one beat per clock with ``wready`` high and
-stable outputs under backpressure. The response queue holds the source,
-address and dwell ID. ``bready`` is high out of reset. A record response
+stable outputs under backpressure. The response queue holds the source, the
+address and, for a bulk burst, the dwell ID. The dwell ID of a record's
+response is ``head_id``. ``bready`` is high out of reset. A record response
 advances head and frees a slot, and a bulk response goes back to its own
 source. SLVERR and DECERR still retire a record, and on either, whatever the
 source, ``fg_dma_status`` pulses ``stat.bus_error`` one clock later with the
@@ -174,6 +208,9 @@ burst with source 0 for a record and ``k + 1`` for bulk source ``k``.
    * - ``hold``, ``hold_seq``
      - source to engine
      - the record of ``hold_seq`` is not issued while ``hold`` is set
+   * - ``note_seq``, ``note_flags``, ``note_count``
+     - source to buffer
+     - flags and a count merged into the result of ``note_seq``
 
 A source keeps its own count of bursts in flight from ``take`` and
 ``response`` if it needs a limit below the engine's four, and keeps its own
@@ -187,10 +224,18 @@ beats whenever the write data FIFO has room, up to one a clock, and expects
 each beat one clock after its ``read``. A source must therefore raise
 ``valid`` only when every beat of the burst is already available to it.
 
-The port carries no per-slot flags. A source that must annotate a record of
-its own dwell needs its own ports into the record buffer. The spectrum dump
-does this today, and sends its cut flag and the count of beats it wrote to
-``fg_dma_records`` beside its bulk port.
+Each source annotates the record of one sequence number at a time through its
+note. As a result completes, the buffer ORs ``note_flags`` of every source
+whose ``note_seq`` equals the result's sequence number into the record's
+flags, and ORs their ``note_count`` into the dump-beats field. A source
+without a flag to set drives zeros, a source without a count drives a zero
+count, and at most one source may give a count. Late, overrun and profile
+records take no notes. A note must be final when the result of its number
+completes, and must not change or appear for that number afterwards, which
+the bound checker asserts. A flag that depends on a source's own responses is
+therefore reliable only if the source has them before the result completes.
+A source that annotates its dwell's record needs no ports of its own into
+the buffer.
 
 Spectrum dump
 -------------
@@ -213,9 +258,8 @@ a grid is padded with zero codes. A beat is written into a FIFO of 64 beats,
 a ``fg_ram_1r1w`` of 64 x 128 bits. A beat that finds the FIFO full ends the
 stream for the dwell and sets the cut flag. The beats already queued are still
 written, so the slot holds a prefix of whole beats. The unit counts the beats
-queued since the last ``dump.start`` and writes the count into the record's
-dump-beats field as the result completes. It is 0 for a dump that was not
-requested or not accepted.
+queued since the last ``dump.start`` and gives the count in its note. It is 0
+for a dump that was not requested or not accepted.
 
 Beats leave the FIFO only for a dump burst whose address handshake is done,
 and the packing register holds at most a partial beat. So with ``awready``
@@ -235,10 +279,10 @@ a 4 KB boundary of the 4 KB aligned slot.
 The dump ends when the stream has ended, every queued beat is claimed and the
 last claimed burst has its response. Its sequence number is held against the
 issue pointer until then, so the dwell's record is issued only after its
-dump is complete in memory. The unit keeps the cut flag with the sequence
-number of the last dump start and sets ``FLAG_DUMP_CUT`` in the record of that
-dwell as the result completes. The stream of a dwell ends before its fine
-pass, so the flag is final by then.
+dump is complete in memory. The note of the dump carries the sequence number
+of the last dump start, the cut flag as ``FLAG_DUMP_CUT`` and the beat count.
+The stream of a dwell ends before its fine pass, so the note is final before
+the result completes.
 
 In reset ``awvalid``, ``wvalid``, ``bready`` and ``res_strobe_o`` are gated
 low by ``rst_ni`` itself, so no transfer can start in the clock that reset is
@@ -332,12 +376,13 @@ follow whenever the ring and the bus allow and do not enter the latency.
      - 2
 
 Synthesis of the large build alone at the slow ASAP7 corner, with the
-Liberty models of the register files, meets 1.667 ns with 2 ps to spare by
-the estimate (-1 ps by netlist timing) at 13,787 cells. The logic takes
-1,989 square micrometres and the eight macros 2,110 more. The closest paths
-start at the ring tail port, at the port budget of the constraints, and run
-through the dump's slot check into the packing register and through the ring
-check into the record address. The commit bypass is decided per completion
+Liberty models of the register files, meets 1.667 ns with 10 ps to spare by
+the estimate (-1 ps by netlist timing) at 13,722 cells. The logic takes
+1,990 square micrometres and the eight macros 2,110 more. The closest paths
+start at the reservation and completion ports, at the port budget of the
+constraints, and run through the increments of the alloc and commit
+pointers. The ring check from the ring tail port into the record address
+follows with 41 ps to spare. The commit bypass is decided per completion
 port beside the arbiter, so the wide record select is off the commit path.
 
 Verification
@@ -447,26 +492,33 @@ on overflow, a held record and a record issued during a dump.
 
 ``fg_dma_records_chk``, bound to ``fg_dma_records``, asserts no completion of
 a free or complete slot, no slot committed twice, the result commit in its
-own clock, and the properties of the induction proof for the buffer: the
+own clock, the latency one clock after the strobe of each result and never
+after another, and the properties of the induction proof for the buffer: the
 alloc and commit pointers equal the counts of their events, a commit only of
 a completed slot and always of the oldest completed one, and a retire only of
 a committed slot. At the strobe it compares the dwell ID and the error
 qualifier with a shadow kept per slot from the record and kind of the port
 that completed it, so the qualifier must be set for late, overrun and profile
-records and clear for results. On the intake it asserts the spacing of
-results, the completion kind of each port, stable held records and the locked
-port, with cover points on a result during a held write and on a commit run.
+records and clear for results. On the record port it asserts that
+``written_seq`` equals the commit pointer unless a result is being staged and
+then never passes that result, that ``head_id`` is the dwell ID of the
+retiring record, and that no beat is read from a slot being written. For each
+bulk source it asserts that the note of a completed result stays as it was at
+completion. On the intake it asserts the spacing of results, the completion
+kind of each port, stable held records and the locked port, with cover points
+on a result during a held write and on a commit run.
 
 ``fg_dma_writer_chk``, bound to ``fg_dma_writer``, asserts the burst
 attributes (a record is ``B`` beats, a bulk burst at most 16), the issue and
-head pointers against the counts of their events, issue only of committed
-records whose staged beats are written, the ring window with the registered
-mask, and retire only of issued records. A new burst on AW that follows no
-take is taken to be a record. Its address must be the ring slot of the next
+head pointers against the counts of their events, ``written_seq`` between the
+issue and commit pointers, issue only of committed records below
+``written_seq``, the ring window with the registered mask, and retire only of
+issued records. A new burst on AW that follows no take is taken to be a
+record until its handshake. Its address must be the ring slot of the next
 sequence number by the checker's own count of issues, and no bulk source may
-have held that number in the clock the burst started. On the record port it
-asserts that beats are read only from issued records that have not retired
-and never from a slot being staged. On each bulk port it asserts a take only
+hold that number in any clock from the start of the burst to its handshake.
+On the record port it asserts that beats are read only from issued records
+that have not retired. On each bulk port it asserts a take only
 while ``valid`` is high, the taken burst's address and length on AW in the
 next clock with its ID registered beside them, an offer held stable until
 taken, beats read only after their burst's address handshake and responses

@@ -308,7 +308,7 @@ module fg_dma_formal
         a_issue_committed : assert (issue_count_q != committed);
         a_issue_written :
         assert (!(u_dma.u_records.stage_busy_q
-                  && u_dma.u_records.stage_slot_q == issue_count_q[SLOT_W-1:0]));
+                  && u_dma.u_records.stage_slot == issue_count_q[SLOT_W-1:0]));
         a_issue_address : assert (axi.awaddr == ring_address);
         a_issue_room : assert (issue_count_q - tail_q < ring_size);
       end
@@ -333,7 +333,7 @@ module fg_dma_formal
   logic [SLOTS-1:0] slot_ok;
   logic [SEQ_W-1:0] stage_age;  // of the result being written, from the head
 
-  assign stage_age = SEQ_W'(SLOT_W'(u_dma.u_records.stage_slot_q - stat.ring_head[SLOT_W-1:0]));
+  assign stage_age = SEQ_W'(SLOT_W'(u_dma.u_records.stage_slot - stat.ring_head[SLOT_W-1:0]));
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_slot
     logic [SLOT_W-1:0] offset;
@@ -385,8 +385,9 @@ module fg_dma_formal
       a_records_open : assert (records_open == issue_count_q - retire_count_q);
       if (u_dma.u_records.stage_busy_q) begin
         a_stage_done :
-        assert (done_q[u_dma.u_records.stage_slot_q] && !error_q[u_dma.u_records.stage_slot_q]);
+        assert (done_q[u_dma.u_records.stage_slot] && !error_q[u_dma.u_records.stage_slot]);
         a_stage_open : assert (stage_age >= issue_count_q - stat.ring_head && stage_age < reserved);
+        a_stage_seq : assert (u_dma.u_records.stage_seq_q == stat.ring_head + stage_age);
       end
       if (u_dma.u_records.held_lock_q) begin
         a_held_lock :
@@ -397,7 +398,7 @@ module fg_dma_formal
         a_pending_committed : assert (u_dma.u_writer.issue_ptr_q != u_dma.u_records.commit_ptr_q);
         a_pending_written :
         assert (!(u_dma.u_records.stage_busy_q
-                  && u_dma.u_records.stage_slot_q == u_dma.u_writer.issue_ptr_q[SLOT_W-1:0]));
+                  && u_dma.u_records.stage_slot == u_dma.u_writer.issue_ptr_q[SLOT_W-1:0]));
         a_pending_address : assert (u_dma.u_writer.awaddr_q == ring_address);
         a_pending_room : assert (issue_count_q - tail_q < ring_size);
       end

@@ -31,16 +31,10 @@ module fg_dma
   fg_bulk_if bulk[BULK_SOURCES] ();
 
   // RECORD BUFFER
-  logic                    dump_cut;
-  logic [       SEQ_W-1:0] dump_cut_seq;
-  logic [DUMP_BEATS_W-1:0] dump_written;
-  logic                    commit;
-  logic [        ID_W-1:0] commit_id;
-  logic                    commit_error;
-
   fg_dma_records #(
-    .N    (N),
-    .M_MAX(M_MAX)
+    .N           (N),
+    .M_MAX       (M_MAX),
+    .BULK_SOURCES(BULK_SOURCES)
   ) u_records (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -50,21 +44,16 @@ module fg_dma
     .overrun_a      (overrun_a),
     .overrun_b      (overrun_b),
     .ring           (ring),
+    .bulk           (bulk),
     .cycle_i        (cfg.cycle),
-    .dump_cut_i     (dump_cut),
-    .dump_cut_seq_i (dump_cut_seq),
-    .dump_written_i (dump_written),
     .res_strobe_o   (res_strobe_o),
-    .commit_o       (commit),
-    .commit_id_o    (commit_id),
-    .commit_error_o (commit_error),
+    .res_dwell_id_o (res_dwell_id_o),
+    .res_error_o    (res_error_o),
+    .commit_o       (stat.commit),
     .latency_o      (stat.latency),
     .latency_valid_o(stat.latency_valid),
     .overrun_event_o(stat.overrun_event)
   );
-
-  assign res_dwell_id_o = commit_id;
-  assign res_error_o = commit_error;
 
   // SPECTRUM DUMP
   logic [SEQ_W-1:0] ring_mask;
@@ -87,9 +76,6 @@ module fg_dma
     .dump_base_i  (cfg.dump_base),
     .dump_stride_i(cfg.dump_stride),
     .burst        (bulk[BULK_DUMP]),
-    .cut_o        (dump_cut),
-    .cut_seq_o    (dump_cut_seq),
-    .written_o    (dump_written),
     .streaming_o  (dump_streaming),
     .overflow_o   (dump_overflow)
   );
@@ -135,9 +121,6 @@ module fg_dma
   );
 
   // STATUS
-  assign stat.commit = commit;
-  assign stat.commit_id = commit_id;
-  assign stat.commit_error = commit_error;
   assign stat.slots_free = slot.free_count;
 
 endmodule

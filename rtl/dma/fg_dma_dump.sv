@@ -14,12 +14,8 @@ module fg_dma_dump
   input  logic          [     SEQ_W-1:0] ring_tail_i,
   input  logic          [AXI_ADDR_W-1:0] dump_base_i,
   input  logic          [          31:0] dump_stride_i,
-  // bursts, beats and responses on the write engine
+  // bursts, beats, responses and the record note on the write engine
          fg_bulk_if.src                  burst,
-  // flag of the dwell whose dump started last
-  output logic                           cut_o,
-  output logic          [     SEQ_W-1:0] cut_seq_o,
-  output logic          [DUMP_BEATS_W-1:0] written_o,  // beats queued for that dwell
   // state for the checker
   output logic                           streaming_o,
   output logic                           overflow_o
@@ -49,8 +45,8 @@ module fg_dma_dump
   logic             streaming_q;
   logic [SEQ_W-1:0] seq_q;
   logic [ ID_W-1:0] dwell_id_q;
-  logic             cut_q;
-  logic [SEQ_W-1:0] cut_seq_q;
+  logic             cut_q;  // of the dwell whose dump started last
+  logic [SEQ_W-1:0] start_seq_q;
   logic             overflow;
 
   assign slot_free = ring_enable_i && (((dump.seq - ring_tail_i) & ~ring_mask_i) == '0);
@@ -58,11 +54,11 @@ module fg_dma_dump
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      cut_q     <= 1'b0;
-      cut_seq_q <= '0;
+      cut_q       <= 1'b0;
+      start_seq_q <= '0;
     end else if (dump.start) begin
-      cut_q     <= dump.request && !accept;
-      cut_seq_q <= dump.seq;
+      cut_q       <= dump.request && !accept;
+      start_seq_q <= dump.seq;
     end else if (overflow) begin
       cut_q <= 1'b1;
     end
@@ -208,8 +204,7 @@ module fg_dma_dump
     end
   end
 
-  // Every queued beat is written, so the count of the dwell whose dump
-  // started last is final once its stream has ended.
+  // Beats queued since the last start, all of which are written
   logic [DUMP_BEATS_W-1:0] written_q;
 
   always_ff @(posedge clk_i) begin
@@ -272,12 +267,20 @@ module fg_dma_dump
     end
   end
 
+  // RECORD NOTE
+  // The dwell's stream ends before its result completes, so the flag and the
+  // count are final by then.
+  always_comb begin
+    burst.note_flags = '0;
+    burst.note_flags[FLAG_DUMP_CUT] = cut_q;
+  end
+
+  assign burst.note_seq   = start_seq_q;
+  assign burst.note_count = written_q;
+
   // OUTPUTS
   assign burst.hold     = busy_q;
   assign burst.hold_seq = seq_q;
-  assign cut_o          = cut_q;
-  assign cut_seq_o      = cut_seq_q;
-  assign written_o      = written_q;
   assign streaming_o    = streaming_q;
   assign overflow_o     = overflow;
 

@@ -2,30 +2,28 @@
 module fg_dma_records
   import fg_pkg::*;
 #(
-    parameter int unsigned N     = 16,
-    parameter int unsigned M_MAX = 6
+    parameter int unsigned N            = 16,
+    parameter int unsigned M_MAX        = 6,
+    parameter int unsigned BULK_SOURCES = 1
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-           fg_slot_if.dst                         slot,
-           fg_cmpl_if.dst                         result,
-           fg_cmpl_if.dst                         late,
-           fg_cmpl_if.dst                         overrun_a,
-           fg_cmpl_if.dst                         overrun_b,
-           fg_record_if.buffer                    ring,
-    input  logic               [            31:0] cycle_i,
-    // dump of the dwell whose dump started last
-    input  logic                                  dump_cut_i,
-    input  logic               [       SEQ_W-1:0] dump_cut_seq_i,
-    input  logic               [DUMP_BEATS_W-1:0] dump_written_i,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+           fg_slot_if.dst            slot,
+           fg_cmpl_if.dst            result,
+           fg_cmpl_if.dst            late,
+           fg_cmpl_if.dst            overrun_a,
+           fg_cmpl_if.dst            overrun_b,
+           fg_record_if.buffer       ring,
+           fg_bulk_if.buffer         bulk           [BULK_SOURCES],
+    input  logic          [    31:0] cycle_i,
     // commit strobe and status
-    output logic                                  res_strobe_o,
-    output logic                                  commit_o,
-    output logic               [        ID_W-1:0] commit_id_o,
-    output logic                                  commit_error_o,
-    output logic               [            31:0] latency_o,
-    output logic                                  latency_valid_o,
-    output logic                                  overrun_event_o
+    output logic                     res_strobe_o,
+    output logic          [ID_W-1:0] res_dwell_id_o,
+    output logic                     res_error_o,
+    output logic                     commit_o,
+    output logic          [    31:0] latency_o,
+    output logic                     latency_valid_o,
+    output logic                     overrun_event_o
 );
 
   localparam int unsigned BEATS = record_beats(N, M_MAX);
@@ -41,11 +39,9 @@ module fg_dma_records
   typedef logic [SLOT_W-1:0] slot_t;
 
   // Record layout in ring beats, little-endian, unused bits zero. The end
-  // cycle only feeds the latency register and is not written out, and the
-  // dump beats come from the dump writer.
+  // cycle only feeds the latency register and is not written out.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic beats_t format_record(input record_t record,
-                                           input logic [DUMP_BEATS_W-1:0] dump_beats);
+  function automatic beats_t format_record(input record_t record);
     beats_t beats;
     beats = '0;
     beats[0][31:0] = record.seq;
@@ -55,7 +51,7 @@ module fg_dma_records
     beats[0][71:68] = record.dim;
     beats[0][77:72] = record.exponent;
     beats[0][96:80] = record.snapshots;
-    beats[0][127:112] = dump_beats;
+    beats[0][127:112] = record.dump_beats;
     beats[1][63:0] = record.start_time;
     beats[1][127:64] = record.end_time;
     for (int j = 0; j < M_MAX; j++) begin
@@ -121,12 +117,13 @@ module fg_dma_records
   logic held_last;
   logic held_take;
   record_t held_record;
+  record_t held_output;
   slot_t held_slot;
   beats_t held_beats;
 
   logic stage_busy_q;
   logic [BEAT_ADDR_W-1:0] stage_beat_q;
-  slot_t stage_slot_q;
+  slot_t stage_slot;
   beats_t stage_q;
 
   assign wait_valid = {overrun_b.valid, overrun_a.valid, late.valid};
@@ -162,8 +159,13 @@ module fg_dma_records
   end
 
   // Late, overrun and profile records never carry dump beats.
+  always_comb begin
+    held_output = held_record;
+    held_output.dump_beats = '0;
+  end
+
   assign held_slot = held_record.seq[SLOT_W-1:0];
-  assign held_beats = format_record(held_record, '0);
+  assign held_beats = format_record(held_output);
 
   assign result.ready = 1'b1;
   assign late.ready = held_take && held_select[0];
@@ -191,15 +193,29 @@ module fg_dma_records
   end
 
   // Result staging
+  // Each bulk source notes flags and a count for one sequence number, which
+  // are merged into that result as it completes. A source that has nothing
+  // to add drives zeros.
+  logic [BULK_SOURCES-1:0][SEQ_W-1:0] note_seq;
+  logic [BULK_SOURCES-1:0][FLAG_W-1:0] note_flags;
+  logic [BULK_SOURCES-1:0][DUMP_BEATS_W-1:0] note_count;
   record_t result_record;
-  logic [DUMP_BEATS_W-1:0] result_dump_beats;
+  logic [SEQ_W-1:0] stage_seq_q;
+
+  for (genvar source = 0; source < BULK_SOURCES; source++) begin : g_note
+    assign note_seq[source] = bulk[source].note_seq;
+    assign note_flags[source] = bulk[source].note_flags;
+    assign note_count[source] = bulk[source].note_count;
+  end
 
   always_comb begin
     result_record = result.record;
-    result_dump_beats = '0;
-    if (result.record.seq == dump_cut_seq_i) begin
-      result_record.flags[FLAG_DUMP_CUT] = result.record.flags[FLAG_DUMP_CUT] || dump_cut_i;
-      result_dump_beats = dump_written_i;
+    result_record.dump_beats = '0;
+    for (int source = 0; source < BULK_SOURCES; source++) begin
+      if (note_seq[source] == result.record.seq) begin
+        result_record.flags = result_record.flags | note_flags[source];
+        result_record.dump_beats = result_record.dump_beats | note_count[source];
+      end
     end
   end
 
@@ -218,12 +234,14 @@ module fg_dma_records
 
   always_ff @(posedge clk_i) begin
     if (result.valid) begin
-      stage_q      <= format_record(result_record, result_dump_beats);
-      stage_slot_q <= result.record.seq[SLOT_W-1:0];
+      stage_q     <= format_record(result_record);
+      stage_seq_q <= result.record.seq;
     end else if (stage_busy_q) begin
       stage_q <= beats_t'(stage_q >> AXI_DATA_W);
     end
   end
+
+  assign stage_slot = stage_seq_q[SLOT_W-1:0];
 
   // Accepted completion, at most one a clock
   logic cmpl_take;
@@ -264,7 +282,7 @@ module fg_dma_records
       end
     end
     if (stage_busy_q) begin
-      ram_wr_addr = BUFFER_ADDR_W'({stage_beat_q, stage_slot_q});
+      ram_wr_addr = BUFFER_ADDR_W'({stage_beat_q, stage_slot});
       ram_wr_data = stage_q[0];
     end
   end
@@ -359,44 +377,34 @@ module fg_dma_records
   // Outputs that could start a transfer are held low in the clock that reset
   // is first seen, before the registers clear.
   assign res_strobe_o = commit_q && rst_ni;
+  assign res_dwell_id_o = commit_id_q;
+  assign res_error_o = commit_error_q;
   assign commit_o = commit_q;
-  assign commit_id_o = commit_id_q;
-  assign commit_error_o = commit_error_q;
 
-  // Latency of a result, measured in the clock of its strobe. The end cycle
-  // of the latest result waits here for its commit.
-  logic latency_wait_q;
-  slot_t latency_slot_q;
-  logic latency_commit;
+  // Latency of a result, measured in the clock of its strobe. A result
+  // commits in the clock it completes, so the strobe follows its completion.
   logic latency_arm_q;
   logic [31:0] end_cycle_q;
   logic latency_valid_q;
   logic [31:0] latency_q;
 
-  assign latency_commit = commit_now && (result.valid ? result_match
-                                         : (latency_wait_q && latency_slot_q == commit_slot));
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      latency_wait_q  <= 1'b0;
-      latency_slot_q  <= '0;
       latency_arm_q   <= 1'b0;
-      end_cycle_q     <= '0;
       latency_valid_q <= 1'b0;
       latency_q       <= '0;
     end else begin
-      if (result.valid) begin
-        end_cycle_q    <= result.record.end_cycle;
-        latency_slot_q <= result.record.seq[SLOT_W-1:0];
-        latency_wait_q <= !latency_commit;
-      end else if (latency_commit) begin
-        latency_wait_q <= 1'b0;
-      end
-      latency_arm_q   <= latency_commit;
+      latency_arm_q   <= result.valid;
       latency_valid_q <= latency_arm_q;
       if (latency_arm_q) begin
         latency_q <= cycle_i - end_cycle_q;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result.valid) begin
+      end_cycle_q <= result.record.end_cycle;
     end
   end
 
@@ -417,10 +425,30 @@ module fg_dma_records
   assign overrun_event_o = overrun_event_q;
 
   // RECORD SOURCE
+  // Every committed record is in the buffer whole except a result whose
+  // staged beats are still being written. Its sequence number holds back the
+  // written pointer once the commit pointer has passed it, which the sign of
+  // their difference tells.
+  localparam int unsigned LEAD_W = SLOT_W + 2;
+
+  logic [LEAD_W-1:0] stage_lead;
+  logic stage_unwritten;
+  logic [SLOT_W-1:0] head_slot_q;  // oldest record not yet retired
+
+  assign stage_lead = LEAD_W'(commit_ptr_q - stage_seq_q);
+  assign stage_unwritten = stage_busy_q && !stage_lead[LEAD_W-1];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      head_slot_q <= '0;
+    end else if (retire) begin
+      head_slot_q <= head_slot_q + 1'b1;
+    end
+  end
+
   assign ring.commit_seq = commit_ptr_q;
-  assign ring.staging = stage_busy_q;
-  assign ring.staging_slot = stage_slot_q;
-  assign ring.issue_id = dwell_id_q[ring.issue_slot];
+  assign ring.written_seq = stage_unwritten ? stage_seq_q : commit_ptr_q;
+  assign ring.head_id = dwell_id_q[head_slot_q];
   assign ring.read_data = ram_rd_data;
   assign ram_rd_en = ring.read;
   assign ram_rd_addr = BUFFER_ADDR_W'({ring.read_beat, ring.read_slot});

@@ -2,14 +2,15 @@
 module fg_dma_records_chk
   import fg_pkg::*;
 #(
-    parameter int unsigned N     = 16,
-    parameter int unsigned M_MAX = 6
+    parameter int unsigned N            = 16,
+    parameter int unsigned M_MAX        = 6,
+    parameter int unsigned BULK_SOURCES = 1
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic                    alloc,
     input logic                    result_valid,
-    input logic       [SLOT_W-1:0] result_slot,
+    input logic       [ SEQ_W-1:0] result_seq,
     input logic       [  ID_W-1:0] result_dwell_id,
     input logic       [       2:0] wait_valid,       // late, overrun_a, overrun_b
     input logic       [       2:0] wait_ready,
@@ -20,6 +21,7 @@ module fg_dma_records_chk
     input logic       [       2:0] held_port,
     input logic                    stage_busy,
     input logic       [       3:0] stage_beat,
+    input logic       [ SEQ_W-1:0] stage_seq,
     input logic                    cmpl_take,
     input logic       [ SEQ_W-1:0] cmpl_seq,
     input logic       [ SLOTS-1:0] complete,
@@ -30,7 +32,19 @@ module fg_dma_records_chk
     input logic                    retire,
     input logic                    res_strobe,
     input logic       [  ID_W-1:0] res_dwell_id,
-    input logic                    res_error
+    input logic                    res_error,
+    input logic                    latency_valid,
+    // record port
+    input logic       [ SEQ_W-1:0] written_seq,
+    input logic       [  ID_W-1:0] head_id,
+    input logic                    record_read,
+    input logic       [SLOT_W-1:0] record_read_slot,
+    input logic                    ram_wr_en,
+    input logic       [SLOT_W-1:0] ram_wr_slot,
+    // bulk source notes
+    input logic       [BULK_SOURCES-1:0][      SEQ_W-1:0] note_seq,
+    input logic       [BULK_SOURCES-1:0][     FLAG_W-1:0] note_flags,
+    input logic       [BULK_SOURCES-1:0][DUMP_BEATS_W-1:0] note_count
 );
 
   localparam int unsigned BEATS = record_beats(N, M_MAX);
@@ -42,11 +56,13 @@ module fg_dma_records_chk
   logic [ SEQ_W-1:0] retire_count_q;
   logic [ SLOTS-1:0] committed_q;
   logic [ SLOTS-1:0] done_q;
+  logic [SLOT_W-1:0] result_slot;
   logic [SLOT_W-1:0] cmpl_slot;
   logic [SLOT_W-1:0] commit_slot;
   logic [SLOT_W-1:0] strobe_slot;
   logic [SLOT_W-1:0] head_slot;
 
+  assign result_slot = result_seq[SLOT_W-1:0];
   assign cmpl_slot   = cmpl_seq[SLOT_W-1:0];
   assign commit_slot = commit_ptr[SLOT_W-1:0];
   assign strobe_slot = SLOT_W'(commit_count_q - 1'b1);
@@ -139,6 +155,62 @@ module fg_dma_records_chk
     retire |-> retire_count_q != commit_ptr && committed_q[head_slot])
   else $error("slot retired before it committed");
 
+  a_latency_strobe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    latency_valid == $past(res_strobe && !res_error))
+  else $error("latency not reported exactly one clock after the strobe of a result");
+
+  // RECORD PORT
+  // Only the staged result can be committed and not yet written, so the
+  // written pointer is the commit pointer or that result's number.
+  a_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (stage_busy ? (stage_seq - written_seq) < (alloc_ptr - written_seq) : written_seq == commit_ptr)
+    && (commit_ptr - written_seq) <= (commit_ptr - retire_count_q))
+  else $error("written pointer passes a staged result or lags the commit pointer");
+
+  a_head_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> head_id == port_id_q[head_slot])
+  else $error("dwell ID of the retiring record differs from the one that completed it");
+
+  a_read_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    record_read && ram_wr_en |-> record_read_slot != ram_wr_slot)
+  else $error("record beat read from a slot being written");
+
+  // BULK NOTES
+  // A source's note for a result must be final when the result completes:
+  // after that it neither changes nor appears.
+  logic [SEQ_W-1:0] result_seq_q;
+  logic result_seen_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      result_seen_q <= 1'b0;
+    end else if (result_valid) begin
+      result_seen_q <= 1'b1;
+      result_seq_q  <= result_seq;
+    end
+  end
+
+  for (genvar source = 0; source < BULK_SOURCES; source++) begin : g_note
+    logic [FLAG_W-1:0] taken_flags_q;
+    logic [DUMP_BEATS_W-1:0] taken_count_q;
+
+    always_ff @(posedge clk_i) begin
+      if (result_valid) begin
+        taken_flags_q <= (note_seq[source] == result_seq) ? note_flags[source] : '0;
+        taken_count_q <= (note_seq[source] == result_seq) ? note_count[source] : '0;
+      end
+    end
+
+    a_note_final :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_seen_q && note_seq[source] == result_seq_q
+      |-> note_flags[source] == taken_flags_q && note_count[source] == taken_count_q)
+    else $error("bulk note changed after its result completed");
+  end
+
   // COMPLETION INTAKE
   a_result_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -187,14 +259,15 @@ module fg_dma_records_chk
 endmodule
 
 bind fg_dma_records fg_dma_records_chk #(
-    .N    (N),
-    .M_MAX(M_MAX)
+    .N           (N),
+    .M_MAX       (M_MAX),
+    .BULK_SOURCES(BULK_SOURCES)
 ) u_fg_dma_records_chk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .alloc          (slot.alloc),
     .result_valid   (result.valid),
-    .result_slot    (result.record.seq[SLOT_W-1:0]),
+    .result_seq     (result.record.seq),
     .result_dwell_id(result.record.dwell_id),
     .wait_valid     (wait_valid),
     .wait_ready     ({overrun_b.ready, overrun_a.ready, late.ready}),
@@ -205,6 +278,7 @@ bind fg_dma_records fg_dma_records_chk #(
     .held_port      (held_port_q),
     .stage_busy     (stage_busy_q),
     .stage_beat     (4'(stage_beat_q)),
+    .stage_seq      (stage_seq_q),
     .cmpl_take      (cmpl_take),
     .cmpl_seq       (cmpl_seq),
     .complete       (complete_q),
@@ -215,5 +289,15 @@ bind fg_dma_records fg_dma_records_chk #(
     .retire         (ring.retire),
     .res_strobe     (res_strobe_o),
     .res_dwell_id   (commit_id_q),
-    .res_error      (commit_error_q)
+    .res_error      (commit_error_q),
+    .latency_valid  (latency_valid_q),
+    .written_seq    (ring.written_seq),
+    .head_id        (ring.head_id),
+    .record_read    (ring.read),
+    .record_read_slot(ring.read_slot),
+    .ram_wr_en      (ram_wr_en),
+    .ram_wr_slot    (ram_wr_addr[SLOT_W-1:0]),
+    .note_seq       (note_seq),
+    .note_flags     (note_flags),
+    .note_count     (note_count)
 );

@@ -86,8 +86,8 @@ module fg_dma_writer
   // ADDRESS ISSUE
   // Bulk bursts go first, the lowest source first, because a bulk source
   // queues its beats in a FIFO that can overflow and a held record cannot. A
-  // record waits while a bulk source holds its sequence number, and a result
-  // while its staged beats are being written.
+  // record waits until the buffer has written it and while a bulk source
+  // holds its sequence number.
   logic [SEQ_W-1:0] issue_ptr_q;
   logic [SEQ_W-1:0] tail_distance;
   logic ring_room;
@@ -108,7 +108,6 @@ module fg_dma_writer
   assign ring_room = ((tail_distance & ~ring_mask_q) == '0);
   assign ring_index = issue_ptr_q & ring_mask_q;
   assign ring_row = cfg.ring_base[AXI_ADDR_W-1:SLOT_SHIFT] + ring_index;
-  assign ring.issue_slot = issue_ptr_q[SLOT_W-1:0];
 
   always_comb begin
     record_held = 1'b0;
@@ -129,8 +128,7 @@ module fg_dma_writer
   end
 
   assign record_ready = cfg.ring_enable && ring_room
-                     && (issue_ptr_q != ring.commit_seq)
-                     && !(ring.staging && ring.staging_slot == issue_ptr_q[SLOT_W-1:0])
+                     && (issue_ptr_q != ring.written_seq)
                      && !record_held;
   assign aw_start = !awvalid_q && (record_ready || |bulk_valid)
                  && (outstanding_q < OUTSTANDING_W'(OUTSTANDING_MAX));
@@ -153,7 +151,6 @@ module fg_dma_writer
         aw_source_q <= SOURCE_RING;
         awaddr_q    <= {ring_row, SLOT_SHIFT'(0)};
         awlen_q     <= AW_LEN;
-        aw_id_q     <= ring.issue_id;
         for (int source = 0; source < BULK_SOURCES; source++) begin
           if (bulk_grant[source]) begin
             aw_source_q <= SOURCE_W'(source + 1);
@@ -186,8 +183,9 @@ module fg_dma_writer
 
   // BURST QUEUES
   // Every issued burst enters two queues in address order: one for its data
-  // beats and one for its response, which carries the address and dwell ID
-  // for error capture. Both hold at most the outstanding bursts.
+  // beats and one for its response, which carries the address and a bulk
+  // burst's dwell ID for error capture. Both hold at most the outstanding
+  // bursts.
   logic [OUTSTANDING_MAX-1:0][SOURCE_W-1:0] data_source_q;
   logic [OUTSTANDING_MAX-1:0][BEAT_W-1:0] data_last_q;
   logic [BURST_TAG_W-1:0] data_wr_q;
@@ -294,11 +292,13 @@ module fg_dma_writer
   assign ring.retire = retire;
 
   // OUTPUTS
+  // A record's dwell ID comes from the buffer, which keeps it until the
+  // record retires.
   assign ring_head_o = head_ptr_q;
   assign ring_issue_o = issue_ptr_q;
   assign response_o = b_handshake;
   assign response_code_o = axi.bresp;
   assign response_addr_o = resp_addr_q[resp_rd_q];
-  assign response_id_o = resp_id_q[resp_rd_q];
+  assign response_id_o = (b_source == SOURCE_RING) ? ring.head_id : resp_id_q[resp_rd_q];
 
 endmodule

@@ -34,8 +34,7 @@ module fg_dma_writer_chk
     input logic retire,
     // record port
     input logic [SEQ_W-1:0] commit_seq,
-    input logic staging,
-    input logic [SLOT_W-1:0] staging_slot,
+    input logic [SEQ_W-1:0] written_seq,
     input logic record_read,
     input logic [SLOT_W-1:0] record_read_slot,
     // bulk ports
@@ -100,12 +99,30 @@ module fg_dma_writer_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_start |-> issue_ptr != commit_seq)
   else $error("record issued before it committed");
 
+  a_written_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (written_seq - issue_ptr) <= (commit_seq - issue_ptr))
+  else $error("written pointer behind the issue pointer or ahead of the commit pointer");
+
+  a_issue_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_start |-> issue_ptr != written_seq)
+  else $error("record issued before the buffer had written it");
+
   // A new burst on AW with no take in the clock before is a record, and its
-  // address gives its sequence number.
+  // address gives its sequence number. It stays a record until its handshake.
   logic [SEQ_W-1:0] ring_index;
   logic record_held;
+  logic bulk_taken_q;
+  logic aw_record_q;
+  logic aw_record;
 
   assign ring_index = issue_count_q & ring_mask;
+  assign aw_record  = awvalid && (aw_new ? !bulk_taken_q : aw_record_q);
+
+  always_ff @(posedge clk_i) begin
+    bulk_taken_q <= bulk_take != '0;
+    aw_record_q  <= aw_record;
+  end
 
   always_comb begin
     record_held = 1'b0;
@@ -124,17 +141,10 @@ module fg_dma_writer_chk
   )), SLOT_SHIFT'(0)})
   else $error("record address differs from its ring index");
 
-  a_issue_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    record_start |-> !(staging && staging_slot == issue_ptr[SLOT_W-1:0]))
-  else $error("record issued before its staged beats were written");
-
+  // The record is checked from the clock its burst starts to its handshake,
+  // so a hold that begins while the address waits is caught as well.
   a_issue_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_new && $past(
-      bulk_take
-  ) == '0 |-> !$past(
-      record_held
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_start || aw_record |-> !record_held)
   else $error("record issued while a bulk source holds it");
 
   a_retire_issued :
@@ -143,11 +153,10 @@ module fg_dma_writer_chk
 
   // RECORD PORT
   // Beats are read only from records whose address is issued and that have
-  // not retired, and never from a slot whose staged beats are being written.
+  // not retired.
   a_record_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    record_read |-> SEQ_W'(SLOT_W'(record_read_slot - head_ptr[SLOT_W-1:0])) < issue_ptr - head_ptr
-                 && !(staging && staging_slot == record_read_slot))
+    record_read |-> SEQ_W'(SLOT_W'(record_read_slot - head_ptr[SLOT_W-1:0])) < issue_ptr - head_ptr)
   else $error("record beat read outside the issued records");
 
   // BULK PORTS
@@ -247,8 +256,7 @@ bind fg_dma_writer fg_dma_writer_chk #(
     .head_ptr        (head_ptr_q),
     .retire          (retire),
     .commit_seq      (ring.commit_seq),
-    .staging         (ring.staging),
-    .staging_slot    (ring.staging_slot),
+    .written_seq     (ring.written_seq),
     .record_read     (ring.read),
     .record_read_slot(ring.read_slot),
     .bulk_valid      (bulk_valid),

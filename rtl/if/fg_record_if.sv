@@ -4,11 +4,11 @@ interface fg_record_if
 #(
     parameter int unsigned BEATS = 9  // beats of a record
 );
-  logic [        SEQ_W-1:0] commit_seq;  // records below it are committed
-  logic                     staging;  // a result's beats are being written
-  logic [       SLOT_W-1:0] staging_slot;
-  logic [       SLOT_W-1:0] issue_slot;  // record whose address goes out next
-  logic [         ID_W-1:0] issue_id;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [        SEQ_W-1:0] commit_seq;  // records below it are committed, read by the checkers
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [        SEQ_W-1:0] written_seq;  // records below it are committed and fully written
+  logic [         ID_W-1:0] head_id;  // dwell ID of the oldest record not yet retired
   // record beats, data one clock after the read
   logic                     read;
   logic [$clog2(BEATS)-1:0] read_beat;
@@ -18,10 +18,8 @@ interface fg_record_if
 
   modport buffer(
       output commit_seq,
-      output staging,
-      output staging_slot,
-      input issue_slot,
-      output issue_id,
+      output written_seq,
+      output head_id,
       input read,
       input read_beat,
       input read_slot,
@@ -31,10 +29,8 @@ interface fg_record_if
 
   modport writer(
       input commit_seq,
-      input staging,
-      input staging_slot,
-      output issue_slot,
-      input issue_id,
+      input written_seq,
+      input head_id,
       output read,
       output read_beat,
       output read_slot,

@@ -15,8 +15,6 @@ interface fg_stat_if
   logic                  overrun_event;
   // record path
   logic                  commit;
-  logic [ID_W-1:0]       commit_id;
-  logic                  commit_error;
   logic [31:0]           latency;  // clocks, last result
   logic                  latency_valid;
   logic [SEQ_W-1:0]      ring_head;
@@ -49,8 +47,6 @@ interface fg_stat_if
   modport dma(
     output overrun_event,
     output commit,
-    output commit_id,
-    output commit_error,
     output latency,
     output latency_valid,
     output ring_head,
@@ -72,8 +68,6 @@ interface fg_stat_if
     input stage_b_busy,
     input overrun_event,
     input commit,
-    input commit_id,
-    input commit_error,
     input latency,
     input latency_valid,
     input ring_head,

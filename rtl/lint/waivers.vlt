@@ -6,8 +6,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/fg_pkg.sv" -match "*'ctx'*"
 // The record buffer tells completions apart by the port they arrive on. The
 // kind field is carried for the checkers.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fg_cmpl_if.sv" -match "*'kind'*"
-// The register block counts commits. The committed ID and error qualifier are
-// on the status interface for the checkers and go out on res_*_o directly.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fg_stat_if.sv" -match "*'commit_*'*"
 // Ring slots are 256-byte aligned, so the low byte of the ring base is not read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/fg_cfg_if.sv" -match "*'ring_base'*"

@@ -61,8 +61,6 @@ module fg_csr_wrap
   input logic stat_stage_b_busy_i,
   input logic stat_overrun_event_i,
   input logic stat_commit_i,
-  input logic [ID_W-1:0] stat_commit_id_i,
-  input logic stat_commit_error_i,
   input logic [31:0] stat_latency_i,
   input logic stat_latency_valid_i,
   input logic [SEQ_W-1:0] stat_ring_head_i,
@@ -134,8 +132,6 @@ module fg_csr_wrap
   assign stat.stage_b_busy = stat_stage_b_busy_i;
   assign stat.overrun_event = stat_overrun_event_i;
   assign stat.commit = stat_commit_i;
-  assign stat.commit_id = stat_commit_id_i;
-  assign stat.commit_error = stat_commit_error_i;
   assign stat.latency = stat_latency_i;
   assign stat.latency_valid = stat_latency_valid_i;
   assign stat.ring_head = stat_ring_head_i;

@@ -75,8 +75,6 @@ module fg_dma_wrap
   // stat
   output logic stat_overrun_event_o,
   output logic stat_commit_o,
-  output logic [ID_W-1:0] stat_commit_id_o,
-  output logic stat_commit_error_o,
   output logic [31:0] stat_latency_o,
   output logic stat_latency_valid_o,
   output logic [SEQ_W-1:0] stat_ring_head_o,
@@ -164,8 +162,6 @@ module fg_dma_wrap
 
   assign stat_overrun_event_o = stat.overrun_event;
   assign stat_commit_o = stat.commit;
-  assign stat_commit_id_o = stat.commit_id;
-  assign stat_commit_error_o = stat.commit_error;
   assign stat_latency_o = stat.latency;
   assign stat_latency_valid_o = stat.latency_valid;
   assign stat_ring_head_o = stat.ring_head;

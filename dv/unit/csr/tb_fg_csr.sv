@@ -149,8 +149,6 @@ module tb_fg_csr
   assign stat.stage_b_busy = 1'b0;
   assign stat.overrun_event = overrun_event;
   assign stat.commit = commit;
-  assign stat.commit_id = '0;
-  assign stat.commit_error = 1'b0;
   assign stat.latency = latency;
   assign stat.latency_valid = latency_valid;
   assign stat.ring_head = ring_head;
