@@ -29,6 +29,7 @@ common/fakeregfile_128x64.sv
 common/fakeregfile_model.sv
 common/fg_ram_1r1w_tile.sv
 common/fg_ram_1r1w.sv
+common/fg_overrun_queue.sv
 ingest/fg_ingest_cal_lane.sv
 ingest/fg_ingest_cal.sv
 ingest/fg_ingest.sv
@@ -42,7 +43,6 @@ jacobi/fg_jacobi_ctrl.sv
 jacobi/fg_jacobi.sv
 rank/fg_rank_trig.sv
 rank/fg_rank_recip.sv
-rank/fg_rank_overrun.sv
 rank/fg_rank.sv
 steer/fg_steer_angle.sv
 steer/fg_steer_phase.sv

@@ -97,24 +97,54 @@ builds.
 
 With ``mat.ready`` high in the decision clock the bank is streamed. With it
 low, the bank is released at once and an overrun completion,
-``error_record(ctx, 1 << FLAG_OVERRUN)`` of kind ``CMPL_OVERRUN``, is queued.
-The queue keeps the completions in refusal order and offers the oldest on the
-overrun port until ``overrun.ready`` takes it. A completion that finds the
-queue empty is offered two clocks after the decision.
-
-The queue has one entry per record slot (32), because every waiting
-completion holds a reserved slot. So no completion is lost, however long
-``overrun.ready`` stays low and however often a bank is refused meanwhile. An
-entry holds the 241 bits of the record that are not zero, in a
-``fg_ram_1r1w`` of 32 x 241 bits (six ``fakeregfile_32x46`` macros). The
-memory is read at the head in every clock, with the next entry's address in
-the clock of a handshake, so back-to-back completions go out in consecutive
-clocks and a written entry can be read from the next clock.
+``error_record(ctx, 1 << FLAG_OVERRUN)`` of kind ``CMPL_OVERRUN``, is pushed
+into the overrun queue (see below) in the decision clock.
 
 ``mat.ctx``, ``mat.exponent`` and ``mat.zero`` are loaded in the clock before
 ``mat.start`` and held until the next start. The context is captured when
 ``closed.valid`` pulses, which the dwell unit does two clocks ahead of
 ``vec.last``.
+
+Overrun queue
+-------------
+
+The overrun completions of this unit and of the ranking unit wait in a queue
+of the same design (``fg_overrun_queue``), one instance in each unit. A push
+stores the fields that ``error_record`` sets (sequence number, dwell ID,
+flags, snapshot count, start and end time, end cycle), 241 bits, in a
+``fg_ram_1r1w`` of 32 x 241 bits (six ``fakeregfile_32x46`` macros). The
+result fields are zero on the port.
+
+The queue has one entry per record slot (``SLOTS``), because every waiting
+completion holds a reserved slot. So no completion is lost, however long
+``overrun.ready`` stays low and however often a dwell is refused meanwhile.
+
+The head of the queue is the RAM's read register. It is loaded from the
+oldest entry when the port is empty or its completion is taken, and holds
+still while ``overrun.valid`` is high. An entry is read only from the clock
+after its write, because a register-file macro returns an undefined word for
+a read of the word being written. So the port follows one rule:
+
+* a completion pushed in clock ``t`` is offered from clock ``t + 2``, or from
+  the clock after the completion ahead of it is taken, whichever is later.
+
+Back-to-back completions therefore go out in consecutive clocks, always in
+push order. A reset discards the completions that wait.
+
+The queue's checker (``fg_overrun_queue_chk``) asserts:
+
+* room for every push, counting the completion on the port;
+* that every completion pushed and not yet taken is counted behind the head
+  or shown on the port;
+* the rule above, clock for clock;
+* that the head holds still until it is taken and carries ``CMPL_OVERRUN``
+  and ``FLAG_OVERRUN``;
+* that the completions leave in push order, each with the record of its own
+  push;
+* no completion in the clock after reset.
+
+It covers a push while a completion waits, two waiting completions, a push
+while two wait and a push that fills the queue.
 
 Operating limits
 ----------------
@@ -166,7 +196,7 @@ It also checks ``mat.ctx``, the overrun record, and the start latency.
        then dwells that start from reset
 
 The bound checker (``fg_cov_chk``) asserts the fixed handoff delay, one start
-per accepted bank and none without a decision, the stream length, the stable
-overrun record while it waits, a completion on the port two clocks after a
-refusal, room in the queue at every refusal, and the input limits above. It
-covers two waiting completions and a refusal while two wait.
+per accepted bank and none without a decision, a push into the overrun queue
+for exactly the refused decisions, the stream length, and the input limits
+above. It covers a refusal and a start. The queue's own checker is bound as
+well (see "Overrun queue").

@@ -7,7 +7,7 @@
 ../../rtl/cov/fg_cov_chk.sv
 ../../rtl/jacobi/fg_jacobi_chk.sv
 ../../rtl/rank/fg_rank_chk.sv
-../../rtl/rank/fg_rank_overrun_chk.sv
+../../rtl/common/fg_overrun_queue_chk.sv
 ../../rtl/steer/fg_steer_chk.sv
 ../../rtl/spec/fg_spec_chk.sv
 ../../rtl/spec/fg_spec_code_chk.sv

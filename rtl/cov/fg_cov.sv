@@ -440,97 +440,16 @@ module fg_cov
   assign mat.value    = out_value_q;
 
   // OVERRUN COMPLETIONS
-  // Refused banks queue their completions in refusal order. Every entry
-  // holds a reserved record slot, so a queue of SLOTS entries cannot
-  // overflow however long overrun.ready stays low. The memory is read at
-  // the head in every clock, and an entry can be read from the clock after
-  // its write.
-  localparam int unsigned OVERRUN_DEPTH = SLOTS;
-  localparam int unsigned OVERRUN_PTR_W = $clog2(OVERRUN_DEPTH);
+  logic refuse;
 
-  typedef struct packed {
-    logic [31:0]       end_cycle;
-    logic [TIME_W-1:0] end_time;
-    logic [TIME_W-1:0] start_time;
-    logic [LEN_W-1:0]  snapshots;
-    logic [FLAG_W-1:0] flags;
-    logic [ID_W-1:0]   dwell_id;
-    logic [SEQ_W-1:0]  seq;
-  } overrun_t;
+  assign refuse = decide & ~mat.ready;
 
-  logic                   accept;
-  logic                   refuse;
-  /* verilator lint_off UNUSEDSIGNAL */
-  record_t                refuse_record;  // result fields stay zero
-  /* verilator lint_on UNUSEDSIGNAL */
-  overrun_t               queue_wr_data;
-  overrun_t               queue_rd_data;
-  logic [OVERRUN_PTR_W-1:0] queue_wr_ptr_q;
-  logic [OVERRUN_PTR_W-1:0] queue_rd_ptr_q;
-  logic [OVERRUN_PTR_W-1:0] queue_rd_addr;
-  logic [  OVERRUN_PTR_W:0] queue_count_q;
-  logic                   queue_fresh_q;  // the head was written last clock
-
-  assign accept        = overrun.valid & overrun.ready;
-  assign refuse        = decide & ~mat.ready;
-  assign queue_rd_addr = queue_rd_ptr_q + OVERRUN_PTR_W'(accept);
-
-  assign refuse_record            = error_record(ctx_q, FLAG_W'(1) << FLAG_OVERRUN);
-  assign queue_wr_data.end_cycle  = refuse_record.end_cycle;
-  assign queue_wr_data.end_time   = refuse_record.end_time;
-  assign queue_wr_data.start_time = refuse_record.start_time;
-  assign queue_wr_data.snapshots  = refuse_record.snapshots;
-  assign queue_wr_data.flags      = refuse_record.flags;
-  assign queue_wr_data.dwell_id   = refuse_record.dwell_id;
-  assign queue_wr_data.seq        = refuse_record.seq;
-
-  fg_ram_1r1w #(
-    .DEPTH(OVERRUN_DEPTH),
-    .WIDTH($bits(overrun_t))
-  ) u_queue (
-    .clk_i    (clk_i),
-    .wr_en_i  (refuse),
-    .wr_addr_i(queue_wr_ptr_q),
-    .wr_data_i(queue_wr_data),
-    .rd_en_i  (1'b1),
-    .rd_addr_i(queue_rd_addr),
-    .rd_data_o(queue_rd_data)
+  fg_overrun_queue u_overrun (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (refuse),
+    .ctx_i  (ctx_q),
+    .overrun(overrun)
   );
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      queue_wr_ptr_q <= '0;
-      queue_rd_ptr_q <= '0;
-      queue_count_q  <= '0;
-      queue_fresh_q  <= 1'b0;
-    end else begin
-      if (refuse) begin
-        queue_wr_ptr_q <= queue_wr_ptr_q + 1'b1;
-      end
-      if (accept) begin
-        queue_rd_ptr_q <= queue_rd_ptr_q + 1'b1;
-      end
-      if (refuse && !accept) begin
-        queue_count_q <= queue_count_q + 1'b1;
-      end else if (accept && !refuse) begin
-        queue_count_q <= queue_count_q - 1'b1;
-      end
-      queue_fresh_q <= refuse && (queue_wr_ptr_q == queue_rd_addr);
-    end
-  end
-
-  always_comb begin
-    overrun.record            = '0;
-    overrun.record.end_cycle  = queue_rd_data.end_cycle;
-    overrun.record.end_time   = queue_rd_data.end_time;
-    overrun.record.start_time = queue_rd_data.start_time;
-    overrun.record.snapshots  = queue_rd_data.snapshots;
-    overrun.record.flags      = queue_rd_data.flags;
-    overrun.record.dwell_id   = queue_rd_data.dwell_id;
-    overrun.record.seq        = queue_rd_data.seq;
-  end
-
-  assign overrun.valid = (queue_count_q != '0) && !queue_fresh_q;
-  assign overrun.kind  = CMPL_OVERRUN;
 
 endmodule

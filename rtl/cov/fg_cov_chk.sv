@@ -15,12 +15,8 @@ module fg_cov_chk
   input logic             mat_start,
   input logic             mat_valid,
   input logic             overrun_valid,
-  input logic             overrun_ready,
-  input cmpl_kind_e       overrun_kind,
-  input record_t          overrun_record,
+  input logic             overrun_push,
   input logic             decide,
-  input logic             refuse,
-  input logic       [5:0] queue_count,
   input logic             close_bank,
   input logic             stream
 );
@@ -93,11 +89,9 @@ module fg_cov_chk
   a_start_source :
   assert property (@(posedge clk_i) disable iff (off) mat_start |-> $past(decide && mat_ready, 3));
 
-  a_refuse_room :
-  assert property (@(posedge clk_i) disable iff (off) refuse |-> queue_count < 6'(SLOTS));
-
-  a_refuse_visible :
-  assert property (@(posedge clk_i) disable iff (off) refuse |-> ##2 overrun_valid);
+  a_refuse_source :
+  assert property (@(posedge clk_i) disable iff (off)
+    overrun_push == (close_shadow_q[DECIDE] && !mat_ready));
 
   // STREAM
   a_stream_length :
@@ -107,31 +101,13 @@ module fg_cov_chk
   a_stream_opens :
   assert property (@(posedge clk_i) disable iff (off) $rose(mat_valid) |-> $past(mat_start));
 
-  // OVERRUN PORT
-  a_overrun_hold :
-  assert property (@(posedge clk_i) disable iff (off)
-    overrun_valid && !overrun_ready |=> overrun_valid && $stable(
-    overrun_record
-  ));
-
-  a_overrun_kind :
-  assert property (@(posedge clk_i) disable iff (off)
-    overrun_valid |-> overrun_kind == CMPL_OVERRUN);
-
-  a_overrun_flag :
-  assert property (@(posedge clk_i) disable iff (off)
-    overrun_valid |-> overrun_record.flags[FLAG_OVERRUN]);
-
   // RESET
   a_reset_idle :
   assert property (@(posedge clk_i) !rst_ni |=> !mat_start && !mat_valid && !overrun_valid);
 
   // COVER
-  c_refuse_both :
-  cover property (@(posedge clk_i) disable iff (off) queue_count == 6'd2);
-
-  c_refuse_again :
-  cover property (@(posedge clk_i) disable iff (off) refuse && queue_count >= 6'd2);
+  c_refuse :
+  cover property (@(posedge clk_i) disable iff (off) overrun_push);
 
   c_start :
   cover property (@(posedge clk_i) disable iff (off) mat_start);
@@ -152,12 +128,8 @@ bind fg_cov fg_cov_chk #(
   .mat_start     (mat.start),
   .mat_valid     (mat.valid),
   .overrun_valid (overrun.valid),
-  .overrun_ready (overrun.ready),
-  .overrun_kind  (overrun.kind),
-  .overrun_record(overrun.record),
+  .overrun_push  (refuse),
   .decide        (decide),
-  .refuse        (refuse),
-  .queue_count   (queue_count_q),
   .close_bank    (close_bank_q),
   .stream        (stream_q)
 );

@@ -610,7 +610,7 @@ module fg_rank
 
   assign overrun_now = handoff && sub.busy;
 
-  fg_rank_overrun u_overrun (
+  fg_overrun_queue u_overrun (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .push_i (overrun_now),

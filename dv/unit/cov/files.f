@@ -9,8 +9,10 @@
 ../../../rtl/common/fakeregfile_model.sv
 ../../../rtl/common/fg_ram_1r1w_tile.sv
 ../../../rtl/common/fg_ram_1r1w.sv
+../../../rtl/common/fg_overrun_queue.sv
 ../../../rtl/cov/fg_cov.sv
 ../../../rtl/cov/fg_cov_chk.sv
+../../../rtl/common/fg_overrun_queue_chk.sv
 tb_fg_cov.sv
 tb_fg_cov_small.sv
 tb_fg_cov_large.sv

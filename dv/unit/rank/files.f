@@ -9,12 +9,12 @@
 ../../../rtl/common/fakeregfile_model.sv
 ../../../rtl/common/fg_ram_1r1w_tile.sv
 ../../../rtl/common/fg_ram_1r1w.sv
+../../../rtl/common/fg_overrun_queue.sv
 ../../../rtl/rank/fg_rank_trig.sv
 ../../../rtl/rank/fg_rank_recip.sv
-../../../rtl/rank/fg_rank_overrun.sv
 ../../../rtl/rank/fg_rank.sv
 ../../../rtl/rank/fg_rank_chk.sv
-../../../rtl/rank/fg_rank_overrun_chk.sv
+../../../rtl/common/fg_overrun_queue_chk.sv
 ../../../rtl/rank/fg_rank_recip_chk.sv
 tb_fg_rank.sv
 tb_fg_rank_small.sv

@@ -1,5 +1,5 @@
-// Queue of the overrun completions of the ranking unit.
-module fg_rank_overrun
+// Queue of the overrun completions of a pipeline stage.
+module fg_overrun_queue
   import fg_pkg::*;
 (
     input logic          clk_i,
@@ -9,13 +9,11 @@ module fg_rank_overrun
           fg_cmpl_if.src overrun
 );
 
-  // Completions wait in a queue with one entry per record slot. Every waiting
-  // completion holds a slot, so none is lost however long the record buffer
-  // leaves the port not ready. The head of the queue is the RAM's read
-  // register, which holds still until the completion is taken.
+  // Every waiting completion holds a record slot, so a queue of SLOTS entries
+  // never overflows however long the record buffer leaves the port not ready.
   localparam int unsigned QUEUE_W = $clog2(SLOTS);
 
-  // the fields that an overrun record carries
+  // fields that an overrun record sets
   typedef struct packed {
     logic [31:0]       end_cycle;
     logic [TIME_W-1:0] end_time;
@@ -27,6 +25,9 @@ module fg_rank_overrun
   } overrun_entry_t;
 
   // POINTERS
+  // The head is the RAM's read register and is loaded only from an entry
+  // written in an earlier clock. A read therefore never meets the write of its
+  // own word, which the register-file macros return undefined.
   logic             take;
   logic             fetch;
   logic [QUEUE_W:0] write_ptr_q;
@@ -55,9 +56,8 @@ module fg_rank_overrun
   end
 
   // ENTRIES
-  // The queue keeps only the fields that an error record sets.
   // verilator lint_off UNUSEDSIGNAL
-  record_t        entry_record;
+  record_t        entry_record;  // result fields stay zero
   // verilator lint_on UNUSEDSIGNAL
   overrun_entry_t entry_in;
   overrun_entry_t entry_out;
@@ -88,6 +88,7 @@ module fg_rank_overrun
       .rd_data_o(entry_out)
   );
 
+  // HEAD
   always_comb begin
     head_record            = '0;
     head_record.end_cycle  = entry_out.end_cycle;
