@@ -53,6 +53,7 @@ spec/fg_spec_mul.sv
 spec/fg_spec_mul_wide.sv
 spec/fg_spec_mul_bank.sv
 spec/fg_spec_sum.sv
+spec/fg_spec_wcol.sv
 spec/fg_spec_code.sv
 spec/fg_spec.sv
 valley/fg_valley_list.sv

@@ -130,7 +130,11 @@ Step schedule
 
 Step clock 0 is the first clock of a step. A pair issued at step clock ``s``
 is read from the registers in that clock and written back at the end of step
-clock ``s + 32``. ``ITER_V`` and ``ITER_R`` are both 28.
+clock ``s + 32``. ``ITER_V`` and ``ITER_R`` are both 28. They and the 30
+fraction bits of the eigenvector words are constants of the shared package
+(``JAC_ITER_V``, ``JAC_ITER_R`` and ``JAC_V_FRAC``), so that the layout wrapper
+of one rotation unit (``fg_jacobi_rot16_wrap``) builds the same unit as
+``fg_jacobi``.
 
 .. list-table::
    :header-rows: 1

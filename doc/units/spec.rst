@@ -130,9 +130,10 @@ With ``lz`` the leading zeros of the 44-bit ``num``, the 19-bit mantissa
 with the fraction taken as the 24 bits below bit ``L`` (truncated). A zero
 ``num`` gives the product 0 and the code 0. The constant is
 ``160 + (44 - 19) + (32 - 19) - 24``. The steps from the determinant squares
-to the code, including the product with ``recip``, are a module of their own
-(``fg_spec_code``), which takes the exponent parts of ``sigma``, ``tau`` and
-``recip_shift`` as one input.
+to the registered code, including the product with ``recip``, are a module of
+their own (``fg_spec_code``). It takes the exponent parts of ``sigma``, ``tau``
+and ``recip_shift`` as one input, in the clock of the squares, and its code
+register drives ``pval.pcode``.
 
 Range of the code
 ~~~~~~~~~~~~~~~~~
@@ -318,22 +319,37 @@ steering unit's 32 clocks, a point issued on ``point`` returns on ``pval`` 63
 clocks later in the large build and 67 in the small build. ``sigma`` and the
 exponent parts travel in delay lines beside the data. The azimuth, elevation
 and tag wait in a register FIFO of ``2^ceil(log2(floor(T_spec / SPEC_II) + 1))``
-entries (32 in both builds), written on ``steer.valid`` and read when the code
-is registered.
+entries (32 in both builds), written on ``steer.valid``. The output register
+of the FIFO loads in every clock from the entry after the one whose code
+leaves in that clock, so it meets each code in the code register of
+``fg_spec_code``. Between points it shows the oldest waiting entry.
+
+The clocks of a product bank, of a W column and of the code step are
+functions of the shared package (``spec_mul_latency``, ``spec_wcol_latency``
+and ``spec_code_latency``), which the modules and ``fg_spec`` use alike. An
+elaboration check of each module compares its own stages with its function,
+and ``fg_spec`` compares the sum with ``spec_latency``.
 
 Points must be at least ``SPEC_II`` clocks apart. The checker asserts it,
 because a closer point would overwrite the operands of a shared multiplier.
 
-The steering terms are registered in ``K + 1`` copies, one for each column of
-``W`` and one for the squares, so that no register drives more than the two
-multipliers of its column. The columns are registered inside the unit. The
-shift counts have a reset so that synthesis may copy them.
+Each column of ``W`` is a module of its own (``fg_spec_wcol``) that holds its
+copy of the steering terms, the registered subspace column, its ``4K``
+products in one bank and the two sums. The module fixes the operand order of
+the products, and the layout wrapper of one W column instantiates it as the
+unit does. The squares have one more copy of the steering terms, so that no
+register drives more than the two multipliers of its column. The shift counts
+have a reset so that synthesis may copy them.
+
+The determinant operands, that is the ``A`` terms after their block shift,
+are registered as ``pencil_q`` in the same clock as their exponent part
+(``pencil_exp_q``).
 
 Synthesis of the unit alone at the large build (``make synth-spec``), at the
-slow corner with a 1,667 ps clock, estimated a slack of 0 ps (407,531 cells,
-62,622 um^2). The latest path is the first stage of a multiplier of the ``W``
-bank behind a copy of ``s_n``. The static timing of the netlist reads -251 ps,
-behind a bit of the registered columns.
+slow corner with a 1,667 ps clock, estimated a slack of +2 ps (407,201 cells,
+62,676 um^2). The latest path runs from a product of a W column into the
+first level of its sum tree. The static timing of the netlist reads -245 ps,
+from a bit of a registered column into the first stage of a multiplier.
 
 Verification
 ------------

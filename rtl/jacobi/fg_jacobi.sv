@@ -13,9 +13,9 @@ module fg_jacobi
 
   localparam int unsigned K = N / 2;
   localparam int unsigned SLOTS_W = $clog2(3 * N);
-  localparam int unsigned ITER_V = 28;  // vectoring iterations
-  localparam int unsigned ITER_R = 28;  // rotation iterations
-  localparam int unsigned V_FRAC = 30;  // eigenvector storage fraction bits
+  localparam int unsigned ITER_V = JAC_ITER_V;
+  localparam int unsigned ITER_R = JAC_ITER_R;
+  localparam int unsigned V_FRAC = JAC_V_FRAC;
   localparam int unsigned LOAD_CLOCKS = N * (N + 1) / 2;
 
   // STEP TIMING

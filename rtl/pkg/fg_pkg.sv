@@ -21,6 +21,9 @@ package fg_pkg;
   localparam int unsigned EXP_W = 6;
   localparam int unsigned JAC_W = 32;  // Jacobi storage word
   localparam int unsigned JAC_FRAC = 4;  // guard bits below the mantissa LSB
+  localparam int unsigned JAC_ITER_V = 28;  // vectoring iterations
+  localparam int unsigned JAC_ITER_R = 28;  // rotation iterations, direction bits
+  localparam int unsigned JAC_V_FRAC = 30;  // eigenvector storage fraction bits
   localparam int unsigned EIG_W = 32;
   localparam int unsigned EVEC_W = 24;  // eigenvector read port of the Jacobi unit
   localparam int unsigned EVEC_FRAC = 22;
@@ -53,6 +56,7 @@ package fg_pkg;
   // PIPELINE
   localparam int unsigned INGEST_LATENCY = 4;  // beat on s_axis to snap.valid
   localparam int unsigned STEER_LATENCY = 32;  // point to steering terms
+  localparam int unsigned SPEC_SINGLE_W = 20;  // widest spectrum multiplier operand without digits
 
   // GRID LIMITS
   localparam int unsigned AZ_COUNT_W = 10;  // up to 1,023 coarse columns
@@ -186,6 +190,36 @@ package fg_pkg;
   // Steering terms to spectrum code, in clocks.
   function automatic int unsigned spec_latency(input int unsigned n, input int unsigned spec_ii);
     return 24 + ((spec_ii > 1) ? 4 : 0) + $clog2(n) + $clog2(n / 2);
+  endfunction
+
+  // Product bank of the spectrum unit, operands to products, in clocks.
+  function automatic int unsigned spec_mul_latency(input int unsigned a_w, input int unsigned b_w,
+                                                   input bit share);
+    return ((a_w > SPEC_SINGLE_W || b_w > SPEC_SINGLE_W) ? 4 : 2) + (share ? 1 : 0);
+  endfunction
+
+  // W column of the spectrum unit, steering terms to the column's two sums, in clocks.
+  function automatic int unsigned spec_wcol_latency(input int unsigned k, input bit share);
+    return 1 + spec_mul_latency(VEC_W, VEC_W, share) + $clog2(2 * k);
+  endfunction
+
+  // Code step of the spectrum unit, determinant squares to registered code, in clocks.
+  function automatic int unsigned spec_code_latency(input int unsigned mant_w,
+                                                    input int unsigned recip_top_w,
+                                                    input bit share);
+    return 3 + spec_mul_latency(mant_w + 1, recip_top_w + 1, share) + 1;
+  endfunction
+
+  // Leading zeros of the low width bits of a word, width when they are all zero.
+  function automatic int unsigned leading_zeros(input logic [63:0] value, input int unsigned width);
+    int unsigned count;
+    count = width;
+    for (int index = 0; index < 64; index++) begin
+      if (index < width && value[index]) begin
+        count = width - 1 - index;
+      end
+    end
+    return count;
   endfunction
 
   // Record of a dwell that never reached the search, from its context.

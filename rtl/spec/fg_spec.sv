@@ -13,30 +13,13 @@ module fg_spec
 );
 
   localparam int unsigned K = N / 2;
-  localparam bit SHARE = SPEC_II > 1;  // each multiplier serves two products
-
-  // PIPELINE LENGTHS
-  localparam int unsigned NARROW_LATENCY = 2 + int'(SHARE);
-  localparam int unsigned WIDE_LATENCY = 4 + int'(SHARE);
-  localparam int unsigned W_LEVELS = $clog2(2 * K);
   localparam int unsigned K_LEVELS = $clog2(K);
-  localparam int unsigned NORM_LATENCY = 3;  // operands and mask, shift count, shift
-  localparam int unsigned H_LATENCY = 1 + NARROW_LATENCY + W_LEVELS + NORM_LATENCY + WIDE_LATENCY + K_LEVELS + 1;
-  localparam int unsigned G_LATENCY = 1 + NARROW_LATENCY + 1 + NARROW_LATENCY + K_LEVELS + 1;
-  localparam int unsigned G_DELAY = H_LATENCY - G_LATENCY;
-  localparam int unsigned DET_LATENCY = H_LATENCY + NORM_LATENCY;
-  localparam int unsigned LATENCY = DET_LATENCY + WIDE_LATENCY + 3 + NARROW_LATENCY + 1;
-  localparam int unsigned SIGMA_DELAY = WIDE_LATENCY + K_LEVELS + 4;
-  localparam int unsigned EXP_A_DELAY = WIDE_LATENCY + 2;
-
-  if (LATENCY != spec_latency(N, SPEC_II)) begin : g_latency_match
-    $error("fg_spec: spec_latency() does not match the pipeline");
-  end
+  localparam bit SHARE = SPEC_II > 1;  // each multiplier serves two products
 
   // FORMATS
   // Fraction bits: W 34, H, G and A terms 40, numerator 24, before the block shifts.
   localparam int unsigned PROD_W = 2 * VEC_W;
-  localparam int unsigned W_SUM_W = PROD_W + W_LEVELS;
+  localparam int unsigned W_SUM_W = PROD_W + $clog2(2 * K);
   localparam int unsigned W_W = 37;  // |W| < 4 for columns of norm at most one
   localparam int unsigned W_MASK_W = W_W - 1;
   localparam int unsigned SQ_DROP = 28;
@@ -60,40 +43,39 @@ module fg_spec
   localparam int unsigned NUM_MANT_W = 19;
   localparam int unsigned RECIP_TOP_W = 19;
   localparam int unsigned SHIFT_W = 6;
-  localparam int unsigned COUNT_W = 6;
   localparam int unsigned CODE_EXP_W = 10;  // signed exponent before it is placed in the code
   localparam int EXP_OFFSET = PCODE_BIAS + (NUM_W - NUM_MANT_W) + (RECIP_W - RECIP_TOP_W) - NUM_FRAC;
   localparam logic signed [PROD_W:0] UNIT = (PROD_W + 1)'(1) <<< (2 * VEC_FRAC);
 
+  // PIPELINE LENGTHS
+  localparam int unsigned NORM_LATENCY = 3;  // operands and mask, shift count, shift
+  localparam int unsigned W_LATENCY = spec_wcol_latency(K, SHARE);
+  localparam int unsigned H_BANK_LATENCY = spec_mul_latency(W_W, W_W, SHARE);
+  localparam int unsigned SQ_BANK_LATENCY = spec_mul_latency(VEC_W, VEC_W, SHARE);
+  localparam int unsigned EG_BANK_LATENCY = spec_mul_latency(E_W, GCOEF_W, SHARE);
+  localparam int unsigned DET_BANK_LATENCY = spec_mul_latency(DET_W, DET_W, SHARE);
+  localparam int unsigned CODE_LATENCY = spec_code_latency(NUM_MANT_W, RECIP_TOP_W, SHARE);
+  localparam int unsigned H_LATENCY = W_LATENCY + NORM_LATENCY + H_BANK_LATENCY + K_LEVELS + 1;
+  localparam int unsigned G_LATENCY = 1 + SQ_BANK_LATENCY + 1 + EG_BANK_LATENCY + K_LEVELS + 1;
+  localparam int unsigned G_DELAY = H_LATENCY - G_LATENCY;
+  localparam int unsigned DET_LATENCY = H_LATENCY + NORM_LATENCY;
+  localparam int unsigned LATENCY = DET_LATENCY + DET_BANK_LATENCY + CODE_LATENCY;
+  localparam int unsigned SIGMA_DELAY = H_BANK_LATENCY + K_LEVELS + 4;
+
+  if (LATENCY != spec_latency(N, SPEC_II)) begin : g_latency_match
+    $error("fg_spec: spec_latency() does not match the pipeline");
+  end
+
   // COUNTS
-  localparam int unsigned W_COUNT = 4 * K * K;
-  localparam int unsigned TRIG_COPIES = K + 1;  // one per W column, one for the squares
   localparam int unsigned TAG_W = 2 * ANGLE_W + META_W;
   localparam int unsigned TAG_DEPTH = 1 << $clog2(LATENCY / SPEC_II + 1);
   localparam int unsigned TAG_PTR_W = $clog2(TAG_DEPTH);
 
-  // Leading zeros of the low WIDTH bits of a word, WIDTH when they are all zero.
-  function automatic logic [COUNT_W:0] leading_zeros(input logic [63:0] value,
-                                                     input int unsigned width);
-    logic [COUNT_W:0] count;
-    count = (COUNT_W + 1)'(width);
-    for (int index = 0; index < 64; index++) begin
-      if (index < width && value[index]) begin
-        count = (COUNT_W + 1)'(width - 1 - index);
-      end
-    end
-    return count;
-  endfunction
-
   logic in_valid_q;
-  logic signed [VEC_W-1:0] c_q[TRIG_COPIES][K];
-  logic signed [VEC_W-1:0] s_q[TRIG_COPIES][K];
-  logic [K-1:0][K-1:0][3:0][VEC_W-1:0] col_q;
-  logic signed [VEC_W-1:0] w_a[W_COUNT];
-  logic signed [VEC_W-1:0] w_b[W_COUNT];
-  logic signed [PROD_W-1:0] w_prod[W_COUNT];
-  logic w_prod_valid;
+  logic signed [VEC_W-1:0] c_q[K];  // the squares' copy
+  logic signed [VEC_W-1:0] s_q[K];
   logic signed [W_SUM_W-1:0] w_sum[K][2];
+  logic [K-1:0] w_column_valid;
   logic w_valid;
   logic w_raw_valid_q;
   logic signed [W_W-1:0] w_raw_q[3*K];
@@ -136,10 +118,10 @@ module fg_spec
   logic a_count_valid_q;
   logic signed [TERM_W-1:0] a_hold_q[3];
   logic [SHIFT_W-1:0] tau_q;
-  logic det_valid_q;
-  logic signed [DET_W-1:0] det_in_q[3];
-  logic signed [CODE_EXP_W-1:0] exp_a_q;
-  logic signed [CODE_EXP_W-1:0] exp_a_late;
+  logic pencil_valid_q;
+  logic signed [DET_W-1:0] pencil_q[3];  // A terms after the block shift
+  logic signed [CODE_EXP_W-1:0] pencil_exp_q;  // code exponent of the shifted terms
+  logic signed [CODE_EXP_W-1:0] pencil_exp_late;
   logic signed [D_W-1:0] det_prod[3];
   logic det_prod_valid;
   logic code_valid;
@@ -147,8 +129,7 @@ module fg_spec
   logic [TAG_W-1:0] tag_mem_q[TAG_DEPTH];
   logic [TAG_PTR_W-1:0] tag_write_q;
   logic [TAG_PTR_W-1:0] tag_read_q;
-  logic out_valid_q;
-  logic [PCODE_W-1:0] pcode_q;
+  logic [TAG_PTR_W-1:0] tag_read_next;
   logic [TAG_W-1:0] tag_q;
 
   // INPUT
@@ -160,88 +141,39 @@ module fg_spec
     end
   end
 
-  // Operand registers load on valid only, so they hold while a shared multiplier takes its second
-  // product. Each W column and the squares read their own copy of c and s to keep the fan-out low.
+  // The operands of the squares load on valid only, so they hold while a shared multiplier takes
+  // its second product.
   always_ff @(posedge clk_i) begin
     if (steer.valid) begin
-      for (int copy = 0; copy < TRIG_COPIES; copy++) begin
-        for (int element = 0; element < K; element++) begin
-          c_q[copy][element] <= steer.c[element];
-          s_q[copy][element] <= steer.s[element];
-        end
+      for (int element = 0; element < K; element++) begin
+        c_q[element] <= steer.c[element];
+        s_q[element] <= steer.s[element];
       end
     end
   end
 
-  // The columns hold still through stage B, and the steering unit delays the first point well
-  // past this register.
-  always_ff @(posedge clk_i) begin
-    col_q <= sub.col;
-  end
-
-  // W PRODUCTS
-  // Index (half, trig, column, element): half 0 feeds W column 0, half 1 column 1, and the two
-  // halves of a pair share the c or s operand.
-  always_comb begin
-    for (int half = 0; half < 2; half++) begin
-      for (int trig = 0; trig < 2; trig++) begin
-        for (int column = 0; column < K; column++) begin
-          for (int element = 0; element < K; element++) begin
-            w_a[((half*2+trig)*K+column)*K+element] = trig == 0 ? c_q[column][element] : s_q[column][element];
-            w_b[((half*2+trig)*K+column)*K+element] = col_q[column][element][2*trig+half];
-          end
-        end
-      end
-    end
-  end
-
-  fg_spec_mul_bank #(
-      .COUNT (W_COUNT),
-      .A_W   (VEC_W),
-      .B_W   (VEC_W),
-      .DROP  (0),
-      .SQUARE(1'b0),
-      .SHARE (SHARE)
-  ) u_w_bank (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(in_valid_q),
-      .a_i    (w_a),
-      .b_i    (w_b),
-      .valid_o(w_prod_valid),
-      .p_o    (w_prod)
-  );
-
-  // W SUMS
+  // W COLUMNS
   for (genvar column = 0; column < K; column++) begin : g_w_column
-    for (genvar half = 0; half < 2; half++) begin : g_w_half
-      logic signed [PROD_W-1:0] terms[2*K];
-
-      for (genvar trig = 0; trig < 2; trig++) begin : g_trig
-        for (genvar element = 0; element < K; element++) begin : g_element
-          assign terms[trig*K+element] = w_prod[((half*2+trig)*K+column)*K+element];
-        end
-      end
-
-      fg_spec_sum #(
-          .COUNT(2 * K),
-          .IN_W (PROD_W)
-      ) u_sum (
-          .clk_i(clk_i),
-          .x_i  (terms),
-          .sum_o(w_sum[column][half])
-      );
-    end
+    fg_spec_wcol #(
+        .K    (K),
+        .SHARE(SHARE)
+    ) u_wcol (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(steer.valid),
+        .c_i    (steer.c),
+        .s_i    (steer.s),
+        .col_i  (sub.col[column]),
+        .valid_o(w_column_valid[column]),
+        .w_o    (w_sum[column])
+    );
   end
 
-  fg_spec_strobe #(
-      .DEPTH(W_LEVELS)
-  ) u_w_strobe (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (w_prod_valid),
-      .q_o   (w_valid)
-  );
+  // The columns run in step, so the first column's strobe times them all.
+  assign w_valid = w_column_valid[0];
+
+  logic unused_w_column_valid;
+  assign unused_w_column_valid = ^w_column_valid[K-1:1];
 
   // W BLOCK SHIFT
   // In the noise form det H is homogeneous of degree 4 in W, so every W of a point is shifted left
@@ -396,8 +328,8 @@ module fg_spec
   // SQUARES OF c AND s
   always_comb begin
     for (int element = 0; element < K; element++) begin
-      sq_in[element]   = c_q[K][element];
-      sq_in[K+element] = s_q[K][element];
+      sq_in[element]   = c_q[element];
+      sq_in[K+element] = s_q[element];
     end
   end
 
@@ -503,11 +435,11 @@ module fg_spec
     if (!rst_ni) begin
       a_valid_q       <= 1'b0;
       a_count_valid_q <= 1'b0;
-      det_valid_q     <= 1'b0;
+      pencil_valid_q  <= 1'b0;
     end else begin
       a_valid_q       <= h_valid_q;
       a_count_valid_q <= a_valid_q;
-      det_valid_q     <= a_count_valid_q;
+      pencil_valid_q  <= a_count_valid_q;
     end
   end
 
@@ -554,10 +486,10 @@ module fg_spec
   always_ff @(posedge clk_i) begin
     if (a_count_valid_q) begin
       for (int term = 0; term < 3; term++) begin
-        det_in_q[term] <= DET_W'((a_hold_q[term] <<< tau_q) >>> DET_DROP);
+        pencil_q[term] <= DET_W'((a_hold_q[term] <<< tau_q) >>> DET_DROP);
       end
-      exp_a_q <= CODE_EXP_W'(EXP_OFFSET) - (CODE_EXP_W'(sigma_late) <<< 2) - (CODE_EXP_W'(tau_q) <<< 1) -
-          CODE_EXP_W'(sub.recip_shift);
+      pencil_exp_q <= CODE_EXP_W'(EXP_OFFSET) - (CODE_EXP_W'(sigma_late) <<< 2) -
+          (CODE_EXP_W'(tau_q) <<< 1) - CODE_EXP_W'(sub.recip_shift);
     end
   end
 
@@ -573,20 +505,20 @@ module fg_spec
   ) u_det_bank (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(det_valid_q),
-      .a_i    (det_in_q),
-      .b_i    (det_in_q),
+      .valid_i(pencil_valid_q),
+      .a_i    (pencil_q),
+      .b_i    (pencil_q),
       .valid_o(det_prod_valid),
       .p_o    (det_prod)
   );
 
   fg_spec_delay #(
       .W    (CODE_EXP_W),
-      .DEPTH(EXP_A_DELAY)
-  ) u_exp_a_delay (
+      .DEPTH(DET_BANK_LATENCY)
+  ) u_pencil_exp_delay (
       .clk_i(clk_i),
-      .d_i  (exp_a_q),
-      .q_o  (exp_a_late)
+      .d_i  (pencil_exp_q),
+      .q_o  (pencil_exp_late)
   );
 
   // CODE
@@ -602,13 +534,15 @@ module fg_spec
       .rst_ni (rst_ni),
       .valid_i(det_prod_valid),
       .det_i  (det_prod),
-      .exp_i  (exp_a_late),
+      .exp_i  (pencil_exp_late),
       .recip_i(sub.recip),
       .valid_o(code_valid),
       .code_o (code)
   );
 
   // POINT TAG
+  assign tag_read_next = code_valid ? tag_read_q + 1'b1 : tag_read_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       tag_write_q <= '0;
@@ -617,9 +551,7 @@ module fg_spec
       if (steer.valid) begin
         tag_write_q <= tag_write_q + 1'b1;
       end
-      if (code_valid) begin
-        tag_read_q <= tag_read_q + 1'b1;
-      end
+      tag_read_q <= tag_read_next;
     end
   end
 
@@ -629,24 +561,15 @@ module fg_spec
     end
   end
 
+  // The tag register reads the entry after the one leaving, so it holds the tag of the next code
+  // when that code leaves the code register. Between points it shows the oldest waiting entry.
+  always_ff @(posedge clk_i) begin
+    tag_q <= tag_mem_q[tag_read_next];
+  end
+
   // OUTPUT
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else begin
-      out_valid_q <= code_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (code_valid) begin
-      pcode_q <= code;
-      tag_q   <= tag_mem_q[tag_read_q];
-    end
-  end
-
-  assign pval.valid = out_valid_q;
-  assign pval.pcode = pcode_q;
+  assign pval.valid = code_valid;
+  assign pval.pcode = code;
   assign pval.az = tag_q[TAG_W-1-:ANGLE_W];
   assign pval.el = tag_q[META_W+:ANGLE_W];
   assign pval.meta = tag_q[META_W-1:0];

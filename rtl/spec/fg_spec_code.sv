@@ -2,12 +2,13 @@
 module fg_spec_code
   import fg_pkg::*;
 #(
-    parameter int unsigned D_W         = 46,
-    parameter int unsigned NUM_W       = 44,
-    parameter int unsigned NUM_MANT_W  = 19,
-    parameter int unsigned RECIP_TOP_W = 19,
-    parameter int unsigned CODE_EXP_W  = 10,
-    parameter bit          SHARE       = 1'b0
+    parameter  int unsigned D_W         = 46,
+    parameter  int unsigned NUM_W       = 44,
+    parameter  int unsigned NUM_MANT_W  = 19,
+    parameter  int unsigned RECIP_TOP_W = 19,
+    parameter  int unsigned CODE_EXP_W  = 10,
+    parameter  bit          SHARE       = 1'b0,
+    localparam int unsigned LATENCY     = spec_code_latency(NUM_MANT_W, RECIP_TOP_W, SHARE)
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -19,36 +20,33 @@ module fg_spec_code
     output logic        [   PCODE_W-1:0] code_o
 );
 
-  localparam int unsigned NARROW_LATENCY = 2 + int'(SHARE);
+  localparam int unsigned NARROW_LATENCY = spec_mul_latency(NUM_MANT_W + 1, RECIP_TOP_W + 1, SHARE);
   localparam int unsigned NUM_RAW_W = D_W + 1;
   localparam int unsigned ZEROS_W = $clog2(NUM_W + 1);
   localparam int unsigned P_W = NUM_MANT_W + RECIP_TOP_W + 2;
 
-  // Leading zeros of a numerator, NUM_W when it is zero.
-  function automatic logic [ZEROS_W-1:0] leading_zeros(input logic [NUM_W-1:0] value);
-    logic [ZEROS_W-1:0] count;
-    count = ZEROS_W'(NUM_W);
-    for (int index = 0; index < NUM_W; index++) begin
-      if (value[index]) begin
-        count = ZEROS_W'(NUM_W - 1 - index);
-      end
-    end
-    return count;
-  endfunction
+  if (LATENCY != 3 + NARROW_LATENCY + 1) begin : g_latency_match
+    $error("fg_spec_code: spec_code_latency() does not match the pipeline");
+  end
 
   logic                         num_raw_valid_q;
   logic signed [ NUM_RAW_W-1:0] num_raw_q;
   logic                         num_valid_q;
   logic        [     NUM_W-1:0] num_q;
   logic        [   ZEROS_W-1:0] num_zeros_q;
+  logic signed [CODE_EXP_W-1:0] exp_num;
   logic                         mant_valid_q;
   logic signed [  NUM_MANT_W:0] mant_q          [1];
   logic signed [CODE_EXP_W-1:0] exp_b_q;
   logic signed [CODE_EXP_W-1:0] exp_b_late;
   logic signed [ RECIP_TOP_W:0] recip_top       [1];
   logic signed [       P_W-1:0] p_prod          [1];
+  logic                         p_valid;
   logic signed [CODE_EXP_W-1:0] code_exp;
   logic                         code_zero;
+  logic        [   PCODE_W-1:0] code;
+  logic                         code_valid_q;
+  logic        [   PCODE_W-1:0] code_q;
 
   // NUMERATOR
   always_ff @(posedge clk_i) begin
@@ -75,14 +73,23 @@ module fg_spec_code
     end else begin
       num_q <= NUM_W'(num_raw_q);
     end
-    num_zeros_q <= leading_zeros(NUM_W'(num_raw_q));
+    num_zeros_q <= ZEROS_W'(leading_zeros(64'(num_raw_q), NUM_W));
   end
+
+  fg_spec_delay #(
+      .W    (CODE_EXP_W),
+      .DEPTH(2)
+  ) u_exp_delay (
+      .clk_i(clk_i),
+      .d_i  (exp_i),
+      .q_o  (exp_num)
+  );
 
   // MANTISSA
   always_ff @(posedge clk_i) begin
     if (num_valid_q) begin
       mant_q[0] <= {1'b0, NUM_MANT_W'((num_q << num_zeros_q) >> (NUM_W - NUM_MANT_W))};
-      exp_b_q   <= exp_i - CODE_EXP_W'(num_zeros_q);
+      exp_b_q   <= exp_num - CODE_EXP_W'(num_zeros_q);
     end
   end
 
@@ -105,7 +112,7 @@ module fg_spec_code
       .valid_i(mant_valid_q),
       .a_i    (mant_q),
       .b_i    (recip_top),
-      .valid_o(valid_o),
+      .valid_o(p_valid),
       .p_o    (p_prod)
   );
 
@@ -130,12 +137,30 @@ module fg_spec_code
 
   always_comb begin
     if (p_prod[0][P_W-3]) begin
-      code_o = {code_exp[PCODE_EXP_W-1:0], p_prod[0][P_W-4-:PCODE_FRAC_W]};
+      code = {code_exp[PCODE_EXP_W-1:0], p_prod[0][P_W-4-:PCODE_FRAC_W]};
     end else if (code_zero) begin
-      code_o = '0;
+      code = '0;
     end else begin
-      code_o = {code_exp[PCODE_EXP_W-1:0], p_prod[0][P_W-5-:PCODE_FRAC_W]};
+      code = {code_exp[PCODE_EXP_W-1:0], p_prod[0][P_W-5-:PCODE_FRAC_W]};
     end
   end
+
+  // OUTPUT
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      code_valid_q <= 1'b0;
+    end else begin
+      code_valid_q <= p_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p_valid) begin
+      code_q <= code;
+    end
+  end
+
+  assign valid_o = code_valid_q;
+  assign code_o  = code_q;
 
 endmodule

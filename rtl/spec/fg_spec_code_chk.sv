@@ -22,7 +22,7 @@ bind fg_spec_code fg_spec_code_chk #(
 ) u_spec_code_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .code_valid   (valid_o),
+    .code_valid   (p_valid),
     .code_zero    (code_zero),
     .code_exponent(code_exp)
 );

@@ -1,5 +1,7 @@
 // Bank of equal products, optionally sharing each multiplier between two products.
-module fg_spec_mul_bank #(
+module fg_spec_mul_bank
+  import fg_pkg::*;
+#(
     parameter int unsigned COUNT  = 4,
     parameter int unsigned A_W    = 18,
     parameter int unsigned B_W    = 18,
@@ -18,8 +20,8 @@ module fg_spec_mul_bank #(
 
   localparam int unsigned P_W = A_W + B_W - DROP;
   localparam int unsigned UNITS = SHARE ? (COUNT + 1) / 2 : COUNT;
-  localparam int unsigned MUL_LATENCY = (A_W > 20 || B_W > 20) ? 4 : 2;
-  localparam int unsigned LATENCY = MUL_LATENCY + int'(SHARE);
+  localparam int unsigned LATENCY = spec_mul_latency(A_W, B_W, SHARE);
+  localparam int unsigned MUL_LATENCY = LATENCY - int'(SHARE);
 
   logic [LATENCY-1:0] valid_q;
 

@@ -7,7 +7,7 @@ module fg_jacobi_rot16_wrap
     localparam int unsigned K = N / 2,
     localparam int unsigned IDX_W = $clog2(N),
     localparam int unsigned SLOTS_W = $clog2(3 * N),
-    localparam int unsigned ITER_R = 28
+    localparam int unsigned ITER_R = JAC_ITER_R
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -55,33 +55,34 @@ module fg_jacobi_rot16_wrap
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      init_q        <= 1'b0;
-      load_q        <= 1'b0;
-      begin_q       <= 1'b0;
-      angle_q       <= 1'b0;
-      issue_q       <= 1'b0;
-      permute_q     <= 1'b0;
-      entry_valid_q <= 1'b0;
+      init_q         <= 1'b0;
+      load_q         <= 1'b0;
+      begin_q        <= 1'b0;
+      angle_q        <= 1'b0;
+      issue_q        <= 1'b0;
+      permute_q      <= 1'b0;
+      entry_valid_q  <= 1'b0;
+      other_bypass_q <= '1;
     end else begin
-      init_q        <= init_i;
-      load_q        <= load_i;
-      begin_q       <= begin_i;
-      angle_q       <= angle_i;
-      issue_q       <= issue_i;
-      permute_q     <= permute_i;
-      entry_valid_q <= entry_valid_i;
+      init_q         <= init_i;
+      load_q         <= load_i;
+      begin_q        <= begin_i;
+      angle_q        <= angle_i;
+      issue_q        <= issue_i;
+      permute_q      <= permute_i;
+      entry_valid_q  <= entry_valid_i;
+      other_bypass_q <= other_bypass_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    slot_q         <= slot_i;
-    entry_row_q    <= entry_row_i;
-    entry_col_q    <= entry_col_i;
-    entry_value_q  <= entry_value_i;
-    permute_a_q    <= permute_a_i;
-    permute_v_q    <= permute_v_i;
-    other_sigma_q  <= other_sigma_i;
-    other_bypass_q <= other_bypass_i;
+    slot_q        <= slot_i;
+    entry_row_q   <= entry_row_i;
+    entry_col_q   <= entry_col_i;
+    entry_value_q <= entry_value_i;
+    permute_a_q   <= permute_a_i;
+    permute_v_q   <= permute_v_i;
+    other_sigma_q <= other_sigma_i;
   end
 
   // ANGLE BROADCAST
@@ -109,9 +110,9 @@ module fg_jacobi_rot16_wrap
   fg_jacobi_unit #(
       .N(N),
       .INDEX(INDEX),
-      .ITER_V(28),
+      .ITER_V(JAC_ITER_V),
       .ITER_R(ITER_R),
-      .V_FRAC(30)
+      .V_FRAC(JAC_V_FRAC)
   ) u_unit (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

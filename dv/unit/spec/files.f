@@ -14,6 +14,7 @@
 ../../../rtl/spec/fg_spec_mul_wide.sv
 ../../../rtl/spec/fg_spec_mul_bank.sv
 ../../../rtl/spec/fg_spec_sum.sv
+../../../rtl/spec/fg_spec_wcol.sv
 ../../../rtl/spec/fg_spec_code.sv
 ../../../rtl/spec/fg_spec.sv
 ../../../rtl/spec/fg_spec_chk.sv
