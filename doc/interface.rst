@@ -515,7 +515,7 @@ register is ignored with OKAY. Fields not listed read as zero.
    * - 0x08C
      - ``MERGE_SEP``
      - RW, set
-     - 4
+     - 24
      - ``[5:0]`` merge separation in fine steps (see "Search")
    * - 0x090
      - ``RING_BASE_LO``
@@ -997,14 +997,27 @@ both be reported and one emitter is reported once:
 
 ``MERGE_SEP = 0`` accepts every distinct pool entry up to ``M_MAX``, except
 a second zenith valley. Two emitters closer than the separation in both azimuth
-and elevation are reported as one. The reset value of 4 fine steps (0.8 degree
-at the 0.2-degree fine step of the reference paper's scenario) merges the
-neighbouring valleys that an elliptically polarized emitter can leave, and
-software that must resolve closer emitters programs a smaller value. The
-separation is measured in azimuth and elevation angle, not on the sphere, so
-near the zenith a fixed azimuth separation spans a smaller true angle. The merge
-takes the same number of clocks whatever the data. The accepted valleys, in
-ascending (code, az, el), are the merged list below.
+and elevation are reported as one. The separation is measured in azimuth and
+elevation angle, not on the sphere, so near the zenith a fixed azimuth
+separation spans a smaller true angle. The merge takes the same number of
+clocks whatever the data. The accepted valleys, in ascending (code, az, el),
+are the merged list below.
+
+The reset value of 24 fine steps is chosen so that one emitter is reported
+once. Noise can split the valley of one emitter into several fine valleys.
+They lie within two fine steps of each other in azimuth, but the valley of a
+circular array is long in elevation, and below about 8 degrees elevation they
+can be up to 17 fine steps apart in the small build at the 0.2-degree step of
+the reference paper's scenario and 22 steps apart in the large build at a
+0.1-degree step.
+
+At the paper's conditions (small build, 20 dB, 100 snapshots) the array, not
+the merge, limits the resolution. Two emitters of equal power with the
+paper's polarization, at one elevation between 10 and 30 degrees, are both
+reported in at least 98 of 100 trials at 25 to 40 degrees apart in azimuth,
+with the reset value as with ``MERGE_SEP = 0``. At a higher SNR or with more
+snapshots the array can resolve emitters closer than 24 fine steps, and
+software that needs this programs a smaller value.
 
 Every azimuth at elevation 9000 (zenith) is the same direction, so the zenith
 row of a grid is a plateau. The coarse rule leaves one valley on it, the point

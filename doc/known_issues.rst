@@ -92,10 +92,12 @@ wrappers left these open. None changes behaviour at the ports.
 Weaknesses
 ----------
 
-* With the reset ``MERGE_SEP`` of 4, one circularly polarized emitter at 20 dB
-  in the small build can leave two valleys exactly four fine steps apart,
-  which are not within the separation, so it is reported twice and a third
-  emitter is missed (``top_snr_sweep_noise``, where the model does the same).
+* The reset ``MERGE_SEP`` of 24 merges every split valley of one emitter that
+  the model's merge study found, but with a margin of one step. The largest
+  split was 22 fine steps in elevation, in the large build below 8 degrees
+  elevation at its 0.1-degree step, and a 41-point window can hold two valleys
+  of one emitter up to 39 steps apart. Such an emitter can still be reported
+  twice at reset.
 * The model's acceptance rule is approximate in four places: a ridge that
   gives the block more valleys than the model is not covered, a coarse group
   with several of the model's valleys must give all of them, coarse clusters

@@ -410,6 +410,112 @@ Four sweeps in the small build and five in the large one are the fewest that
 meet ``2^-14``. The committed small-build cases use at least five sweeps,
 except the all-zero case.
 
+Merge study
+-----------
+
+``merge_study.py`` sets the reset ``MERGE_SEP``. Each trial synthesizes one
+emitter at a random azimuth and elevation from a fixed seed, runs stage A and
+the search with the cases' grids (0.2-degree fine step in the small build,
+0.1 degree in the large one), and keeps the fine valleys within 8 degrees of
+the emitter whose code is below the reset ``DEPTH_THRESH``. The distance of a
+trial is the largest one from the deepest of these valleys to another, in
+fine steps and measured as the merge measures it. The emitter counts as
+reported twice when the merged list holds two of its valleys. An automatic
+count reports both whenever ``q_c`` allows it, which holds for a circular
+emitter and for any emitter beside others. The cases cover linear
+polarization at 0, 30, 45, 60 and 90 degrees, circular, and three elliptical
+polarizations, at 10, 20, 30 and 40 dB with 1,024 snapshots, plus the
+reference paper's scenario. The low-elevation cases hold four of these
+polarizations between 0 and 8 degrees elevation. The whole run takes about 20
+minutes of CPU on three processes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cases
+     - build
+     - elevation
+     - trials
+     - largest distance
+     - reported twice at 4
+     - reported twice at 24
+   * - paper's scenario, 100 snapshots
+     - small
+     - 0 to 30
+     - 600
+     - 16
+     - 1.5%
+     - 0
+   * - nine polarizations
+     - small
+     - 0 to 30
+     - 2,880
+     - 17
+     - 1.8%
+     - 0
+   * - four polarizations, low
+     - small
+     - 0 to 8
+     - 960
+     - 16
+     - 5.8%
+     - 0
+   * - nine polarizations
+     - large
+     - 0 to 80
+     - 864
+     - 22
+     - 0.9%
+     - 0
+   * - four polarizations, low
+     - large
+     - 0 to 8
+     - 400
+     - 22
+     - 9.0%
+     - 0
+
+In every trial the valleys of one emitter lay within two fine steps of each
+other in azimuth. The distance is in elevation, along the valley of the
+circular array, and 66 of the 68 splits at four fine steps in the full
+elevation ranges were below 8 degrees elevation. Near the horizon the lowest
+row of the grid is a valley of its own, so one emitter often leaves one valley
+there and another about 3 degrees higher. The separation must exceed 22 steps,
+and we chose 24. It also merges the valleys 0.8 and 1.6 degrees apart that one
+circular emitter at 160 degrees azimuth and 15 degrees elevation leaves at
+20 dB beside two others in ``top_snr_sweep_noise``, which needs at least 9
+steps.
+
+With ``--resolution`` the script places two emitters of equal power with the
+paper's polarization at one elevation, a given distance apart in azimuth, and
+counts the trials in which each has a source of its own (within half the
+distance in azimuth and 3 degrees in elevation) with a fixed count of two.
+
+.. list-table::
+   :header-rows: 1
+
+   * - conditions
+     - distance (degrees)
+     - ``MERGE_SEP = 0``
+     - ``MERGE_SEP = 24``
+   * - 20 dB, 100 snapshots, elevation 10 to 30 degrees
+     - 10, 15, 20, 25, 30, 40, 60
+     - 32, 80, 96, 98, 100, 98, 92
+     - 32, 86, 96, 98, 100, 98, 92
+   * - 20 dB, 100 snapshots, elevation 0 to 30 degrees
+     - 10, 15, 20, 25, 30, 40, 60
+     - 45, 77, 88, 90, 87, 77, 75
+     - 47, 78, 90, 90, 87, 77, 79
+   * - 40 dB, 1,024 snapshots, elevation 0 to 30 degrees
+     - 2.6, 3.4, 4.2, 5, 6
+     - 7, 7, 9, 11, 13
+     - 0, 0, 0, 12, 13
+
+At the paper's conditions the array limits the resolution, and the reset value
+moves the counts by a few trials at most. At 40 dB the reset value merges the
+few pairs closer than 4.8 degrees that the array resolves, nearly all of them
+below 10 degrees elevation.
+
 Self-tests
 ----------
 
@@ -485,11 +591,13 @@ dwells of ``long_large_latency`` therefore keep fixed counts at or below the
 number of emitters and SNRs of 20 to 40 dB, and the generator fails when fewer
 than 180 of the 200 results are callable.
 
-The specification's merge separation is strict (``d_az < sep``), and the
-default of four fine steps does not merge two valleys of one emitter that lie
-exactly four steps apart. In the small build at 20 dB a circular emitter at
-160 degrees gives valleys 0.8 degree apart in elevation, which both models
-report as two sources. ``top_snr_sweep_noise`` shows it.
+The reset ``MERGE_SEP`` of 24 covers the largest split of the merge study (22
+steps) by a margin of one step only, and a 41-point fine window of the large
+build can hold two valleys of one emitter up to 39 steps apart. Two emitters
+of equal power below 10 degrees elevation are often not both reported at the
+paper's conditions at any distance, because one emitter's valleys along the
+horizon take both sources, or a fine window centred on the coarse valley of a
+ridge holds no valley at all.
 
 For a simulation of the block, ``accuracy_case`` returns the stream of the 100
 trials and expected records whose source 0 is the float64 model's estimate,

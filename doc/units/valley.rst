@@ -297,6 +297,6 @@ entries (``c_merge_full``) and several entries accepted with ``MERGE_SEP =
        0/360 seam inside and at the separation; ``MERGE_SEP`` 0 and 63; a
        separation above 65536, which is limited; a zenith emitter and a
        second emitter whose fine window also reaches the zenith at another
-       azimuth, with the reset separation and with ``MERGE_SEP = 0``; a
+       azimuth, with a separation of four steps and with ``MERGE_SEP = 0``; a
        rippled spectrum with about 100 (small) and 1,000 (large) distinct fine
        valleys, which overflows the pool

@@ -126,7 +126,7 @@ class Thresh:
     dead_floor: int = 0
     depth_thresh: int = 0x98000000  # spectrum code of P = 2^-8
     count_rule: int = 0
-    merge_sep: int = 4  # fine steps
+    merge_sep: int = 24  # fine steps
 
 
 @dataclass

@@ -244,7 +244,9 @@ def case_el_edge(name):
 
 def case_one_cell(name):
     build = fm.BUILDS['small']
-    cfg = config(build)
+    # The pair is 1.2 degrees apart, well inside the reset separation, so the case programs
+    # four fine steps.
+    cfg = config(build, merge_sep=4)
     stream = Stream(build)
     emitters = [fm.Emitter(az=100.4, el=12.4, gamma=30.0, eta=0.0),
                 fm.Emitter(az=101.6, el=13.6, gamma=70.0, eta=0.0)]

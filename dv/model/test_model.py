@@ -426,7 +426,7 @@ def test_thresholds_follow_the_reset_values():
     thresh = fm.Thresh()
     assert (thresh.auto_thresh, thresh.noise_floor, thresh.signal_floor, thresh.dead_floor,
             thresh.depth_thresh, thresh.count_rule, thresh.merge_sep) == \
-        (0x400, 0x10000, 1, 0, 0x98000000, 0, 4)
+        (0x400, 0x10000, 1, 0, 0x98000000, 0, 24)
     assert fm.REG_THRESH['merge_sep'] == 0x08C
 
 

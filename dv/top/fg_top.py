@@ -54,7 +54,7 @@ TAG_ONE_CELL = 1 << 0
 TAG_SEAM = 1 << 1
 TAG_EL_EDGE = 1 << 2
 
-MERGE_SEP_RESET = 4
+MERGE_SEP_RESET = 24
 
 # Clock budget of one result, generous, for the watchdog.
 RESULT_CLOCKS = {'small': 60000, 'large': 90000}

@@ -228,9 +228,9 @@ SWEEP_CIRCULAR = {'small': [(40, 25), (160, 15), (280, 20)],
 
 def snr_sweep(work, noise_form):
     """Each SNR of the sweep with a fixed count and in automatic mode, every source within
-    one fine step of the float64 model. Linear emitters span one dimension each, so the
-    spectrum uses the signal form. Circular emitters span two each, which takes the
-    subspace past K into the noise form."""
+    one fine step of the float64 model and every emitter reported once. Linear emitters span
+    one dimension each, so the spectrum uses the signal form. Circular emitters span two
+    each, which takes the subspace past K into the noise form."""
     build = ft.build_of(work)
     cfg = ft.config(build)
     stream = gc.Stream(build)
@@ -246,10 +246,32 @@ def snr_sweep(work, noise_form):
             add_dwell(stream, cfg, emitters, 1024, snr, 10 + index,
                       dict(sources=sources, sweeps=6), 1500.0)
     test = ft.TopTest(work, build)
-    records = run_checked(test, stream, cfg)
+    standard(test, cfg)
+    records, details, _ = test.run_case(stream.beats, stream.descriptors, cfg)
+    expect_float64(test, records, details, cfg)
     forms = {bool(r.flags & (1 << fm.FLAG_NOISE_FORM)) for r in records}
     if forms != {noise_form}:
         raise SystemExit('the sweep does not keep to one spectrum form')
+    once_each(records, emitters)
+    test.wait_all()
+    test.final_checks()
+    test.save()
+
+
+def once_each(records, emitters):
+    """Every emitter must be reported exactly once, by the source nearest to it."""
+    truth = [(round(e.az * 100) % fm.FULL_CIRCLE, round(e.el * 100)) for e in emitters]
+    for record in records:
+        nearest = [min(range(len(truth)), key=lambda i: max(
+            fm.angle_distance(az, truth[i][0]), abs(el - truth[i][1])))
+            for az, el in zip(record.az, record.el)]
+        if sorted(nearest) != list(range(len(truth))):
+            raise SystemExit('seq %d: sources %s, not one per emitter'
+                             % (record.seq, describe_points(record.az, record.el)))
+
+
+def describe_points(az, el):
+    return ' '.join('(%d, %d)' % point for point in zip(az, el)) or 'none'
 
 
 def run_checked(test, stream, cfg, keep_reset=()):

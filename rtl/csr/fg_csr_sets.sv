@@ -30,7 +30,7 @@ module fg_csr_sets
   localparam logic [FLOOR_W-1:0] NOISE_FLOOR_RESET = 32'h0001_0000;
   localparam logic [FLOOR_W-1:0] SIGNAL_FLOOR_RESET = 32'd1;
   localparam logic [FLOOR_W-1:0] DEPTH_THRESH_RESET = 32'h9800_0000;  // P = 2^-8
-  localparam logic [SEP_W-1:0] MERGE_SEP_RESET = 6'd4;
+  localparam logic [SEP_W-1:0] MERGE_SEP_RESET = 6'd24;
   localparam logic [COEF_W-1:0] CAL_UNITY = COEF_W'(1 << COEF_FRAC);
 
   // Entries beyond the build's elements are forced to zero, so that their

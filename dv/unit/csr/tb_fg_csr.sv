@@ -239,7 +239,7 @@ module tb_fg_csr
     add(12'h07C, ACCESS_RW, 0, 32'hFFFF, "DEAD_FLOOR");
     add(12'h080, ACCESS_RW, 32'h9800_0000, 32'hFFFF_FFFF, "DEPTH_THRESH");
     add(12'h084, ACCESS_RW, 0, 32'h1, "COUNT_RULE");
-    add(12'h08C, ACCESS_RW, 4, 32'h3F, "MERGE_SEP");
+    add(12'h08C, ACCESS_RW, 24, 32'h3F, "MERGE_SEP");
     add(12'h088, ACCESS_SPECIAL, 0, 0, "CFG_COMMIT");
     add(12'h090, ACCESS_RW, 0, 32'hFFFF_FF00, "RING_BASE_LO");
     add(12'h094, ACCESS_RW, 0, 32'hFF, "RING_BASE_HI");
@@ -739,7 +739,7 @@ module tb_fg_csr
     set.thresh.noise_floor = 32'h1_0000;
     set.thresh.signal_floor = 1;
     set.thresh.depth_thresh = 32'h9800_0000;
-    set.thresh.merge_sep = 6'd4;
+    set.thresh.merge_sep = 6'd24;
     for (int n = 0; n < int'(N); n++) begin
       set.cal[n][0] = 18'h1_0000;
     end

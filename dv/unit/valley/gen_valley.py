@@ -14,7 +14,7 @@ BUILDS = {
 FLAG_ZERO = 7
 FLAG_DETG_LOW = 9
 TARGET_CLOCKS = 18800
-MERGE_SEP = 4  # reset value of the register
+MERGE_SEP = 4  # default separation of the generated windows
 
 
 def paper_grid(**extra):
