@@ -15,9 +15,9 @@ writes the coarse spectrum of a dwell that asks for it. The top module
    * - submodule
      - contents
    * - ``fg_dma_records``
-     - slot reservation, completion intake and staging with the bulk
-       sources' notes, the record buffer, in-order commit, the commit strobe,
-       the latency and the overrun event
+     - slot reservation, completion intake and staging, the record buffer,
+       the bulk sources' notes, in-order commit, the commit strobe, the
+       latency and the overrun event
    * - ``fg_dma_dump``
      - packing, beat FIFO and burst planning of the spectrum dump
    * - ``fg_dma_writer``
@@ -52,7 +52,8 @@ internal of the buffer.
      - read of one record beat
    * - ``read_data``
      - buffer to engine
-     - the beat, one clock after ``read``
+     - the beat, one clock after ``read``, with the notes merged into beat 0
+       of a result
    * - ``retire``
      - engine to buffer
      - the oldest issued record has its response
@@ -208,9 +209,9 @@ burst with source 0 for a record and ``k + 1`` for bulk source ``k``.
    * - ``hold``, ``hold_seq``
      - source to engine
      - the record of ``hold_seq`` is not issued while ``hold`` is set
-   * - ``note_seq``, ``note_flags``, ``note_count``
+   * - ``note_valid``, ``note_seq``, ``note_flags``, ``note_count``
      - source to buffer
-     - flags and a count merged into the result of ``note_seq``
+     - flags and a count for the record of ``note_seq`` (see "Notes")
 
 A source keeps its own count of bursts in flight from ``take`` and
 ``response`` if it needs a limit below the engine's four, and keeps its own
@@ -224,18 +225,37 @@ beats whenever the write data FIFO has room, up to one a clock, and expects
 each beat one clock after its ``read``. A source must therefore raise
 ``valid`` only when every beat of the burst is already available to it.
 
-Each source annotates the record of one sequence number at a time through its
-note. As a result completes, the buffer ORs ``note_flags`` of every source
-whose ``note_seq`` equals the result's sequence number into the record's
-flags, and ORs their ``note_count`` into the dump-beats field. A source
-without a flag to set drives zeros, a source without a count drives a zero
-count, and at most one source may give a count. Late, overrun and profile
-records take no notes. A note must be final when the result of its number
-completes, and must not change or appear for that number afterwards, which
-the bound checker asserts. A flag that depends on a source's own responses is
-therefore reliable only if the source has them before the result completes.
-A source that annotates its dwell's record needs no ports of its own into
-the buffer.
+Notes
+-----
+
+A source adds flags and a count to a record through its note. It raises
+``note_valid`` for one clock with the record's sequence number whenever it has
+something to add, and can do so any number of times from the reservation of
+the number until the record is issued. The buffer keeps one note per slot in
+registers, cleared when the slot is reserved. Each note ORs its flags into the
+slot's flags and replaces the slot's count. The count is taken only from the
+source named by the ``COUNT_SOURCE`` parameter, the dump, and the other
+sources' counts are ignored.
+
+The buffer keeps only the flags in the ``NOTE_FLAGS`` mask, today
+``FLAG_DUMP_CUT`` alone, so a slot holds one flag bit and a 16-bit count. A
+flag that a new source sets must be added to the mask.
+
+The note is merged as the writer reads beat 0 of a result. The slot's note is
+registered beside the RAM read and ORed into the beat as it returns, the flags
+into ``[63:48]`` and the count into the dump-beats field ``[127:112]``, which
+the staging register leaves zero. Late, overrun and profile records take no
+notes, whatever was noted for their number, because their slot's error
+qualifier is set.
+
+A record is read only after it is issued, and the issue waits while a source
+holds the number, so the hold is what makes a note final. A source that
+notes a record after its result completes must hold that record until its
+last note has been sent. This is the case for a flag that reports the
+source's own write responses, which can arrive long after the result. Every
+slot keeps its own note, so a source can release one number and hold the next
+while the earlier record still waits for room in the ring. The bound checkers
+assert that a note targets a reserved number that is not yet issued.
 
 Spectrum dump
 -------------
@@ -258,8 +278,7 @@ a grid is padded with zero codes. A beat is written into a FIFO of 64 beats,
 a ``fg_ram_1r1w`` of 64 x 128 bits. A beat that finds the FIFO full ends the
 stream for the dwell and sets the cut flag. The beats already queued are still
 written, so the slot holds a prefix of whole beats. The unit counts the beats
-queued since the last ``dump.start`` and gives the count in its note. It is 0
-for a dump that was not requested or not accepted.
+queued since the last ``dump.start`` and gives the count in its note.
 
 Beats leave the FIFO only for a dump burst whose address handshake is done,
 and the packing register holds at most a partial beat. So with ``awready``
@@ -279,10 +298,15 @@ a 4 KB boundary of the 4 KB aligned slot.
 The dump ends when the stream has ended, every queued beat is claimed and the
 last claimed burst has its response. Its sequence number is held against the
 issue pointer until then, so the dwell's record is issued only after its
-dump is complete in memory. The note of the dump carries the sequence number
-of the last dump start, the cut flag as ``FLAG_DUMP_CUT`` and the beat count.
-The stream of a dwell ends before its fine pass, so the note is final before
-the result completes.
+dump is complete in memory.
+
+An accepted dump sends its note in the clock after its stream ends, with the
+cut flag and the beat count. The stream ends at least a clock before the dump
+does, so the note falls inside the hold. A refused dump sends a note with the
+cut flag and a zero count in the clock after its start. It has no hold, but
+its result completes a whole stage later. A dump that was not requested sends
+no note, so its record keeps the cleared note of its slot, no cut flag and 0
+beats.
 
 In reset ``awvalid``, ``wvalid``, ``bready`` and ``res_strobe_o`` are gated
 low by ``rst_ni`` itself, so no transfer can start in the clock that reset is
@@ -376,14 +400,16 @@ follow whenever the ring and the bus allow and do not enter the latency.
      - 2
 
 Synthesis of the large build alone at the slow ASAP7 corner, with the
-Liberty models of the register files, meets 1.667 ns with 10 ps to spare by
-the estimate (-1 ps by netlist timing) at 13,722 cells. The logic takes
-1,990 square micrometres and the eight macros 2,110 more. The closest paths
-start at the reservation and completion ports, at the port budget of the
-constraints, and run through the increments of the alloc and commit
-pointers. The ring check from the ring tail port into the record address
-follows with 41 ps to spare. The commit bypass is decided per completion
-port beside the arbiter, so the wide record select is off the commit path.
+Liberty models of the register files, meets 1.667 ns with 5 ps to spare by
+the estimate (-12 ps by netlist timing, before repair) at 15,436 cells. The
+logic takes 2,294 square micrometres and the eight macros 2,110 more. The
+notes of the 32 slots account for 544 of the 3,562 registers and about 300
+square micrometres. The closest paths start at the completion ports and the
+cycle port, at the port budget of the constraints, and run through the
+increment of the commit pointer and the latency subtraction. The ring check
+from the ring tail port into the dump's acceptance follows with 8 ps to
+spare. The commit bypass is decided per completion port beside the arbiter,
+so the wide record select is off the commit path.
 
 Verification
 ------------
@@ -488,7 +514,10 @@ across 4 KB, ``wlast`` on the last beat of each burst's own length, no data
 before its address, at most four outstanding bursts), the pointer order, the
 free count against alloc and head, and for the dump no start while a grid
 still streams and the end of the stream after an overflow, with cover points
-on overflow, a held record and a record issued during a dump.
+on overflow, a held record and a record issued during a dump. It also asserts
+that every bulk note targets a reserved number whose record is not issued. A
+record counts as issued from its first clock on AW, which the checker tells
+from the takes of the bulk ports as the writer's checker does.
 
 ``fg_dma_records_chk``, bound to ``fg_dma_records``, asserts no completion of
 a free or complete slot, no slot committed twice, the result commit in its
@@ -502,11 +531,13 @@ that completed it, so the qualifier must be set for late, overrun and profile
 records and clear for results. On the record port it asserts that
 ``written_seq`` equals the commit pointer unless a result is being staged and
 then never passes that result, that ``head_id`` is the dwell ID of the
-retiring record, and that no beat is read from a slot being written. For each
-bulk source it asserts that the note of a completed result stays as it was at
-completion. On the intake it asserts the spacing of results, the completion
-kind of each port, stable held records and the locked port, with cover points
-on a result during a held write and on a commit run.
+retiring record, and that no beat is read from a slot being written. It
+asserts that a note sets no flag outside ``NOTE_FLAGS``. It keeps its own copy
+of every slot's note and of the flags written at completion, and checks the
+flags and the dump-beats field of every beat 0 that the writer reads against
+them. On the intake it asserts the spacing of results, the completion kind of
+each port, stable held records and the locked port, with cover points on a
+result during a held write and on a commit run.
 
 ``fg_dma_writer_chk``, bound to ``fg_dma_writer``, asserts the burst
 attributes (a record is ``B`` beats, a bulk burst at most 16), the issue and

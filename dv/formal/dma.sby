@@ -17,7 +17,7 @@ read_slang -DFORMAL --top fg_dma_formal fg_pkg.sv fg_cmpl_if.sv fg_slot_if.sv fg
 prep -top fg_dma_formal
 # Dump bursts are left free: they may be issued at any time, which covers
 # every way the dump path can share the write channels with records.
-cutpoint w:u_dma.u_writer.bulk_valid w:u_dma.u_writer.bulk_addr w:u_dma.u_writer.bulk_len w:u_dma.u_writer.bulk_id w:u_dma.u_writer.bulk_hold w:u_dma.u_writer.bulk_hold_seq w:u_dma.u_records.note_seq w:u_dma.u_records.note_flags w:u_dma.u_records.note_count w:u_dma.u_writer.bulk_data
+cutpoint w:u_dma.u_writer.bulk_valid w:u_dma.u_writer.bulk_addr w:u_dma.u_writer.bulk_len w:u_dma.u_writer.bulk_id w:u_dma.u_writer.bulk_hold w:u_dma.u_writer.bulk_hold_seq w:u_dma.u_records.note_valid w:u_dma.u_records.note_seq w:u_dma.u_records.note_flags w:u_dma.u_records.note_count w:u_dma.u_writer.bulk_data
 
 [files]
 $FG_RTL/pkg/fg_pkg.sv

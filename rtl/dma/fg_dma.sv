@@ -26,6 +26,7 @@ module fg_dma
   localparam int unsigned BURST_MAX = 16;  // beats of a bulk burst
   localparam int unsigned BULK_SOURCES = 1;
   localparam int unsigned BULK_DUMP = 0;  // bulk source of the spectrum dump
+  localparam logic [FLAG_W-1:0] NOTE_FLAGS = FLAG_W'(1) << FLAG_DUMP_CUT;  // flags set by notes
 
   fg_record_if #(.BEATS(BEATS)) ring ();
   fg_bulk_if bulk[BULK_SOURCES] ();
@@ -34,7 +35,9 @@ module fg_dma
   fg_dma_records #(
     .N           (N),
     .M_MAX       (M_MAX),
-    .BULK_SOURCES(BULK_SOURCES)
+    .BULK_SOURCES(BULK_SOURCES),
+    .NOTE_FLAGS  (NOTE_FLAGS),
+    .COUNT_SOURCE(BULK_DUMP)
   ) u_records (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -122,5 +125,18 @@ module fg_dma
 
   // STATUS
   assign stat.slots_free = slot.free_count;
+
+  // CHECKER TAPS
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BULK_SOURCES-1:0] bulk_take;
+  logic [BULK_SOURCES-1:0] note_valid;
+  logic [BULK_SOURCES-1:0][SEQ_W-1:0] note_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar source = 0; source < BULK_SOURCES; source++) begin : g_tap
+    assign bulk_take[source]  = bulk[source].take;
+    assign note_valid[source] = bulk[source].note_valid;
+    assign note_seq[source]   = bulk[source].note_seq;
+  end
 
 endmodule

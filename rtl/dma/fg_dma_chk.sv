@@ -1,7 +1,9 @@
 // Assertions on the record writer's AXI4 master, sequence pointers and dump.
 module fg_dma_chk
   import fg_pkg::*;
-(
+#(
+  parameter int unsigned BULK_SOURCES = 1
+) (
   input logic                  clk_i,
   input logic                  rst_ni,
   // write master
@@ -33,7 +35,11 @@ module fg_dma_chk
   input logic                  dump_streaming,
   input logic                  dump_overflow,
   input logic                  dump_hold,
-  input logic [     SEQ_W-1:0] dump_hold_seq
+  input logic [     SEQ_W-1:0] dump_hold_seq,
+  // bulk ports
+  input logic [BULK_SOURCES-1:0]             bulk_take,
+  input logic [BULK_SOURCES-1:0]             note_valid,
+  input logic [BULK_SOURCES-1:0][ SEQ_W-1:0] note_seq
 );
 
   localparam int unsigned OUTSTANDING_MAX = 4;
@@ -131,6 +137,35 @@ module fg_dma_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) dump_streaming |-> dump_hold)
   else $error("dump streaming without holding its record");
 
+  // BULK NOTES
+  // A record counts as issued from its first clock on AW. A new burst on AW
+  // that follows no take is a record, and stays one until its handshake.
+  logic awvalid_q;
+  logic bulk_taken_q;
+  logic aw_record_q;
+  logic aw_record;
+
+  assign aw_record = awvalid && (!awvalid_q ? !bulk_taken_q : aw_record_q);
+
+  always_ff @(posedge clk_i) begin
+    awvalid_q    <= awvalid;
+    bulk_taken_q <= bulk_take != '0;
+    aw_record_q  <= aw_record;
+  end
+
+  for (genvar source = 0; source < BULK_SOURCES; source++) begin : g_note
+    a_note_reserved :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      note_valid[source] |-> (note_seq[source] - head_ptr) < (alloc_ptr - head_ptr))
+    else $error("bulk note for a sequence number that is not reserved");
+
+    a_note_unissued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      note_valid[source] |-> (note_seq[source] - head_ptr) >= (issue_ptr - head_ptr)
+                          && !(aw_record && note_seq[source] == issue_ptr))
+    else $error("bulk note for a record that has been issued");
+  end
+
   c_dump_overflow :
   cover property (@(posedge clk_i) disable iff (!rst_ni) dump_overflow);
 
@@ -145,7 +180,9 @@ module fg_dma_chk
 
 endmodule
 
-bind fg_dma fg_dma_chk u_fg_dma_chk (
+bind fg_dma fg_dma_chk #(
+  .BULK_SOURCES(BULK_SOURCES)
+) u_fg_dma_chk (
   .clk_i         (clk_i),
   .rst_ni        (rst_ni),
   .awvalid       (axi.awvalid),
@@ -174,5 +211,8 @@ bind fg_dma fg_dma_chk u_fg_dma_chk (
   .dump_streaming(dump_streaming),
   .dump_overflow (dump_overflow),
   .dump_hold     (bulk[BULK_DUMP].hold),
-  .dump_hold_seq (bulk[BULK_DUMP].hold_seq)
+  .dump_hold_seq (bulk[BULK_DUMP].hold_seq),
+  .bulk_take     (bulk_take),
+  .note_valid    (note_valid),
+  .note_seq      (note_seq)
 );

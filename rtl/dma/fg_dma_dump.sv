@@ -41,6 +41,7 @@ module fg_dma_dump
   // received its last response. Otherwise it is skipped and flagged.
   logic             slot_free;
   logic             accept;
+  logic             refused;  // requested and not accepted
   logic             busy_q;
   logic             streaming_q;
   logic [SEQ_W-1:0] seq_q;
@@ -51,13 +52,14 @@ module fg_dma_dump
 
   assign slot_free = ring_enable_i && (((dump.seq - ring_tail_i) & ~ring_mask_i) == '0);
   assign accept    = dump.start && dump.request && slot_free && !busy_q;
+  assign refused   = dump.start && dump.request && !accept;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       cut_q       <= 1'b0;
       start_seq_q <= '0;
     end else if (dump.start) begin
-      cut_q       <= dump.request && !accept;
+      cut_q       <= refused;
       start_seq_q <= dump.seq;
     end else if (overflow) begin
       cut_q <= 1'b1;
@@ -268,13 +270,25 @@ module fg_dma_dump
   end
 
   // RECORD NOTE
-  // The dwell's stream ends before its result completes, so the flag and the
-  // count are final by then.
+  // Sent one clock after a refused start or the end of the stream, once the
+  // cut flag and the beat count hold their final values. The end of an
+  // accepted stream is inside the hold, so the record cannot be issued first.
+  logic note_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      note_valid_q <= 1'b0;
+    end else begin
+      note_valid_q <= refused || overflow || (code_in && dump.last);
+    end
+  end
+
   always_comb begin
     burst.note_flags = '0;
     burst.note_flags[FLAG_DUMP_CUT] = cut_q;
   end
 
+  assign burst.note_valid = note_valid_q;
   assign burst.note_seq   = start_seq_q;
   assign burst.note_count = written_q;
 

@@ -2,9 +2,11 @@
 module fg_dma_records
   import fg_pkg::*;
 #(
-    parameter int unsigned N            = 16,
-    parameter int unsigned M_MAX        = 6,
-    parameter int unsigned BULK_SOURCES = 1
+    parameter int unsigned              N            = 16,
+    parameter int unsigned              M_MAX        = 6,
+    parameter int unsigned              BULK_SOURCES = 1,
+    parameter logic        [FLAG_W-1:0] NOTE_FLAGS   = FLAG_W'(1) << FLAG_DUMP_CUT,  // kept flags
+    parameter int unsigned              COUNT_SOURCE = 0  // source of the dump-beats count
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -41,17 +43,24 @@ module fg_dma_records
   // Record layout in ring beats, little-endian, unused bits zero. The end
   // cycle only feeds the latency register and is not written out.
   // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [AXI_DATA_W-1:0] format_head(input record_t record);
+    logic [AXI_DATA_W-1:0] head;
+    head = '0;
+    head[31:0] = record.seq;
+    head[47:32] = record.dwell_id;
+    head[63:48] = record.flags;
+    head[67:64] = record.sources;
+    head[71:68] = record.dim;
+    head[77:72] = record.exponent;
+    head[96:80] = record.snapshots;
+    head[127:112] = record.dump_beats;
+    return head;
+  endfunction
+
   function automatic beats_t format_record(input record_t record);
     beats_t beats;
     beats = '0;
-    beats[0][31:0] = record.seq;
-    beats[0][47:32] = record.dwell_id;
-    beats[0][63:48] = record.flags;
-    beats[0][67:64] = record.sources;
-    beats[0][71:68] = record.dim;
-    beats[0][77:72] = record.exponent;
-    beats[0][96:80] = record.snapshots;
-    beats[0][127:112] = record.dump_beats;
+    beats[0] = format_head(record);
     beats[1][63:0] = record.start_time;
     beats[1][127:64] = record.end_time;
     for (int j = 0; j < M_MAX; j++) begin
@@ -193,30 +202,14 @@ module fg_dma_records
   end
 
   // Result staging
-  // Each bulk source notes flags and a count for one sequence number, which
-  // are merged into that result as it completes. A source that has nothing
-  // to add drives zeros.
-  logic [BULK_SOURCES-1:0][SEQ_W-1:0] note_seq;
-  logic [BULK_SOURCES-1:0][FLAG_W-1:0] note_flags;
-  logic [BULK_SOURCES-1:0][DUMP_BEATS_W-1:0] note_count;
+  // The dump-beats field comes only from a bulk note, merged as the record
+  // is read out.
   record_t result_record;
   logic [SEQ_W-1:0] stage_seq_q;
-
-  for (genvar source = 0; source < BULK_SOURCES; source++) begin : g_note
-    assign note_seq[source] = bulk[source].note_seq;
-    assign note_flags[source] = bulk[source].note_flags;
-    assign note_count[source] = bulk[source].note_count;
-  end
 
   always_comb begin
     result_record = result.record;
     result_record.dump_beats = '0;
-    for (int source = 0; source < BULK_SOURCES; source++) begin
-      if (note_seq[source] == result.record.seq) begin
-        result_record.flags = result_record.flags | note_flags[source];
-        result_record.dump_beats = result_record.dump_beats | note_count[source];
-      end
-    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -310,6 +303,94 @@ module fg_dma_records
       dwell_id_q[cmpl_slot] <= cmpl_id;
       error_q[cmpl_slot] <= cmpl_error;
     end
+  end
+
+  // BULK NOTES
+  // A source may add to the note of a reserved record at any time until the
+  // record is issued, which its hold guarantees. Flags are ORed and the count
+  // is replaced. Only the flags in NOTE_FLAGS are kept.
+  function automatic int unsigned count_flags(input logic [FLAG_W-1:0] mask);
+    int unsigned count;
+    count = 0;
+    for (int flag = 0; flag < FLAG_W; flag++) begin
+      count += int'(mask[flag]);
+    end
+    return count;
+  endfunction
+
+  localparam int unsigned NOTE_W = count_flags(NOTE_FLAGS);
+
+  typedef logic [NOTE_W-1:0] note_t;
+
+  function automatic note_t pack_note(input logic [FLAG_W-1:0] flags);
+    note_t note;
+    int unsigned index;
+    note  = '0;
+    index = 0;
+    for (int flag = 0; flag < FLAG_W; flag++) begin
+      if (NOTE_FLAGS[flag]) begin
+        note[index] = flags[flag];
+        index++;
+      end
+    end
+    return note;
+  endfunction
+
+  function automatic logic [FLAG_W-1:0] unpack_note(input note_t note);
+    logic [FLAG_W-1:0] flags;
+    int unsigned index;
+    flags = '0;
+    index = 0;
+    for (int flag = 0; flag < FLAG_W; flag++) begin
+      if (NOTE_FLAGS[flag]) begin
+        flags[flag] = note[index];
+        index++;
+      end
+    end
+    return flags;
+  endfunction
+
+  logic [BULK_SOURCES-1:0] note_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BULK_SOURCES-1:0][SEQ_W-1:0] note_seq;  // upper bits are a checker tap
+  logic [BULK_SOURCES-1:0][FLAG_W-1:0] note_flags;  // only the NOTE_FLAGS bits are kept
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BULK_SOURCES-1:0][DUMP_BEATS_W-1:0] note_count;
+  slot_t alloc_slot;
+  note_t [SLOTS-1:0] note_flags_q;
+  note_t [SLOTS-1:0] note_flags_d;
+  logic [SLOTS-1:0][DUMP_BEATS_W-1:0] note_count_q;
+  logic [SLOTS-1:0][DUMP_BEATS_W-1:0] note_count_d;
+
+  for (genvar source = 0; source < BULK_SOURCES; source++) begin : g_note
+    assign note_valid[source] = bulk[source].note_valid;
+    assign note_seq[source]   = bulk[source].note_seq;
+    assign note_flags[source] = bulk[source].note_flags;
+    assign note_count[source] = bulk[source].note_count;
+  end
+
+  assign alloc_slot = alloc_ptr_q[SLOT_W-1:0];
+
+  always_comb begin
+    note_flags_d = note_flags_q;
+    note_count_d = note_count_q;
+    if (slot.alloc) begin
+      note_flags_d[alloc_slot] = '0;
+      note_count_d[alloc_slot] = '0;
+    end
+    for (int source = 0; source < BULK_SOURCES; source++) begin
+      if (note_valid[source]) begin
+        note_flags_d[note_seq[source][SLOT_W-1:0]] |= pack_note(note_flags[source]);
+      end
+    end
+    if (note_valid[COUNT_SOURCE]) begin
+      note_count_d[note_seq[COUNT_SOURCE][SLOT_W-1:0]] = note_count[COUNT_SOURCE];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    note_flags_q <= note_flags_d;
+    note_count_q <= note_count_d;
   end
 
   // IN-ORDER COMMIT
@@ -449,8 +530,33 @@ module fg_dma_records
   assign ring.commit_seq = commit_ptr_q;
   assign ring.written_seq = stage_unwritten ? stage_seq_q : commit_ptr_q;
   assign ring.head_id = dwell_id_q[head_slot_q];
-  assign ring.read_data = ram_rd_data;
   assign ram_rd_en = ring.read;
   assign ram_rd_addr = BUFFER_ADDR_W'({ring.read_beat, ring.read_slot});
+
+  // Note merge into beat 0 of a result, taken beside the RAM read so that
+  // only an OR follows the memory. Late, overrun and profile records take no
+  // notes.
+  note_t merge_flags_q;
+  logic [DUMP_BEATS_W-1:0] merge_count_q;
+  record_t merge_record;
+
+  always_ff @(posedge clk_i) begin
+    if (ring.read) begin
+      merge_flags_q <= '0;
+      merge_count_q <= '0;
+      if (ring.read_beat == '0 && !error_q[ring.read_slot]) begin
+        merge_flags_q <= note_flags_q[ring.read_slot];
+        merge_count_q <= note_count_q[ring.read_slot];
+      end
+    end
+  end
+
+  always_comb begin
+    merge_record = '0;
+    merge_record.flags = unpack_note(merge_flags_q);
+    merge_record.dump_beats = merge_count_q;
+  end
+
+  assign ring.read_data = ram_rd_data | format_head(merge_record);
 
 endmodule

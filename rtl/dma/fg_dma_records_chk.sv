@@ -2,48 +2,54 @@
 module fg_dma_records_chk
   import fg_pkg::*;
 #(
-    parameter int unsigned N            = 16,
-    parameter int unsigned M_MAX        = 6,
-    parameter int unsigned BULK_SOURCES = 1
+    parameter int unsigned              N            = 16,
+    parameter int unsigned              M_MAX        = 6,
+    parameter int unsigned              BULK_SOURCES = 1,
+    parameter logic        [FLAG_W-1:0] NOTE_FLAGS   = FLAG_W'(1) << FLAG_DUMP_CUT,
+    parameter int unsigned              COUNT_SOURCE = 0
 ) (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic                    alloc,
-    input logic                    result_valid,
-    input logic       [ SEQ_W-1:0] result_seq,
-    input logic       [  ID_W-1:0] result_dwell_id,
-    input logic       [       2:0] wait_valid,       // late, overrun_a, overrun_b
-    input logic       [       2:0] wait_ready,
-    input record_t    [       2:0] wait_record,
-    input cmpl_kind_e [       2:0] wait_kind,
-    input cmpl_kind_e              result_kind,
-    input logic                    held_lock,
-    input logic       [       2:0] held_port,
-    input logic                    stage_busy,
-    input logic       [       3:0] stage_beat,
-    input logic       [ SEQ_W-1:0] stage_seq,
-    input logic                    cmpl_take,
-    input logic       [ SEQ_W-1:0] cmpl_seq,
-    input logic       [ SLOTS-1:0] complete,
-    input logic                    commit_now,
-    input logic                    commit_bypass,
-    input logic       [ SEQ_W-1:0] alloc_ptr,
-    input logic       [ SEQ_W-1:0] commit_ptr,
-    input logic                    retire,
-    input logic                    res_strobe,
-    input logic       [  ID_W-1:0] res_dwell_id,
-    input logic                    res_error,
-    input logic                    latency_valid,
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        alloc,
+    input logic                        result_valid,
+    input logic       [     SEQ_W-1:0] result_seq,
+    input logic       [      ID_W-1:0] result_dwell_id,
+    input logic       [    FLAG_W-1:0] result_flags,
+    input logic       [           2:0] wait_valid,  // late, overrun_a, overrun_b
+    input logic       [           2:0] wait_ready,
+    input record_t    [           2:0] wait_record,
+    input cmpl_kind_e [           2:0] wait_kind,
+    input cmpl_kind_e                  result_kind,
+    input logic                        held_lock,
+    input logic       [           2:0] held_port,
+    input logic                        stage_busy,
+    input logic       [           3:0] stage_beat,
+    input logic       [     SEQ_W-1:0] stage_seq,
+    input logic                        cmpl_take,
+    input logic       [     SEQ_W-1:0] cmpl_seq,
+    input logic       [     SLOTS-1:0] complete,
+    input logic                        commit_now,
+    input logic                        commit_bypass,
+    input logic       [     SEQ_W-1:0] alloc_ptr,
+    input logic       [     SEQ_W-1:0] commit_ptr,
+    input logic                        retire,
+    input logic                        res_strobe,
+    input logic       [      ID_W-1:0] res_dwell_id,
+    input logic                        res_error,
+    input logic                        latency_valid,
     // record port
-    input logic       [ SEQ_W-1:0] written_seq,
-    input logic       [  ID_W-1:0] head_id,
-    input logic                    record_read,
-    input logic       [SLOT_W-1:0] record_read_slot,
-    input logic                    ram_wr_en,
-    input logic       [SLOT_W-1:0] ram_wr_slot,
+    input logic       [     SEQ_W-1:0] written_seq,
+    input logic       [      ID_W-1:0] head_id,
+    input logic                        record_read,
+    input logic       [           3:0] record_read_beat,
+    input logic       [    SLOT_W-1:0] record_read_slot,
+    input logic       [AXI_DATA_W-1:0] record_read_data,
+    input logic                        ram_wr_en,
+    input logic       [    SLOT_W-1:0] ram_wr_slot,
     // bulk source notes
-    input logic       [BULK_SOURCES-1:0][      SEQ_W-1:0] note_seq,
-    input logic       [BULK_SOURCES-1:0][     FLAG_W-1:0] note_flags,
+    input logic       [BULK_SOURCES-1:0]                   note_valid,
+    input logic       [BULK_SOURCES-1:0][       SEQ_W-1:0] note_seq,
+    input logic       [BULK_SOURCES-1:0][      FLAG_W-1:0] note_flags,
     input logic       [BULK_SOURCES-1:0][DUMP_BEATS_W-1:0] note_count
 );
 
@@ -179,37 +185,82 @@ module fg_dma_records_chk
   else $error("record beat read from a slot being written");
 
   // BULK NOTES
-  // A source's note for a result must be final when the result completes:
-  // after that it neither changes nor appears.
-  logic [SEQ_W-1:0] result_seq_q;
-  logic result_seen_q;
+  // Shadow of every reserved slot's note and of the flags its completion
+  // wrote, to check beat 0 as the writer reads it out
+  localparam int unsigned FLAGS_LSB = 48;
+  localparam int unsigned DUMP_BEATS_LSB = 112;
+
+  logic [SLOTS-1:0][FLAG_W-1:0] shadow_flags_q;
+  logic [SLOTS-1:0][DUMP_BEATS_W-1:0] shadow_count_q;
+  logic [SLOTS-1:0][FLAG_W-1:0] written_flags_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      result_seen_q <= 1'b0;
-    end else if (result_valid) begin
-      result_seen_q <= 1'b1;
-      result_seq_q  <= result_seq;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic [FLAG_W-1:0] flags;
+      logic [DUMP_BEATS_W-1:0] count;
+      flags = shadow_flags_q[slot];
+      count = shadow_count_q[slot];
+      if (alloc && alloc_ptr[SLOT_W-1:0] == SLOT_W'(slot)) begin
+        flags = '0;
+        count = '0;
+      end
+      for (int source = 0; source < BULK_SOURCES; source++) begin
+        if (note_valid[source] && note_seq[source][SLOT_W-1:0] == SLOT_W'(slot)) begin
+          flags |= note_flags[source];
+          if (source == COUNT_SOURCE) begin
+            count = note_count[source];
+          end
+        end
+      end
+      shadow_flags_q[slot] <= flags;
+      shadow_count_q[slot] <= count;
+    end
+    if (result_valid) begin
+      written_flags_q[result_slot] <= result_flags;
+    end
+    for (int port = 0; port < 3; port++) begin
+      if (wait_valid[port] && wait_ready[port]) begin
+        written_flags_q[wait_record[port].seq[SLOT_W-1:0]] <= wait_record[port].flags;
+      end
     end
   end
 
   for (genvar source = 0; source < BULK_SOURCES; source++) begin : g_note
-    logic [FLAG_W-1:0] taken_flags_q;
-    logic [DUMP_BEATS_W-1:0] taken_count_q;
-
-    always_ff @(posedge clk_i) begin
-      if (result_valid) begin
-        taken_flags_q <= (note_seq[source] == result_seq) ? note_flags[source] : '0;
-        taken_count_q <= (note_seq[source] == result_seq) ? note_count[source] : '0;
-      end
-    end
-
-    a_note_final :
+    a_note_flags :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_seen_q && note_seq[source] == result_seq_q
-      |-> note_flags[source] == taken_flags_q && note_count[source] == taken_count_q)
-    else $error("bulk note changed after its result completed");
+      note_valid[source] |-> (note_flags[source] & ~NOTE_FLAGS) == '0)
+    else $error("bulk note sets a flag that the buffer does not keep");
   end
+
+  // A result's beat 0 carries its own flags, its notes' flags and the count.
+  // Late, overrun and profile records carry their own flags and no count.
+  logic head_read_q;
+  logic [FLAG_W-1:0] head_flags_q;
+  logic [DUMP_BEATS_W-1:0] head_count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      head_read_q <= 1'b0;
+    end else begin
+      head_read_q <= record_read && record_read_beat == '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (port_error_q[record_read_slot]) begin
+      head_flags_q <= written_flags_q[record_read_slot];
+      head_count_q <= '0;
+    end else begin
+      head_flags_q <= written_flags_q[record_read_slot] | shadow_flags_q[record_read_slot];
+      head_count_q <= shadow_count_q[record_read_slot];
+    end
+  end
+
+  a_note_merged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_read_q |-> record_read_data[FLAGS_LSB+:FLAG_W] == head_flags_q
+                 && record_read_data[DUMP_BEATS_LSB+:DUMP_BEATS_W] == head_count_q)
+  else $error("beat 0 of a record does not carry its flags and its notes");
 
   // COMPLETION INTAKE
   a_result_spacing :
@@ -261,7 +312,9 @@ endmodule
 bind fg_dma_records fg_dma_records_chk #(
     .N           (N),
     .M_MAX       (M_MAX),
-    .BULK_SOURCES(BULK_SOURCES)
+    .BULK_SOURCES(BULK_SOURCES),
+    .NOTE_FLAGS  (NOTE_FLAGS),
+    .COUNT_SOURCE(COUNT_SOURCE)
 ) u_fg_dma_records_chk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -269,6 +322,7 @@ bind fg_dma_records fg_dma_records_chk #(
     .result_valid   (result.valid),
     .result_seq     (result.record.seq),
     .result_dwell_id(result.record.dwell_id),
+    .result_flags   (result.record.flags),
     .wait_valid     (wait_valid),
     .wait_ready     ({overrun_b.ready, overrun_a.ready, late.ready}),
     .wait_record    ({overrun_b.record, overrun_a.record, late.record}),
@@ -294,9 +348,12 @@ bind fg_dma_records fg_dma_records_chk #(
     .written_seq    (ring.written_seq),
     .head_id        (ring.head_id),
     .record_read    (ring.read),
+    .record_read_beat(4'(ring.read_beat)),
     .record_read_slot(ring.read_slot),
+    .record_read_data(ring.read_data),
     .ram_wr_en      (ram_wr_en),
     .ram_wr_slot    (ram_wr_addr[SLOT_W-1:0]),
+    .note_valid     (note_valid),
     .note_seq       (note_seq),
     .note_flags     (note_flags),
     .note_count     (note_count)

@@ -19,7 +19,8 @@ interface fg_bulk_if
   // the record of hold_seq is not issued while hold is set
   logic                    hold;
   logic [       SEQ_W-1:0] hold_seq;
-  // note merged into the result of note_seq as it completes, zero for none
+  // flags and a count for the record of note_seq, until that record is issued
+  logic                    note_valid;
   logic [       SEQ_W-1:0] note_seq;
   logic [      FLAG_W-1:0] note_flags;
   logic [DUMP_BEATS_W-1:0] note_count;
@@ -36,6 +37,7 @@ interface fg_bulk_if
       input error,
       output hold,
       output hold_seq,
+      output note_valid,
       output note_seq,
       output note_flags,
       output note_count
@@ -56,6 +58,7 @@ interface fg_bulk_if
   );
 
   modport buffer(
+      input note_valid,
       input note_seq,
       input note_flags,
       input note_count
