@@ -32,6 +32,7 @@ common/fakeregfile_128x64.sv
 common/fakeregfile_model.sv
 common/fg_ram_1r1w_tile.sv
 common/fg_ram_1r1w.sv
+common/fg_overrun_queue.sv
 ingest/fg_ingest_cal_lane.sv
 ingest/fg_ingest_cal.sv
 ingest/fg_ingest.sv
@@ -45,7 +46,6 @@ jacobi/fg_jacobi_ctrl.sv
 jacobi/fg_jacobi.sv
 rank/fg_rank_trig.sv
 rank/fg_rank_recip.sv
-rank/fg_rank_overrun.sv
 rank/fg_rank.sv
 steer/fg_steer_angle.sv
 steer/fg_steer_phase.sv
@@ -56,6 +56,7 @@ spec/fg_spec_mul.sv
 spec/fg_spec_mul_wide.sv
 spec/fg_spec_mul_bank.sv
 spec/fg_spec_sum.sv
+spec/fg_spec_wcol.sv
 spec/fg_spec_code.sv
 spec/fg_spec.sv
 polar/fg_polar_vector.sv

@@ -26,21 +26,18 @@ module fg_dma
   localparam int unsigned BURST_MAX = 16;  // beats of a bulk burst
   localparam int unsigned BULK_SOURCES = 1;
   localparam int unsigned BULK_DUMP = 0;  // bulk source of the spectrum dump
+  localparam logic [FLAG_W-1:0] NOTE_FLAGS = FLAG_W'(1) << FLAG_DUMP_CUT;  // flags set by notes
 
   fg_record_if #(.BEATS(BEATS)) ring ();
   fg_bulk_if bulk[BULK_SOURCES] ();
 
   // RECORD BUFFER
-  logic                    dump_cut;
-  logic [       SEQ_W-1:0] dump_cut_seq;
-  logic [DUMP_BEATS_W-1:0] dump_written;
-  logic                    commit;
-  logic [        ID_W-1:0] commit_id;
-  logic                    commit_error;
-
   fg_dma_records #(
-    .N    (N),
-    .M_MAX(M_MAX)
+    .N           (N),
+    .M_MAX       (M_MAX),
+    .BULK_SOURCES(BULK_SOURCES),
+    .NOTE_FLAGS  (NOTE_FLAGS),
+    .COUNT_SOURCE(BULK_DUMP)
   ) u_records (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -50,21 +47,16 @@ module fg_dma
     .overrun_a      (overrun_a),
     .overrun_b      (overrun_b),
     .ring           (ring),
+    .bulk           (bulk),
     .cycle_i        (cfg.cycle),
-    .dump_cut_i     (dump_cut),
-    .dump_cut_seq_i (dump_cut_seq),
-    .dump_written_i (dump_written),
     .res_strobe_o   (res_strobe_o),
-    .commit_o       (commit),
-    .commit_id_o    (commit_id),
-    .commit_error_o (commit_error),
+    .res_dwell_id_o (res_dwell_id_o),
+    .res_error_o    (res_error_o),
+    .commit_o       (stat.commit),
     .latency_o      (stat.latency),
     .latency_valid_o(stat.latency_valid),
     .overrun_event_o(stat.overrun_event)
   );
-
-  assign res_dwell_id_o = commit_id;
-  assign res_error_o = commit_error;
 
   // SPECTRUM DUMP
   logic [SEQ_W-1:0] ring_mask;
@@ -87,9 +79,6 @@ module fg_dma
     .dump_base_i  (cfg.dump_base),
     .dump_stride_i(cfg.dump_stride),
     .burst        (bulk[BULK_DUMP]),
-    .cut_o        (dump_cut),
-    .cut_seq_o    (dump_cut_seq),
-    .written_o    (dump_written),
     .streaming_o  (dump_streaming),
     .overflow_o   (dump_overflow)
   );
@@ -135,9 +124,19 @@ module fg_dma
   );
 
   // STATUS
-  assign stat.commit = commit;
-  assign stat.commit_id = commit_id;
-  assign stat.commit_error = commit_error;
   assign stat.slots_free = slot.free_count;
+
+  // CHECKER TAPS
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BULK_SOURCES-1:0] bulk_take;
+  logic [BULK_SOURCES-1:0] note_valid;
+  logic [BULK_SOURCES-1:0][SEQ_W-1:0] note_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar source = 0; source < BULK_SOURCES; source++) begin : g_tap
+    assign bulk_take[source]  = bulk[source].take;
+    assign note_valid[source] = bulk[source].note_valid;
+    assign note_seq[source]   = bulk[source].note_seq;
+  end
 
 endmodule

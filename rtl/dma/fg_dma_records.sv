@@ -2,30 +2,30 @@
 module fg_dma_records
   import fg_pkg::*;
 #(
-    parameter int unsigned N     = 16,
-    parameter int unsigned M_MAX = 6
+    parameter int unsigned              N            = 16,
+    parameter int unsigned              M_MAX        = 6,
+    parameter int unsigned              BULK_SOURCES = 1,
+    parameter logic        [FLAG_W-1:0] NOTE_FLAGS   = FLAG_W'(1) << FLAG_DUMP_CUT,  // kept flags
+    parameter int unsigned              COUNT_SOURCE = 0  // source of the dump-beats count
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-           fg_slot_if.dst                         slot,
-           fg_cmpl_if.dst                         result,
-           fg_cmpl_if.dst                         late,
-           fg_cmpl_if.dst                         overrun_a,
-           fg_cmpl_if.dst                         overrun_b,
-           fg_record_if.buffer                    ring,
-    input  logic               [            31:0] cycle_i,
-    // dump of the dwell whose dump started last
-    input  logic                                  dump_cut_i,
-    input  logic               [       SEQ_W-1:0] dump_cut_seq_i,
-    input  logic               [DUMP_BEATS_W-1:0] dump_written_i,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+           fg_slot_if.dst            slot,
+           fg_cmpl_if.dst            result,
+           fg_cmpl_if.dst            late,
+           fg_cmpl_if.dst            overrun_a,
+           fg_cmpl_if.dst            overrun_b,
+           fg_record_if.buffer       ring,
+           fg_bulk_if.buffer         bulk           [BULK_SOURCES],
+    input  logic          [    31:0] cycle_i,
     // commit strobe and status
-    output logic                                  res_strobe_o,
-    output logic                                  commit_o,
-    output logic               [        ID_W-1:0] commit_id_o,
-    output logic                                  commit_error_o,
-    output logic               [            31:0] latency_o,
-    output logic                                  latency_valid_o,
-    output logic                                  overrun_event_o
+    output logic                     res_strobe_o,
+    output logic          [ID_W-1:0] res_dwell_id_o,
+    output logic                     res_error_o,
+    output logic                     commit_o,
+    output logic          [    31:0] latency_o,
+    output logic                     latency_valid_o,
+    output logic                     overrun_event_o
 );
 
   localparam int unsigned BEATS = record_beats(N, M_MAX);
@@ -42,21 +42,26 @@ module fg_dma_records
   typedef logic [SLOT_W-1:0] slot_t;
 
   // Record layout in ring beats, little-endian, unused bits zero. The end
-  // cycle only feeds the latency register and is not written out, and the
-  // dump beats come from the dump writer.
+  // cycle only feeds the latency register and is not written out.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic beats_t format_record(input record_t record,
-                                           input logic [DUMP_BEATS_W-1:0] dump_beats);
+  function automatic logic [AXI_DATA_W-1:0] format_head(input record_t record);
+    logic [AXI_DATA_W-1:0] head;
+    head = '0;
+    head[31:0] = record.seq;
+    head[47:32] = record.dwell_id;
+    head[63:48] = record.flags;
+    head[67:64] = record.sources;
+    head[71:68] = record.dim;
+    head[77:72] = record.exponent;
+    head[96:80] = record.snapshots;
+    head[127:112] = record.dump_beats;
+    return head;
+  endfunction
+
+  function automatic beats_t format_record(input record_t record);
     beats_t beats;
     beats = '0;
-    beats[0][31:0] = record.seq;
-    beats[0][47:32] = record.dwell_id;
-    beats[0][63:48] = record.flags;
-    beats[0][67:64] = record.sources;
-    beats[0][71:68] = record.dim;
-    beats[0][77:72] = record.exponent;
-    beats[0][96:80] = record.snapshots;
-    beats[0][127:112] = dump_beats;
+    beats[0] = format_head(record);
     beats[1][63:0] = record.start_time;
     beats[1][127:64] = record.end_time;
     for (int j = 0; j < M_MAX; j++) begin
@@ -125,12 +130,13 @@ module fg_dma_records
   logic held_last;
   logic held_take;
   record_t held_record;
+  record_t held_output;
   slot_t held_slot;
   beats_t held_beats;
 
   logic stage_busy_q;
   logic [BEAT_ADDR_W-1:0] stage_beat_q;
-  slot_t stage_slot_q;
+  slot_t stage_slot;
   beats_t stage_q;
 
   assign wait_valid = {overrun_b.valid, overrun_a.valid, late.valid};
@@ -166,8 +172,13 @@ module fg_dma_records
   end
 
   // Late, overrun and profile records never carry dump beats.
+  always_comb begin
+    held_output = held_record;
+    held_output.dump_beats = '0;
+  end
+
   assign held_slot = held_record.seq[SLOT_W-1:0];
-  assign held_beats = format_record(held_record, '0);
+  assign held_beats = format_record(held_output);
 
   assign result.ready = 1'b1;
   assign late.ready = held_take && held_select[0];
@@ -195,16 +206,14 @@ module fg_dma_records
   end
 
   // Result staging
+  // The dump-beats field comes only from a bulk note, merged as the record
+  // is read out.
   record_t result_record;
-  logic [DUMP_BEATS_W-1:0] result_dump_beats;
+  logic [SEQ_W-1:0] stage_seq_q;
 
   always_comb begin
     result_record = result.record;
-    result_dump_beats = '0;
-    if (result.record.seq == dump_cut_seq_i) begin
-      result_record.flags[FLAG_DUMP_CUT] = result.record.flags[FLAG_DUMP_CUT] || dump_cut_i;
-      result_dump_beats = dump_written_i;
-    end
+    result_record.dump_beats = '0;
   end
 
   always_ff @(posedge clk_i) begin
@@ -222,12 +231,14 @@ module fg_dma_records
 
   always_ff @(posedge clk_i) begin
     if (result.valid) begin
-      stage_q      <= format_record(result_record, result_dump_beats);
-      stage_slot_q <= result.record.seq[SLOT_W-1:0];
+      stage_q     <= format_record(result_record);
+      stage_seq_q <= result.record.seq;
     end else if (stage_busy_q) begin
       stage_q <= beats_t'(stage_q >> AXI_DATA_W);
     end
   end
+
+  assign stage_slot = stage_seq_q[SLOT_W-1:0];
 
   // Accepted completion, at most one a clock
   logic cmpl_take;
@@ -268,7 +279,7 @@ module fg_dma_records
       end
     end
     if (stage_busy_q) begin
-      ram_wr_addr = BUFFER_ADDR_W'({stage_beat_q, stage_slot_q});
+      ram_wr_addr = BUFFER_ADDR_W'({stage_beat_q, stage_slot});
       ram_wr_data = stage_q[0];
     end
   end
@@ -296,6 +307,94 @@ module fg_dma_records
       dwell_id_q[cmpl_slot] <= cmpl_id;
       error_q[cmpl_slot] <= cmpl_error;
     end
+  end
+
+  // BULK NOTES
+  // A source may add to the note of a reserved record at any time until the
+  // record is issued, which its hold guarantees. Flags are ORed and the count
+  // is replaced. Only the flags in NOTE_FLAGS are kept.
+  function automatic int unsigned count_flags(input logic [FLAG_W-1:0] mask);
+    int unsigned count;
+    count = 0;
+    for (int flag = 0; flag < FLAG_W; flag++) begin
+      count += int'(mask[flag]);
+    end
+    return count;
+  endfunction
+
+  localparam int unsigned NOTE_W = count_flags(NOTE_FLAGS);
+
+  typedef logic [NOTE_W-1:0] note_t;
+
+  function automatic note_t pack_note(input logic [FLAG_W-1:0] flags);
+    note_t note;
+    int unsigned index;
+    note  = '0;
+    index = 0;
+    for (int flag = 0; flag < FLAG_W; flag++) begin
+      if (NOTE_FLAGS[flag]) begin
+        note[index] = flags[flag];
+        index++;
+      end
+    end
+    return note;
+  endfunction
+
+  function automatic logic [FLAG_W-1:0] unpack_note(input note_t note);
+    logic [FLAG_W-1:0] flags;
+    int unsigned index;
+    flags = '0;
+    index = 0;
+    for (int flag = 0; flag < FLAG_W; flag++) begin
+      if (NOTE_FLAGS[flag]) begin
+        flags[flag] = note[index];
+        index++;
+      end
+    end
+    return flags;
+  endfunction
+
+  logic [BULK_SOURCES-1:0] note_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BULK_SOURCES-1:0][SEQ_W-1:0] note_seq;  // upper bits are a checker tap
+  logic [BULK_SOURCES-1:0][FLAG_W-1:0] note_flags;  // only the NOTE_FLAGS bits are kept
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BULK_SOURCES-1:0][DUMP_BEATS_W-1:0] note_count;
+  slot_t alloc_slot;
+  note_t [SLOTS-1:0] note_flags_q;
+  note_t [SLOTS-1:0] note_flags_d;
+  logic [SLOTS-1:0][DUMP_BEATS_W-1:0] note_count_q;
+  logic [SLOTS-1:0][DUMP_BEATS_W-1:0] note_count_d;
+
+  for (genvar source = 0; source < BULK_SOURCES; source++) begin : g_note
+    assign note_valid[source] = bulk[source].note_valid;
+    assign note_seq[source]   = bulk[source].note_seq;
+    assign note_flags[source] = bulk[source].note_flags;
+    assign note_count[source] = bulk[source].note_count;
+  end
+
+  assign alloc_slot = alloc_ptr_q[SLOT_W-1:0];
+
+  always_comb begin
+    note_flags_d = note_flags_q;
+    note_count_d = note_count_q;
+    if (slot.alloc) begin
+      note_flags_d[alloc_slot] = '0;
+      note_count_d[alloc_slot] = '0;
+    end
+    for (int source = 0; source < BULK_SOURCES; source++) begin
+      if (note_valid[source]) begin
+        note_flags_d[note_seq[source][SLOT_W-1:0]] |= pack_note(note_flags[source]);
+      end
+    end
+    if (note_valid[COUNT_SOURCE]) begin
+      note_count_d[note_seq[COUNT_SOURCE][SLOT_W-1:0]] = note_count[COUNT_SOURCE];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    note_flags_q <= note_flags_d;
+    note_count_q <= note_count_d;
   end
 
   // IN-ORDER COMMIT
@@ -363,44 +462,34 @@ module fg_dma_records
   // Outputs that could start a transfer are held low in the clock that reset
   // is first seen, before the registers clear.
   assign res_strobe_o = commit_q && rst_ni;
+  assign res_dwell_id_o = commit_id_q;
+  assign res_error_o = commit_error_q;
   assign commit_o = commit_q;
-  assign commit_id_o = commit_id_q;
-  assign commit_error_o = commit_error_q;
 
-  // Latency of a result, measured in the clock of its strobe. The end cycle
-  // of the latest result waits here for its commit.
-  logic latency_wait_q;
-  slot_t latency_slot_q;
-  logic latency_commit;
+  // Latency of a result, measured in the clock of its strobe. A result
+  // commits in the clock it completes, so the strobe follows its completion.
   logic latency_arm_q;
   logic [31:0] end_cycle_q;
   logic latency_valid_q;
   logic [31:0] latency_q;
 
-  assign latency_commit = commit_now && (result.valid ? result_match
-                                         : (latency_wait_q && latency_slot_q == commit_slot));
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      latency_wait_q  <= 1'b0;
-      latency_slot_q  <= '0;
       latency_arm_q   <= 1'b0;
-      end_cycle_q     <= '0;
       latency_valid_q <= 1'b0;
       latency_q       <= '0;
     end else begin
-      if (result.valid) begin
-        end_cycle_q    <= result.record.end_cycle;
-        latency_slot_q <= result.record.seq[SLOT_W-1:0];
-        latency_wait_q <= !latency_commit;
-      end else if (latency_commit) begin
-        latency_wait_q <= 1'b0;
-      end
-      latency_arm_q   <= latency_commit;
+      latency_arm_q   <= result.valid;
       latency_valid_q <= latency_arm_q;
       if (latency_arm_q) begin
         latency_q <= cycle_i - end_cycle_q;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result.valid) begin
+      end_cycle_q <= result.record.end_cycle;
     end
   end
 
@@ -421,12 +510,57 @@ module fg_dma_records
   assign overrun_event_o = overrun_event_q;
 
   // RECORD SOURCE
+  // Every committed record is in the buffer whole except a result whose
+  // staged beats are still being written. Its sequence number holds back the
+  // written pointer once the commit pointer has passed it, which the sign of
+  // their difference tells.
+  localparam int unsigned LEAD_W = SLOT_W + 2;
+
+  logic [LEAD_W-1:0] stage_lead;
+  logic stage_unwritten;
+  logic [SLOT_W-1:0] head_slot_q;  // oldest record not yet retired
+
+  assign stage_lead = LEAD_W'(commit_ptr_q - stage_seq_q);
+  assign stage_unwritten = stage_busy_q && !stage_lead[LEAD_W-1];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      head_slot_q <= '0;
+    end else if (retire) begin
+      head_slot_q <= head_slot_q + 1'b1;
+    end
+  end
+
   assign ring.commit_seq = commit_ptr_q;
-  assign ring.staging = stage_busy_q;
-  assign ring.staging_slot = stage_slot_q;
-  assign ring.issue_id = dwell_id_q[ring.issue_slot];
-  assign ring.read_data = ram_rd_data;
+  assign ring.written_seq = stage_unwritten ? stage_seq_q : commit_ptr_q;
+  assign ring.head_id = dwell_id_q[head_slot_q];
   assign ram_rd_en = ring.read;
   assign ram_rd_addr = BUFFER_ADDR_W'({ring.read_beat, ring.read_slot});
+
+  // Note merge into beat 0 of a result, taken beside the RAM read so that
+  // only an OR follows the memory. Late, overrun and profile records take no
+  // notes.
+  note_t merge_flags_q;
+  logic [DUMP_BEATS_W-1:0] merge_count_q;
+  record_t merge_record;
+
+  always_ff @(posedge clk_i) begin
+    if (ring.read) begin
+      merge_flags_q <= '0;
+      merge_count_q <= '0;
+      if (ring.read_beat == '0 && !error_q[ring.read_slot]) begin
+        merge_flags_q <= note_flags_q[ring.read_slot];
+        merge_count_q <= note_count_q[ring.read_slot];
+      end
+    end
+  end
+
+  always_comb begin
+    merge_record = '0;
+    merge_record.flags = unpack_note(merge_flags_q);
+    merge_record.dump_beats = merge_count_q;
+  end
+
+  assign ring.read_data = ram_rd_data | format_head(merge_record);
 
 endmodule

@@ -2,35 +2,55 @@
 module fg_dma_records_chk
   import fg_pkg::*;
 #(
-    parameter int unsigned N     = 16,
-    parameter int unsigned M_MAX = 6
+    parameter int unsigned              N            = 16,
+    parameter int unsigned              M_MAX        = 6,
+    parameter int unsigned              BULK_SOURCES = 1,
+    parameter logic        [FLAG_W-1:0] NOTE_FLAGS   = FLAG_W'(1) << FLAG_DUMP_CUT,
+    parameter int unsigned              COUNT_SOURCE = 0
 ) (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic                    alloc,
-    input logic                    result_valid,
-    input logic       [SLOT_W-1:0] result_slot,
-    input logic       [  ID_W-1:0] result_dwell_id,
-    input logic       [       2:0] wait_valid,       // late, overrun_a, overrun_b
-    input logic       [       2:0] wait_ready,
-    input record_t    [       2:0] wait_record,
-    input cmpl_kind_e [       2:0] wait_kind,
-    input cmpl_kind_e              result_kind,
-    input logic                    held_lock,
-    input logic       [       2:0] held_port,
-    input logic                    stage_busy,
-    input logic       [       3:0] stage_beat,
-    input logic                    cmpl_take,
-    input logic       [ SEQ_W-1:0] cmpl_seq,
-    input logic       [ SLOTS-1:0] complete,
-    input logic                    commit_now,
-    input logic                    commit_bypass,
-    input logic       [ SEQ_W-1:0] alloc_ptr,
-    input logic       [ SEQ_W-1:0] commit_ptr,
-    input logic                    retire,
-    input logic                    res_strobe,
-    input logic       [  ID_W-1:0] res_dwell_id,
-    input logic                    res_error
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        alloc,
+    input logic                        result_valid,
+    input logic       [     SEQ_W-1:0] result_seq,
+    input logic       [      ID_W-1:0] result_dwell_id,
+    input logic       [    FLAG_W-1:0] result_flags,
+    input logic       [           2:0] wait_valid,  // late, overrun_a, overrun_b
+    input logic       [           2:0] wait_ready,
+    input record_t    [           2:0] wait_record,
+    input cmpl_kind_e [           2:0] wait_kind,
+    input cmpl_kind_e                  result_kind,
+    input logic                        held_lock,
+    input logic       [           2:0] held_port,
+    input logic                        stage_busy,
+    input logic       [           3:0] stage_beat,
+    input logic       [     SEQ_W-1:0] stage_seq,
+    input logic                        cmpl_take,
+    input logic       [     SEQ_W-1:0] cmpl_seq,
+    input logic       [     SLOTS-1:0] complete,
+    input logic                        commit_now,
+    input logic                        commit_bypass,
+    input logic       [     SEQ_W-1:0] alloc_ptr,
+    input logic       [     SEQ_W-1:0] commit_ptr,
+    input logic                        retire,
+    input logic                        res_strobe,
+    input logic       [      ID_W-1:0] res_dwell_id,
+    input logic                        res_error,
+    input logic                        latency_valid,
+    // record port
+    input logic       [     SEQ_W-1:0] written_seq,
+    input logic       [      ID_W-1:0] head_id,
+    input logic                        record_read,
+    input logic       [           3:0] record_read_beat,
+    input logic       [    SLOT_W-1:0] record_read_slot,
+    input logic       [AXI_DATA_W-1:0] record_read_data,
+    input logic                        ram_wr_en,
+    input logic       [    SLOT_W-1:0] ram_wr_slot,
+    // bulk source notes
+    input logic       [BULK_SOURCES-1:0]                   note_valid,
+    input logic       [BULK_SOURCES-1:0][       SEQ_W-1:0] note_seq,
+    input logic       [BULK_SOURCES-1:0][      FLAG_W-1:0] note_flags,
+    input logic       [BULK_SOURCES-1:0][DUMP_BEATS_W-1:0] note_count
 );
 
   localparam int unsigned BEATS = record_beats(N, M_MAX);
@@ -42,11 +62,13 @@ module fg_dma_records_chk
   logic [ SEQ_W-1:0] retire_count_q;
   logic [ SLOTS-1:0] committed_q;
   logic [ SLOTS-1:0] done_q;
+  logic [SLOT_W-1:0] result_slot;
   logic [SLOT_W-1:0] cmpl_slot;
   logic [SLOT_W-1:0] commit_slot;
   logic [SLOT_W-1:0] strobe_slot;
   logic [SLOT_W-1:0] head_slot;
 
+  assign result_slot = result_seq[SLOT_W-1:0];
   assign cmpl_slot   = cmpl_seq[SLOT_W-1:0];
   assign commit_slot = commit_ptr[SLOT_W-1:0];
   assign strobe_slot = SLOT_W'(commit_count_q - 1'b1);
@@ -139,6 +161,107 @@ module fg_dma_records_chk
     retire |-> retire_count_q != commit_ptr && committed_q[head_slot])
   else $error("slot retired before it committed");
 
+  a_latency_strobe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    latency_valid == $past(res_strobe && !res_error))
+  else $error("latency not reported exactly one clock after the strobe of a result");
+
+  // RECORD PORT
+  // Only the staged result can be committed and not yet written, so the
+  // written pointer is the commit pointer or that result's number.
+  a_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (stage_busy ? (stage_seq - written_seq) < (alloc_ptr - written_seq) : written_seq == commit_ptr)
+    && (commit_ptr - written_seq) <= (commit_ptr - retire_count_q))
+  else $error("written pointer passes a staged result or lags the commit pointer");
+
+  a_head_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> head_id == port_id_q[head_slot])
+  else $error("dwell ID of the retiring record differs from the one that completed it");
+
+  a_read_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    record_read && ram_wr_en |-> record_read_slot != ram_wr_slot)
+  else $error("record beat read from a slot being written");
+
+  // BULK NOTES
+  // Shadow of every reserved slot's note and of the flags its completion
+  // wrote, to check beat 0 as the writer reads it out
+  localparam int unsigned FLAGS_LSB = 48;
+  localparam int unsigned DUMP_BEATS_LSB = 112;
+
+  logic [SLOTS-1:0][FLAG_W-1:0] shadow_flags_q;
+  logic [SLOTS-1:0][DUMP_BEATS_W-1:0] shadow_count_q;
+  logic [SLOTS-1:0][FLAG_W-1:0] written_flags_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic [FLAG_W-1:0] flags;
+      logic [DUMP_BEATS_W-1:0] count;
+      flags = shadow_flags_q[slot];
+      count = shadow_count_q[slot];
+      if (alloc && alloc_ptr[SLOT_W-1:0] == SLOT_W'(slot)) begin
+        flags = '0;
+        count = '0;
+      end
+      for (int source = 0; source < BULK_SOURCES; source++) begin
+        if (note_valid[source] && note_seq[source][SLOT_W-1:0] == SLOT_W'(slot)) begin
+          flags |= note_flags[source];
+          if (source == COUNT_SOURCE) begin
+            count = note_count[source];
+          end
+        end
+      end
+      shadow_flags_q[slot] <= flags;
+      shadow_count_q[slot] <= count;
+    end
+    if (result_valid) begin
+      written_flags_q[result_slot] <= result_flags;
+    end
+    for (int port = 0; port < 3; port++) begin
+      if (wait_valid[port] && wait_ready[port]) begin
+        written_flags_q[wait_record[port].seq[SLOT_W-1:0]] <= wait_record[port].flags;
+      end
+    end
+  end
+
+  for (genvar source = 0; source < BULK_SOURCES; source++) begin : g_note
+    a_note_flags :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      note_valid[source] |-> (note_flags[source] & ~NOTE_FLAGS) == '0)
+    else $error("bulk note sets a flag that the buffer does not keep");
+  end
+
+  // A result's beat 0 carries its own flags, its notes' flags and the count.
+  // Late, overrun and profile records carry their own flags and no count.
+  logic head_read_q;
+  logic [FLAG_W-1:0] head_flags_q;
+  logic [DUMP_BEATS_W-1:0] head_count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      head_read_q <= 1'b0;
+    end else begin
+      head_read_q <= record_read && record_read_beat == '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (port_error_q[record_read_slot]) begin
+      head_flags_q <= written_flags_q[record_read_slot];
+      head_count_q <= '0;
+    end else begin
+      head_flags_q <= written_flags_q[record_read_slot] | shadow_flags_q[record_read_slot];
+      head_count_q <= shadow_count_q[record_read_slot];
+    end
+  end
+
+  a_note_merged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_read_q |-> record_read_data[FLAGS_LSB+:FLAG_W] == head_flags_q
+                 && record_read_data[DUMP_BEATS_LSB+:DUMP_BEATS_W] == head_count_q)
+  else $error("beat 0 of a record does not carry its flags and its notes");
+
   // COMPLETION INTAKE
   a_result_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -187,15 +310,19 @@ module fg_dma_records_chk
 endmodule
 
 bind fg_dma_records fg_dma_records_chk #(
-    .N    (N),
-    .M_MAX(M_MAX)
+    .N           (N),
+    .M_MAX       (M_MAX),
+    .BULK_SOURCES(BULK_SOURCES),
+    .NOTE_FLAGS  (NOTE_FLAGS),
+    .COUNT_SOURCE(COUNT_SOURCE)
 ) u_fg_dma_records_chk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .alloc          (slot.alloc),
     .result_valid   (result.valid),
-    .result_slot    (result.record.seq[SLOT_W-1:0]),
+    .result_seq     (result.record.seq),
     .result_dwell_id(result.record.dwell_id),
+    .result_flags   (result.record.flags),
     .wait_valid     (wait_valid),
     .wait_ready     ({overrun_b.ready, overrun_a.ready, late.ready}),
     .wait_record    ({overrun_b.record, overrun_a.record, late.record}),
@@ -205,6 +332,7 @@ bind fg_dma_records fg_dma_records_chk #(
     .held_port      (held_port_q),
     .stage_busy     (stage_busy_q),
     .stage_beat     (4'(stage_beat_q)),
+    .stage_seq      (stage_seq_q),
     .cmpl_take      (cmpl_take),
     .cmpl_seq       (cmpl_seq),
     .complete       (complete_q),
@@ -215,5 +343,18 @@ bind fg_dma_records fg_dma_records_chk #(
     .retire         (ring.retire),
     .res_strobe     (res_strobe_o),
     .res_dwell_id   (commit_id_q),
-    .res_error      (commit_error_q)
+    .res_error      (commit_error_q),
+    .latency_valid  (latency_valid_q),
+    .written_seq    (ring.written_seq),
+    .head_id        (ring.head_id),
+    .record_read    (ring.read),
+    .record_read_beat(4'(ring.read_beat)),
+    .record_read_slot(ring.read_slot),
+    .record_read_data(ring.read_data),
+    .ram_wr_en      (ram_wr_en),
+    .ram_wr_slot    (ram_wr_addr[SLOT_W-1:0]),
+    .note_valid     (note_valid),
+    .note_seq       (note_seq),
+    .note_flags     (note_flags),
+    .note_count     (note_count)
 );
