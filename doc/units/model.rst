@@ -30,6 +30,9 @@ The model follows the data path of the block, one function per stage:
   and build the expected record.
 * ``record_outcomes`` lists the other outcomes that the bounds allow (see
   "Acceptance").
+* ``pencil``, ``polar_refs`` and ``polar_table`` give the polarization state of
+  a source at any point, and what the bounds allow there (see "Polarization
+  state").
 * ``latency_terms`` gives the terms of the specification's latency, and
   ``stage_timing`` the stage durations that ``run_case`` uses to predict
   overruns.
@@ -131,7 +134,7 @@ cases that the rule leaves open, results whose writes overlap and a slot that
 would strobe after the result behind it.
 
 With a result whose strobe comes at ``R``, an error record behind it strobes
-as follows (``B`` is 7 in the small build and 9 in the large one):
+as follows (``B`` is 9 in the small build and 12 in the large one):
 
 .. list-table::
    :header-rows: 1
@@ -169,6 +172,8 @@ Bounds
    * - spectrum code of a source
      - the code range of the 3x3 fine neighbourhood of its estimate, for both
        eigensolvers
+   * - polarization of a source
+     - the specification's polarization bounds at the point the block reported
 
 The code range of a point is set by ``spectrum_bound``. The block's ``P`` may
 differ from the model's ``ref`` value by ``SPECTRUM_RELATIVE`` of ``P``, plus
@@ -193,6 +198,52 @@ the highest.
 
 Sources are matched by their angles, not by their order, because two sources
 of almost equal depth may come out in either order.
+
+Polarization state
+------------------
+
+``pencil`` evaluates the pencil of the specification at a list of points in
+float64: ``Q`` from the same quadratic forms as the spectrum bound (the
+spectrum's ``A`` with exact ``c_n`` and ``s_n``), ``G0`` from the ``g`` terms,
+the eigenvalues of the whitened pencil less the column-scale offset, the tilt
+of the null vector through ``Xi^-1``, and the bound ``e``. The terms ``d_ij``
+and ``t`` come from ``spectrum_terms`` with ``COLUMN_ERROR``, as for the codes.
+``polar_refs`` turns this into a ``PolarRef`` per point:
+
+* the model's own marks, and the marks that are open (the ratio mark when the
+  box of ``mu1`` and ``mu2`` within ``e`` holds values on both sides of its
+  rule, the spread mark when ``|s_ref - F_pol| <= 2e``);
+* the arc of tilts allowed for a determined source, ``tau_ref`` plus or minus
+  the specification's tilt bound, in 0.01 degree;
+* the ranges of ``mu1`` and ``mu2`` codes whose value lies in the
+  specification's interval (``mucode_range``).
+
+``process_result`` gives every reported source its own field (``polar``: tilt,
+marks and codes at the model's point) and builds ``polar_table`` for the
+points of every outcome and their further points, each with its neighbours
+within the angle tolerance. Every count and column order that
+``subspace_variants`` leaves open gives its own pencil, keyed by ``r``, and
+two variants with the same ``r`` are united. A result below six sweeps takes
+the pencil of its Jacobi subspace at its own sweep count, like the rest of its
+fields. Below the fewest sweeps that meet the eigenvalue target (four in the
+small build, five in the large one) the table has no reference, and only the
+elevation mark and the rules that need none are held.
+
+The block's marks must also agree with its own codes. ``coded_marks`` gives
+the ratio and spread marks that hold for every value a pair of codes can
+stand for, and ``polar_problems`` fails a field that contradicts them. This
+rule applies where the bound leaves a mark open, which at a deep valley is
+always the case for the spread mark, because ``e`` (about ``8 10^-5``) is
+larger than ``F_pol / 2``.
+
+For the tests, ``true_tilt`` gives the tilt of a linear emitter in the frame of
+any point (at the zenith the frame of the reported azimuth),
+``major_axis_tilt`` the major axis of an emitter's ellipse, and
+``dominant_tilt`` the specification's noise-free tilt of an elliptical emitter
+with only its stronger dimension in the subspace.
+
+The latency's polarization pass ``T_P`` is ``polar_pass``, and
+``latency_terms`` adds it to stage B.
 
 Acceptance
 ----------
@@ -268,7 +319,7 @@ all in hexadecimal unless stated:
      - record, in sequence order
      - ``kind seq id flags flag_mask M r e L start end last_line group checks
        angle_tol eig_tol``, then ``az el depth_low depth_high`` per source slot, then
-       ``N`` eigenvalue fields
+       ``N`` eigenvalue fields, then ``tilt marks mu1 mu2`` per source slot
    * - ``CASE.cov.txt``
      - covariance entry
      - after a ``seq e zero`` line per result, the 50-bit entry and its 24-bit
@@ -450,9 +501,15 @@ Self-tests
   two results' pauses, and the cases that the rule leaves open;
 * the record and file formats, a configuration set per descriptor, and both
   accuracy runs;
+* the eigenvalue codes on hand values, truncation and their ranges; the tilt
+  of a linear emitter at every tilt of the tests and at the zenith in the frame
+  of another azimuth; the specification's examples of the dominant tilt; a
+  linear emitter's tilt and codes, the marks of a circular emitter and of a
+  low one; the table around a source, open marks and arcs across 0; the
+  polarization pass and the record beats of both builds;
 * that the committed stimulus is what the generator writes.
 
-The whole suite takes about a minute.
+The whole suite takes about three minutes.
 
 Limits
 ------

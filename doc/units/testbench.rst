@@ -20,7 +20,7 @@ the test's work folder together with the snapshot stimulus and the expected
 records. The testbench reads the folder from ``+work=``. The generators call
 the reference model in ``dv/model`` for every expected record, so no expected
 value comes from the design. ``gen_registers.py``, ``gen_dwells.py``,
-``gen_emitters.py``, ``gen_ring.py``, ``gen_handoff.py``, ``gen_commits.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
+``gen_emitters.py``, ``gen_ring.py``, ``gen_handoff.py``, ``gen_commits.py``, ``gen_polar.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
 the name of the work folder, which the test runner sets to the test name.
 
 Components
@@ -168,6 +168,8 @@ expected record, exactly once and in order:
   model's range, which covers the specification's spectrum bound;
 * every eigenvalue field within the model's tolerance, ``2^-14`` of the largest
   eigenvalue plus one;
+* the polarization field of every reported source at the point the block
+  reported (below), and zero polarization fields beyond ``M``;
 * every bit that no field covers is zero;
 * the dump-beat count against the dump slot in memory (below).
 
@@ -178,6 +180,37 @@ another outcome of the record before it, and one with bit 9 gives further
 points at which each source is accepted. The checker tries every outcome
 quietly, reports the model's own when none matches, and prints how many
 records were accepted on the model's margins.
+
+The polarization of a source depends on the point at which it is reported,
+and the block may report a source one fine step from the model's point. The
+generator therefore writes a reference line (bit 10 of its kind) for every
+point at which a source of the record may be reported, for each ``r`` that the
+model leaves open: the points of every outcome and their further points, each
+with its neighbours within the angle tolerance. A line gives the arc of tilts
+allowed for a determined source, the model's marks and those that are open,
+and the allowed ``mu1`` and ``mu2`` codes, all from the specification's
+polarization bounds. The checker looks up each reported source by its own
+azimuth, elevation and the record's ``r``. A source without a line fails, or
+counts as a miss in a run that allows misses. A source must hold:
+
+* every mark that is not open as the model has it, and bits ``[31:19]`` zero;
+* both codes in their ranges;
+* tilt 0 when any mark is set, and otherwise a tilt on the arc;
+* the ratio and spread marks that its own codes force. The rules use the
+  block's values before coding, which lie between the value of the code and
+  that of the next, so for example codes that put ``mu1`` above
+  ``POL_RATIO 2^-16 mu2`` for every such value require the ratio mark.
+
+The last rule holds even where the specification's bound leaves a mark open.
+At a deep valley that bound is dominated by the folded columns' half LSB, about
+``8 10^-5`` against an ``F_pol`` of ``3 10^-5``, so the spread mark of a
+source with both dimensions in the subspace is always open.
+
+A polarization test can also hold a point to the emitter: a reference line
+then asks for a determined source within a tolerance of the emitter's own tilt
+(or only when the source is determined, where a mark is open), or for a marked
+one. The checker prints how many sources it compared, how many it accepted on
+an open mark and how many it held to an emitter.
 
 The memory model notes every dump beat written to a slot since the slot was
 last freed. The record's dump-beat count must equal the number of beats
@@ -198,7 +231,7 @@ grid of ``G`` beats. ``top_dump_cut`` expects that count, so a FIFO one beat
 shorter or longer fails it.
 
 Late, overrun and profile records are compared in the same way as results,
-with their other fields zero.
+with their other fields zero, source and polarization fields included.
 
 ``res_strobe_o`` is compared with the same list. Every clock with the strobe
 high is one commit, so commits in consecutive clocks count separately. Each
@@ -245,7 +278,10 @@ Some expectations need care:
   such a result comes from the model run with its Jacobi solver at the dwell's
   own sweep count: eigenvalues under the same tolerance, ``M``, ``r`` and the
   source angles. The specification bounds no spectrum code there, so the codes
-  of such a result are not checked.
+  of such a result are not checked. Its polarization is held to the pencil of
+  the same Jacobi subspace, and below four sweeps (small build) or five (large)
+  only to the elevation mark, the zero fields and the marks that its own codes
+  force.
 * The emitter scenes of ``gen_emitters.py`` expect the float64 model's
   estimate for every source (the accuracy run's float64 model), with the code
   range of the specification's spectrum around that point. ``M`` and ``r``
@@ -338,6 +374,15 @@ Tests
 
 Run one test with ``python3 dv/run_tests.py --only NAME`` and ``SIM`` set as
 in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
+
+The polarization tests (``gen_polar.py``) use one grid profile and sweep count
+each and compare ``LATENCY`` with the specification's formula at the end. The
+tolerances against the emitters are the tests' own choice, a few times the
+model's spread over seeds. The generator stops when the model's own point of a
+source misses its emitter, so a failure of the tolerance is never hidden in a
+neighbouring point. A source that the block reports at a neighbour where the
+model is off the emitter (a near-linear emitter's tilt moves by up to 15
+degrees one fine step from its direction) is held to the model only.
 
 .. list-table::
    :header-rows: 1
@@ -466,6 +511,22 @@ in the top-level ``Makefile``. The default suite is ``dv/top/tests.txt``.
      - the same for stage B, with stage B starts ``T_B + 2`` and ``T_B + 1`` clocks after the last dwell it took, on two long grid profiles
    * - ``top_error_dump``, ``top_error_dump_large``
      - overrun (one held behind a full ring), late and profile records of descriptors that ask for a dump: no cut flag, 0 dump beats and an untouched slot
+   * - ``top_polar_tilts``, ``top_polar_tilts_large``
+     - linear emitters at tilts 0, 30, 45, 90, 135 and 170 degrees, three to a dwell at elevations 30 and 60 degrees and one to a dwell at 85 degrees, each held to the model and to its own tilt within 1 degree; a 15x15 middle pass at 1 degree, because near the zenith a linear emitter's coarse valleys can lie 6 degrees to either side of it in azimuth
+   * - ``top_polar_low``, ``top_polar_low_large``
+     - the same tilts at elevation 5 degrees, 40 dB and 4,096 snapshots, 41x41 fine windows, ``MERGE_SEP`` 10 and ``POL_EL_MIN`` 3 degrees, within 3 degrees of the emitters
+   * - ``top_polar_zenith``, ``top_polar_zenith_large``
+     - one linear emitter at the zenith per dwell at each tilt, held to its tilt in the frame of the reported azimuth
+   * - ``top_polar_mixed``, ``top_polar_mixed_large``
+     - ``M_MAX`` linear emitters of different tilts and elevations in one dwell, signal form
+   * - ``top_polar_noise``, ``top_polar_noise_large``
+     - three (small) and five (large) linear emitters of different tilts in one dwell in the noise form, with ``AUTO_THRESH`` 0 so that ``r = 2 M_MAX``
+   * - ``top_polar_ellipses``, ``top_polar_ellipses_large``
+     - the reference paper's polarization (45, 15) at 20 dB and 100 snapshots against its major axis, and a near-linear emitter (30, 6) at 30 dB and 8,192 snapshots against its tilt, both within 6 degrees
+   * - ``top_polar_bias``, ``top_polar_bias_large``
+     - (45, 45) at elevation 10 degrees with ``NOISE_FLOOR`` set so that ``r = 1``: the tilt of the dominant component (35.7 degrees) within 6 degrees, not the major axis
+   * - ``top_polar_marks``, ``top_polar_marks_large``
+     - a circular and a strongly elliptical emitter at 40 dB and 8,192 snapshots, whose marks the bounds leave open and which are held to their own codes, and a linear emitter at elevation 2 degrees with the elevation mark
 
 Random traffic
 ~~~~~~~~~~~~~~

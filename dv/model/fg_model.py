@@ -7,6 +7,7 @@ import json
 import math
 import multiprocessing
 import os
+import struct
 import sys
 from dataclasses import dataclass, field
 from typing import List, Optional
@@ -127,6 +128,8 @@ class Thresh:
     depth_thresh: int = 0x98000000  # spectrum code of P = 2^-8
     count_rule: int = 0
     merge_sep: int = 4  # fine steps
+    pol_ratio: int = 0x4000  # largest mu1 / mu2 of a determined polarization, 2^-16 units
+    pol_el_min: int = 500  # lowest elevation of a determined polarization
 
 
 @dataclass
@@ -223,9 +226,17 @@ def latency_terms(build, grid, sweeps):
                                   + build.m_max * grid.fine_size ** 2)
                + (1 - full) * grid.el_count
                + middle * (pipeline + build.m_max + 10
-                           + build.spec_ii * build.m_max * grid.mid_size ** 2))
+                           + build.spec_ii * build.m_max * grid.mid_size ** 2)
+               + polar_pass(build))
     return dict(front=front, stage_a=stage_a, stage_b=stage_b, commit=1,
                 total=front + stage_a + stage_b + 1)
+
+
+def polar_pass(build):
+    """T_P, the polarization pass at the end of stage B."""
+    pipeline = 56 + 4 * (build.spec_ii - 1) + clog2(build.n) + clog2(build.k)
+    state = pipeline + 72 - 2 * build.spec_ii
+    return build.spec_ii * (build.m_max - 1) + state + 4
 
 
 def latency(build, grid, sweeps):
@@ -956,6 +967,18 @@ def spectrum_forms(build, sub):
 def spectrum_absolute(build, sub, rho_units, az, el, column_error=0.0):
     """(T + F) / det G0 of every point, from the float64 terms of A. With column_error, every
     folded column value may be off by that much as well, which adds to the errors of A."""
+    terms, errors = spectrum_terms(build, sub, rho_units, az, el, column_error)
+    a00, a11, a01 = np.abs(terms['00']), np.abs(terms['11']), np.abs(terms['01'])
+    d00, d11, d01 = errors['00'], errors['11'], errors['01']
+    effect = a00 * d11 + a11 * d00 + 2 * a01 * d01 + d00 * d11 + d01 ** 2
+    t = a00 + a11 + a01 + d00 + d11 + d01
+    floor = FLOOR_SQUARE * t ** 2 + (0.0 if sub.noise_form else FLOOR_LINEAR * t)
+    det_g0 = sub.det_g0 if sub.det_g0 > 0 else math.inf
+    return (effect + floor) / det_g0
+
+
+def spectrum_terms(build, sub, rho_units, az, el, column_error=0.0):
+    """Signed terms A_ij of every point, and the error bound d_ij of each."""
     az = np.atleast_1d(np.asarray(az, dtype=np.float64))
     el = np.atleast_1d(np.asarray(el, dtype=np.float64))
     c, s = steering_trig(build, rho_units, az, el, rounded=False)
@@ -968,17 +991,11 @@ def spectrum_absolute(build, sub, rho_units, az, el, column_error=0.0):
     terms, errors = {}, {}
     for name, form in spectrum_forms(build, sub).items():
         product = z @ form
-        terms[name] = np.abs((product * z).sum(axis=1))
+        terms[name] = (product * z).sum(axis=1)
         errors[name] = 2 * STEER_ERROR * np.abs(product).sum(axis=1) \
             + STEER_ERROR ** 2 * np.abs(form).sum() \
             + (spread * (w[name[0]] + w[name[1]]) + spread ** 2).sum(axis=1)
-    a00, a11, a01 = terms['00'], terms['11'], terms['01']
-    d00, d11, d01 = errors['00'], errors['11'], errors['01']
-    effect = a00 * d11 + a11 * d00 + 2 * a01 * d01 + d00 * d11 + d01 ** 2
-    t = a00 + a11 + a01 + d00 + d11 + d01
-    floor = FLOOR_SQUARE * t ** 2 + (0.0 if sub.noise_form else FLOOR_LINEAR * t)
-    det_g0 = sub.det_g0 if sub.det_g0 > 0 else math.inf
-    return (effect + floor) / det_g0
+    return terms, errors
 
 
 def spectrum_interval(build, sub, rho_units, az, el, column_error=0.0):
@@ -999,6 +1016,396 @@ def code_ranges(build, subs, rho_units, az, el, column_error=COLUMN_ERROR):
     lows, highs = zip(*(spectrum_interval(build, sub, rho_units, az, el, column_error)
                         for sub in subs))
     return pcode(np.minimum.reduce(lows)), pcode(np.maximum.reduce(highs))
+
+
+# POLARIZATION STATE
+# The pencil (Q, G0) at a reported point: Q is the spectrum's A at the point with exact c_n
+# and s_n, G0 the Gram matrix of the g terms. The block's mu are the pencil's eigenvalues less
+# the offset that the column scale 1 - 2^-13 adds in the signal form.
+POL_EPS = 2.0 ** -13
+POL_OFFSET = 2 * POL_EPS - POL_EPS ** 2
+POL_TERM = 2.0 ** -20  # E_ij = d_ij + POL_TERM t
+POL_FLOOR = 2.0 ** -17  # F_pol = POL_FLOOR K tr(G0^-1)
+POL_HELD = 2.0 ** -60  # the block holds its eigenvalues at 62 fraction bits
+POL_RATIO_FRAC = 16
+TILT_UNITS = 18000  # 180 degrees in 0.01 degree
+TILT_SLACK = 0.02  # degrees, the tilt's rounding
+MARK_RATIO = 0
+MARK_SPREAD = 1
+MARK_ELEVATION = 2
+MARKS_ALL = 7
+MUCODE_FRAC = 10
+MUCODE_BIAS = 63
+MUCODE_MAX = 0xFFFF
+MUCODE_LOW = 2.0 ** -62  # smallest nonzero value
+
+
+def mucode(value):
+    """16-bit codes of pencil eigenvalues: 0 below 2^-62, 0xFFFF from 2 up, otherwise
+    2^(E - 63) (1 + F 2^-10) with the fraction truncated."""
+    value = np.asarray(value, dtype=np.float64)
+    mantissa, exponent = np.frexp(np.clip(value, MUCODE_LOW, 1.5))  # mantissa in [0.5, 1)
+    e = exponent.astype(np.int64) - 1 + MUCODE_BIAS
+    f = np.floor((2.0 * mantissa - 1.0) * (1 << MUCODE_FRAC)).astype(np.int64)
+    code = np.where(value < MUCODE_LOW, 0, (e << MUCODE_FRAC) | f)
+    above = np.floor((np.clip(value, 1.0, 2.0) - 1.0) * (1 << MUCODE_FRAC)).astype(np.int64)
+    code = np.where(value >= 1.0, (MUCODE_BIAS << MUCODE_FRAC) | above, code)
+    return np.where(value >= 2.0, MUCODE_MAX, code).astype(np.int64)
+
+
+def mucode_value(code):
+    code = np.asarray(code, dtype=np.int64)
+    e = code >> MUCODE_FRAC
+    f = code & ((1 << MUCODE_FRAC) - 1)
+    value = np.ldexp(1.0 + f / float(1 << MUCODE_FRAC), (e - MUCODE_BIAS).astype(np.int64))
+    return np.where(code == 0, 0.0, value)
+
+
+def mucode_range(low, high):
+    """Lowest and highest code whose value lies in [low, high]."""
+    low = np.asarray(low, dtype=np.float64)
+    high = np.asarray(high, dtype=np.float64)
+    first = mucode(low)
+    first = np.where(mucode_value(first) < low, first + 1, first)
+    first = np.where(low <= 0.0, 0, first)
+    return first.astype(np.int64), mucode(high)
+
+
+def gram(sub):
+    """G0 from the g terms, as a 2x2 matrix."""
+    g = sub.gcoef.sum(axis=0) / float(1 << VEC_FRAC)
+    return np.array([[g[0], g[1]], [g[1], g[2]]])
+
+
+def polarization_factor(az_units, el_units):
+    az = float(angle_rad(az_units))
+    el = float(angle_rad(el_units))
+    return np.array([[-math.sin(az), math.sin(el) * math.cos(az)],
+                     [math.cos(az), math.sin(el) * math.sin(az)]])
+
+
+def tilt_of(field, az_units, el_units):
+    """Tilt in degrees, 0 to 180, of a field in the array plane seen in the frame of a
+    direction: Xi^-1 field times sin el."""
+    az = angle_rad(az_units)
+    el = angle_rad(el_units)
+    x0, x1 = np.asarray(field[0], dtype=np.float64), np.asarray(field[1], dtype=np.float64)
+    h_h = np.sin(el) * (-np.sin(az) * x0 + np.cos(az) * x1)
+    h_v = np.cos(az) * x0 + np.sin(az) * x1
+    return np.degrees(np.arctan2(h_v, h_h)) % 180.0
+
+
+def tilt_units(degrees):
+    return np.floor(np.asarray(degrees) * 100.0 + 0.5).astype(np.int64) % TILT_UNITS
+
+
+def tilt_distance(a, b):
+    """Distance of two tilts in 0.01 degree, the short way modulo 180 degrees."""
+    d = abs(float(a) - float(b)) % TILT_UNITS
+    return min(d, TILT_UNITS - d)
+
+
+def emitter_field(emitter):
+    """Real and imaginary part of an emitter's field in the array plane."""
+    xi = polarization_factor(emitter.az * 100.0, emitter.el * 100.0)
+    gamma = math.radians(emitter.gamma)
+    eta = math.radians(emitter.eta)
+    field = xi @ np.array([math.cos(gamma), math.sin(gamma) * np.exp(1j * eta)])
+    return field.real, field.imag
+
+
+def true_tilt(emitter, az_units, el_units):
+    """Tilt of a linear emitter in the frame of a reported direction, in degrees."""
+    real, imaginary = emitter_field(emitter)
+    field = real if np.abs(real).sum() >= np.abs(imaginary).sum() else imaginary
+    return float(tilt_of(field, az_units, el_units))
+
+
+def major_axis_tilt(emitter):
+    """Tilt of the major axis of an emitter's polarization ellipse, in degrees."""
+    gamma = math.radians(emitter.gamma)
+    eta = math.radians(emitter.eta)
+    return math.degrees(0.5 * math.atan2(math.sin(2 * gamma) * math.cos(eta),
+                                         math.cos(2 * gamma))) % 180.0
+
+
+def dominant_tilt(emitter):
+    """Noise-free tilt of an elliptical emitter when only its stronger real dimension is in
+    the subspace, for pointing angles that give G0 proportional to the identity: the angle
+    of S^-1 f, f the leading eigenvector of S C S, S = diag(1, sin el)."""
+    gamma = math.radians(emitter.gamma)
+    eta = math.radians(emitter.eta)
+    h = np.array([math.cos(gamma), math.sin(gamma) * np.exp(1j * eta)])
+    c = np.outer(h.real, h.real) + np.outer(h.imag, h.imag)
+    scale = np.diag([1.0, math.sin(math.radians(emitter.el))])
+    _, vectors = np.linalg.eigh(scale @ c @ scale)
+    f = np.linalg.solve(scale, vectors[:, 1])
+    return math.degrees(math.atan2(f[1], f[0])) % 180.0
+
+
+@dataclass
+class PolarRef:
+    """Reference of the polarization field at one point, with what the bounds allow."""
+    dim: int
+    az: int
+    el: int
+    tilt: float  # tau_ref, 0.01 degree
+    tilt_low: int  # allowed tilts of a determined source, an arc modulo 18000
+    tilt_high: int
+    marks: int  # the model's own marks
+    open: int  # marks that may go either way
+    mu1_low: int  # allowed codes
+    mu1_high: int
+    mu2_low: int
+    mu2_high: int
+    mu1: float = 0.0
+    mu2: float = 0.0
+    bound: float = 0.0  # e
+    want: int = 0  # 0 as the model, 1 determined near the truth, 2 marked
+    truth_low: int = 0
+    truth_high: int = TILT_UNITS - 1
+    ratio: int = 0  # POL_RATIO
+    floor: float = 0.0  # F_pol
+
+
+WANT_MODEL = 0
+WANT_TRUTH = 1  # determined, and near the emitter's own tilt
+WANT_MARKED = 2
+WANT_NEAR = 3  # near the emitter's own tilt when determined
+
+
+def pencil(build, sub, rho_units, az, el):
+    """Pencil eigenvalues less the offset (mu1 <= mu2), tau in degrees and the bound e of
+    every point, in float64 with exact c_n and s_n."""
+    az = np.atleast_1d(np.asarray(az, dtype=np.float64))
+    el = np.atleast_1d(np.asarray(el, dtype=np.float64))
+    terms, errors = spectrum_terms(build, sub, rho_units, az, el, COLUMN_ERROR)
+    q = np.stack([np.stack([terms['00'], terms['01']], axis=-1),
+                  np.stack([terms['01'], terms['11']], axis=-1)], axis=-2)
+    g0 = gram(sub)
+    lower = np.linalg.cholesky(g0)
+    inverse = np.linalg.inv(lower)
+    whitened = inverse @ q @ inverse.T
+    whitened = (whitened + np.swapaxes(whitened, -1, -2)) / 2
+    values, vectors = np.linalg.eigh(whitened)
+    null = vectors[:, :, 0] @ inverse  # x = L^-T u, one row per point
+    offset = 0.0 if sub.noise_form else POL_OFFSET
+    tilt = tilt_of((null[:, 0], null[:, 1]), az, el)
+    t = sum(np.abs(terms[name]) + errors[name] for name in ('00', '11', '01'))
+    spread = {name: errors[name] + POL_TERM * t for name in errors}
+    g_values = np.linalg.eigvalsh(g0)
+    e = np.sqrt(spread['00'] ** 2 + spread['11'] ** 2 + 2 * spread['01'] ** 2) / g_values[0] \
+        + POL_HELD
+    return values[:, 0] - offset, values[:, 1] - offset, tilt, e
+
+
+def pol_floor(build, sub):
+    g0 = gram(sub)
+    return POL_FLOOR * build.k * (g0[0, 0] + g0[1, 1]) / np.linalg.det(g0)
+
+
+def polar_refs(build, sub, dim, rho_units, thresh, points):
+    """PolarRef of every point, for one subspace."""
+    if not points:
+        return []
+    az = np.array([p[0] for p in points], dtype=np.float64)
+    el = np.array([p[1] for p in points], dtype=np.float64)
+    mu1, mu2, tilt, e = pencil(build, sub, rho_units, az, el)
+    g_values = np.linalg.eigvalsh(gram(sub))
+    floor = pol_floor(build, sub)
+    ratio = thresh.pol_ratio / float(1 << POL_RATIO_FRAC)
+    refs = []
+    for index, (point_az, point_el) in enumerate(points):
+        m1, m2, bound = float(mu1[index]), float(mu2[index]), float(e[index])
+        spread = m2 - m1
+        marks = open_marks = 0
+        if m1 > ratio * m2:
+            marks |= 1 << MARK_RATIO
+        if (m1 + bound - ratio * (m2 - bound) > 0) != (m1 - bound - ratio * (m2 + bound) > 0):
+            open_marks |= 1 << MARK_RATIO
+        if spread < floor:
+            marks |= 1 << MARK_SPREAD
+        if abs(spread - floor) <= 2 * bound:
+            open_marks |= 1 << MARK_SPREAD
+        if point_el < thresh.pol_el_min or point_el == 0:
+            marks |= 1 << MARK_ELEVATION
+        sine = math.sin(math.radians(point_el / 100.0))
+        if sine > 0 and spread > 0:
+            kappa = math.sqrt(g_values[1] / g_values[0]) / sine
+            angle = min(90.0, 90.0 / math.pi * kappa * math.asin(min(1.0, 2 * bound / spread)))
+        else:
+            angle = 90.0
+        width = 100.0 * (angle + TILT_SLACK)
+        centre = 100.0 * float(tilt[index])
+        if width >= TILT_UNITS / 2:
+            low, high = 0, TILT_UNITS - 1
+        else:
+            low = int(math.ceil(centre - width)) % TILT_UNITS
+            high = int(math.floor(centre + width)) % TILT_UNITS
+        mu1_low, mu1_high = mucode_range(max(0.0, m1 - bound) * (1 - 2.0 ** -MUCODE_FRAC)
+                                         - MUCODE_LOW, max(0.0, m1 + bound))
+        mu2_low, mu2_high = mucode_range(max(0.0, m2 - bound) * (1 - 2.0 ** -MUCODE_FRAC)
+                                         - MUCODE_LOW, max(0.0, m2 + bound))
+        refs.append(PolarRef(dim, int(point_az), int(point_el), centre, low, high, marks,
+                             open_marks, int(mu1_low), int(mu1_high), int(mu2_low),
+                             int(mu2_high), m1, m2, bound, ratio=thresh.pol_ratio,
+                             floor=float(floor)))
+    return refs
+
+
+def code_interval(code):
+    """Values that a code can stand for, as (low, high): code 0 holds everything below
+    2^-62 and 0xFFFF everything from its own value up."""
+    if code == 0:
+        return -math.inf, MUCODE_LOW
+    high = math.inf if code == MUCODE_MAX else float(mucode_value(code + 1))
+    return float(mucode_value(code)), high
+
+
+def coded_marks(mu1, mu2, ratio, floor):
+    """Ratio and spread marks that the codes of the block's own mu1 and mu2 force, as (set,
+    clear) masks. The rules use the values before coding, which lie in the codes' intervals."""
+    low1, high1 = code_interval(mu1)
+    low2, high2 = code_interval(mu2)
+    factor = ratio / float(1 << POL_RATIO_FRAC)
+    forced_set = forced_clear = 0
+    if low1 > factor * high2:
+        forced_set |= 1 << MARK_RATIO
+    if high1 <= factor * low2:
+        forced_clear |= 1 << MARK_RATIO
+    if high2 - low1 <= floor:
+        forced_set |= 1 << MARK_SPREAD
+    if low2 - high1 >= floor:
+        forced_clear |= 1 << MARK_SPREAD
+    return forced_set, forced_clear
+
+
+def polar_fields(ref):
+    """The model's own polarization field of a source: tilt, marks and codes."""
+    tilt = 0 if ref.marks else int(tilt_units(ref.tilt / 100.0))
+    return (tilt, ref.marks, int(mucode(ref.mu1)), int(mucode(ref.mu2)))
+
+
+def polar_word(fields):
+    tilt, marks, mu1, mu2 = fields
+    return tilt | marks << 16 | mu1 << 32 | mu2 << 48
+
+
+def unite(first, second):
+    """One PolarRef that allows what either allows."""
+    merged = dataclasses.replace(first)
+    merged.open |= second.open | (first.marks ^ second.marks)
+    for name in ('mu1_low', 'mu2_low'):
+        setattr(merged, name, min(getattr(first, name), getattr(second, name)))
+    for name in ('mu1_high', 'mu2_high'):
+        setattr(merged, name, max(getattr(first, name), getattr(second, name)))
+    lengths = [((r.tilt_high - r.tilt_low) % TILT_UNITS, r.tilt_low) for r in (first, second)]
+    (n1, l1), (n2, l2) = lengths
+    # the shorter of the two arcs that start at one arc and reach over the other
+    end, low = min((max(n1, (l2 - l1) % TILT_UNITS + n2), l1),
+                   (max(n2, (l1 - l2) % TILT_UNITS + n1), l2))
+    if end >= TILT_UNITS - 1:
+        merged.tilt_low, merged.tilt_high = 0, TILT_UNITS - 1
+    else:
+        merged.tilt_low, merged.tilt_high = low, (low + end) % TILT_UNITS
+    return merged
+
+
+def source_points(record, grid):
+    """Every point at which a source of the record may be reported: the points of every
+    outcome and their further points, each with its neighbours within the angle tolerance."""
+    anchors = set()
+    outcomes = [(record.sources, record.dim, record.az, record.el, record.regions)]
+    outcomes += [(o.sources, o.dim, o.az, o.el, o.regions) for o in record.outcomes or []]
+    points = {}
+    for sources, dim, az, el, regions in outcomes:
+        for index in range(sources):
+            anchors = {(az[index], el[index])}
+            if index < len(regions):
+                anchors |= {(p[0], p[1]) for p in regions[index]}
+            reach = max(1, record.angle_tol // max(1, grid.fine_step))
+            for point_az, point_el in anchors:
+                for d_az in range(-reach, reach + 1):
+                    for d_el in range(-reach, reach + 1):
+                        near = ((point_az + d_az * grid.fine_step) % FULL_CIRCLE,
+                                point_el + d_el * grid.fine_step)
+                        if grid.el_min <= near[1] <= grid.el_max:
+                            points.setdefault(dim, set()).add(near)
+    return {dim: sorted(p) for dim, p in points.items()}
+
+
+def polar_table(build, dwell, cfg, a, jac, record, solver='eigh'):
+    """PolarRef of every point and subspace dimension at which the record's sources may be
+    reported, over every count and column order that the model leaves open. The solver is
+    the model's own eigensolver ('eigh'), its Jacobi solver at the dwell's sweep count
+    ('jacobi'), or none ('open'), where only the elevation mark and the rules that need no
+    reference are held."""
+    grid = cfg.grids[dwell.desc.profile]
+    table = {}
+    if record.kind != CMPL_RESULT or record.dim == 0:
+        return table
+    wanted = source_points(record, grid)
+    stage = a if solver == 'eigh' else jac
+    try:
+        variants = subspace_variants(build, dwell.desc, cfg.thresh, stage, jac)
+    except Uncallable:
+        variants = [(stage.ranked, stage.sub, jac.sub)]
+    if solver == 'open':
+        variants = [(dataclasses.replace(stage.ranked, dim=dim), stage.sub, jac.sub)
+                    for dim in wanted]
+    for ranked, sub, _ in variants:
+        points = wanted.get(ranked.dim, [])
+        for ref in polar_refs(build, sub, ranked.dim, dwell.desc.rho, cfg.thresh, points):
+            if solver == 'open':
+                ref.open = MARKS_ALL & ~(1 << MARK_ELEVATION)
+                ref.tilt_low, ref.tilt_high = 0, TILT_UNITS - 1
+                ref.mu1_low = ref.mu2_low = 0
+                ref.mu1_high = ref.mu2_high = MUCODE_MAX
+            key = (ref.dim, ref.az, ref.el)
+            table[key] = unite(table[key], ref) if key in table else ref
+    return table
+
+
+def polar_problems(table, dim, az, el, word):
+    """Problems of one source's polarization field against the table."""
+    ref = table.get((dim, az, el))
+    if ref is None:
+        return ['no polarization reference at (%d, %d) with r %d' % (az, el, dim)]
+    problems = []
+    tilt, marks, mu1, mu2 = word & 0xFFFF, (word >> 16) & 0xFFFF, (word >> 32) & 0xFFFF, \
+        word >> 48
+    if marks & ~MARKS_ALL:
+        problems.append('polarization bits [31:19] 0x%x' % (marks >> 3))
+    marks &= MARKS_ALL
+    if (marks ^ ref.marks) & ~ref.open:
+        problems.append('marks %d, expected %d (open %d)' % (marks, ref.marks, ref.open))
+    forced_set, forced_clear = coded_marks(mu1, mu2, ref.ratio, ref.floor)
+    if (forced_set & ~marks) or (forced_clear & marks):
+        problems.append('marks %d against the codes 0x%04x 0x%04x, which force %d set and %d '
+                        'clear' % (marks, mu1, mu2, forced_set, forced_clear))
+    if not ref.mu1_low <= mu1 <= ref.mu1_high:
+        problems.append('mu1 code 0x%04x, expected 0x%04x to 0x%04x'
+                        % (mu1, ref.mu1_low, ref.mu1_high))
+    if not ref.mu2_low <= mu2 <= ref.mu2_high:
+        problems.append('mu2 code 0x%04x, expected 0x%04x to 0x%04x'
+                        % (mu2, ref.mu2_low, ref.mu2_high))
+    if marks and tilt:
+        problems.append('tilt %d with marks %d' % (tilt, marks))
+    if not marks and not on_arc(tilt, ref.tilt_low, ref.tilt_high):
+        problems.append('tilt %d, expected %d to %d' % (tilt, ref.tilt_low, ref.tilt_high))
+    if ref.want == WANT_TRUTH and marks:
+        problems.append('marks %d, the emitter must be determined' % marks)
+    if ref.want in (WANT_TRUTH, WANT_NEAR) and not marks and \
+            not on_arc(tilt, ref.truth_low, ref.truth_high):
+        problems.append('tilt %d, the emitter gives %d to %d'
+                        % (tilt, ref.truth_low, ref.truth_high))
+    if ref.want == WANT_MARKED and not marks:
+        problems.append('tilt %d determined, the emitter must be marked' % tilt)
+    return problems
+
+
+def on_arc(value, low, high):
+    return value < TILT_UNITS and (value - low) % TILT_UNITS <= (high - low) % TILT_UNITS
 
 
 def paper_spectrum(build, rho_units, alpha, columns, noise_form, az, el):
@@ -1296,6 +1703,8 @@ class Expected:
     outcomes: Optional[list] = field(default_factory=list)
     regions: List[list] = field(default_factory=list)  # as in Outcome
     stages: dict = field(default_factory=dict)  # handoff, stage B start, slacks, refusing stage
+    polar: List[tuple] = field(default_factory=list)  # (tilt, marks, mu1 code, mu2 code)
+    polar_table: dict = field(default_factory=dict)  # (r, az, el) -> PolarRef
 
 
 @dataclass
@@ -1380,6 +1789,11 @@ def process_result(build, dwell, cfg, mode='ref', outcomes=True):
         expected.outcomes = record_outcomes(build, dwell, cfg, a, jac, expected)
         if not expected.margins and expected.outcomes:
             expected.margins.append('code order')
+    points = list(zip(expected.az, expected.el))
+    expected.polar = [polar_fields(ref) for ref in polar_refs(build, sub, a.ranked.dim, desc.rho,
+                                                              cfg.thresh, points)]
+    if expected.outcomes is not None:
+        expected.polar_table = polar_table(build, dwell, cfg, a, jac, expected)
     return expected, a, search
 
 
@@ -1939,7 +2353,7 @@ DESC_FIELDS = ['push_at', 'dwell_id', 'start_time', 'snapshots', 'decim', 'rho',
 GRID_FIELDS = ['az_start', 'az_step', 'az_count', 'el_start', 'el_step', 'el_count',
                'mid_step', 'mid_size', 'fine_step', 'fine_size']
 THRESH_FIELDS = ['auto_thresh', 'noise_floor', 'signal_floor', 'dead_floor', 'depth_thresh',
-                 'count_rule', 'merge_sep']
+                 'count_rule', 'merge_sep', 'pol_ratio', 'pol_el_min']
 
 # Register offsets of the interface specification
 REG_DESC_START_LO = 0x020
@@ -1955,7 +2369,7 @@ REG_PPS_TIME_HI = 0x05C
 REG_PPS_ARM = 0x060
 REG_THRESH = {'auto_thresh': 0x070, 'noise_floor': 0x074, 'signal_floor': 0x078,
               'dead_floor': 0x07C, 'depth_thresh': 0x080, 'count_rule': 0x084,
-              'merge_sep': 0x08C}
+              'merge_sep': 0x08C, 'pol_ratio': 0x0F0, 'pol_el_min': 0x0F4}
 REG_CFG_COMMIT = 0x088
 REG_GRID = 0x100
 REG_GRID_PITCH = 0x20
@@ -2095,6 +2509,8 @@ def expected_line(build, record):
             words += ['0', '0', '0', '0']
     eig = record.eig if record.eig else [0] * build.n
     words += [to_hex(v, EIG_W) for v in eig]
+    for m in range(build.m_max):
+        words += ['%x' % v for v in (record.polar[m] if m < len(record.polar) else (0, 0, 0, 0))]
     return ' '.join(words)
 
 
@@ -2115,6 +2531,9 @@ def parse_expected_line(build, line):
             record.depth_low.append(low)
             record.depth_high.append(high)
     record.eig = [from_signed(v, EIG_W) for v in values[position:position + build.n]]
+    position += build.n
+    for m in range(record.sources):
+        record.polar.append(tuple(values[position + 4 * m:position + 4 * m + 4]))
     return record
 
 
@@ -2130,7 +2549,15 @@ RECORD_BITS = sum(width * count for _, width, count in RECORD_LAYOUT)
 
 
 def record_beats(build):
-    return 2 + (build.m_max + 1) // 2 + (build.n + 3) // 4
+    return polar_beat(build) + (build.m_max + 1) // 2
+
+
+def eig_beat(build):
+    return 2 + (build.m_max + 1) // 2
+
+
+def polar_beat(build):
+    return eig_beat(build) + (build.n + 3) // 4
 
 
 def decode_packed(text):
@@ -2176,8 +2603,9 @@ def decode_memory(build, words):
         fields['az'].append(bits(low, 16))
         fields['el'].append(bits(low + 16, 16))
         fields['depth'].append(bits(low + 32, 32))
-    eig_low = 128 * (2 + (build.m_max + 1) // 2)
+    eig_low = 128 * eig_beat(build)
     fields['eig'] = [from_signed(bits(eig_low + 32 * k, 32), EIG_W) for k in range(build.n)]
+    fields['polar'] = [bits(128 * polar_beat(build) + 64 * j, 64) for j in range(build.m_max)]
     return fields
 
 
@@ -2190,9 +2618,11 @@ def encode_memory(build, fields):
         low = 256 + 64 * j
         value |= fields['az'][j] << low | fields['el'][j] << (low + 16) | \
             fields['depth'][j] << (low + 32)
-    eig_low = 128 * (2 + (build.m_max + 1) // 2)
+    eig_low = 128 * eig_beat(build)
     for k in range(build.n):
         value |= (fields['eig'][k] & 0xffffffff) << (eig_low + 32 * k)
+    for j, word in enumerate(fields.get('polar', [])):
+        value |= word << (128 * polar_beat(build) + 64 * j)
     return ' '.join('%032x' % ((value >> (128 * i)) & ((1 << 128) - 1))
                     for i in range(record_beats(build)))
 
@@ -2214,6 +2644,8 @@ def expected_fields(build, record):
     fields['el'] = list(record.el) + [0] * pad
     fields['depth'] = list(record.depth) + [0] * pad
     fields['eig'] = list(record.eig) if record.eig else [0] * build.n
+    fields['polar'] = [polar_word(p) for p in record.polar]
+    fields['polar'] += [0] * (build.m_max - len(record.polar))
     return fields
 
 
@@ -2242,8 +2674,24 @@ def compare_record(build, expected, actual):
     if found:
         for outcome in expected.outcomes or []:
             if not source_problems(build, outcome, expected.angle_tol, actual):
-                return problems
-    return problems + found
+                found = []
+                break
+    return problems + found + record_polar_problems(build, expected, actual)
+
+
+def record_polar_problems(build, expected, actual):
+    """Polarization fields of every reported source against the table at the reported
+    point, and zero fields beyond the count."""
+    problems = []
+    words = actual.get('polar', [])
+    for m, word in enumerate(words):
+        if m >= actual['sources']:
+            if word:
+                problems.append('polarization of source %d is 0x%016x' % (m, word))
+        elif expected.polar_table:
+            problems += ['source %d: %s' % (m, text) for text in polar_problems(
+                expected.polar_table, actual['dim'], actual['az'][m], actual['el'][m], word)]
+    return problems
 
 
 def source_problems(build, outcome, tolerance, actual):
@@ -2279,7 +2727,9 @@ def angle_distance(a, b):
 
 
 def record_json(record):
-    return dataclasses.asdict(record)
+    fields = dataclasses.asdict(dataclasses.replace(record, polar_table={}))
+    fields['polar_table'] = [dataclasses.asdict(ref) for ref in record.polar_table.values()]
+    return fields
 
 
 # COMMAND LINE

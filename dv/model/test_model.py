@@ -425,16 +425,17 @@ def test_codes_order_as_unsigned_integers():
 def test_thresholds_follow_the_reset_values():
     thresh = fm.Thresh()
     assert (thresh.auto_thresh, thresh.noise_floor, thresh.signal_floor, thresh.dead_floor,
-            thresh.depth_thresh, thresh.count_rule, thresh.merge_sep) == \
-        (0x400, 0x10000, 1, 0, 0x98000000, 0, 4)
+            thresh.depth_thresh, thresh.count_rule, thresh.merge_sep, thresh.pol_ratio,
+            thresh.pol_el_min) == (0x400, 0x10000, 1, 0, 0x98000000, 0, 4, 0x4000, 500)
     assert fm.REG_THRESH['merge_sep'] == 0x08C
+    assert (fm.REG_THRESH['pol_ratio'], fm.REG_THRESH['pol_el_min']) == (0x0F0, 0x0F4)
 
 
 def test_latency_of_the_target_configuration():
     grid = gen_cases.large_grids()[0]
     terms = fm.latency_terms(LARGE, grid, 6)
-    assert (terms['front'], terms['stage_a'], terms['stage_b']) == (29, 11051, 18647)
-    assert fm.latency(LARGE, grid, 6) == 29728
+    assert (terms['front'], terms['stage_a'], terms['stage_b']) == (29, 11051, 18789)
+    assert fm.latency(LARGE, grid, 6) == 29870
 
 
 # SEARCH
@@ -684,6 +685,115 @@ def test_comparison_accepts_other_outcomes_and_further_points():
     assert fm.compare_record(SMALL, expected, actual)
 
 
+# POLARIZATION STATE
+def test_eigenvalue_codes_on_hand_values():
+    values = [0.0, -1.0, 2.0 ** -63, 2.0 ** -62, 1.0, 1.5, 1.0 + 1.5 * 2.0 ** -10, 2.0, 7.0]
+    assert fm.mucode(values).tolist() == [0, 0, 0, 0x400, 0xFC00, 0xFE00, 0xFC01, 0xFFFF,
+                                          0xFFFF]
+    codes = fm.mucode(np.geomspace(2.0 ** -60, 1.9, 500))
+    assert (np.diff(codes) >= 0).all()
+    for value in (3e-5, 0.37, 1.2):
+        code = int(fm.mucode(value))
+        assert fm.mucode_value(code) <= value < fm.mucode_value(code + 1)
+    low, high = fm.mucode_range(0.3, 0.31)
+    assert fm.mucode_value(low) >= 0.3 > fm.mucode_value(low - 1)
+    assert fm.mucode_value(high) <= 0.31 < fm.mucode_value(high + 1)
+
+
+@pytest.mark.parametrize('gamma, eta, tilt', [(30.0, 0.0, 30.0), (45.0, 180.0, 135.0),
+                                              (0.0, 0.0, 0.0), (90.0, 0.0, 90.0),
+                                              (10.0, 180.0, 170.0)])
+def test_true_tilt_of_a_linear_emitter(gamma, eta, tilt):
+    emitter = fm.Emitter(az=123.4, el=30.0, gamma=gamma, eta=eta)
+    got = fm.true_tilt(emitter, 12340, 3000)
+    assert min(abs(got - tilt), 180 - abs(got - tilt)) < 1e-9
+
+
+def test_tilt_at_the_zenith_follows_the_reported_azimuth():
+    # The frame at the zenith turns with the azimuth, so a field seen from azimuth a_r
+    # instead of the emitter's a_e reads gamma + a_r - a_e.
+    emitter = fm.Emitter(az=40.0, el=90.0, gamma=30.0, eta=0.0)
+    assert abs(fm.true_tilt(emitter, 4000, 9000) - 30.0) < 1e-9
+    assert abs(fm.true_tilt(emitter, 5000, 9000) - 40.0) < 1e-9
+    assert abs(fm.true_tilt(emitter, 0, 9000) - 170.0) < 1e-9
+
+
+def test_elliptical_emitter_reads_the_dominant_component():
+    # the examples of the specification
+    assert abs(fm.dominant_tilt(fm.Emitter(0, 10.0, 45.0, 45.0)) - 35.7) < 0.05
+    assert abs(fm.dominant_tilt(fm.Emitter(0, 10.0, 60.0, 60.0)) - 42.8) < 0.05
+    assert abs(fm.major_axis_tilt(fm.Emitter(0, 10.0, 60.0, 60.0)) - 69.6) < 0.05
+    assert abs(fm.dominant_tilt(fm.Emitter(0, 90.0, 60.0, 60.0)) - 69.6) < 0.05
+
+
+def polar_case(build, emitter, snapshots, snr, sources=1, seed=1, cfg=None):
+    cfg = cfg or gen_cases.config(build)
+    stream = gen_cases.Stream(build)
+    re, im, over = gen_cases.emitter_samples(build, 3072, cfg.alpha, [emitter], snapshots, snr,
+                                             seed)
+    stream.dwell(re, im, over, dict(sources=sources, sweeps=6))
+    records, details, _ = fm.run_case(build, stream.beats, stream.descriptors, cfg)
+    return records[0], details[records[0].seq], cfg
+
+
+def test_linear_emitter_gives_its_tilt():
+    emitter = fm.Emitter(az=123.4, el=24.0, gamma=30.0, eta=0.0)
+    record, _, _ = polar_case(SMALL, emitter, 1024, 30.0)
+    tilt, marks, mu1, mu2 = record.polar[0]
+    assert marks == 0 and abs(tilt - 3000) <= 20
+    assert fm.mucode_value(mu1) < 1e-3 and 0.9 < fm.mucode_value(mu2) < 1.1
+    ref = record.polar_table[(record.dim, record.az[0], record.el[0])]
+    assert ref.open == 0 and fm.on_arc(tilt, ref.tilt_low, ref.tilt_high)
+    assert ref.mu1_low <= mu1 <= ref.mu1_high and ref.mu2_low <= mu2 <= ref.mu2_high
+
+
+def test_circular_emitter_and_low_elevation_are_marked():
+    circular = fm.Emitter(az=200.0, el=24.0, gamma=45.0, eta=90.0)
+    record, _, _ = polar_case(SMALL, circular, 8192, 40.0, sources=0)
+    assert record.polar[0][1] and record.polar[0][0] == 0
+    low = fm.Emitter(az=200.0, el=2.0, gamma=20.0, eta=0.0)
+    record, _, _ = polar_case(SMALL, low, 1024, 30.0)
+    assert record.el[0] < 500 and record.polar[0][1] & (1 << fm.MARK_ELEVATION)
+
+
+def test_polar_table_covers_the_neighbours_and_checks_a_field():
+    emitter = fm.Emitter(az=123.4, el=24.0, gamma=150.0, eta=0.0)
+    record, _, _ = polar_case(SMALL, emitter, 1024, 30.0)
+    table = record.polar_table
+    for d_az in (-20, 0, 20):
+        for d_el in (-20, 0, 20):
+            assert (record.dim, record.az[0] + d_az, record.el[0] + d_el) in table
+    word = fm.polar_word(record.polar[0])
+    assert fm.polar_problems(table, record.dim, record.az[0], record.el[0], word) == []
+    assert fm.polar_problems(table, record.dim, record.az[0], record.el[0],
+                             word ^ 1000)
+    assert fm.polar_problems(table, record.dim, record.az[0], record.el[0],
+                             (word & ~0xFFFF) | 1 << 16)  # a mark that is not open
+    assert fm.polar_problems(table, record.dim + 1, record.az[0], record.el[0], word)
+
+
+def test_open_mark_accepts_either_value_and_arcs_wrap():
+    ref = fm.PolarRef(1, 0, 3000, 17990.0, 17980, 10, 0, 1 << fm.MARK_RATIO, 0, 0xFFFF, 0,
+                      0xFFFF)
+    table = {(1, 0, 3000): ref}
+    assert fm.polar_problems(table, 1, 0, 3000, 5) == []
+    assert fm.polar_problems(table, 1, 0, 3000, 17985) == []
+    assert fm.polar_problems(table, 1, 0, 3000, 1 << 16) == []
+    assert fm.polar_problems(table, 1, 0, 3000, 20)
+    assert fm.polar_problems(table, 1, 0, 3000, 2 << 16)
+    merged = fm.unite(ref, fm.dataclasses.replace(ref, tilt_low=30, tilt_high=50))
+    assert (merged.tilt_low, merged.tilt_high) == (17980, 50)
+
+
+def test_polarization_pass_of_the_latency():
+    assert (fm.polar_pass(SMALL), fm.polar_pass(LARGE)) == (143, 142)
+
+
+def test_record_beats_of_the_builds():
+    assert (fm.record_beats(SMALL), fm.record_beats(LARGE)) == (9, 12)
+    assert (fm.polar_beat(SMALL), fm.polar_beat(LARGE)) == (7, 9)
+
+
 # RECORDS AND FILES
 def test_committed_cases_reproduce():
     case = gen_cases.build_case('sequencing')
@@ -706,6 +816,10 @@ def test_record_round_trips():
     assert (again.az, again.el, again.eig) == (record.az, record.el, record.eig)
     memory = fm.decode_record(SMALL, fm.encode_memory(SMALL, fields))
     assert fm.compare_record(SMALL, record, memory) == []
+    assert memory['polar'][0] == fm.polar_word(record.polar[0]) and memory['polar'][1:] == [0, 0]
+    memory['polar'][0] ^= 1 << 17
+    assert fm.compare_record(SMALL, record, memory)
+    memory['polar'][0] ^= 1 << 17
     fields['az'][0] = (fields['az'][0] + 1000) % 36000
     assert fm.compare_record(SMALL, record, fields)
 
@@ -796,11 +910,11 @@ def test_overrun_clocks_against_the_result_ahead(build):
 
 
 # An error record behind a result, ready some clocks before the result's strobe, and its
-# strobe after that one. B is 7 in the small build and 9 in the large one.
+# strobe after that one. B is 9 in the small build and 12 in the large one.
 @pytest.mark.parametrize('build, before, strobe', [
-    (SMALL, 0, 14), (SMALL, 1, 14), (SMALL, 2, 13), (SMALL, 6, 9), (SMALL, 7, 8), (SMALL, 8, 1),
-    (LARGE, 0, 18), (LARGE, 1, 18), (LARGE, 2, 17), (LARGE, 8, 11), (LARGE, 9, 10),
-    (LARGE, 10, 1)])
+    (SMALL, 0, 18), (SMALL, 1, 18), (SMALL, 2, 17), (SMALL, 8, 11), (SMALL, 9, 10), (SMALL, 10, 1),
+    (LARGE, 0, 24), (LARGE, 1, 24), (LARGE, 2, 23), (LARGE, 11, 14), (LARGE, 12, 13),
+    (LARGE, 13, 1)])
 def test_error_record_pauses_for_a_result(build, before, strobe):
     assert fm.record_strobes(build, [('result', 5000), ('error', 5000 - before)]) == \
         {(5000, 5000 + strobe)}
@@ -808,22 +922,22 @@ def test_error_record_pauses_for_a_result(build, before, strobe):
 
 def test_error_records_around_a_pause():
     # ahead of the result, written before the pause
-    assert fm.record_strobes(SMALL, [('error', 4990), ('result', 5000)]) == {(4997, 5000)}
+    assert fm.record_strobes(SMALL, [('error', 4990), ('result', 5000)]) == {(4999, 5000)}
     # the second starts in the pause and writes after the result
-    assert fm.record_strobes(SMALL, [('result', 5000), ('error', 4992), ('error', 4996)]) == \
-        {(5000, 5001, 5014)}
+    assert fm.record_strobes(SMALL, [('result', 5000), ('error', 4990), ('error', 4996)]) == \
+        {(5000, 5001, 5018)}
     # written between a result and the next, in sequence order
     assert fm.record_strobes(SMALL, [('result', 5000), ('error', 4998), ('result', 5020)]) \
-        == {(5000, 5013, 5020)}
-    # one beat, pause, two beats, pause, four beats
-    assert fm.record_strobes(SMALL, [('result', 5000), ('result', 5010), ('error', 4998)]) \
-        == {(5000, 5010, 5021)}
+        == {(5000, 5017, 5020)}
+    # one beat, pause, two beats, pause, six beats
+    assert fm.record_strobes(SMALL, [('result', 5000), ('result', 5012), ('error', 4998)]) \
+        == {(5000, 5012, 5027)}
 
 
 def test_error_records_ready_in_one_pause_in_either_order():
     # both wait for the first free clock after the result, so either may go first
     assert fm.record_strobes(SMALL, [('result', 5000), ('error', 4999), ('error', 5003)]) == \
-        {(5000, 5014, 5021), (5000, 5021, 5022)}
+        {(5000, 5018, 5027), (5000, 5027, 5028)}
 
 
 def test_record_path_cases_left_open():

@@ -6,7 +6,7 @@ module fg_tb
   parameter int unsigned M_MAX = 3
 ) ();
 
-  localparam int unsigned B = record_beats(N, M_MAX);
+  localparam int unsigned B = 2 + 2 * ((M_MAX + 1) / 2) + (N + 3) / 4;  // record beats
   localparam longint unsigned CYCLE_LIMIT_DEFAULT = 64'd2_000_000;
   localparam int unsigned WAIT_LIMIT = 2_000_000;
 

@@ -9,8 +9,10 @@ module fg_tb_records
   input logic clk_i
 );
 
-  localparam int unsigned B = record_beats(N, M_MAX);
-  localparam int unsigned EIG_BEAT = 2 + (M_MAX + 1) / 2;
+  localparam int unsigned SOURCE_BEATS = (M_MAX + 1) / 2;
+  localparam int unsigned EIG_BEAT = 2 + SOURCE_BEATS;
+  localparam int unsigned POLAR_BEAT = EIG_BEAT + (N + 3) / 4;
+  localparam int unsigned B = POLAR_BEAT + SOURCE_BEATS;
 
   // CHECK SELECTION
   localparam int unsigned CHECK_HEADER = 0;  // seq, ID, flags, L, times, exponent
@@ -19,6 +21,19 @@ module fg_tb_records
   localparam int unsigned CHECK_EIG = 3;
   localparam int unsigned CHECK_LATENCY = 4;
   localparam int unsigned CHECK_ZERO = 5;  // every field not checked above is zero
+  localparam int unsigned CHECK_POLAR = 6;  // polarization fields at the reported points
+
+  // KINDS OF EXPECTED LINES
+  localparam int unsigned KIND_OUTCOME = 8;  // another outcome of the record before
+  localparam int unsigned KIND_REGION = 9;  // further source points of the outcome before
+  localparam int unsigned KIND_POLAR = 10;  // polarization reference of the record before
+
+  // POLARIZATION FIELD
+  localparam int unsigned TILT_UNITS = 18000;
+  localparam int unsigned WANT_MODEL = 0;
+  localparam int unsigned WANT_TRUTH = 1;  // determined, and near the emitter's tilt
+  localparam int unsigned WANT_MARKED = 2;  // at least one mark
+  localparam int unsigned WANT_NEAR = 3;  // near the emitter's tilt when determined
 
   // DUMP CHECK
   localparam int unsigned DUMP_EXACT = 0;  // the count is the expected one
@@ -57,7 +72,30 @@ module fg_tb_records
     logic [31:0]     eig[N_MAX];
   } expected_t;
 
+  // Reference at one point and subspace dimension: the allowed tilt arc of a
+  // determined source, the model's marks and those that may go either way, and
+  // the allowed eigenvalue codes.
+  typedef struct {
+    int unsigned dim;
+    int unsigned az;
+    int unsigned el;
+    int unsigned tilt_low;
+    int unsigned tilt_high;
+    logic [2:0]  marks;
+    logic [2:0]  open;
+    logic [15:0] mu1_low;
+    logic [15:0] mu1_high;
+    logic [15:0] mu2_low;
+    logic [15:0] mu2_high;
+    int unsigned want;
+    int unsigned truth_low;
+    int unsigned truth_high;
+    int unsigned ratio;  // POL_RATIO
+    logic [63:0] floor;  // F_pol, bits of a double
+  } polar_ref_t;
+
   expected_t expected[$];
+  polar_ref_t polar_refs[int unsigned][string];  // by record and point
   expected_t alternatives[int unsigned][$];  // other outcomes the model accepts on its margins
   expected_t regions[string][$];  // further points of each source, per outcome
   bit quiet = 1'b0;  // count errors without printing them, while outcomes are tried
@@ -72,6 +110,9 @@ module fg_tb_records
   bit have_latency = 1'b0;
   int miss_limit = -1;  // sources allowed off by more than the angle tolerance, -1 for none
   int unsigned misses = 0;
+  int unsigned polar_checked = 0;  // sources whose polarization was compared
+  int unsigned polar_open = 0;  // of them, accepted on an open mark
+  int unsigned polar_truth = 0;  // of them, held to the emitter's own tilt
 
   // COVER EVENTS
   // Each is high for one clock after a record that passed its checks.
@@ -140,10 +181,39 @@ module fg_tb_records
       return;
     end
     forever begin
+      if ($fscanf(handle, "%h", record.kind) != 1) break;
+      if (record.kind[KIND_POLAR]) begin
+        polar_ref_t entry;
+        count = $fscanf(
+            handle,
+            "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+            entry.dim,
+            entry.az,
+            entry.el,
+            entry.tilt_low,
+            entry.tilt_high,
+            entry.marks,
+            entry.open,
+            entry.mu1_low,
+            entry.mu1_high,
+            entry.mu2_low,
+            entry.mu2_high,
+            entry.want,
+            entry.truth_low,
+            entry.truth_high,
+            entry.ratio,
+            entry.floor
+        );
+        if (count != 16 || expected.size() == 0) begin
+          fail($sformatf("polarization line after record %0d of %s", expected.size(), path));
+          break;
+        end
+        polar_refs[expected.size()-1][polar_key(entry.dim, entry.az, entry.el)] = entry;
+        continue;
+      end
       count = $fscanf(
           handle,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-          record.kind,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
           record.seq,
           record.dwell_id,
           record.flags,
@@ -163,7 +233,7 @@ module fg_tb_records
           record.dump_mode,
           record.tags
       );
-      if (count != 19) break;
+      if (count != 18) break;
       for (int unsigned j = 0; j < M_MAX; j++)
       void'($fscanf(
           handle,
@@ -174,11 +244,9 @@ module fg_tb_records
           record.depth_high[j]
       ));
       for (int unsigned k = 0; k < N; k++) void'($fscanf(handle, "%h", record.eig[k]));
-      // kind bit 8 is another outcome of the record before, bit 9 further source points of
-      // the outcome before
-      if (record.kind[8] && expected.size() > 0) begin
+      if (record.kind[KIND_OUTCOME] && expected.size() > 0) begin
         alternatives[expected.size()-1].push_back(record);
-      end else if (record.kind[9] && expected.size() > 0) begin
+      end else if (record.kind[KIND_REGION] && expected.size() > 0) begin
         regions[outcome_key(expected.size() - 1)].push_back(record);
       end else begin
         expected.push_back(record);
@@ -187,6 +255,11 @@ module fg_tb_records
     $fclose(handle);
     $display("TB_INFO %0d expected records from %s", expected.size(), path);
   endtask
+
+  function automatic string polar_key(input int unsigned dim, input int unsigned az,
+                                      input int unsigned el);
+    return $sformatf("%0d.%0d.%0d", dim, az, el);
+  endfunction
 
   function automatic string outcome_key(input int unsigned index, input int outcome = -1);
     if (outcome < 0) outcome = alternatives.exists(index) ? alternatives[index].size() : 0;
@@ -198,6 +271,7 @@ module fg_tb_records
     expected.delete();
     alternatives.delete();
     regions.delete();
+    polar_refs.delete();
     next_record = 0;
     next_strobe = 0;
     records_checked = 0;
@@ -315,6 +389,126 @@ module fg_tb_records
     end
   endfunction
 
+  // POLARIZATION OF THE REPORTED SOURCES
+  function automatic bit on_arc(input int unsigned value, input int unsigned low,
+                                input int unsigned high);
+    return value < TILT_UNITS &&
+        (value + TILT_UNITS - low) % TILT_UNITS <= (high + TILT_UNITS - low) % TILT_UNITS;
+  endfunction
+
+  // Value of an eigenvalue code, and the bounds of the values it stands for.
+  // Code 0 stands for everything below 2^-62 and 0xFFFF for everything from
+  // its own value up, which low_open and high_open mark.
+  function automatic real mu_value(input logic [15:0] code);
+    if (code == 16'd0) return 0.0;
+    return (2.0 ** (int'(code[15:10]) - 63)) * (1.0 + real'(code[9:0]) / 1024.0);
+  endfunction
+
+  function automatic void mu_interval(input logic [15:0] code, output real low, output real high,
+                                      output bit low_open, output bit high_open);
+    low_open  = code == 16'd0;
+    high_open = code == 16'hFFFF;
+    low       = mu_value(code);
+    high      = code == 16'd0 ? 2.0 ** -62 : (high_open ? low : mu_value(code + 16'd1));
+  endfunction
+
+  // Ratio and spread marks that the block's own codes force, set or clear,
+  // because the rules use its values before coding.
+  function automatic void coded_marks(input logic [15:0] mu1, input logic [15:0] mu2,
+                                      input int unsigned ratio, input real floor,
+                                      output logic [2:0] forced_set,
+                                      output logic [2:0] forced_clear);
+    real low1, high1, low2, high2, factor;
+    bit low1_open, high1_open, low2_open, high2_open;
+    mu_interval(mu1, low1, high1, low1_open, high1_open);
+    mu_interval(mu2, low2, high2, low2_open, high2_open);
+    factor = real'(ratio) / 65536.0;
+    forced_set = 3'd0;
+    forced_clear = 3'd0;
+    if (!low1_open && !high2_open && low1 > factor * high2) forced_set[0] = 1'b1;
+    if (!high1_open && !low2_open && high1 <= factor * low2) forced_clear[0] = 1'b1;
+    if (!low1_open && !high2_open && high2 - low1 <= floor) forced_set[1] = 1'b1;
+    if (!high1_open && !low2_open && low2 - high1 >= floor) forced_clear[1] = 1'b1;
+  endfunction
+
+  // Each reported source is looked up by its own point and the record's r, and
+  // slots beyond M must be zero. With full clear only the slots beyond M are
+  // checked, for a result whose sources the model cannot call.
+  function automatic void check_polar(input string where, input int unsigned index,
+                                      input logic [AXI_DATA_W-1:0] beat[B], input bit full);
+    int unsigned count;
+    int unsigned dim;
+    string       text;
+    count = int'(beat[0][67:64]);
+    dim   = int'(beat[0][71:68]);
+    for (int unsigned j = 0; j < M_MAX; j++) begin
+      logic       [63:0] field;
+      logic       [63:0] source;
+      logic       [ 2:0] marks;
+      logic       [ 2:0] forced_set;
+      logic       [ 2:0] forced_clear;
+      int unsigned       tilt;
+      polar_ref_t        entry;
+      string             key;
+      field  = beat[POLAR_BEAT+j/2][64*(j%2)+:64];
+      source = beat[2+j/2][64*(j%2)+:64];
+      if (j >= count) begin
+        if (field !== 64'h0)
+          fail($sformatf("%s: polarization 0x%016h in slot %0d beyond M", where, field, j));
+        continue;
+      end
+      if (!full) continue;
+      key = polar_key(dim, int'(source[15:0]), int'(source[31:16]));
+      if (!polar_refs.exists(index) || !polar_refs[index].exists(key)) begin
+        text = $sformatf("%s: no polarization reference at (%0d, %0d) with r %0d", where,
+                         source[15:0], source[31:16], dim);
+        if (miss_limit >= 0) $display("TB_INFO %s, taken as a miss", text);
+        else fail(text);
+        continue;
+      end
+      entry = polar_refs[index][key];
+      marks = field[18:16];
+      tilt  = int'(field[15:0]);
+      polar_checked++;
+      if (entry.open != 3'd0 && ((marks ^ entry.marks) & entry.open) != 3'd0) polar_open++;
+      if (field[31:19] != '0)
+        fail($sformatf("%s: source %0d polarization bits [31:19] 0x%0h", where, j, field[31:19]));
+      if (((marks ^ entry.marks) & ~entry.open) != 3'd0)
+        fail($sformatf("%s: source %0d marks %03b, expected %03b (open %03b)", where, j, marks,
+                       entry.marks, entry.open));
+      coded_marks(field[47:32], field[63:48], entry.ratio, $bitstoreal(entry.floor), forced_set,
+                  forced_clear);
+      if ((forced_set & ~marks) != 3'd0 || (forced_clear & marks) != 3'd0)
+        fail($sformatf("%s: source %0d marks %03b, its codes force %03b set and %03b clear",
+                       where, j, marks, forced_set, forced_clear));
+      if (field[47:32] < entry.mu1_low || field[47:32] > entry.mu1_high)
+        fail($sformatf("%s: source %0d mu1 code 0x%04h, expected 0x%04h to 0x%04h", where, j,
+                       field[47:32], entry.mu1_low, entry.mu1_high));
+      if (field[63:48] < entry.mu2_low || field[63:48] > entry.mu2_high)
+        fail($sformatf("%s: source %0d mu2 code 0x%04h, expected 0x%04h to 0x%04h", where, j,
+                       field[63:48], entry.mu2_low, entry.mu2_high));
+      if (marks != 3'd0 && tilt != 0)
+        fail($sformatf("%s: source %0d tilt %0d with marks %03b", where, j, tilt, marks));
+      if (marks == 3'd0 && !on_arc(tilt, entry.tilt_low, entry.tilt_high))
+        fail($sformatf("%s: source %0d tilt %0d, expected %0d to %0d", where, j, tilt,
+                       entry.tilt_low, entry.tilt_high));
+      if (entry.want == WANT_TRUTH && marks != 3'd0)
+        fail($sformatf("%s: source %0d marks %03b, the emitter must be determined", where, j,
+                       marks));
+      if ((entry.want == WANT_TRUTH || entry.want == WANT_NEAR) && marks == 3'd0) begin
+        polar_truth++;
+        if (!on_arc(tilt, entry.truth_low, entry.truth_high))
+          fail($sformatf("%s: source %0d tilt %0d, the emitter gives %0d to %0d", where, j, tilt,
+                         entry.truth_low, entry.truth_high));
+      end
+      if (entry.want == WANT_MARKED && marks == 3'd0)
+        fail($sformatf("%s: source %0d tilt %0d, the emitter must be marked", where, j, tilt));
+      if (!quiet)
+        $display("TB_INFO %s: source %0d (%0d, %0d) tilt %0d marks %03b mu 0x%04h 0x%04h", where,
+                 j, source[15:0], source[31:16], tilt, marks, field[47:32], field[63:48]);
+    end
+  endfunction
+
   // MEMORY RECORD
   // The memory model gives the dump beats written to the record's dump slot
   // since the slot was last freed, and whether they are exactly beats 0 to
@@ -348,8 +542,14 @@ module fg_tb_records
     zero_mask[0][96:80] = '0;
     zero_mask[0][127:112] = '0;
     zero_mask[1] = '0;
-    for (int unsigned j = 0; j < M_MAX; j++) zero_mask[2+j/2][64*(j%2)+:64] = '0;
     for (int unsigned k = 0; k < N; k++) zero_mask[EIG_BEAT+k/4][32*(k%4)+:32] = '0;
+    // the sources of late, overrun and profile records stay in the mask
+    if (want.kind == int'(CMPL_RESULT)) begin
+      for (int unsigned j = 0; j < M_MAX; j++) begin
+        zero_mask[2+j/2][64*(j%2)+:64] = '0;
+        zero_mask[POLAR_BEAT+j/2][64*(j%2)+:64] = '0;
+      end
+    end
 
     // header
     same(where, "seq", 64'(beat[0][31:0]), 64'(want.seq));
@@ -429,6 +629,10 @@ module fg_tb_records
       end
     end
 
+    // polarization
+    if (want.kind == int'(CMPL_RESULT))
+      check_polar(where, next_record - 1, beat, want.checks[CHECK_POLAR]);
+
     // fields that must be zero
     if (want.checks[CHECK_ZERO]) begin
       for (int unsigned i = 0; i < B; i++) begin
@@ -497,11 +701,14 @@ module fg_tb_records
   endfunction
 
   function automatic void report();
+    string text;
     if (alternatives.size() > 0 || margin_accepts > 0)
       $display("TB_INFO %0d records accepted on the model's margins, %0d with other outcomes",
                margin_accepts, alternatives.size());
     foreach (group_latency[group])
     $display("TB_INFO latency of configuration %0d: %0d clocks", group, group_latency[group]);
+    text = $sformatf("TB_INFO polarization: %0d sources checked, %0d", polar_checked, polar_open);
+    $display("%s accepted on an open mark, %0d held to the emitter's tilt", text, polar_truth);
     if (miss_limit >= 0) begin
       $display("TB_INFO %0d of %0d records missed a source, %0d allowed", misses, records_checked,
                miss_limit);

@@ -1,4 +1,5 @@
 import os
+import struct
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -19,7 +20,8 @@ REG = dict(
     RING_HEAD=0x09C, RING_TAIL=0x0A0, RING_ISSUE=0x0A4, DUMP_BASE_LO=0x0A8,
     DUMP_BASE_HI=0x0AC, DUMP_STRIDE=0x0B0, BUS_ERR_ADDR_LO=0x0C0, BUS_ERR_ADDR_HI=0x0C4,
     BUS_ERR_INFO=0x0C8, CNT_PUSH_REFUSED=0x0D0, CNT_LATE=0x0D4, CNT_OVERRUN=0x0D8,
-    CNT_RATE_DROP=0x0DC, CNT_RECORDS=0x0E0, CNT_BUS_ERR=0x0E4, CNT_PROFILE=0x0E8)
+    CNT_RATE_DROP=0x0DC, CNT_RECORDS=0x0E0, CNT_BUS_ERR=0x0E4, CNT_PROFILE=0x0E8,
+    POL_RATIO=0x0F0, POL_EL_MIN=0x0F4)
 GRID_BASE = 0x100
 GRID_PITCH = 0x20
 GRID_REGS = ['AZ_START', 'AZ_STEP', 'AZ_COUNT', 'EL_START', 'EL_STEP', 'EL_COUNT', 'FINE',
@@ -42,7 +44,13 @@ CHECK_SOURCES = 1 << 2
 CHECK_EIG = 1 << 3
 CHECK_LATENCY = 1 << 4
 CHECK_ZERO = 1 << 5
-CHECK_ALL = 0x3F
+CHECK_POLAR = 1 << 6
+CHECK_ALL = 0x7F
+
+# KINDS OF THE EXPECTED LINES
+KIND_OUTCOME = 0x100  # another outcome of the record before
+KIND_REGION = 0x200  # further source points of the outcome before
+KIND_POLAR = 0x400  # polarization reference at one point of the record before
 
 # DUMP CHECK OF THE RECORD CHECKER
 DUMP_EXACT = 0
@@ -54,7 +62,10 @@ TAG_ONE_CELL = 1 << 0
 TAG_SEAM = 1 << 1
 TAG_EL_EDGE = 1 << 2
 
-MERGE_SEP_RESET = 4
+# Thresholds written only when they change, so that a test that keeps their reset values
+# never accesses them.
+SPARSE_RESET = {name: getattr(fm.Thresh(), name) for name in ('merge_sep', 'pol_ratio',
+                                                                 'pol_el_min')}
 
 # Clock budget of one result, generous, for the watchdog.
 RESULT_CLOCKS = {'small': 60000, 'large': 90000}
@@ -64,6 +75,10 @@ DUMP_BASE = 0x12_4000_0000
 
 # Sweeps from which the eigenvalues meet the specification's bound.
 CONVERGED_SWEEPS = 6
+
+# Fewest sweeps whose float64 Jacobi schedule meets the eigenvalue bound (the model's
+# accuracy run). Below them a result's polarization has no reference.
+SCHEDULE_SWEEPS = {'small': 4, 'large': 5}
 
 
 def build_of(work):
@@ -145,10 +160,13 @@ class TopTest:
         self.dump_mode = DUMP_EXACT
         self.dump_modes = {}  # seq -> dump check, where it differs from dump_mode
         self.tags = {}  # seq -> corner-case tags
-        self.merge_sep = MERGE_SEP_RESET  # working value
+        self.working = dict(SPARSE_RESET)  # working values of the sparse thresholds
         self.profile_checks = False  # read the profile counter even when it is 0
         self.unchecked = 0  # results whose counts and sources the model cannot call
         self.on_margins = 0  # results checked against several outcomes of the model
+        self.pencils = {}  # id of a result -> (dwell, configuration, stage A, solver)
+        self.truth = {}  # id of a result -> function giving what the emitters require at a point
+        self.polar_summary = []
 
     def reset(self, clocks, scramble=False):
         """Reset in mid-traffic: what was expected before it is dropped."""
@@ -157,7 +175,7 @@ class TopTest:
         self.records = []
         self.line_of = {}
         self.tags = {}
-        self.merge_sep = MERGE_SEP_RESET
+        self.working = dict(SPARSE_RESET)
         self.pushed = 0
         self.drops = 0
         self.expect_at = len(self.script.lines)
@@ -183,12 +201,10 @@ class TopTest:
                     raise ValueError('%s is left at reset but the model has another value'
                                      % name.upper())
                 continue
-            if name == 'merge_sep':
-                # MERGE_SEP is written only when it changes, so that a test that keeps
-                # the reset value needs no access to it.
-                if t.merge_sep != self.merge_sep:
-                    s.wr(REG['MERGE_SEP'], t.merge_sep)
-                    self.merge_sep = t.merge_sep
+            if name in self.working:
+                if getattr(t, name) != self.working[name]:
+                    s.wr(REG[name.upper()], getattr(t, name))
+                    self.working[name] = getattr(t, name)
                 continue
             s.wr(REG[name.upper()], getattr(t, name))
         if commit:
@@ -303,7 +319,7 @@ class TopTest:
                 if record.margins and record.outcomes is None:
                     # The model finds a count or a reported valley too close to
                     # its threshold to call, so counts and sources go unchecked.
-                    own &= ~(CHECK_COUNTS | CHECK_SOURCES)
+                    own &= ~(CHECK_COUNTS | CHECK_SOURCES | CHECK_POLAR)
                     self.unchecked += 1
                     print('seq %d: decision near its threshold (%s), counts and sources not checked'
                           % (record.seq, ', '.join(sorted(set(record.margins)))))
@@ -315,6 +331,16 @@ class TopTest:
                 if own & CHECK_SOURCES and cfg is not None:
                     self.tags[record.seq] = corner_tags(record,
                                                         dwell_cfg.grids[dwell.desc.profile])
+                if not own & CHECK_SOURCES or cfg is None:
+                    own &= ~CHECK_POLAR
+                if own & CHECK_POLAR:
+                    solver = 'eigh'
+                    if dwell.desc.sweeps < SCHEDULE_SWEEPS[self.build.name]:
+                        solver = 'open'
+                    elif dwell.desc.sweeps < CONVERGED_SWEEPS:
+                        solver = 'jacobi'
+                    self.pencils[id(record)] = (dwell, dwell_cfg, details[record.seq][1],
+                                                solver)
                 self.records.append((record, self.group_of(dwell.desc, dwell_cfg), own))
                 self.clock_budget += RESULT_CLOCKS[self.build.name]
             else:
@@ -385,7 +411,7 @@ class TopTest:
             return lines
         for index, outcome in enumerate([record] + outcomes):
             if index:
-                other = fm.dataclasses.replace(record, kind=record.kind | 0x100,
+                other = fm.dataclasses.replace(record, kind=record.kind | KIND_OUTCOME,
                                                sources=outcome.sources, dim=outcome.dim,
                                                az=outcome.az, el=outcome.el,
                                                depth_low=outcome.depth_low,
@@ -396,12 +422,36 @@ class TopTest:
                 # an empty slot has its code range upside down
                 points = [r[row] if row < len(r) else (0, 0, 1, 0) for r in regions]
                 points += [(0, 0, 1, 0)] * (self.build.m_max - len(points))
-                extra = fm.dataclasses.replace(record, kind=0x200, sources=len(points),
+                extra = fm.dataclasses.replace(record, kind=KIND_REGION, sources=len(points),
                                                az=[p[0] for p in points],
                                                el=[p[1] for p in points],
                                                depth_low=[p[2] for p in points],
                                                depth_high=[p[3] for p in points], eig=[])
                 lines.append(self.expected_line(extra, group, checks))
+        return lines
+
+    def polar_lines(self, record, checks):
+        """Polarization references of every point and subspace dimension at which a source of
+        the record may be reported (kind bit 10)."""
+        if record.kind != fm.CMPL_RESULT or not checks & CHECK_POLAR:
+            return []
+        dwell, cfg, stage, solver = self.pencils[id(record)]
+        jacobi = fm.stage_a(self.build, dwell, cfg, solver='jacobi')
+        table = fm.polar_table(self.build, dwell, cfg, stage, jacobi, record, solver)
+        truth = self.truth.get(id(record))
+        if truth is not None:
+            for ref in table.values():
+                truth(ref)
+        record.polar_table = table
+        self.polar_summary.append(polar_summary(record, table))
+        lines = []
+        for key in sorted(table):
+            ref = table[key]
+            words = [KIND_POLAR, ref.dim, ref.az, ref.el, ref.tilt_low, ref.tilt_high, ref.marks,
+                     ref.open, ref.mu1_low, ref.mu1_high, ref.mu2_low, ref.mu2_high, ref.want,
+                     ref.truth_low, ref.truth_high, ref.ratio,
+                     struct.unpack('<Q', struct.pack('<d', ref.floor))[0]]
+            lines.append(' '.join('%x' % w for w in words))
         return lines
 
     def save_expected(self, name):
@@ -410,7 +460,14 @@ class TopTest:
                 handle.write(self.expected_line(record, group, checks) + '\n')
                 for line in self.outcome_lines(record, group, checks):
                     handle.write(line + '\n')
+                for line in self.polar_lines(record, checks):
+                    handle.write(line + '\n')
         self.script.lines.insert(self.expect_at, 'expect ' + name)
+        checked = sum(n for n, _, _ in self.polar_summary)
+        print('polarization: %d sources of %d results checked, %d reference points, %d of them '
+              'with an open mark' % (checked, len(self.polar_summary),
+                                     sum(p for _, p, _ in self.polar_summary),
+                                     sum(o for _, _, o in self.polar_summary)))
 
     def save(self):
         self.save_expected('expected.txt')
@@ -418,6 +475,19 @@ class TopTest:
         self.script.save(self.work)
         print('%s: %d lines, %d records, clock budget %d'
               % (test_name(self.work), len(self.beats), len(self.records), self.clock_budget))
+
+
+def polar_summary(record, table):
+    """Sources, reference points and points with an open mark of one result, after printing
+    the model's own polarization of each source."""
+    for index, (tilt, marks, mu1, mu2) in enumerate(record.polar):
+        ref = table.get((record.dim, record.az[index], record.el[index]))
+        allowed = '' if ref is None else ', tilt %d to %d, open marks %d' % (
+            ref.tilt_low, ref.tilt_high, ref.open)
+        print('seq %d source %d (%d, %d): tilt %d, marks %d, mu codes 0x%04x 0x%04x%s'
+              % (record.seq, index, record.az[index], record.el[index], tilt, marks, mu1, mu2,
+                 allowed))
+    return record.sources, len(table), sum(1 for ref in table.values() if ref.open)
 
 
 def follow_jacobi(build, record, dwell, cfg):
@@ -432,7 +502,8 @@ def follow_jacobi(build, record, dwell, cfg):
         jacobi, _, _ = fm.process_result(build, dwell, cfg)
     finally:
         fm.stage_a = original
-    for name in ('flags', 'sources', 'dim', 'az', 'el', 'depth', 'eig', 'eig_tol', 'margins'):
+    for name in ('flags', 'sources', 'dim', 'az', 'el', 'depth', 'eig', 'eig_tol', 'margins',
+                 'polar'):
         setattr(record, name, getattr(jacobi, name))
     # The specification bounds no spectrum code below six sweeps, so any code passes.
     record.depth_low = [0] * record.sources

@@ -188,10 +188,10 @@ def pps_late_three(work):
     build = ft.build_of(work)
     cfg = ft.config(build)
     test = ft.TopTest(work, build)
-    # With eight sweeps the first dwell is searched from clock 8,480 to 17,113 and the
-    # second, ending at clock 11,001, is in the eigen stage until 19,228. The load at
+    # With eight sweeps the first dwell is searched from clock 8,552 to 17,347 and the
+    # second, ending at clock 11,161, is in the eigen stage until 19,460. The load at
     # clock 14,001 falls inside both, and the third dwell accumulates across it.
-    first, second, third = 64, 2687, 4096
+    first, second, third = 64, 2727, 4056
     beats = lines(build, cfg, first + second + third, 9)
     descriptors = [
         fm.Descriptor(dwell_id=0x210, start_time=0, snapshots=first, sources=1, sweeps=8),
