@@ -225,12 +225,13 @@ change that the case breaks.
        ``top_profile_ranges``
    * - T6
      - Merge with separation. Two emitters inside one coarse cell closer than
-       the reset separation (0.8 degree at a 0.2-degree fine step) in both
-       angles are reported as one.
+       the reset separation in both angles are reported as one.
      - low
      - No change of the rule. The specification states the separation as the
        resolution of the merge and that software programs a smaller value to
-       resolve closer emitters.
+       resolve closer emitters. The reset value is now 24 fine steps, chosen
+       from the model's study of split valleys so that one emitter is reported
+       once.
      - ``valley_small_merge`` (pairs just inside and just beyond the
        separation); ``top_one_cell``
    * - T7
@@ -264,3 +265,61 @@ and did not say which of several waiting records goes first. It now states
 that such a record pauses in the clock before the result's strobe and while
 the result is written, and that the order among records waiting when a free
 clock comes is free (``top_overrun_pause``, ``top_overrun_pause_large``).
+
+Review of the polarization state
+--------------------------------
+
+The plan for the polarization state of each source was reviewed in the same
+way before its specification was written, by one reviewer with the
+requirements, the plan and the specification as it stood.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1
+     - A floor on ``mu2`` alone as the not-determined rule. The reference
+       paper's scenario (45, 15) at 20 dB in the small build with 100
+       snapshots gave ``mu2`` from 8.9e-3 to 8.6e-2, a circular emitter at
+       10 dB gave 4.4e-3 to 4.5e-2, and ``mu2`` scales as about
+       ``1/(L SNR)``. Any floor that marked the circular emitter discarded the
+       tilt of a strong near-linear one. In the signal form both eigenvalues
+       also read 2.44e-4 high from the column scale.
+     - high
+     - The signal-form offset ``2 eps - eps^2`` is subtracted from both
+       eigenvalues, both are reported, and the ratio mark compares
+       ``mu1`` with ``POL_RATIO mu2`` by multiplication.
+     - ``top_polar_ellipses`` and ``_large`` (the paper's scenario reads its
+       major axis, and a near-linear emitter at 30 dB and 8,192 snapshots keeps
+       its tilt); ``top_polar_marks`` and ``_large`` (a circular emitter at
+       40 dB and 8,192 snapshots is marked); ``top_polar_mixed`` and
+       ``top_polar_noise`` with their large versions (both forms)
+   * - P2
+     - With one real dimension of an elliptical emitter in the subspace, the
+       null vector is the dominant component as the array sees it, not the
+       major axis: (45, 45) at elevation 10 degrees reads 35.8 degrees. A
+       model that forms the same pencil agrees with the block and hides it.
+     - medium
+     - The specification defines the tilt as that of the dominant component
+       and states its bias, with the noise-free formula.
+     - ``top_polar_bias`` and ``_large``: (45, 45) at elevation 10 degrees
+       against the stated dominant-component tilt, besides the model
+   * - P3
+     - A strong elliptical emitter with both dimensions in the subspace at
+       40 dB and 8,192 snapshots has a spread ``mu2 - mu1`` of 1e-6 to 6e-6,
+       below the rounding of the folded columns, so its tilt moved by a
+       median of 38 degrees against float64 columns and no fixed tilt bound
+       could hold.
+     - medium
+     - The spread mark at the floor ``F_pol``, derived from the half-LSB
+       rounding of the folded columns. The tilt bound is a function of the
+       spread, and the model accepts either value of a mark within its bound
+       of the threshold.
+     - ``top_polar_marks`` and ``_large`` (a strong elliptical emitter at
+       40 dB and 8,192 snapshots is marked); every record of every top-level
+       test is checked against the bound

@@ -11,6 +11,13 @@ Failing tests
 
 None. ``dv/known_failures.txt`` is empty.
 
+Not built
+---------
+
+The covariance export, track mode, the wideband mode with per-subband
+covariances and the full mutual-coupling correction ahead of the transform
+are not built.
+
 Formal
 ------
 
@@ -30,15 +37,18 @@ Formal
 Mutants that survive
 --------------------
 
-Two of the 30 rows of the mutation table are not caught by a test.
+Three of the 36 rows of the mutation table are not caught by a test.
 ``rtl/steer/fg_steer.sv:221`` is proved equivalent by
 ``dv/mutants/equiv/run_equiv.py``, which runs outside CI
-(``dv/mutants/survivors.txt``). ``rtl/jacobi/fg_jacobi.sv:125`` is waived
-(``dv/mutants/waived.txt``): by reading it drives nothing, but two
+(``dv/mutants/survivors.txt``). Two rows are waived
+(``dv/mutants/waived.txt``), which is the most the project allows.
+``rtl/jacobi/fg_jacobi.sv:125`` by reading drives nothing, but two
 equivalence attempts did not finish, the second covering 98,887 of 105,533
-signal pairs of the small build in one hour. The two ranking rows are caught
-only by assertions on internal state, because neither fault can be seen at the
-ranking unit's ports.
+signal pairs of the small build in one hour. ``rtl/polar/fg_polar.sv:631``
+by reading gives the same state for every input (a rounded tilt of 0 becomes
+18000, which the field step maps back to 0), and no equivalence run was made.
+The two ranking rows are caught only by assertions on internal state, because
+neither fault can be seen at the ranking unit's ports.
 
 Layout and equivalence
 ----------------------
@@ -49,10 +59,6 @@ Layout and equivalence
   one rotation unit and one W column (see ``doc/layout.rst``). The routing
   between the eight rotation units and the eight W columns of the full units
   is not laid out.
-* The layout wrapper of one W column repeats the operand order of the
-  spectrum unit's W products in its own code, because the unit forms all its
-  W products in one multiplier bank. A change of that order must be made in
-  both places.
 * DRC and LVS of the merged GDS, IR drop and several placement seeds are not
   run.
 * The register-file macros have a typical-corner Liberty only, so paths
@@ -60,34 +66,6 @@ Layout and equivalence
 * Synthesis's netlist timing of the whole large build reads -326 ps (``make
   synth-top``). The units' layouts close their own such paths, but the block
   as a whole is not timed after layout.
-
-Structure
----------
-
-A read of the restructured record writer, ranking, spectrum and layout
-wrappers left these open. None changes behaviour at the ports.
-
-* The record buffer keeps a waiting register for the latency of a result that
-  does not commit in the clock it completes. A result always commits in that
-  clock (an assertion checks it), so the register could be derived.
-* The write engine reads the record buffer's staging slot to hold back the
-  issue of a record whose beats are still being staged, and the issue slot
-  returns from the buffer as the record's ID in the same clock. A written
-  sequence number exported by the buffer would keep the engine out of the
-  buffer's internals.
-* A bulk source that annotates its own record (the spectrum dump's cut flag
-  and beat count) needs ports of its own into the record buffer. The array of
-  bulk-source ports carries no per-slot flags.
-* The overrun queues of the covariance and ranking units hold the same fields
-  with different read policies (read at every clock and masked for one clock
-  after a write, or fetched on demand). One module could serve both.
-* ``fg_spec_code`` leaves its code output unregistered, and the spectrum unit
-  counts its inner stages in its own pipeline length. The narrow multiplier's
-  latency and the leading-zero function are defined in both files.
-* ``stat.commit_id`` and ``stat.commit_error`` are driven by the record writer
-  and read by no unit.
-* The layout wrapper of one rotation unit repeats three widths of the Jacobi
-  unit as literals and has one input register without a reset.
 
 Weaknesses
 ----------
@@ -98,6 +76,19 @@ Weaknesses
   elevation at its 0.1-degree step, and a 41-point window can hold two valleys
   of one emitter up to 39 steps apart. Such an emitter can still be reported
   twice at reset.
+* A source's polarization state is checked against the model's pencil at the
+  block's reported point. Where the model's subspace boundary is open, it
+  accepts the block's columns only as the one or the other side of the
+  boundary, not as a mixture of the boundary columns, which the block's
+  eigensolver can give when the boundary eigenvalues are close. The
+  noise-form polarization tests therefore use dwells with a clear boundary.
+* Below about 10 degrees elevation two emitters at the reference paper's
+  conditions are often not both reported at any separation, because the
+  valley of one emitter takes both sources or a fine window holds no valley.
+* The spectrum dump's note for a dump that was refused at its start is not
+  covered by a hold, and reaches the record buffer well before the record
+  can be issued only because of the stage B duration. An assertion checks
+  that no note reaches an issued record.
 * The model's acceptance rule is approximate in four places: a ridge that
   gives the block more valleys than the model is not covered, a coarse group
   with several of the model's valleys must give all of them, coarse clusters

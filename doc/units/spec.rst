@@ -343,7 +343,10 @@ have a reset so that synthesis may copy them.
 
 The determinant operands, that is the ``A`` terms after their block shift,
 are registered as ``pencil_q`` in the same clock as their exponent part
-(``pencil_exp_q``).
+(``pencil_exp_q``). They also leave the unit on ``pencil`` (``fg_pencil_if``)
+as the pencil terms of the polarization unit, with the shift ``2 sigma +
+tau`` and the point's tag. The tag is read from the tag FIFO by a second
+pointer that advances with the shifted terms, so the code path is untouched.
 
 Synthesis of the unit alone at the large build (``make synth-spec``), at the
 slow corner with a 1,667 ps clock, estimated a slack of +2 ps (407,201 cells,

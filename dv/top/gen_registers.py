@@ -36,7 +36,7 @@ ACCESS = {
     'DEAD_FLOOR': ('RW', 0, 0xFFFF),
     'DEPTH_THRESH': ('RW', 0x98000000, 0xFFFFFFFF),
     'COUNT_RULE': ('RW', 0, 0x1),
-    'MERGE_SEP': ('RW', 4, 0x3F),
+    'MERGE_SEP': ('RW', 24, 0x3F),
     'CFG_COMMIT': ('COMMIT', 0, 0x1),
     'RING_BASE_LO': ('RW', 0, 0xFFFFFF00),
     'RING_BASE_HI': ('RW', 0, 0xFF),
