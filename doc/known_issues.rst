@@ -82,6 +82,15 @@ Weaknesses
   boundary, not as a mixture of the boundary columns, which the block's
   eigensolver can give when the boundary eigenvalues are close. The
   noise-form polarization tests therefore use dwells with a clear boundary.
+* The model's bound ``e`` on the pencil eigenvalues (about 8e-5 in the small
+  build and 9.6e-5 in the large, mostly from the half-LSB widening for the
+  block's own columns) is more than half of the spread floor ``F_pol`` (about
+  3e-5), so the spread mark of any source with a spread below about 2e-4 is
+  open. The tests of circular and strongly elliptical emitters therefore hold
+  the mark only through its agreement with the block's own ``mu`` codes.
+* The tilt of a near-linear emitter is held to its truth only at the
+  emitter's own grid point. One fine step away, (30, 6) at 30 dB and 8,192
+  snapshots reads 46 degrees, inside the specification's bound there.
 * Below about 10 degrees elevation two emitters at the reference paper's
   conditions are often not both reported at any separation, because the
   valley of one emitter takes both sources or a fine window holds no valley.
