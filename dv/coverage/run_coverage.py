@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
 import fnmatch
+import glob
 import linecache
 import os
 import re
@@ -13,7 +13,8 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, 'dv'))
-from run_tests import read_known, read_manifests, run_one  # noqa: E402
+from run_tests import (COSTS, read_costs, read_known, read_manifests, run_jobs,  # noqa: E402
+                       run_one, UNKNOWN_COST, write_costs)
 
 MANIFESTS = ['dv/unit/*/tests.txt', 'dv/top/tests.txt']
 EXCLUSIONS = os.path.join(ROOT, 'dv/coverage/exclusions.txt')
@@ -23,6 +24,7 @@ TEST_TIMEOUT = 900  # seconds, unless the manifest gives its own
 BUILD_TIMEOUT = 3600
 KINDS = ('line', 'branch', 'cover')
 POINT = re.compile(r"C '(.*)' (\d+)")
+RUNTIME = 'fg_runtime'  # empty top whose build leaves Verilator's runtime objects
 
 VERILATOR_FLAGS = [
     '--binary', '--timing', '--coverage-line', '--coverage-user', '--assert',
@@ -114,25 +116,46 @@ def excludes(exclusion, key):
 
 # BUILD AND RUN
 
-def build(filelist, top, build_root):
-    name = '%s.%s' % (rel(os.path.dirname(filelist)).replace('/', '_'), top)
+def build_name(filelist, top):
+    return '%s.%s' % (rel(os.path.dirname(filelist)).replace('/', '_'), top)
+
+
+def verilate(name, top, sources, build_root, runtime=()):
+    """Build one top with the coverage flags, and return its binary and CPU seconds."""
     obj = os.path.join(build_root, 'obj', name)
     shutil.rmtree(obj, ignore_errors=True)
     os.makedirs(obj)
-    cmd = ['verilator'] + VERILATOR_FLAGS + ['--top-module', top, '-F', rel(filelist),
-                                             '-Mdir', obj, '-o', 'sim']
+    cmd = ['verilator'] + VERILATOR_FLAGS
+    # Make is told to take the copied runtime objects as they are, although
+    # they are older than the makefile that Verilator writes next to them.
+    for path in runtime:
+        shutil.copy(path, obj)
+        cmd += ['-MAKEFLAGS', '--assume-old=' + os.path.basename(path)]
+    cmd += ['--top-module', top] + sources + ['-Mdir', obj, '-o', 'sim']
     began = time.time()
     with open(os.path.join(obj, 'build.log'), 'w') as log:
         print(shlex.join(cmd), file=log, flush=True)
         # A time-out stops the compilers too, as timeout signals its whole process group.
-        proc = subprocess.run(['timeout', '-k', '60', str(BUILD_TIMEOUT)] + cmd, cwd=ROOT,
-                              stdout=log, stderr=subprocess.STDOUT)
+        proc = subprocess.Popen(['timeout', '-k', '60', str(BUILD_TIMEOUT)] + cmd, cwd=ROOT,
+                                stdout=log, stderr=subprocess.STDOUT)
+        _, status, usage = os.wait4(proc.pid, 0)
+        proc.returncode = os.waitstatus_to_exitcode(status)
     ok = proc.returncode == 0 and os.path.exists(os.path.join(obj, 'sim'))
     say('%s %-48s %6.1fs' % ('BUILD' if ok else 'BUILD FAILED', name, time.time() - began))
-    return name, os.path.join(obj, 'sim') if ok else None
+    return os.path.join(obj, 'sim') if ok else None, usage.ru_utime + usage.ru_stime
 
 
-def run_test(test, binary, build_root, known):
+def build_runtime(build_root):
+    """Build an empty top, whose runtime objects every other build then copies."""
+    source = os.path.join(build_root, RUNTIME + '.sv')
+    with open(source, 'w') as handle:
+        handle.write('module %s;\n  initial #1 $finish;\nendmodule\n' % RUNTIME)
+    binary, cpu = verilate(RUNTIME, RUNTIME, [source], build_root)
+    objects = glob.glob(os.path.join(os.path.dirname(binary), 'verilated*.o')) if binary else []
+    return binary and objects, cpu
+
+
+def run_test(test, binary, build_root, known, stimulus):
     run_root = os.path.join(build_root, 'run')
     log_path = os.path.join(run_root, test['name'], 'sim.log')
     data = os.path.join(run_root, test['name'], 'coverage.dat')
@@ -142,8 +165,10 @@ def run_test(test, binary, build_root, known):
     # test that asks for one runs from the binary's own start state.
     template = shlex.quote(binary) + ' +verilator+coverage+file+{work}/coverage.dat'
     began = time.time()
+    cpu = 0.0
     try:
-        _, why, log_path = run_one(dict(test, init=None), template, run_root, TEST_TIMEOUT)
+        _, why, log_path, cpu = run_one(dict(test, init=None), template, run_root, TEST_TIMEOUT,
+                                        stimulus=stimulus)
         with open(log_path, errors='replace') as log:
             if not why and re.search(r'^%Error', log.read(), re.MULTILINE):
                 why = 'error line'
@@ -154,13 +179,19 @@ def run_test(test, binary, build_root, known):
     state = 'PASS' if not why else 'KNOWN' if test['name'] in known else 'FAIL'
     note = ' %s (%s)' % (why, rel(log_path)) if why else ''
     say('%-5s %-48s %6.1fs%s' % (state, test['name'], time.time() - began, note))
-    return state, why, data
+    return state, why, data, cpu
 
 
 def main():
     parser = argparse.ArgumentParser(description='Coverage of the RTL over every testbench.')
     parser.add_argument('--build', default=os.path.join(ROOT, 'build', 'coverage'))
-    build_root = os.path.abspath(parser.parse_args().build)
+    parser.add_argument('--jobs', type=int, default=os.cpu_count() or 1)
+    parser.add_argument('--costs', default=COSTS, help='table of CPU seconds that orders the run')
+    parser.add_argument('--record', action='store_true',
+                        help='write the CPU seconds of this run into the cost table')
+    parser.add_argument('--stimulus', help='folder of generator output shared with other runs')
+    args = parser.parse_args()
+    build_root = os.path.abspath(args.build)
     start = time.time()
     os.makedirs(build_root, exist_ok=True)
     known = read_known(KNOWN)
@@ -182,28 +213,58 @@ def main():
         return 1
 
     # BUILDS AND TESTS
+    costs = read_costs(args.costs, 'coverage')
     groups = {}
     for test in tests:
         groups.setdefault((os.path.normpath(test['filelist']), test['top']), []).append(test)
-    # Top-level builds are the longest, so they start first.
-    order = sorted(groups, key=lambda key: (rel(key[0]).startswith('dv/unit/'), key))
-    data, known_count = [], 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 1) as pool:
-        builds = {pool.submit(build, *key, build_root): key for key in order}
-        runs = []
-        for future in concurrent.futures.as_completed(builds):
-            name, binary = future.result()
-            if not binary:
+    binaries, runtime, jobs = {}, [], []
+
+    def test_job(test, name):
+        # A test whose build failed is not run, as the failed build is reported once.
+        return run_test(test, binaries[name], build_root, known,
+                        args.stimulus) if binaries[name] else None
+
+    # Verilator's runtime objects are the same in every build, so they are
+    # compiled once, ahead of the builds.
+    jobs.append(dict(name=RUNTIME, cost=costs.get(RUNTIME, UNKNOWN_COST),
+                     run=lambda: build_runtime(build_root)))
+    for key, members in groups.items():
+        name = build_name(*key)
+        jobs.append(dict(name=name, after=RUNTIME, cost=costs.get(name, UNKNOWN_COST), key=key,
+                         run=lambda key=key, name=name: verilate(
+                             name, key[1], ['-F', rel(key[0])], build_root, runtime)))
+        jobs += [dict(name=test['name'], after=name, cost=costs.get(test['name'], UNKNOWN_COST),
+                      run=lambda test=test, name=name: test_job(test, name))
+                 for test in members]
+    outcomes, measured = {}, {}
+
+    def done(job, result):
+        name = job['name']
+        if isinstance(result, Exception):
+            errors.append('%s: runner error: %s' % (name, result))
+            binaries[name] = None
+        elif name == RUNTIME:
+            runtime[:], measured[name] = result[0] or [], result[1]
+            if not runtime:
                 errors.append('build %s failed (%s)' % (
                     name, rel(os.path.join(build_root, 'obj', name, 'build.log'))))
-                continue
-            runs += [(test['name'], pool.submit(run_test, test, binary, build_root, known))
-                     for test in groups[builds[future]]]
-        for name, future in sorted(runs, key=lambda run: run[0]):
-            state, why, path = future.result()
-            data += [path] if state == 'PASS' else []
-            known_count += state == 'KNOWN'
-            errors += ['test %s: %s' % (name, why)] if state == 'FAIL' else []
+        elif 'key' in job:
+            binaries[name], measured[name] = result
+            if not binaries[name]:
+                errors.append('build %s failed (%s)' % (
+                    name, rel(os.path.join(build_root, 'obj', name, 'build.log'))))
+        elif result is not None:
+            outcomes[name], measured[name] = result[:3], result[3]
+
+    run_jobs(jobs, args.jobs, done)
+    if args.record and measured:
+        write_costs(args.costs, 'coverage', measured)
+    data, known_count = [], 0
+    for name in sorted(outcomes):
+        state, why, path = outcomes[name]
+        data += [path] if state == 'PASS' else []
+        known_count += state == 'KNOWN'
+        errors += ['test %s: %s' % (name, why)] if state == 'FAIL' else []
 
     # MERGE
     merged = os.path.join(build_root, 'merged.dat')

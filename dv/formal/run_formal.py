@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Run every formal job of dv/formal and print one line per task."""
 import argparse
-import concurrent.futures
 import glob
 import os
 import re
@@ -14,6 +13,8 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(ROOT, 'dv'))
+import run_tests  # noqa: E402
 
 
 def read_tasks(path):
@@ -164,7 +165,8 @@ def run_task(job, task, mode, depth, engine, build, env, timeout):
                 % (count, depth, size)
                 if passed else 'failed (%s)' % status)
         passed = passed and count > 0
-    return passed, '%s %-24s %s, %.0f s' % ('PASS' if passed else 'FAIL', name, what, seconds)
+    return passed, '%s %-24s %s, %.0f s' % ('PASS' if passed else 'FAIL', name, what,
+                                             seconds), seconds
 
 
 def main():
@@ -175,6 +177,8 @@ def main():
                         help='job or job_task name, may be repeated')
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 1)
     parser.add_argument('--timeout', type=int, default=600, help='seconds per task')
+    parser.add_argument('--record', action='store_true',
+                        help='write the seconds of each task into the cost table')
     args = parser.parse_args()
 
     build = os.path.abspath(args.build)
@@ -194,18 +198,34 @@ def main():
                 continue
             work.append((job, task, mode, depth, engine))
 
+    # The longest tasks start first, in the job slots that the other CI steps share.
+    costs = run_tests.read_costs(run_tests.COSTS, 'formal')
+    results = {}
+    jobs = []
+    for job, task, mode, depth, engine in work:
+        name = os.path.splitext(os.path.basename(job))[0] + ('_' + task if task else '')
+        jobs.append(dict(name=name, cost=costs.get(name, run_tests.UNKNOWN_COST),
+                         run=lambda item=(job, task, mode, depth, engine): run_task(
+                             *item, build, env, args.timeout)))
+
+    def done(job, result):
+        results[job['name']] = result
+
+    run_tests.run_jobs(jobs, args.jobs, done)
+    if args.record:
+        run_tests.write_costs(run_tests.COSTS, 'formal', {
+            name: result[2] for name, result in results.items() if isinstance(result, tuple)})
     passed = 0
     failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_task, job, task, mode, depth, engine, build, env, args.timeout)
-                   for job, task, mode, depth, engine in work]
-        for future in futures:
-            ok, line = future.result()
-            print(line, flush=True)
-            if ok:
-                passed += 1
-            else:
-                failed += 1
+    for job in jobs:
+        result = results[job['name']]
+        ok, line = result[:2] if isinstance(result, tuple) else (
+            False, 'FAIL %-24s runner error: %s' % (job['name'], result))
+        print(line, flush=True)
+        if ok:
+            passed += 1
+        else:
+            failed += 1
     if exported:
         shutil.rmtree(os.path.dirname(exported))
     if not work:

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Apply each fault of the mutation table to a copy of the tree and run its test."""
 import argparse
-import concurrent.futures
 import os
 import shutil
 import sys
@@ -48,7 +47,7 @@ def apply(dest, row):
     return True
 
 
-def run_row(number, row, sim, build, timeout, test_name=None):
+def run_row(number, row, sim, build, timeout, test_name=None, stimulus=None):
     dest = os.path.join(build, 'm%02d' % number)
     shutil.rmtree(dest, ignore_errors=True)
     os.makedirs(dest)
@@ -59,7 +58,8 @@ def run_row(number, row, sim, build, timeout, test_name=None):
                  if test['name'] == (test_name or row['test'])]
         if not tests:
             return 'NO TEST', row['test']
-        ok, why, _ = run_tests.run_one(tests[0], sim, os.path.join(dest, 'build'), timeout)
+        ok, why, _, _ = run_tests.run_one(tests[0], sim, os.path.join(dest, 'build'), timeout,
+                                          stimulus=stimulus)
         if not ok and why not in NO_KILL:
             return 'KILLED', why
         if not ok:
@@ -74,6 +74,7 @@ def main():
     parser.add_argument('--build', default=os.path.join(ROOT, 'build', 'mutants'))
     parser.add_argument('--timeout', type=int, default=1800)
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
+    parser.add_argument('--stimulus', help='folder of generator output shared with other runs')
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     sim = os.environ.get('SIM')
@@ -86,10 +87,19 @@ def main():
     rows = read_rows()
     waived = run_tests.read_known(WAIVED)
     listed = run_tests.read_known(SURVIVORS)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, number, row, sim, args.build, args.timeout)
-                   for number, row in enumerate(rows)]
-        outcomes = [future.result() for future in futures]
+    costs = run_tests.read_costs(run_tests.COSTS, 'test')
+    outcomes = [None] * len(rows)
+
+    def done(job, result):
+        outcomes[job['number']] = (('ERROR', 'runner error: %s' % result)
+                                   if isinstance(result, Exception) else result)
+
+    run_tests.run_jobs([dict(name='m%02d' % number, number=number,
+                             cost=costs.get(row['test'], run_tests.UNKNOWN_COST),
+                             run=lambda number=number, row=row: run_row(
+                                 number, row, sim, args.build, args.timeout,
+                                 stimulus=args.stimulus))
+                        for number, row in enumerate(rows)], args.jobs, done)
     killed = survived = known = 0
     for row, (verdict, why) in zip(rows, outcomes):
         if verdict != 'KILLED' and row['location'] in waived:
