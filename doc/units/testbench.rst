@@ -369,6 +369,31 @@ result (90,000 large). Every wait command also gives up after two million
 clocks. A test passes when it prints ``TEST PASSED``, with no ``TB_ERROR``
 line and no failed assertion.
 
+Run order and shared work
+-------------------------
+
+The runners start the longest work first. ``dv/test_costs.txt`` holds the CPU
+seconds that each test took in the simulator and under coverage, each coverage
+build and each formal task. A job missing from it counts as an hour, so a new
+test starts early. The table changes only the order of a run, never a result,
+and ``make ci RECORD=1`` writes the figures of a run back into it.
+
+Each testbench top is compiled once per run. The cheapest test of a top and
+option set compiles it into ``build/test/shared``, and the other tests of that
+top start once it has finished and reuse the compile. The folder is emptied at
+the start of every run, and each simulation runs on one thread. The coverage
+run still builds each top once, and compiles Verilator's runtime objects once
+from an empty top, which every build then copies.
+
+``make ci`` runs lint and elab, then formal, mutants, test and coverage side by
+side. The four steps take their jobs from make's job slots, one per core
+(``CI_JOBS``), so a 2-core machine never runs more than two jobs at a time. In
+this run each test's generator runs once, into ``build/ci/stimulus``, and the
+simulator run, the coverage run and any mutant of that test copy its files and
+output. The generators run with one numeric-library thread. The four step logs
+are printed in the order formal, mutants, test, coverage once all have
+finished.
+
 Tests
 -----
 
