@@ -214,6 +214,7 @@ module tb_fg_polar #(
       count = $fscanf(fd, " %s", kind);
       if (count != 1 || kind == "E") break;
       if (kind == "D") begin
+        pencil.valid <= 1'b0;
         repeat (DRAIN_WAIT) @(posedge clk);
         void'($fscanf(fd, " %d %d %d %d %d", noise_form, ratio, el_min, recip, recip_shift));
         for (int element = 0; element < K; element++) begin
@@ -257,7 +258,12 @@ module tb_fg_polar #(
             exp_marks[issued],
             exp_care[issued]
         ));
-        repeat (gap - 1) @(posedge clk);
+        // Drop the strobe only ahead of a real gap. A back-to-back pencil must not see a
+        // second write to valid in the same time step, which Verilator 5.052 loses.
+        if (gap > 1) begin
+          pencil.valid <= 1'b0;
+          repeat (gap - 1) @(posedge clk);
+        end
         pencil.valid <= 1'b1;
         pencil.plus <= 37'(terms[0]);
         pencil.minus <= 37'(terms[1]);
@@ -271,7 +277,6 @@ module tb_fg_polar #(
           issue_cycle[issued] = cycle;
           issued++;
         end
-        pencil.valid <= 1'b0;
         pencils++;
         if (reset_mid && pencils % RESET_EVERY == 0) begin
           apply_reset();
@@ -279,6 +284,7 @@ module tb_fg_polar #(
       end
     end
 
+    pencil.valid <= 1'b0;
     repeat (DRAIN_WAIT) @(posedge clk);
     if (seen != issued) fail($sformatf("%0d states for %0d pencils of the pass", seen, issued));
     $display(
