@@ -53,9 +53,12 @@ Running
 ``dv/formal`` and prints one line per task and a closing count. A task
 passes only when its engine reports a pass and its model holds at least one
 assertion, or, for a cover task, when every cover statement of the model was
-reached. A failure, an undecided induction step, a time-out (600 s a task)
+reached. A failure, an undecided induction step, a time-out (1,500 s a task)
 or a missing tool or file fails the task, and the script then exits
-non-zero. The line of a passing task says what was shown:
+non-zero. The record buffer's cover task reaches its last statement (a
+retired record) at step 22 of the small build, whose record is nine beats
+long, and needs several minutes of a loaded machine to get there, which is
+why the limit is well above the run times of the other tasks. The line of a passing task says what was shown:
 
 * "proved by k-induction of depth K" for a proof,
 * "hold for D clocks from reset (bounded, not a proof)" for a bounded check,
