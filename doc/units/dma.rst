@@ -330,15 +330,15 @@ models, because the macros have separate read and write clocks.
      - words x bits
      - macros
    * - record buffer, large
-     - 288 x 128
+     - 384 x 128
      - 3 x 2 ``fakeregfile_128x64``
    * - record buffer, small
-     - 224 x 128
-     - 2 x 2 ``fakeregfile_128x64``
+     - 288 x 128
+     - 3 x 2 ``fakeregfile_128x64``
    * - dump FIFO
      - 64 x 128
      - 1 x 2 ``fakeregfile_64x64``
-   * - overrun queue of ``fg_cov``
+   * - overrun queue of ``fg_cov``, and of ``fg_rank``
      - 32 x 241
      - 1 x 6 ``fakeregfile_32x46``
 
