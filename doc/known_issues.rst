@@ -30,6 +30,9 @@ Formal
   inside a running dwell is rejected before the beat after it) is proved only
   without PPS loads and for dwells of at most 66 snapshots with decimation 1
   or 2.
+* The record buffer's cover task runs at six elements and one source, whose
+  record of six beats lets it reach a retired record within depth 24. At the
+  small build's nine beats it did not get there within depth 24.
 * Record and dump data, the AXI4 handshake rules and the large build are not
   proved. The strengthening invariants of the queue proof have no concurrent
   counterpart in simulation.

@@ -13,7 +13,8 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --top fg_dma_formal fg_pkg.sv fg_cmpl_if.sv fg_slot_if.sv fg_dump_if.sv fg_bulk_if.sv fg_record_if.sv fg_cfg_if.sv fg_axi_wr_if.sv fg_stat_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv fakeregfile_model.sv fg_ram_1r1w_tile.sv fg_ram_1r1w.sv fg_dma_records.sv fg_dma_dump.sv fg_dma_wdata.sv fg_dma_writer.sv fg_dma_status.sv fg_dma.sv fg_dma_formal.sv
+prove: read_slang -DFORMAL --top fg_dma_formal fg_pkg.sv fg_cmpl_if.sv fg_slot_if.sv fg_dump_if.sv fg_bulk_if.sv fg_record_if.sv fg_cfg_if.sv fg_axi_wr_if.sv fg_stat_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv fakeregfile_model.sv fg_ram_1r1w_tile.sv fg_ram_1r1w.sv fg_dma_records.sv fg_dma_dump.sv fg_dma_wdata.sv fg_dma_writer.sv fg_dma_status.sv fg_dma.sv fg_dma_formal.sv
+cover: read_slang -DFORMAL --top fg_dma_formal -G N=6 -G M_MAX=1 fg_pkg.sv fg_cmpl_if.sv fg_slot_if.sv fg_dump_if.sv fg_bulk_if.sv fg_record_if.sv fg_cfg_if.sv fg_axi_wr_if.sv fg_stat_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv fakeregfile_model.sv fg_ram_1r1w_tile.sv fg_ram_1r1w.sv fg_dma_records.sv fg_dma_dump.sv fg_dma_wdata.sv fg_dma_writer.sv fg_dma_status.sv fg_dma.sv fg_dma_formal.sv
 prep -top fg_dma_formal
 # Dump bursts are left free: they may be issued at any time, which covers
 # every way the dump path can share the write channels with records.

@@ -176,7 +176,7 @@ def main():
     parser.add_argument('--only', action='append', default=[],
                         help='job or job_task name, may be repeated')
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 1)
-    parser.add_argument('--timeout', type=int, default=1500, help='seconds per task')
+    parser.add_argument('--timeout', type=int, default=600, help='seconds per task')
     parser.add_argument('--record', action='store_true',
                         help='write the seconds of each task into the cost table')
     args = parser.parse_args()
