@@ -314,6 +314,21 @@ The register files of ``fg_dma`` (eight), ``fg_cov`` (six) and ``fg_rank``
 (six) are placed by the macro hook and route without a violation at their pin
 edges.
 
+Units laid out again
+--------------------
+
+The table above is the release run. Since then the record writer, the
+register block, the valley search, the covariance unit, the spectrum unit and
+its partial units, and the rotation unit's wrapper have changed, and the
+polarization unit is new. Each of these was laid out again with
+``make pnr UNIT=...`` on its RTL as it now stands, and the README's table
+gives their figures. Every one routed every net with no router violation and
+positive slack at both corners, and every routed netlist was proved equal to
+its RTL, except where the known issues say otherwise. The record writer's
+first proof takes the registers that reset leaves unset (its per-slot notes,
+which are cleared when a slot is reserved) as chosen after the reset tick,
+because two runs without that gave no answer within their budget.
+
 Reduced units
 -------------
 
