@@ -401,7 +401,7 @@ module fg_tb_records
   // its own value up, which low_open and high_open mark.
   function automatic real mu_value(input logic [15:0] code);
     if (code == 16'd0) return 0.0;
-    return (2.0 ** (int'(code[15:10]) - 63)) * (1.0 + real'(code[9:0]) / 1024.0);
+    return $pow(2.0, real'(int'(code[15:10]) - 63)) * (1.0 + real'(code[9:0]) / 1024.0);
   endfunction
 
   function automatic void mu_interval(input logic [15:0] code, output real low, output real high,
