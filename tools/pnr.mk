@@ -104,11 +104,6 @@ PNR_EQ_DIR  := $(PNR_DIR)/eqcheck
 PNR_EQ_LIBS := $(SYNTH_LIBS)
 PNR_EQ_TOP  := fg_$(UNIT)_wrap
 PNR_EQ_HINTS = $(PNR_DIR)/synth/$(if $(filter $(UNIT),$(PNR_COPY_HINTS)),hints,stages)
-# Units whose first proof takes the registers that reset leaves unset as
-# chosen after the reset tick. The record writer's per-slot notes are cleared
-# when a slot is reserved, not by reset, and without this the proof ran out of
-# its budget twice with no relation found for them.
-PNR_EQ_UNSET := dma
 
 define pnr_eq_job
 { echo "input_paths:"; \
@@ -135,7 +130,7 @@ pnr-equiv:
 	  --findings $(PNR_EQ_DIR)/findings.txt $$(cat $(PNR_DIR)/synth/files.f) > $(PNR_EQ_DIR)/ref.log 2>&1
 	@! grep -Eq '^(z|undriven|full_case|parallel_case|stop) ' $(PNR_EQ_DIR)/findings.txt \
 	  || { echo "pnr-equiv: the reference holds z or undriven nets, see findings.txt"; exit 1; }
-	@$(call pnr_eq_job,ref.v,synth.v,synth,mode: replace\ngolden_x: free\ncoarse_cells: true\nhints: ['in/stages']\nreset: {rst_ni: 0}\nreset_cycles: 1\n$(if $(filter $(UNIT),$(PNR_EQ_UNSET)),unset_registers: chosen_after_reset\n))
+	@$(call pnr_eq_job,ref.v,synth.v,synth,mode: replace\ngolden_x: free\ncoarse_cells: true\nhints: ['in/stages']\nreset: {rst_ni: 0}\nreset_cycles: 1\n)
 	@$(call pnr_eq_job,synth.v,route.v,route,registers: paired\n)
 	cd $(PNR_EQ_DIR) && eqcheck --config synth.yaml > synth.out 2>&1 || { tail -n 3 synth.out; exit 1; }
 	cd $(PNR_EQ_DIR) && eqcheck --config route.yaml > route.out 2>&1 || { tail -n 3 route.out; exit 1; }
