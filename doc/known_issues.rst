@@ -62,6 +62,13 @@ Layout and equivalence
   one rotation unit and one W column (see ``doc/layout.rst``). The routing
   between the eight rotation units and the eight W columns of the full units
   is not laid out.
+* The record writer's RTL is not proved equal to its synthesized netlist.
+  The proof gave no answer in three runs (900 s, 900 s with unset registers
+  chosen after reset, and 2,400 s), finding no relation for its registers and
+  no run in which the two differ. Its routed netlist is proved equal to the
+  synthesized one, and ``make pnr UNIT=dma`` fails on this step. The per-slot
+  notes, which reset does not clear, are the registers new since the last
+  decided proof.
 * DRC and LVS of the merged GDS, IR drop and several placement seeds are not
   run.
 * The register-file macros have a typical-corner Liberty only, so paths

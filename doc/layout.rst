@@ -323,11 +323,14 @@ its partial units, and the rotation unit's wrapper have changed, and the
 polarization unit is new. Each of these was laid out again with
 ``make pnr UNIT=...`` on its RTL as it now stands, and the README's table
 gives their figures. Every one routed every net with no router violation and
-positive slack at both corners, and every routed netlist was proved equal to
-its RTL, except where the known issues say otherwise. The record writer's
-first proof takes the registers that reset leaves unset (its per-slot notes,
-which are cleared when a slot is reserved) as chosen after the reset tick,
-because two runs without that gave no answer within their budget.
+positive slack at both corners. Every routed netlist was proved equal to its
+RTL except the record writer's. Its routed netlist is proved equal to its
+synthesized one, but the proof of the RTL against the synthesized netlist
+gave no answer (exit 2, no relation found for its registers and no differing
+run either) in three runs on a loaded machine: within the 900 s budget, again
+with the registers that reset leaves unset taken as chosen after reset, and
+by hand with a budget of 2,400 s. The registers new since the release are the
+per-slot notes, which are cleared when a slot is reserved and not by reset.
 
 Reduced units
 -------------
