@@ -101,11 +101,12 @@ Results
 -------
 
 The figures below were measured by ``make coverage``
-(``dv/coverage/run_coverage.py``), which ended with ``19 passed, 0 failed``
-in 13 minutes on eight cores shared with other jobs (67 minutes of CPU time).
-Every unit and top-level test of ``dv/unit/*/tests.txt`` and
-``dv/top/tests.txt`` was run, and every one passed. The long measurements of
-``tests_long.txt`` are not part of the coverage run.
+(``dv/coverage/run_coverage.py``) inside ``make ci`` on a clean clone, which
+ended with ``21 passed, 0 failed`` after 1,478 s on eight cores shared with
+the other steps of the run and with layout jobs. Every unit and top-level
+test of ``dv/unit/*/tests.txt`` and ``dv/top/tests.txt`` was run, and every
+one passed. The long measurements of ``tests_long.txt`` are not part of the
+coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -115,16 +116,16 @@ Every unit and top-level test of ``dv/unit/*/tests.txt`` and
      - branches
    * - common
      - 8/8, 100%
-     - 22/22, 100%
+     - 17/18, 94.4%
    * - cov
-     - 43/43, 100%
-     - 52/52, 100%
+     - 40/40, 100%
+     - 44/44, 100%
    * - csr
-     - 109/109, 100%
-     - 122/122, 100%
+     - 111/111, 100%
+     - 126/126, 100%
    * - dma
-     - 70/70, 100%
-     - 147/148, 99.3%
+     - 94/96, 97.9%
+     - 176/176, 100%
    * - dwell
      - 49/49, 100%
      - 74/74, 100%
@@ -134,41 +135,51 @@ Every unit and top-level test of ``dv/unit/*/tests.txt`` and
    * - jacobi
      - 92/92, 100%
      - 96/96, 100%
+   * - polar
+     - 102/104, 98.1%
+     - 70/72, 97.2%
    * - rank
+     - 112/112, 100%
      - 116/116, 100%
-     - 122/122, 100%
    * - rvt
      - 6/6, 100%
      - 10/10, 100%
    * - spec
+     - 78/78, 100%
      - 76/76, 100%
-     - 69/70, 98.6%
    * - steer
      - 31/31, 100%
      - 4/4, 100%
    * - valley
-     - 87/87, 100%
-     - 159/159, 100%
+     - 99/99, 100%
+     - 163/163, 100%
    * - total
-     - 722/722, 100%
-     - 918/920, 99.8%
+     - 857/861, 99.5%
+     - 1013/1016, 99.7%
 
 Every cover point of the bound checkers and of the top-level testbench was
-hit: cov 3 of 3, dma 5 of 5, jacobi 2 of 2, rank 4 of 4, valley 12 of 12 and
-top 10 of 10. The top-level points include the corner cases of the test plan:
-two emitters in one coarse cell (``c_one_cell_pair``), a valley on the
-0/360-degree seam (``c_seam_valley``), a valley on an elevation edge
-(``c_el_edge_valley``), all-zero input (``c_all_zero_input``), a dead channel
-(``c_dead_channel``), and a ring full while dwells arrive
-(``c_ring_full_commit`` and ``c_ring_full_result``). Every unit checker is
-bound in the top-level testbench of both builds.
+hit: common 4 of 4, cov 2 of 2, dma 6 of 6, jacobi 2 of 2, rank 3 of 3,
+valley 13 of 13 and top 10 of 10. The top-level points include the corner
+cases of the test plan: two emitters in one coarse cell
+(``c_one_cell_pair``), a valley on the 0/360-degree seam (``c_seam_valley``),
+a valley on an elevation edge (``c_el_edge_valley``), all-zero input
+(``c_all_zero_input``), a dead channel (``c_dead_channel``), and a ring full
+while dwells arrive (``c_ring_full_commit`` and ``c_ring_full_result``). Every
+unit checker is bound in the top-level testbench of both builds.
 
 Not covered
 -----------
 
-* ``fg_dma_records.sv``: the arm that clears the wait for a result's latency
-  when the result commits after its completion clock. A result always commits
-  in the clock it completes, which the bound checker asserts, so the arm is
-  reached only if that rule breaks.
-* ``fg_spec_mul_wide.sv``: the constant arm of the low-digit select for an
-  operand that is not split. Every instance splits its second operand.
+* ``fakeregfile_model.sv``: the unknown read of a word written in the same
+  clock. Every caller avoids that read.
+* ``fg_dma_records.sv``: the body of ``count_flags``, a constant function
+  that sizes the note registers at elaboration, which the coverage build counts
+  as lines that never run.
+* ``fg_polar.sv``: the saturated eigenvalue code (a value of 2 or more) and
+  the clamp of a lifted eigenvalue below the fixed-point range. Neither value
+  occurs for the pencils of the tests, whose whitened eigenvalues lie near 0
+  and 1.
+* ``fg_polar.sv``: a rounded tilt of exactly 18000, which reads as 0. The
+  tests reach no tilt that rounds to 180.00 degrees from below.
+* ``fg_polar_setup.sv``: the arm in which the back-mapping words need no
+  shift. No set of pointing angles in the tests reaches it.
