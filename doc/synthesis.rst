@@ -254,6 +254,48 @@ unit laid out whole and in the Jacobi and spectrum units at six elements.
        spare
      - none needed now
 
+Units changed since the release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table above is the release run. These units were synthesized again alone
+by ``make synth-<unit>`` after their RTL changed. The figures of the record
+writer are from its RTL before the record grew to twelve beats. The record
+writer, the register block and the valley search at the RTL as it stands are
+given only by the synthesis step of their layouts (the README's table).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area
+     - slack, estimate (ps)
+     - slack, netlist (ps)
+   * - ``fg_dma`` (nine-beat record)
+     - 15,436
+     - 4,404
+     - +5
+     - -11.6
+   * - ``fg_cov``
+     - 108,159
+     - 15,858
+     - +7
+     - -162
+   * - ``fg_spec``
+     - 407,201
+     - 62,676
+     - +2
+     - -245
+   * - ``fg_polar``
+     - 108,784
+     - 16,916
+     - +2
+     - -312
+
+The latest netlist path of ``fg_polar`` runs from a high-fanout output
+register of the elevation CORDIC into the partial products of the ``sin el``
+multiplier. Its layout meets the clock at both corners.
+
 Gate-level simulation
 ---------------------
 
