@@ -4,15 +4,18 @@ Filigree-DOA is a polarization-sensitive direction finder in SystemVerilog. It
 takes the snapshots of a centrosymmetric circular array of dipoles (16 in the
 large build, 10 in the small) and locates up to six emitters (three in the
 small build) in azimuth and elevation on every dwell. It estimates with
-real-valued polarization MUSIC over a fixed-point Jacobi eigendecomposition and
-writes one record per dwell, stamped with the timestamps of its first and last
-snapshot, to a ring in memory.
+real-valued polarization MUSIC over a fixed-point Jacobi eigendecomposition,
+gives the polarization state of each source, and writes one record per dwell,
+stamped with the timestamps of its first and last snapshot, to a ring in
+memory.
 
 ```
  s_axis ─> fg_ingest ─> fg_dwell ─> fg_rvt ─> fg_cov ══> fg_jacobi ─> fg_rank ══> fg_valley ⇄ fg_steer ─> fg_spec
               ^            ^                   2 banks   └──── stage A ─────┘ 2 banks  └──────── stage B ────────┘
-            pps_i     descriptors                                                             │
-                                                                                              v
+            pps_i     descriptors                                                   │                      │ pencil
+                                                                                    │                      v
+                                                                                    │◄──────────────── fg_polar
+                                                                                    v
  s_axil <─> fg_csr (registers, configuration sets, interrupts)        m_axi <── fg_dma (record buffer, ring)
                                                                                   res_strobe_o
 ```
@@ -45,59 +48,73 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
   two clocks in the small build), as a floating-point code that orders as an
   unsigned integer, so deep valleys never tie at zero.
 - A coarse, optional middle, and fine valley search with azimuth wrap, and a
-  fixed-time merge that reports one emitter once (programmable separation).
-- Records written in dwell order to a ring in memory by an AXI4 master, with
-  ring-full hold, bus-error capture and an optional coarse-spectrum dump whose
-  written length is in the record. The record buffer and the dump FIFO sit in
-  the platform's register-file macros behind the RAM wrapper.
+  fixed-time merge that reports one emitter once (programmable separation,
+  24 fine steps at reset).
+- The polarization state of each source: a fixed-length pass re-issues the
+  merged sources, and `fg_polar` solves each point's 2x2 pencil for the tilt
+  of the field and the two pencil eigenvalues, with marks where the state is
+  not determined (far from linear, spread below the datapath's floor, or
+  elevation below a programmable minimum).
+- Records (12 beats in the large build, 9 in the small) written in dwell order
+  to a ring in memory by an AXI4 master, with ring-full hold, bus-error capture
+  and an optional coarse-spectrum dump whose written length is in the record.
+  Bulk sources such as the dump write through one port of the write engine
+  and note their record's flags and counts on it until the record is issued.
+  The record buffer and the dump FIFO sit in the platform's register-file
+  macros behind the RAM wrapper.
 - A result latency that depends only on configuration, readable in a register.
 
 ## Measured results
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| latency, large build, target configuration | 29,728 clocks, identical over 200 random dwells; counts and sources checked on the 185 that the model can call | at most 36,000, identical | `make test` (`long_large_latency`, `top_large_target`) |
+| latency, large build, target configuration | 29,870 clocks, identical over 200 random dwells and equal to the specification's formula; counts, sources and polarization states checked on the 185 that the model can call | at most 36,000, identical | `make test` (`long_large_latency`, `top_large_target`) |
 | 20 back-to-back dwells of 8,192 snapshots, large build | no lost snapshot or record | none lost | `make test` (`long_large_back_to_back`) |
 | paper scenario, small build, 100 trials | 100 of 100 within one fine step of the float64 model | at least 98 | `make test` (`long_paper_accuracy`) |
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
-| line and branch coverage of the RTL | 100% of lines (729 of 729) and 99.8% of branches (918 of 920), every unit at least 98.6%; every cover point of the test plan hit | 90% | `make coverage` |
-| mutants | 28 of 30 caught, one proved equivalent (outside CI), one waived | a test or a proof for each, at most two waived | `make mutants` |
+| polarization state, linear emitters at tilts 0 to 170 degrees, elevations 30 to 85 degrees and the zenith, both builds | every tilt within 1 degree of the emitter and within the specification's bound of the model | within the bound of the model | `make test` (`top_polar_tilts`, `top_polar_zenith` and their large versions) |
+| line and branch coverage of the RTL | 99.5% of lines (857 of 861) and 99.7% of branches (1,013 of 1,016), every unit at least 94.4%, `fg_polar` 98.1% and 97.2%; every cover point of the test plan hit | 90% | `make coverage` |
+| mutants | 33 of 36 caught, one proved equivalent (outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
 | formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
-| synthesis, whole large build, slow corner | 1,027,051 cells, 156,909 um^2, +3 ps by the estimate, -326 ps by netlist timing | 1,667 ps | `make synth-top` |
-| gate-level, synthesized large build | `top_large_target` passes on the netlist; from unknown state, every control output known from the first clock after a reset of one or two clocks | passes | `make gl` |
-| layout, every unit at 1,667 ps | all 13 layout units: every net routed, no router violation, worst setup +74.4 ps (WC) and worst hold +15.5 ps (BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
-| routed netlist equal to the RTL | 13 of 13 layout units proved | every unit | `make pnr` (`make pnr-equiv`) |
+| synthesis, whole large build, slow corner | 1,027,051 cells, 156,909 um^2, +3 ps by the estimate, -326 ps by netlist timing, on the RTL of release 1.0 (not run since) | 1,667 ps | `make synth-top` |
+| gate-level, synthesized large build | on the RTL of release 1.0 (not run since): `top_large_target` passes on the netlist; from unknown state, every control output known from the first clock after a reset of one or two clocks | passes | `make gl` |
+| layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +74.4 ps (`fg_dwell`, WC) and worst hold +13.0 ps (`fg_cov`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
+| routed netlist equal to the RTL | 13 of 14 layout units proved in both steps; the routed netlist of `fg_dma` is proved equal to its synthesized netlist, and its RTL-to-netlist proof gave no answer in three runs (known issue) | every unit | `make pnr` (`make pnr-equiv`) |
 
 Cells, area and worst slack of every unit from `make pnr`: after its synthesis
 step (slow corner, area with macros) and after layout (cell area without
 macros, worst slack at each corner in ps). The synthesis of each unit alone
-is in [doc/synthesis.rst](doc/synthesis.rst) (`make synth-<unit>`).
+is in [doc/synthesis.rst](doc/synthesis.rst) (`make synth-<unit>`). The rows
+of `fg_rvt`, `fg_ingest`, `fg_dwell`, `fg_rank`, `fg_steer` and
+`fg_jacobi_n6` come from the release run, as their RTL has not changed since.
+The other rows come from runs of `make pnr UNIT=...` on the RTL as it stands.
 
 | unit | synthesis cells | synthesis area (um^2) | layout cells | layout area (um^2) | setup WC | hold WC | setup BC | hold BC |
 |---|---|---|---|---|---|---|---|---|
 | `fg_rvt` | 2,390 | 339 | 3,479 | 412 | +160.1 | +65.1 | +646.8 | +29.6 |
-| `fg_csr` | 24,487 | 3,522 | 30,122 | 3,926 | +95.9 | +54.5 | +437.5 | +27.8 |
-| `fg_dma` | 13,225 | 4,087 | 23,178 | 2,583 | +106.3 | +52.2 | +425.9 | +29.1 |
+| `fg_csr` | 24,527 | 3,538 | 30,259 | 3,952 | +121.6 | +58.2 | +404.0 | +29.9 |
+| `fg_dma` | 18,150 | 4,707 | 30,705 | 3,389 | +114.3 | +55.6 | +402.9 | +32.5 |
 | `fg_ingest` | 30,642 | 4,550 | 35,611 | 4,914 | +81.6 | +45.4 | +649.3 | +20.6 |
 | `fg_dwell` | 23,962 | 3,320 | 29,869 | 3,715 | +74.4 | +53.4 | +394.1 | +24.4 |
-| `fg_valley` | 42,654 | 6,418 | 48,826 | 6,875 | +147.4 | +54.1 | +774.4 | +22.4 |
-| `fg_cov` | 108,299 | 15,847 | 124,941 | 16,445 | +95.5 | +31.9 | +679.5 | +24.2 |
+| `fg_valley` | 45,416 | 6,824 | 52,607 | 7,369 | +129.8 | +48.2 | +736.7 | +19.5 |
+| `fg_cov` | 107,884 | 15,828 | 124,984 | 16,430 | +99.8 | +50.5 | +777.8 | +13.0 |
 | `fg_rank` | 84,691 | 12,702 | 102,607 | 13,432 | +89.4 | +47.0 | +610.1 | +16.4 |
 | `fg_steer` | 72,048 | 10,942 | 77,091 | 11,308 | +109.8 | +36.0 | +631.7 | +15.5 |
+| `fg_polar` | 108,784 | 16,916 | 116,855 | 17,511 | +95.2 | +32.8 | +626.4 | +16.3 |
 | `fg_jacobi_n6` | 66,606 | 9,786 | 73,053 | 10,249 | +108.8 | +54.4 | +747.4 | +23.1 |
-| `fg_spec_n6` | 74,780 | 11,324 | 80,754 | 11,756 | +91.3 | +25.6 | +621.5 | +17.4 |
-| `fg_jacobi_rot16` | 32,244 | 4,814 | 39,529 | 5,351 | +126.4 | +29.1 | +877.1 | +21.6 |
+| `fg_spec_n6` | 73,450 | 11,198 | 79,503 | 11,622 | +93.4 | +29.1 | +619.5 | +18.9 |
+| `fg_jacobi_rot16` | 31,951 | 4,785 | 39,275 | 5,326 | +92.9 | +30.2 | +866.3 | +22.1 |
 | `fg_spec_wcol16` | 33,010 | 5,123 | 36,687 | 5,372 | +105.1 | +27.9 | +876.4 | +19.3 |
 
 `jacobi_n6` and `spec_n6` are the Jacobi and spectrum units at six elements,
-laid out in place of the full units (217,643 and 407,531 cells after
+laid out in place of the full units (217,643 and 407,201 cells after
 synthesis), which are past 40,000 cells. `jacobi_rot16` (one rotation unit)
 and `spec_wcol16` (one W column with its adder trees) hold the widest paths of
-those two units at the large build's parameters. All other units are laid out
-whole, each from the same configuration and constraints.
-The layout figures and the equivalence proofs are in
-[doc/layout.rst](doc/layout.rst), and the gate-level runs in
-[doc/synthesis.rst](doc/synthesis.rst).
+those two units at the large build's parameters. All other units, `fg_polar`
+(108,784 cells) among them, are laid out whole, each from the same
+configuration and constraints. The layout figures of the release and the
+equivalence proofs are described in [doc/layout.rst](doc/layout.rst), and the
+gate-level runs in [doc/synthesis.rst](doc/synthesis.rst).
 
 `make formal` proves by k-induction that ingest never skips or double-counts a
 snapshot, that the record buffer commits, issues and retires in sequence order
@@ -106,14 +123,15 @@ the descriptor queue lets every descriptor leave exactly once and in push order
 and that a queued head starts or is rejected on time. At the design size the
 queue properties are a bounded check of depth 8.
 
-This is release 1.0. `make pnr` passed on every layout unit, and `make ci`
-passed through `.ci/run` on a clean clone of the same commit. The commits
-after it change bound checkers, which synthesis does not read, and documents.
-`.ci/run` passed again after the last checker change. Its run times on eight
-cores,
-as `make ci` printed them: lint 26 s, elab 2 s, formal 205 s, mutants 26 s,
-test 1,143 s (205 passed, 0 failed) and coverage 959 s, 39 minutes in all.
-`make synth-top` and `make gl` ran on the RTL of the release.
+This is release 1.0 with the polarization state of each source added, and
+with the record writer, the overrun queues, the spectrum code stage and the
+layout wrappers restructured without a change at the ports. The reset merge
+separation is now 24 fine steps. `make ci` passed through `.ci/run` on a clean
+clone of the code of this commit (later commits change documents and tools
+notes only), with lint, elab, formal and mutants first and test and coverage
+side by side: lint 32 s, elab 2 s, then formal 173 s (9 of 9), mutants 87 s, coverage 1,478 s and test 1,988 s (225 passed, 0 failed) side by side in 1,988 s, 34 minutes in all on eight cores that layout jobs shared for part of the run. `make pnr` was run on every unit whose RTL changed,
+and every one of them passes except the proof of `fg_dma` above.
+`make synth-top` and `make gl` were not run on this RTL.
 
 The known issues, including checks not run yet, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
