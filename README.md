@@ -127,9 +127,12 @@ This is release 1.0 with the polarization state of each source added, and
 with the record writer, the overrun queues, the spectrum code stage and the
 layout wrappers restructured without a change at the ports. The reset merge
 separation is now 24 fine steps. `make ci` passed through `.ci/run` on a clean
-clone of the code of this commit (later commits change documents and tools
-notes only), with lint, elab, formal and mutants first and test and coverage
-side by side: lint 32 s, elab 2 s, then formal 173 s (9 of 9), mutants 87 s, coverage 1,478 s and test 1,988 s (225 passed, 0 failed) side by side in 1,988 s, 34 minutes in all on eight cores that layout jobs shared for part of the run. `make pnr` was run on every unit whose RTL changed,
+clone of the code of this commit (later commits change documents and the
+layout's proof settings only). It runs lint and elab first, then formal,
+mutants, test and coverage side by side: lint 32 s, elab 2 s, formal 173 s
+(9 of 9), mutants 87 s, coverage 1,478 s and test 1,988 s (225 passed, 0
+failed), 34 minutes in all on eight cores that layout jobs shared for part of
+the run. `make pnr` was run on every unit whose RTL changed,
 and every one of them passes except the proof of `fg_dma` above.
 `make synth-top` and `make gl` were not run on this RTL.
 
