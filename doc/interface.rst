@@ -176,6 +176,9 @@ only the changed fields and a push.
    * - dump
      - 0 or 1
      - request the coarse-spectrum dump (see "Spectrum dump")
+   * - export
+     - 0 or 1
+     - request the covariance export (see "Covariance export")
    * - dwell ID
      - 16 bits
      - software's tag, returned on ``res_dwell_id_o`` and in the record
@@ -315,9 +318,11 @@ crosses 4 KB.
 
 The dump is written only when, as the dwell's coarse pass starts (one clock
 after its stage B start), ``CTRL.RING_EN`` is set, ``seq - RING_TAIL <
-2^RING_LOG2_SIZE`` and the last write response of every earlier dump came
-at least two clocks before. A ``RING_TAIL`` write in that clock is not yet
-seen. Otherwise nothing is written and the record gets the dump-cut flag. A
+2^RING_LOG2_SIZE``, ``RING_ISSUE - RING_TAIL <= 2^RING_LOG2_SIZE`` and the
+last write response of every earlier dump came at least two clocks before.
+Both differences are taken modulo 2^32. A ``RING_TAIL`` write in that clock is
+not yet seen. The second term keeps a tail written beyond ``RING_ISSUE`` from
+letting a dump overwrite the slot of a held record. Otherwise nothing is written and the record gets the dump-cut flag. A
 dump therefore never overwrites a slot whose record software has not freed.
 
 The spectrum pipeline never waits for the bus. The codes are queued in a FIFO
@@ -340,16 +345,117 @@ stage B start until after its last coarse code, a dump that is written holds
 exactly ``min(64, ceil(AZ_COUNT EL_COUNT / 4))`` beats, and the record's
 dump-beats field reads that count.
 
-Dump bursts share the write channels with records under the same rules:
-write data in address order and never before its address, at most four
-bursts outstanding, and responses in order. A dump burst has ``awlen`` 0 to 15
-and otherwise the attributes of a record burst. Dump bursts go first at the
-address channel. The record of a dwell is issued only after the last write
-response of its dump, so a record in the ring means that its dump is complete
+Dump bursts share the write channels with records and exports under the
+rules of "Write master". The record of a dwell is issued only after the last
+write response of its dump, so a record in the ring means that its dump is complete
 in memory. A SLVERR or DECERR on a dump burst is captured, counted and
 signalled like one on a record, with the burst's address and the dwell's ID.
 It retires nothing and sets no record flag. The dump never moves
 ``res_strobe_o``. Only the record's write to memory waits for it.
+
+Covariance export
+~~~~~~~~~~~~~~~~~
+
+A descriptor with the export bit set asks for the exact covariance of its
+dwell, so that a fusion centre can rebuild the block's mantissas or sum the
+covariances of several dwells. The export is written to the export slot that
+has the record's ring index, at
+
+``EXPORT_BASE + (seq mod 2^RING_LOG2_SIZE) * EXPORT_STRIDE``
+
+(modulo 2^40), as ``X`` beats of 128 bits, little-endian, with unused bits
+zero. ``X = 2 + ceil(N(N+1)/4)`` is 70 in the large build and 30 in the small.
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - ``[31:0]``
+     - sequence number
+   * - 0
+     - ``[47:32]``
+     - dwell ID
+   * - 0
+     - ``[63:48]``
+     - flags: bits 2 to 7 as in the record (gap, overrange, time load, rate,
+       dead, zero), the others zero
+   * - 0
+     - ``[77:72]``
+     - covariance exponent ``e``
+   * - 0
+     - ``[96:80]``
+     - snapshots ``L``
+   * - 1
+     - ``[63:0]``
+     - start time
+   * - 1
+     - ``[127:64]``
+     - end time
+   * - ``2 + k/2``
+     - ``64(k%2)`` up
+     - entry ``k < N(N+1)/2``: ``R_ij`` sign-extended to 64 bits
+
+The entries are the accumulators of "Real-valued transform and covariance"
+before rounding, in row-major order of the upper triangle, so entry ``k``
+runs over ``(i, j) = (0, 0), (0, 1), ..., (0, N-1), (1, 1), ...`` with
+``i <= j``. In the small build the upper half of the last beat is zero. The
+header fields are those of the dwell's record, so ``round_e(R_ij)`` of the
+entries are the mantissas that the eigen stage took.
+
+``EXPORT_STRIDE`` must be a multiple of 4,096, which always holds an export,
+and the export slots must not overlap the ring or the dump slots. Other values
+give overlapping writes. Bits ``[11:0]`` of the stride and of ``EXPORT_BASE``
+are zero. A slot is written by INCR bursts of up to 16 beats in address order,
+each starting on a 256-byte boundary (five bursts of 16, 16, 16, 16 and 6
+beats in the large build, two of 16 and 14 in the small).
+
+The export is decided in the clock in which stage A takes the dwell's
+covariance bank, the take, which comes ``T_front - 3`` clocks after the
+dwell's last beat on ``s_axis`` (26 clocks in both builds; the handoff of
+"Latency" follows three clocks later). A dwell that stage A refuses has no
+export. For a dwell that stage A takes and whose descriptor asked for an
+export, the export is written only when all of the following hold for the
+register values held two clocks before the take:
+
+* ``CTRL.RING_EN`` is set;
+* ``seq - RING_TAIL < 2^RING_LOG2_SIZE``;
+* ``RING_ISSUE - RING_TAIL <= 2^RING_LOG2_SIZE``;
+* the export buffer is empty, that is the last write response of the
+  previous export came at least three clocks before the take.
+
+The differences are taken modulo 2^32. The check works on copies of these
+registers that the record writer loads two clocks before the take. A
+``RING_TAIL`` write that takes effect at the end of one of the two clocks
+before the take is therefore not seen, and one that takes effect at the end of
+the third clock before the take is seen. When the check fails nothing is written to the slot, the
+record gets the export-skipped flag and ``CNT_EXPORT_SKIP`` increments. So an
+export never overwrites a slot whose record software has not freed, and a tail
+written beyond ``RING_ISSUE`` holds every export back like every record.
+
+The covariance stream never waits for the bus. The export buffer holds a whole
+export, so once an export is accepted it is always written whole. It is
+written while stage A runs and drains long before the next handoff on a bus
+that is not stalled. An export that is still draining at the next take
+makes that dwell's export skipped.
+
+The record of a dwell whose export was accepted is issued only after the last
+write response of its export, so a record in the ring means that its export is
+complete in memory. A SLVERR or DECERR on an export burst is captured, counted
+and signalled like one on a record, with the burst's address and the dwell's
+ID, and sets the record's export-error flag, because the slot may then hold
+words of an older dwell. Such a burst retires nothing.
+
+A dwell refused at stage B has its export decided at its take like a
+result. Its overrun record carries the export-skipped or export-error flag
+that its result would have carried, and is issued only after the export's last
+write response, so an overrun record without either flag names a complete
+export. Late, profile and stage A overrun records never carry an export flag
+and have no export, even when their descriptor asked for one, and
+``CNT_EXPORT_SKIP`` does not count them. Nothing in the export path changes the
+latency of a result.
 
 Register map
 ------------
@@ -431,7 +537,7 @@ register is ignored with OKAY. Fields not listed read as zero.
      - ``DESC_MODE``
      - RW
      - 0
-     - ``[1:0]`` profile, ``[6:4]`` sources, ``[11:8]`` sweeps, ``[16]`` dump
+     - ``[1:0]`` profile, ``[6:4]`` sources, ``[11:8]`` sweeps, ``[16]`` dump, ``[17]`` export
    * - 0x038
      - ``DESC_ID``
      - RW
@@ -562,6 +668,21 @@ register is ignored with OKAY. Fields not listed read as zero.
      - RW
      - 0
      - bytes between dump slots, a multiple of 4,096
+   * - 0x0B4
+     - ``EXPORT_BASE_LO``
+     - RW
+     - 0
+     - export base ``[31:12]`` in ``[31:12]``
+   * - 0x0B8
+     - ``EXPORT_BASE_HI``
+     - RW
+     - 0
+     - ``[7:0]`` export base ``[39:32]``
+   * - 0x0BC
+     - ``EXPORT_STRIDE``
+     - RW
+     - 0
+     - bytes between export slots, a multiple of 4,096
    * - 0x0C0
      - ``BUS_ERR_ADDR_LO``
      - RO
@@ -612,6 +733,11 @@ register is ignored with OKAY. Fields not listed read as zero.
      - RC
      - 0
      - profile records
+   * - 0x0EC
+     - ``CNT_EXPORT_SKIP``
+     - RC
+     - 0
+     - exports asked for and not written
    * - 0x0F0
      - ``POL_RATIO``
      - RW, set
@@ -811,6 +937,12 @@ codes are still reported.
    * - 11
      - profile
      - the dwell's profile was not valid in its configuration set at its start
+   * - 12
+     - export skipped
+     - the covariance export was asked for and not written
+   * - 13
+     - export error
+     - a burst of the covariance export had a SLVERR or DECERR response
 
 The gap and overrange flags look at every accepted beat from the dwell's first
 snapshot to its last, taken or not, including a saturation in calibration. The
@@ -1394,6 +1526,8 @@ Events that meet
      - the bit stays set
    * - a write of ``RING_TAIL`` and a retire
      - both act; the issue check uses the new tail from the next clock
+   * - a write of ``RING_TAIL`` and an export check
+     - the export check sees the tail held two clocks before the take
    * - a ``TIME_LO`` read and a counter step
      - both halves come from the value before the step
    * - a write and a read of one register
@@ -1427,7 +1561,19 @@ Write master
 
 Every burst is INCR with ``awsize = 4`` (16 bytes), ``awcache = 0b0011`` and
 ``awprot = 0``, and writes all strobes. A record burst has ``awlen = B - 1``
-and a dump burst ``awlen`` 0 to 15. Ring slots are 256-byte aligned and dump
-bursts start on 256-byte boundaries, so no burst crosses a 4 KB boundary. Up to
-four bursts may be outstanding. Write data follows the address order, and a
-burst's data is never sent before its address is issued.
+and a dump or export burst ``awlen`` 0 to 15. Ring slots are 256-byte aligned
+and dump and export bursts start on 256-byte boundaries, so no burst crosses a
+4 KB boundary. Up to four bursts may be outstanding, of which at most two are
+export bursts. Write data follows the address order, a burst's data is never
+sent before its address is issued, and responses return in address order.
+
+One address is issued at a time. A record is ready when it is written to the
+record buffer, ``CTRL.RING_EN`` is set, the ring check above passes and no
+dump or export of its dwell is still being written. Among the bursts ready
+when an address can be issued, a dump burst goes first, then an export burst,
+then a record. The exception is a record that was ready when the last address
+was issued for a dump or export burst: it goes next. So at most one dump or
+export burst is issued while a record is ready, and a ready record waits at
+the address channel only for that burst and for a free one of the four
+outstanding places. Its data then follows the data of at most the three
+bursts still outstanding ahead of it.

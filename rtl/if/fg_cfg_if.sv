@@ -13,6 +13,8 @@ interface fg_cfg_if
   logic [SEQ_W-1:0]      ring_tail;
   logic [AXI_ADDR_W-1:0] dump_base;
   logic [31:0]           dump_stride;
+  logic [AXI_ADDR_W-1:0] export_base;
+  logic [31:0]           export_stride;
 
   modport csr(
     output next_set,
@@ -25,7 +27,9 @@ interface fg_cfg_if
     output ring_log2_size,
     output ring_tail,
     output dump_base,
-    output dump_stride
+    output dump_stride,
+    output export_base,
+    output export_stride
   );
 
   modport unit(
@@ -39,7 +43,9 @@ interface fg_cfg_if
     input  ring_log2_size,
     input  ring_tail,
     input  dump_base,
-    input  dump_stride
+    input  dump_stride,
+    input  export_base,
+    input  export_stride
   );
 
   modport reader(
@@ -53,6 +59,8 @@ interface fg_cfg_if
     input ring_log2_size,
     input ring_tail,
     input dump_base,
-    input dump_stride
+    input dump_stride,
+    input export_base,
+    input export_stride
   );
 endinterface

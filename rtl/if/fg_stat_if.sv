@@ -24,6 +24,7 @@ interface fg_stat_if
   logic [1:0]            bus_resp;
   logic [AXI_ADDR_W-1:0] bus_addr;
   logic [ID_W-1:0]       bus_id;
+  logic                  export_skip;  // an export asked for is not written
 
   modport dwell(
     output dwell_active,
@@ -55,7 +56,8 @@ interface fg_stat_if
     output bus_error,
     output bus_resp,
     output bus_addr,
-    output bus_id
+    output bus_id,
+    output export_skip
   );
 
   modport csr(
@@ -76,6 +78,7 @@ interface fg_stat_if
     input bus_error,
     input bus_resp,
     input bus_addr,
-    input bus_id
+    input bus_id,
+    input export_skip
   );
 endinterface

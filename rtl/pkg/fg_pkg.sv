@@ -89,10 +89,13 @@ package fg_pkg;
   localparam int unsigned FLAG_DETG_LOW = 9;
   localparam int unsigned FLAG_NOISE_FORM = 10;
   localparam int unsigned FLAG_PROFILE = 11;
+  localparam int unsigned FLAG_EXPORT_SKIP = 12;
+  localparam int unsigned FLAG_EXPORT_ERROR = 13;
 
   // DESCRIPTOR
   typedef struct packed {
     logic [ID_W-1:0]      dwell_id;
+    logic                 cov_export;  // covariance export requested
     logic                 dump;
     logic [SWEEP_W-1:0]   sweeps;
     logic [SRC_W-1:0]     sources;
@@ -190,6 +193,13 @@ package fg_pkg;
   // Number of 128-bit beats in a record of a build.
   function automatic int unsigned record_beats(input int unsigned n, input int unsigned m);
     return 2 + 2 * ((m + 1) / 2) + (n + 3) / 4;
+  endfunction
+
+  // Number of 128-bit beats in a covariance export: header, then two entries a beat.
+  localparam int unsigned EXPORT_HEADER_BEATS = 2;
+
+  function automatic int unsigned export_beats(input int unsigned n);
+    return EXPORT_HEADER_BEATS + (n * (n + 1) / 2 + 1) / 2;
   endfunction
 
   // Steering terms to spectrum code, in clocks.
