@@ -90,10 +90,10 @@ Both builds have ``ceil(log2 N) = 4``, so the fixed delays are:
      - 151
 
 These clocks count from the ``vec.last`` beat at the unit's input. That beat
-comes 7 clocks after the last snapshot's beat on ``s_axis`` (4 in the ingest
-pipeline, 1 in the dwell unit and 2 in the transform), so the front term of
-the block latency, from that beat to ``mat.start``, is 22 clocks in both
-builds.
+comes 14 clocks after the last snapshot's beat on ``s_axis`` (4 in the ingest
+pipeline, 7 in the calibration, 1 in the dwell unit and 2 in the transform),
+so the front term of the block latency, from that beat to ``mat.start``, is 29
+clocks in both builds.
 
 With ``mat.ready`` high in the decision clock the bank is streamed. With it
 low, the bank is released at once and an overrun completion,
@@ -104,6 +104,69 @@ into the overrun queue (see below) in the decision clock.
 ``mat.start`` and held until the next start. The context is captured when
 ``closed.valid`` pulses, which the dwell unit does two clocks ahead of
 ``vec.last``.
+
+Covariance export tap
+---------------------
+
+The ``cov_export`` port (``fg_export_if.src``) shows the raw accumulators of
+every dwell that stage A takes, for the export writer in the record unit. It
+listens to the normalization stream and drives nothing back, so ``mat`` keeps
+every clock of the table above and no result moves.
+
+With clock 0 again at ``vec.last`` and ``D`` the decision clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - from the take
+     - from the last beat on ``s_axis``
+     - signal
+   * - ``D - 1``
+     - -1
+     - 25
+     - ``ahead`` with ``ahead_seq`` and ``ahead_request``
+   * - ``D``
+     - 0
+     - 26
+     - ``take``, which is ``decide & mat.ready``
+   * - ``D + 2``
+     - 2
+     - 28
+     - ``header_valid`` with the header fields
+   * - ``D + 3``
+     - 3
+     - 29
+     - first ``entry_valid``, in the clock of ``mat.start``
+   * - ``D + 2 + N(N+1)/2``
+     - ``2 + N(N+1)/2``
+     - 83 small, 164 large
+     - last entry, with ``entry_last``
+
+``ahead`` comes in the clock before every decision, taken or refused, so a
+refused dwell shows ``ahead`` and no ``take``. ``ahead_request`` is the
+descriptor's export bit. Both ``ahead_seq`` and the header come from the
+context register, which already holds the closing dwell because
+``closed.valid`` pulses before ``vec.last``. The next ``closed.valid`` is a
+whole dwell later, well after the header.
+
+The header fields are driven straight from the context, exponent and zero
+registers and are valid only in the ``header_valid`` clock. The sink must
+capture them there. They are:
+
+* ``seq``, ``dwell_id``, ``snapshots``, ``start_time`` and ``end_time`` of the
+  context;
+* ``flags`` with the gap, overrange, time load, rate and dead bits of the
+  context and the zero bit ORed with this unit's zero decision, as the ranking
+  unit forms it for the record, and every other bit clear;
+* ``exponent``, the ``e`` that stage A receives.
+
+The entries are the 50-bit signed accumulators in row-major upper-triangle
+order, one a clock without a gap. They are taken from the read multiplexer of
+the mantissa stream into a register of their own, so the port starts at a
+flop and the barrel shifter keeps its load. ``take`` is the only port signal
+that is not a register output, because it is the AND of the decision register
+and ``mat.ready``.
 
 Overrun queue
 -------------
@@ -164,11 +227,18 @@ Verification
 
 The testbench (``dv/unit/cov``) runs both builds. A Python generator writes
 snapshot vectors and the expected covariance, exponent, mantissas and zero flag,
-computed with Python integers directly from the rules above. The testbench
+computed with Python integers directly from the rules above, and the raw
+accumulators that the export tap must show. The testbench
 drives ``vec`` and ``closed`` with the dwell unit's timing, models
 ``mat.ready`` as a Jacobi unit that is busy for a while after each start,
 holds ``overrun.ready`` low at random, and compares every stream bit for bit.
-It also checks ``mat.ctx``, the overrun record, and the start latency.
+It also checks ``mat.ctx``, the overrun record, and the start latency. On the
+export tap it checks ``ahead`` 11 clocks after ``vec.last`` with the sequence
+number and export bit of the closing dwell, a ``take`` exactly for the
+accepted dwells one clock later, ``mat.start`` three clocks after the take,
+the header two clocks after the take against the context it drove and the
+generator's exponent and zero flag, and every entry bit for bit against the
+generator's accumulators, with its clock and ``entry_last``.
 
 .. list-table::
    :header-rows: 1
@@ -198,5 +268,18 @@ It also checks ``mat.ctx``, the overrun record, and the start latency.
 The bound checker (``fg_cov_chk``) asserts the fixed handoff delay, one start
 per accepted bank and none without a decision, a push into the overrun queue
 for exactly the refused decisions, the stream length, and the input limits
-above. It covers a refusal and a start. The queue's own checker is bound as
+above. For the export tap it asserts:
+
+* ``ahead`` exactly one clock before every decision and at no other time;
+* ``take`` equal to the decision with ``mat.ready``, only after ``ahead``,
+  and three clocks before ``mat.start``;
+* ``header_valid`` exactly two clocks after each take, followed by the first
+  entry;
+* exactly ``N(N+1)/2`` contiguous entries after each header, counted by the
+  checker's own counter, with ``entry_last`` on the last;
+* no header or entry without a take, no take while an export is still on the
+  tap, and nothing on the tap after reset;
+* no ``closed.valid`` from ``vec.last`` until the header.
+
+It covers a refusal, a start, a refused ``ahead`` and a last entry. The queue's own checker is bound as
 well (see "Overrun queue").

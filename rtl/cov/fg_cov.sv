@@ -10,7 +10,8 @@ module fg_cov
   fg_vec_if.dst   vec,
   fg_ctx_if.dst   closed,
   fg_mat_if.src   mat,
-  fg_cmpl_if.src  overrun
+  fg_cmpl_if.src  overrun,
+  fg_export_if.src cov_export
 );
 
   localparam int unsigned ENTRIES = N * (N + 1) / 2;
@@ -326,10 +327,12 @@ module fg_cov
 
   // MANTISSA STREAM
   logic                                 stream_q;
+  logic                                 stream_last;
   logic        [ENTRY_W-1:0]            index_q;
   logic        [  IDX_W-1:0]            row_q;
   logic        [  IDX_W-1:0]            col_q;
   logic                                 read_valid_q;
+  logic                                 read_last_q;
   logic        [PHASE_W-1:0]            read_phase_q;
   logic        [  IDX_W-1:0]            read_row_q;
   logic        [  IDX_W-1:0]            read_col_q;
@@ -347,6 +350,8 @@ module fg_cov
   logic        [  IDX_W-1:0]            out_col_q;
   logic signed [ MANT_W-1:0]            out_value_q;
 
+  assign stream_last = stream_q && (index_q == ENTRY_W'(ENTRIES - 1));
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       stream_q <= 1'b0;
@@ -359,7 +364,7 @@ module fg_cov
       row_q    <= '0;
       col_q    <= '0;
     end else if (stream_q) begin
-      stream_q <= (index_q != ENTRY_W'(ENTRIES - 1));
+      stream_q <= !stream_last;
       index_q  <= index_q + 1'b1;
       if (col_q == IDX_W'(N - 1)) begin
         row_q <= row_q + 1'b1;
@@ -408,10 +413,12 @@ module fg_cov
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       read_valid_q  <= 1'b0;
+      read_last_q   <= 1'b0;
       shift_valid_q <= 1'b0;
       out_valid_q   <= 1'b0;
     end else begin
       read_valid_q  <= stream_q;
+      read_last_q   <= stream_last;
       shift_valid_q <= read_valid_q;
       out_valid_q   <= shift_valid_q;
     end
@@ -438,6 +445,55 @@ module fg_cov
   assign mat.row      = out_row_q;
   assign mat.col      = out_col_q;
   assign mat.value    = out_value_q;
+
+  // EXPORT TAP
+  // The tap only listens to the stream, so mat keeps its clocks. The header
+  // fields are driven straight from the context, exponent and zero registers
+  // and are valid only in the header_valid clock.
+  logic              tap_valid_q;
+  logic              tap_last_q;
+  logic [ ACC_W-1:0] tap_entry_q;
+  logic [FLAG_W-1:0] export_flags;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tap_valid_q <= 1'b0;
+      tap_last_q  <= 1'b0;
+    end else begin
+      tap_valid_q <= read_valid_q;
+      tap_last_q  <= read_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tap_entry_q <= read_entry;
+  end
+
+  always_comb begin
+    export_flags                 = '0;
+    export_flags[FLAG_GAP]       = ctx_q.flags[FLAG_GAP];
+    export_flags[FLAG_OVERRANGE] = ctx_q.flags[FLAG_OVERRANGE];
+    export_flags[FLAG_TIME_LOAD] = ctx_q.flags[FLAG_TIME_LOAD];
+    export_flags[FLAG_RATE]      = ctx_q.flags[FLAG_RATE];
+    export_flags[FLAG_DEAD]      = ctx_q.flags[FLAG_DEAD];
+    export_flags[FLAG_ZERO]      = ctx_q.flags[FLAG_ZERO] | zero_q;
+  end
+
+  assign cov_export.ahead         = close_q[DECIDE-1];
+  assign cov_export.ahead_seq     = ctx_q.seq;
+  assign cov_export.ahead_request = ctx_q.desc.cov_export;
+  assign cov_export.take          = decide & mat.ready;
+  assign cov_export.header_valid  = go_late_q;
+  assign cov_export.seq           = ctx_q.seq;
+  assign cov_export.dwell_id      = ctx_q.desc.dwell_id;
+  assign cov_export.flags         = export_flags;
+  assign cov_export.exponent      = exp_q;
+  assign cov_export.snapshots     = ctx_q.desc.snapshots;
+  assign cov_export.start_time    = ctx_q.desc.start_time;
+  assign cov_export.end_time      = ctx_q.end_time;
+  assign cov_export.entry_valid   = tap_valid_q;
+  assign cov_export.entry         = tap_entry_q;
+  assign cov_export.entry_last    = tap_last_q;
 
   // OVERRUN COMPLETIONS
   logic refuse;

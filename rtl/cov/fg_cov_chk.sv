@@ -18,13 +18,20 @@ module fg_cov_chk
   input logic             overrun_push,
   input logic             decide,
   input logic             close_bank,
-  input logic             stream
+  input logic             stream,
+  input logic             export_ahead,
+  input logic             export_take,
+  input logic             export_header,
+  input logic             export_entry,
+  input logic             export_last
 );
 
   localparam int unsigned ENTRIES = N * (N + 1) / 2;
   localparam int unsigned DECIDE = 8 + $clog2(N);
   localparam int unsigned START = DECIDE + 3;
   localparam int unsigned CLOSE_GAP = START + ENTRIES + 1;
+  localparam int unsigned HEADER = 2;  // take to header_valid
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES + 1);
 
   // Attempts are also cut in the clock after reset, where the synchronous reset
   // acts while the driven reset may already be released.
@@ -58,6 +65,24 @@ module fg_cov_chk
       closed_seen_q <= 1'b0;
     end else if (closed_valid) begin
       closed_seen_q <= 1'b1;
+    end
+  end
+
+  // Independent count of the export entries still due after a header
+  logic [HEADER:1]    take_shadow_q;
+  logic [ENTRY_W-1:0] entries_due_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      take_shadow_q <= '0;
+      entries_due_q <= '0;
+    end else begin
+      take_shadow_q <= {take_shadow_q[HEADER-1:1], export_take};
+      if (take_shadow_q[HEADER]) begin
+        entries_due_q <= ENTRY_W'(ENTRIES);
+      end else if (entries_due_q != '0) begin
+        entries_due_q <= entries_due_q - 1'b1;
+      end
     end
   end
 
@@ -101,9 +126,56 @@ module fg_cov_chk
   a_stream_opens :
   assert property (@(posedge clk_i) disable iff (off) $rose(mat_valid) |-> $past(mat_start));
 
+  // The header is read from the context register, so no other dwell may
+  // close between the last beat and the header.
+  a_context_held :
+  assert property (@(posedge clk_i) disable iff (off)
+    vec_valid && vec_last |=> !closed_valid [* DECIDE + HEADER]);
+
+  // EXPORT TAP
+  a_ahead_time :
+  assert property (@(posedge clk_i) disable iff (off) export_ahead |=> decide);
+
+  a_ahead_source :
+  assert property (@(posedge clk_i) disable iff (off) decide |-> $past(export_ahead));
+
+  a_ahead_only :
+  assert property (@(posedge clk_i) disable iff (off) export_ahead == close_shadow_q[DECIDE-1]);
+
+  a_take_source :
+  assert property (@(posedge clk_i) disable iff (off) export_take == (decide && mat_ready));
+
+  a_take_ahead :
+  assert property (@(posedge clk_i) disable iff (off) export_take |-> $past(export_ahead));
+
+  a_take_start :
+  assert property (@(posedge clk_i) disable iff (off) export_take |-> ##3 mat_start);
+
+  a_header_time :
+  assert property (@(posedge clk_i) disable iff (off) export_header == take_shadow_q[HEADER]);
+
+  a_header_first :
+  assert property (@(posedge clk_i) disable iff (off)
+    export_header |=> export_entry && entries_due_q == ENTRY_W'(ENTRIES));
+
+  a_entry_run :
+  assert property (@(posedge clk_i) disable iff (off) export_entry == (entries_due_q != '0));
+
+  a_entry_last :
+  assert property (@(posedge clk_i) disable iff (off)
+    export_last == (entries_due_q == ENTRY_W'(1)));
+
+  a_entry_alone :
+  assert property (@(posedge clk_i) disable iff (off)
+    export_take |-> entries_due_q == '0 && take_shadow_q == '0);
+
   // RESET
   a_reset_idle :
   assert property (@(posedge clk_i) !rst_ni |=> !mat_start && !mat_valid && !overrun_valid);
+
+  a_reset_tap :
+  assert property (@(posedge clk_i)
+    !rst_ni |=> !export_ahead && !export_take && !export_header && !export_entry);
 
   // COVER
   c_refuse :
@@ -111,6 +183,12 @@ module fg_cov_chk
 
   c_start :
   cover property (@(posedge clk_i) disable iff (off) mat_start);
+
+  c_export_refused :
+  cover property (@(posedge clk_i) disable iff (off) export_ahead ##1 !export_take);
+
+  c_export_last :
+  cover property (@(posedge clk_i) disable iff (off) export_last);
 
 endmodule
 
@@ -131,5 +209,10 @@ bind fg_cov fg_cov_chk #(
   .overrun_push  (refuse),
   .decide        (decide),
   .close_bank    (close_bank_q),
-  .stream        (stream_q)
+  .stream        (stream_q),
+  .export_ahead  (cov_export.ahead),
+  .export_take   (cov_export.take),
+  .export_header (cov_export.header_valid),
+  .export_entry  (cov_export.entry_valid),
+  .export_last   (cov_export.entry_last)
 );

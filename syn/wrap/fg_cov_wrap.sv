@@ -30,7 +30,23 @@ module fg_cov_wrap
   output logic overrun_valid_o,
   input logic overrun_ready_i,
   output cmpl_kind_e overrun_kind_o,
-  output record_t overrun_record_o
+  output record_t overrun_record_o,
+  // cov_export
+  output logic export_ahead_o,
+  output logic [SEQ_W-1:0] export_ahead_seq_o,
+  output logic export_ahead_request_o,
+  output logic export_take_o,
+  output logic export_header_valid_o,
+  output logic [SEQ_W-1:0] export_seq_o,
+  output logic [ID_W-1:0] export_dwell_id_o,
+  output logic [FLAG_W-1:0] export_flags_o,
+  output logic [EXP_W-1:0] export_exponent_o,
+  output logic [LEN_W-1:0] export_snapshots_o,
+  output logic [TIME_W-1:0] export_start_time_o,
+  output logic [TIME_W-1:0] export_end_time_o,
+  output logic export_entry_valid_o,
+  output logic [ACC_W-1:0] export_entry_o,
+  output logic export_entry_last_o
 );
 
   // INTERFACES
@@ -38,6 +54,7 @@ module fg_cov_wrap
   fg_ctx_if closed ();
   fg_mat_if #(.N(N)) mat ();
   fg_cmpl_if overrun ();
+  fg_export_if cov_export ();
 
   // PORTS
   assign vec.valid = vec_valid_i;
@@ -64,6 +81,22 @@ module fg_cov_wrap
   assign overrun_kind_o = overrun.kind;
   assign overrun_record_o = overrun.record;
 
+  assign export_ahead_o = cov_export.ahead;
+  assign export_ahead_seq_o = cov_export.ahead_seq;
+  assign export_ahead_request_o = cov_export.ahead_request;
+  assign export_take_o = cov_export.take;
+  assign export_header_valid_o = cov_export.header_valid;
+  assign export_seq_o = cov_export.seq;
+  assign export_dwell_id_o = cov_export.dwell_id;
+  assign export_flags_o = cov_export.flags;
+  assign export_exponent_o = cov_export.exponent;
+  assign export_snapshots_o = cov_export.snapshots;
+  assign export_start_time_o = cov_export.start_time;
+  assign export_end_time_o = cov_export.end_time;
+  assign export_entry_valid_o = cov_export.entry_valid;
+  assign export_entry_o = cov_export.entry;
+  assign export_entry_last_o = cov_export.entry_last;
+
   // UNIT
   fg_cov #(
     .N(N),
@@ -74,7 +107,8 @@ module fg_cov_wrap
     .vec(vec),
     .closed(closed),
     .mat(mat),
-    .overrun(overrun)
+    .overrun(overrun),
+    .cov_export(cov_export)
   );
 
 endmodule

@@ -3,6 +3,7 @@
 ../../../rtl/if/fg_ctx_if.sv
 ../../../rtl/if/fg_mat_if.sv
 ../../../rtl/if/fg_cmpl_if.sv
+../../../rtl/if/fg_export_if.sv
 ../../../rtl/common/fakeregfile_32x46.sv
 ../../../rtl/common/fakeregfile_64x64.sv
 ../../../rtl/common/fakeregfile_128x64.sv

@@ -9,6 +9,7 @@ Each case file is a list of integer lines read by the testbench:
   5 clocks                                        idle
   6 clocks                                        reset held for that long
   7 clocks                                        overrun ready held low
+  8 a0 .. a(E-1)                                  expected export accumulators
   0                                               end
 The expected values follow the specification's integer arithmetic directly.
 """
@@ -28,7 +29,7 @@ def round_shift(value, shift):
 
 
 def expected(n, beats, signal_floor, length):
-    """Exact covariance, exponent, mantissas and zero flag of one dwell."""
+    """Exact covariance, exponent, mantissas, zero flag and accumulators of one dwell."""
     cov = [[0] * n for _ in range(n)]
     for repeat, _, y in beats:
         for i in range(n):
@@ -39,14 +40,16 @@ def expected(n, beats, signal_floor, length):
     while round_shift(largest, exponent) > MANT_MAX:
         exponent += 1
     mantissas = []
+    accumulators = []
     for i in range(n):
         for j in range(i, n):
             assert abs(cov[i][j]) < (1 << 49)
             value = round_shift(cov[i][j], exponent)
             assert -MANT_MAX - 1 <= value <= MANT_MAX
             mantissas.append(value)
+            accumulators.append(cov[i][j])
     zero = 1 if largest < signal_floor * length else 0
-    return exponent, zero, mantissas, largest
+    return exponent, zero, mantissas, largest, accumulators
 
 
 def transform(n, samples):
@@ -117,8 +120,10 @@ class Case:
         self.lines.append([1, bank, length, self.seq, self.seq * 7 % 65536, signal_floor,
                            flags, ready])
         if ready:
-            exponent, zero, mantissas, _ = expected(self.n, beats, signal_floor, length)
+            exponent, zero, mantissas, _, accumulators = expected(self.n, beats, signal_floor,
+                                                                  length)
             self.lines.append([3, exponent, zero] + mantissas)
+            self.lines.append([8] + accumulators)
         else:
             self.lines.append([4])
         for repeat, spacing, y in beats:

@@ -8,6 +8,9 @@ module tb_fg_cov
 
   localparam int unsigned ENTRIES = N * (N + 1) / 2;
   localparam int unsigned START_LATENCY = 11 + $clog2(N);  // last beat to mat.start
+  localparam int unsigned TAKE_LATENCY = START_LATENCY - 3;  // last beat to the take
+  localparam int unsigned HEADER_DELAY = 2;  // take to header_valid
+  localparam int unsigned ENTRY_DELAY = 3;  // take to the first export entry
   localparam int unsigned BUSY_AFTER_START = ENTRIES + 30;
   localparam int unsigned FORCE_BUSY = START_LATENCY + 8;
   localparam int unsigned DRAIN_CLOCKS = 800;
@@ -51,6 +54,7 @@ module tb_fg_cov
   fg_ctx_if closed ();
   fg_mat_if #(.N(N)) mat ();
   fg_cmpl_if overrun ();
+  fg_export_if cov_export ();
 
   fg_cov #(
     .N   (N),
@@ -61,7 +65,8 @@ module tb_fg_cov
     .vec    (vec),
     .closed (closed),
     .mat    (mat),
-    .overrun(overrun)
+    .overrun(overrun),
+    .cov_export(cov_export)
   );
 
   // STAGE A AND COMPLETION MODELS
@@ -97,6 +102,35 @@ module tb_fg_cov
   int      last_cycle;
   int      latency_seen;
 
+  // export expectations, one per closed dwell and one per taken dwell
+  typedef struct {
+    logic [SEQ_W-1:0] seq;
+    logic             request;
+    bit               ready;
+  } ahead_t;
+
+  typedef struct {
+    logic [SEQ_W-1:0]  seq;
+    logic [ID_W-1:0]   dwell_id;
+    logic [FLAG_W-1:0] flags;
+    logic [EXP_W-1:0]  exponent;
+    logic [LEN_W-1:0]  snapshots;
+    logic [TIME_W-1:0] start_time;
+    logic [TIME_W-1:0] end_time;
+  } header_t;
+
+  ahead_t           ahead_q      [$];
+  header_t          header_q     [$];
+  logic [ACC_W-1:0] acc_q        [$];
+  int               aheads;
+  int               takes;
+  int               headers;
+  int               exported;
+  int               ahead_cycle;
+  int               take_cycle;
+  bit               take_due;
+  int               entry_index;
+
   function automatic ctx_t random_ctx();
     logic [$bits(ctx_t)-1:0] bits;
     for (int i = 0; i < $bits(ctx_t); i++) begin
@@ -109,6 +143,96 @@ module tb_fg_cov
     errors++;
     if (errors <= 20) begin
       $display("%0d: mismatch: %s", cycle, what);
+    end
+  endtask
+
+  // EXPORT MONITOR
+  // The tap is checked against the clocks of ahead and take, and its values
+  // against the case file's own accumulators and the context driven here.
+  task automatic check_export();
+    header_t expect_header;
+    if (take_due != cov_export.take) begin
+      fail($sformatf("take %0b, expected %0b", cov_export.take, take_due));
+    end
+    take_due = 1'b0;
+
+    if (cov_export.ahead) begin
+      aheads++;
+      ahead_cycle = cycle;
+      if (cycle - last_cycle != TAKE_LATENCY - 1) begin
+        fail($sformatf("ahead %0d clocks after the last beat", cycle - last_cycle));
+      end
+      if (ahead_q.size() == 0) begin
+        fail("unexpected ahead");
+      end else begin
+        if (cov_export.ahead_seq !== ahead_q[0].seq) begin
+          fail($sformatf("ahead seq %0d, expected %0d", cov_export.ahead_seq, ahead_q[0].seq));
+        end
+        if (cov_export.ahead_request !== ahead_q[0].request) fail("ahead request");
+        take_due = ahead_q[0].ready;
+        void'(ahead_q.pop_front());
+      end
+    end
+
+    if (cov_export.take) begin
+      takes++;
+      take_cycle = cycle;
+      if (cycle != ahead_cycle + 1) fail("take not one clock after ahead");
+    end
+
+    if (cov_export.header_valid) begin
+      headers++;
+      if (cycle != take_cycle + HEADER_DELAY) begin
+        fail($sformatf("header %0d clocks after the take", cycle - take_cycle));
+      end
+      if (header_q.size() == 0) begin
+        fail("unexpected export header");
+      end else begin
+        expect_header = header_q.pop_front();
+        if (cov_export.seq !== expect_header.seq) fail("header seq");
+        if (cov_export.dwell_id !== expect_header.dwell_id) fail("header dwell ID");
+        if (cov_export.flags !== expect_header.flags) begin
+          fail($sformatf("header flags %h, expected %h", cov_export.flags, expect_header.flags));
+        end
+        if (cov_export.exponent !== expect_header.exponent) begin
+          fail($sformatf("header exponent %0d, expected %0d", cov_export.exponent,
+                         expect_header.exponent));
+        end
+        if (cov_export.snapshots !== expect_header.snapshots) fail("header snapshots");
+        if (cov_export.start_time !== expect_header.start_time) fail("header start time");
+        if (cov_export.end_time !== expect_header.end_time) fail("header end time");
+      end
+      entry_index = 0;
+    end
+
+    if (cov_export.entry_valid) begin
+      exported++;
+      if (cycle != take_cycle + ENTRY_DELAY + entry_index) begin
+        fail($sformatf("export entry %0d at %0d clocks after the take", entry_index,
+                       cycle - take_cycle));
+      end
+      if (entry_index >= ENTRIES) begin
+        fail("export entry beyond the triangle");
+      end
+      if (cov_export.entry_last !== (entry_index == ENTRIES - 1)) begin
+        fail($sformatf("entry_last %0b at entry %0d", cov_export.entry_last, entry_index));
+      end
+      if (acc_q.size() == 0) begin
+        fail("unexpected export entry");
+      end else begin
+        if (cov_export.entry !== acc_q[0]) begin
+          fail($sformatf("export entry %0d = %0d, expected %0d", entry_index,
+                         $signed(cov_export.entry), $signed(acc_q[0])));
+        end
+        void'(acc_q.pop_front());
+      end
+      entry_index++;
+    end else begin
+      if (cov_export.entry_last) fail("entry_last without an entry");
+      if (entry_index > 0 && entry_index < ENTRIES) begin
+        fail($sformatf("export stream broken after %0d entries", entry_index));
+        entry_index = ENTRIES;
+      end
     end
   endtask
 
@@ -125,15 +249,24 @@ module tb_fg_cov
         start_zero_q.delete();
         mant_q.delete();
         overrun_q.delete();
+        ahead_q.delete();
+        header_q.delete();
+        acc_q.delete();
+        take_due    = 1'b0;
+        entry_index = ENTRIES;
         row = 0;
         col = 0;
       end else begin
+        check_export();
         if (vec.valid && vec.last) begin
           last_cycle = cycle;
         end
 
         if (mat.start) begin
           starts++;
+          if (cycle != take_cycle + 3) begin
+            fail($sformatf("mat.start %0d clocks after the take", cycle - take_cycle));
+          end
           latency_seen = cycle - last_cycle;
           if (latency_seen != START_LATENCY) begin
             fail($sformatf("start latency %0d, expected %0d", latency_seen, START_LATENCY));
@@ -245,8 +378,18 @@ module tb_fg_cov
   task automatic read_expect_start();
     int exponent;
     int zero;
+    header_t expect_header;
     read_int(exponent);
     read_int(zero);
+    expect_header.seq        = dwell_ctx.seq;
+    expect_header.dwell_id   = dwell_ctx.desc.dwell_id;
+    expect_header.flags      = dwell_ctx.flags & FLAG_W'(16'h007C);
+    expect_header.flags[FLAG_ZERO] = dwell_ctx.flags[FLAG_ZERO] | zero[0];
+    expect_header.exponent   = EXP_W'(exponent);
+    expect_header.snapshots  = dwell_ctx.desc.snapshots;
+    expect_header.start_time = dwell_ctx.desc.start_time;
+    expect_header.end_time   = dwell_ctx.end_time;
+    header_q.push_back(expect_header);
     start_ctx_q.push_back(dwell_ctx);
     start_exp_q.push_back(exponent);
     start_zero_q.push_back(zero);
@@ -255,6 +398,16 @@ module tb_fg_cov
       mant_q.push_back(value);
     end
     expected_starts++;
+  endtask
+
+  task automatic read_accumulators();
+    longint entry_value;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if ($fscanf(fd, "%d", entry_value) != 1) begin
+        $fatal(1, "case file ends early");
+      end
+      acc_q.push_back(ACC_W'(entry_value));
+    end
   endtask
 
   task automatic drive_beats();
@@ -288,6 +441,10 @@ module tb_fg_cov
       vec.first    <= (beat_count == 0);
       vec.last     <= closing;
       vec.bank     <= dwell_bank;
+      if (closing) begin
+        ahead_q.push_back('{seq: dwell_ctx.seq, request: dwell_ctx.desc.cov_export,
+                            ready: dwell_ready});
+      end
       beat_count++;
       @(posedge clk);
       vec.valid <= 1'b0;
@@ -348,6 +505,7 @@ module tb_fg_cov
           read_int(value);
           hold_until <= cycle + value;
         end
+        8: read_accumulators();
         default: $fatal(1, "bad line kind %0d", kind);
       endcase
     end
@@ -362,6 +520,23 @@ module tb_fg_cov
            overrun_q.size()
            ));
     end
+    if (ahead_q.size() != 0 || header_q.size() != 0 || acc_q.size() != 0) begin
+      fail($sformatf(
+           "left over: %0d aheads, %0d export headers, %0d export entries",
+           ahead_q.size(),
+           header_q.size(),
+           acc_q.size()
+           ));
+    end
+    if (takes != starts || headers != starts || exported != starts * ENTRIES) begin
+      fail($sformatf(
+           "%0d takes, %0d headers and %0d export entries for %0d starts",
+           takes,
+           headers,
+           exported,
+           starts
+           ));
+    end
     if (starts != expected_starts || overruns != expected_overruns) begin
       fail($sformatf(
            "%0d starts and %0d overruns, expected %0d and %0d",
@@ -373,6 +548,8 @@ module tb_fg_cov
     end
     $display("case %s, N = %0d: %0d matrices (%0d entries), %0d overruns, start latency %0d",
              case_name, N, starts, entries_seen, overruns, START_LATENCY);
+    $display("export: %0d aheads, %0d takes, %0d headers, %0d entries, take latency %0d",
+             aheads, takes, headers, exported, TAKE_LATENCY);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
