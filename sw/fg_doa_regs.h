@@ -41,6 +41,9 @@
 #define FG_DUMP_BASE_LO         0x0A8u
 #define FG_DUMP_BASE_HI         0x0ACu
 #define FG_DUMP_STRIDE          0x0B0u
+#define FG_EXPORT_BASE_LO       0x0B4u
+#define FG_EXPORT_BASE_HI       0x0B8u
+#define FG_EXPORT_STRIDE        0x0BCu
 #define FG_BUS_ERR_ADDR_LO      0x0C0u
 #define FG_BUS_ERR_ADDR_HI      0x0C4u
 #define FG_BUS_ERR_INFO         0x0C8u
@@ -51,6 +54,7 @@
 #define FG_CNT_RECORDS          0x0E0u
 #define FG_CNT_BUS_ERR          0x0E4u
 #define FG_CNT_PROFILE          0x0E8u
+#define FG_CNT_EXPORT_SKIP      0x0ECu
 #define FG_POL_RATIO            0x0F0u
 #define FG_POL_EL_MIN           0x0F4u
 
@@ -125,6 +129,7 @@
 #define FG_DESC_MODE_SWEEPS_SHIFT  8
 #define FG_DESC_MODE_SWEEPS_MASK   0x00000F00u
 #define FG_DESC_MODE_DUMP          0x00010000u
+#define FG_DESC_MODE_EXPORT        0x00020000u
 #define FG_DESC_ID_MASK         0x0000FFFFu
 
 /* DESC_PUSH read */
@@ -186,6 +191,9 @@
 #define FG_DUMP_BASE_LO_MASK    0xFFFFF000u
 #define FG_DUMP_BASE_HI_MASK    0x000000FFu
 #define FG_DUMP_STRIDE_MASK     0xFFFFF000u
+#define FG_EXPORT_BASE_LO_MASK  0xFFFFF000u
+#define FG_EXPORT_BASE_HI_MASK  0x000000FFu
+#define FG_EXPORT_STRIDE_MASK   0xFFFFF000u
 
 /* BUS_ERR_INFO */
 #define FG_BUS_ERR_ID_SHIFT     0
@@ -248,5 +256,24 @@
 #define FG_FLAG_DETG_LOW        0x0200u
 #define FG_FLAG_NOISE_FORM      0x0400u
 #define FG_FLAG_PROFILE         0x0800u
+#define FG_FLAG_EXPORT_SKIP     0x1000u
+#define FG_FLAG_EXPORT_ERROR    0x2000u
+
+/* Covariance export: X beats of 16 bytes, byte offsets from the export slot */
+#define FG_EXPORT_BEAT_BYTES    16u
+#define FG_EXPORT_ENTRIES(n)    ((n) * ((n) + 1u) / 2u)
+#define FG_EXPORT_BEATS(n)      (2u + (FG_EXPORT_ENTRIES(n) + 1u) / 2u)
+#define FG_EXP_SEQ              0x00u   /* 32 bits */
+#define FG_EXP_DWELL_ID         0x04u   /* 16 bits */
+#define FG_EXP_FLAGS            0x06u   /* 16 bits, gap to zero */
+#define FG_EXP_FLAGS_MASK       0x00FCu
+#define FG_EXP_SCALE            0x08u   /* 64 bits, fields below */
+#define FG_EXP_EXPONENT_SHIFT   8
+#define FG_EXP_EXPONENT_MASK    0x3F00ull
+#define FG_EXP_SNAPSHOTS_SHIFT  16
+#define FG_EXP_SNAPSHOTS_MASK   0x1FFFF0000ull
+#define FG_EXP_START_TIME       0x10u   /* 64 bits */
+#define FG_EXP_END_TIME         0x18u   /* 64 bits */
+#define FG_EXP_ENTRY(k)         (0x20u + 8u * (k))   /* 64 bits, sign-extended R_ij */
 
 #endif

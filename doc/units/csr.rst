@@ -6,7 +6,7 @@ Design
 
 The unit is the AXI4-Lite slave of the register map in the interface
 specification. It holds the descriptor staging registers, the three
-configuration sets, the ring and dump settings, the PPS pending time, the
+configuration sets, the ring, dump and export settings, the PPS pending time, the
 error and interrupt status, the counters and the free-running cycle count
 ``cfg.cycle``. Registers are word-addressed, and the two low address bits are
 ignored.
@@ -75,8 +75,13 @@ following details are not fixed by the register map and are decided here.
    * - ``RING_LOG2_SIZE``
      - stores five bits. Values above 16 are outside the specification and
        are passed to the record unit unchanged.
-   * - ``RING_BASE_LO``, ``DUMP_BASE_LO``, ``DUMP_STRIDE``
+   * - ``RING_BASE_LO``, ``DUMP_BASE_LO``, ``DUMP_STRIDE``, ``EXPORT_BASE_LO``,
+       ``EXPORT_STRIDE``
      - the bits below the alignment are not stored and read as zero
+   * - ``DESC_MODE``
+     - bit 16 is the dump request and bit 17 the export request
+       (``desc.cov_export``). Both are staged and pushed like the other
+       fields, and no range check looks at them.
    * - counters
      - a write with any strobe clears the counter. An event in the clock of
        the clear is counted, so the counter reads 1 (or the late count)
@@ -94,8 +99,13 @@ answers (full, no slot and range), ``stat.late_event``,
 its low bit because the head advances by at most one per clock. ``irq_o`` is
 the registered OR of ``IRQ_STATUS & IRQ_ENABLE``, one clock after the status.
 ``CNT_LATE`` adds ``stat.late_count`` on each ``stat.late_event``,
-``CNT_PROFILE`` counts ``stat.profile_event``, and ``CNT_RECORDS`` counts
-``stat.commit``.
+``CNT_PROFILE`` counts ``stat.profile_event``, ``CNT_RECORDS`` counts
+``stat.commit`` and ``CNT_EXPORT_SKIP`` counts ``stat.export_skip``. The eight
+counters sit 4 bytes apart from ``CNT_PUSH_REFUSED``. A skipped export sets no
+``ERROR`` or ``IRQ_STATUS`` bit.
+
+``cfg.export_base`` and ``cfg.export_stride`` carry the export registers to
+the record unit with bits ``[11:0]`` zero, like the dump settings.
 
 ``BUS_ERR_*`` capture the response, address and dwell ID of a bus error only
 when ``ERROR.BUS`` was clear before that clock.
@@ -173,7 +183,10 @@ register table written from the register map of the interface specification.
   including ``ERROR.PROFILE`` and ``IRQ_STATUS.PROFILE``.
 * Interrupt enable and ``irq_o``, the latency and bus error capture.
 * Counters, and an event in the clock of the clear, including
-  ``CNT_PROFILE``.
+  ``CNT_PROFILE`` and ``CNT_EXPORT_SKIP``. A skip event sets no error bit.
+* Export base and stride on ``cfg`` with their low bits clear, read back
+  beside the dump registers, and the ``DESC_MODE`` export bit alone, by its
+  own byte lane, and on the pushed descriptor.
 * Descriptor push: the staged fields, every answer, ``PUSH_SEQ`` and the
   push error bits.
 * PPS arm and disarm pulses.
@@ -199,6 +212,7 @@ register table written from the register map of the interface specification.
 together, and ``csr_large_random`` with random ordering and delays. The bound
 checker ``fg_csr_chk`` asserts the AXI4-Lite handshake rules, one response
 per request, closed channels in reset, a one-clock push answered in the next
-clock, that arm and disarm never pulse together, and that
+clock, that arm and disarm never pulse together, that bits ``[11:0]`` of the
+export base and stride are zero, and that
 ``cfg.next_profile_ok`` always equals the profile check of ``cfg.next_set``
 computed with whole products.

@@ -19,7 +19,7 @@ module fg_csr
   localparam int unsigned K = N / 2;
   localparam int unsigned ERROR_W = 8;
   localparam int unsigned IRQ_W = 7;
-  localparam int unsigned COUNTERS = 7;
+  localparam int unsigned COUNTERS = 8;
   localparam logic [15:0] BUILD_MAGIC = 16'h4647;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -49,6 +49,7 @@ module fg_csr
   localparam int unsigned CNT_RECORDS = 4;
   localparam int unsigned CNT_BUS_ERR = 5;
   localparam int unsigned CNT_PROFILE = 6;
+  localparam int unsigned CNT_EXPORT_SKIP = 7;
 
   // Mapped registers
   function automatic logic reg_mapped(input logic [AXIL_ADDR_W-1:2] word);
@@ -70,10 +71,11 @@ module fg_csr
         REG_NOISE_FLOOR, REG_SIGNAL_FLOOR, REG_DEAD_FLOOR, REG_DEPTH_THRESH, REG_COUNT_RULE,
         REG_MERGE_SEP, REG_CFG_COMMIT, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_LOG2_SIZE, REG_RING_HEAD,
         REG_RING_TAIL, REG_RING_ISSUE, REG_DUMP_BASE_LO, REG_DUMP_BASE_HI, REG_DUMP_STRIDE,
+        REG_EXPORT_BASE_LO, REG_EXPORT_BASE_HI, REG_EXPORT_STRIDE,
         REG_BUS_ERR_ADDR_LO, REG_BUS_ERR_ADDR_HI, REG_BUS_ERR_INFO, REG_CNT_FIRST + 12'h000,
         REG_CNT_FIRST + 12'h004, REG_CNT_FIRST + 12'h008, REG_CNT_FIRST + 12'h00C,
         REG_CNT_FIRST + 12'h010, REG_CNT_FIRST + 12'h014, REG_CNT_FIRST + 12'h018,
-        REG_POL_RATIO, REG_POL_EL_MIN:
+        REG_CNT_FIRST + 12'h01C, REG_POL_RATIO, REG_POL_EL_MIN:
         mapped = 1'b1;
         default: mapped = 1'b0;
       endcase
@@ -221,6 +223,8 @@ module fg_csr
   logic [SEQ_W-1:0] ring_tail_q;
   logic [AXI_ADDR_W-1:12] dump_base_q;
   logic [31:12] dump_stride_q;
+  logic [AXI_ADDR_W-1:12] export_base_q;
+  logic [31:12] export_stride_q;
   logic [IRQ_W-1:0] irq_enable_q;
 
   always_ff @(posedge clk_i) begin
@@ -231,6 +235,8 @@ module fg_csr
       ring_tail_q      <= '0;
       dump_base_q      <= '0;
       dump_stride_q    <= '0;
+      export_base_q    <= '0;
+      export_stride_q  <= '0;
       irq_enable_q     <= '0;
     end else begin
       if (write_exec && word_match(wr_addr_q, REG_CTRL)) begin
@@ -260,6 +266,16 @@ module fg_csr
       if (write_exec && word_match(wr_addr_q, REG_DUMP_STRIDE)) begin
         dump_stride_q <= merge({dump_stride_q, 12'h000}, wr_data_q, wr_strb_q) [31:12];
       end
+      if (write_exec && word_match(wr_addr_q, REG_EXPORT_BASE_LO)) begin
+        export_base_q[31:12] <=
+            merge({export_base_q[31:12], 12'h000}, wr_data_q, wr_strb_q) [31:12];
+      end
+      if (write_exec && word_match(wr_addr_q, REG_EXPORT_BASE_HI)) begin
+        export_base_q[39:32] <= merge(word_t'(export_base_q[39:32]), wr_data_q, wr_strb_q) [7:0];
+      end
+      if (write_exec && word_match(wr_addr_q, REG_EXPORT_STRIDE)) begin
+        export_stride_q <= merge({export_stride_q, 12'h000}, wr_data_q, wr_strb_q) [31:12];
+      end
     end
   end
 
@@ -269,6 +285,8 @@ module fg_csr
   assign cfg.ring_tail = ring_tail_q;
   assign cfg.dump_base = {dump_base_q, 12'h000};
   assign cfg.dump_stride = {dump_stride_q, 12'h000};
+  assign cfg.export_base = {export_base_q, 12'h000};
+  assign cfg.export_stride = {export_stride_q, 12'h000};
 
   // CYCLE COUNT
   logic [31:0] cycle_q;
@@ -298,7 +316,15 @@ module fg_csr
 
   assign mode = merge(
       {
-        15'd0, desc_q.dump, 4'd0, desc_q.sweeps, 1'b0, desc_q.sources, 2'd0, desc_q.profile
+        14'd0,
+        desc_q.cov_export,
+        desc_q.dump,
+        4'd0,
+        desc_q.sweeps,
+        1'b0,
+        desc_q.sources,
+        2'd0,
+        desc_q.profile
       },
       wr_data_q,
       wr_strb_q
@@ -324,10 +350,11 @@ module fg_csr
         desc_q.rho <= RHO_W'(merge(word_t'(desc_q.rho), wr_data_q, wr_strb_q));
       end
       if (write_exec && word_match(wr_addr_q, REG_DESC_MODE)) begin
-        desc_q.profile <= mode[1:0];
-        desc_q.sources <= mode[6:4];
-        desc_q.sweeps  <= mode[11:8];
-        desc_q.dump    <= mode[16];
+        desc_q.profile    <= mode[1:0];
+        desc_q.sources    <= mode[6:4];
+        desc_q.sweeps     <= mode[11:8];
+        desc_q.dump       <= mode[16];
+        desc_q.cov_export <= mode[17];
       end
       if (write_exec && word_match(wr_addr_q, REG_DESC_ID)) begin
         desc_q.dwell_id <= ID_W'(merge(word_t'(desc_q.dwell_id), wr_data_q, wr_strb_q));
@@ -524,6 +551,7 @@ module fg_csr
     count_step[CNT_RECORDS] = 5'(stat.commit);
     count_step[CNT_BUS_ERR] = 5'(stat.bus_error);
     count_step[CNT_PROFILE] = 5'(stat.profile_event);
+    count_step[CNT_EXPORT_SKIP] = 5'(stat.export_skip);
   end
 
   always_ff @(posedge clk_i) begin
@@ -589,7 +617,15 @@ module fg_csr
         REG_DESC_RHO: read_data = word_t'(desc_q.rho);
         REG_DESC_MODE: begin
           read_data = {
-            15'd0, desc_q.dump, 4'd0, desc_q.sweeps, 1'b0, desc_q.sources, 2'd0, desc_q.profile
+            14'd0,
+            desc_q.cov_export,
+            desc_q.dump,
+            4'd0,
+            desc_q.sweeps,
+            1'b0,
+            desc_q.sources,
+            2'd0,
+            desc_q.profile
           };
         end
         REG_DESC_ID: read_data = word_t'(desc_q.dwell_id);
@@ -618,6 +654,9 @@ module fg_csr
         REG_DUMP_BASE_LO: read_data = {dump_base_q[31:12], 12'h000};
         REG_DUMP_BASE_HI: read_data = word_t'(dump_base_q[39:32]);
         REG_DUMP_STRIDE: read_data = {dump_stride_q, 12'h000};
+        REG_EXPORT_BASE_LO: read_data = {export_base_q[31:12], 12'h000};
+        REG_EXPORT_BASE_HI: read_data = word_t'(export_base_q[39:32]);
+        REG_EXPORT_STRIDE: read_data = {export_stride_q, 12'h000};
         REG_BUS_ERR_ADDR_LO: read_data = bus_err_addr_q[31:0];
         REG_BUS_ERR_ADDR_HI: read_data = word_t'(bus_err_addr_q[39:32]);
         REG_BUS_ERR_INFO: read_data = {14'd0, bus_err_resp_q, bus_err_id_q};
@@ -628,6 +667,7 @@ module fg_csr
         REG_CNT_FIRST + 12'h010: read_data = count_q[CNT_RECORDS];
         REG_CNT_FIRST + 12'h014: read_data = count_q[CNT_BUS_ERR];
         REG_CNT_FIRST + 12'h018: read_data = count_q[CNT_PROFILE];
+        REG_CNT_FIRST + 12'h01C: read_data = count_q[CNT_EXPORT_SKIP];
         REG_POL_RATIO: read_data = word_t'(working.thresh.pol_ratio);
         REG_POL_EL_MIN: read_data = word_t'(working.thresh.pol_el_min);
         default: read_data = '0;

@@ -23,7 +23,9 @@ module fg_csr_chk
   input logic                   arm,
   input logic                   disarm,
   input dwell_cfg_t             next_set,
-  input logic   [PROFILES-1:0]  next_profile_ok
+  input logic   [PROFILES-1:0]  next_profile_ok,
+  input logic   [11:0]          export_base_low,
+  input logic   [11:0]          export_stride_low
 );
 
   // REQUEST AND RESPONSE COUNTS
@@ -48,6 +50,10 @@ module fg_csr_chk
       r_count_q  <= r_count_q + 32'(rvalid && rready);
     end
   end
+
+  // EXPORT SLOTS
+  assert property (@(posedge clk_i) export_base_low == '0 && export_stride_low == '0)
+  else $error("export base or stride below 4 KB");
 
   // RESET
   assert property (@(posedge clk_i)
@@ -146,5 +152,7 @@ bind fg_csr fg_csr_chk u_fg_csr_chk (
     .arm            (time_port.arm),
     .disarm         (time_port.disarm),
     .next_set       (cfg.next_set),
-    .next_profile_ok(cfg.next_profile_ok)
+    .next_profile_ok(cfg.next_profile_ok),
+    .export_base_low(cfg.export_base[11:0]),
+    .export_stride_low(cfg.export_stride[11:0])
 );

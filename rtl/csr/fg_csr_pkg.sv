@@ -46,10 +46,13 @@ package fg_csr_pkg;
   localparam addr_t REG_DUMP_BASE_LO = 12'h0A8;
   localparam addr_t REG_DUMP_BASE_HI = 12'h0AC;
   localparam addr_t REG_DUMP_STRIDE = 12'h0B0;
+  localparam addr_t REG_EXPORT_BASE_LO = 12'h0B4;
+  localparam addr_t REG_EXPORT_BASE_HI = 12'h0B8;
+  localparam addr_t REG_EXPORT_STRIDE = 12'h0BC;
   localparam addr_t REG_BUS_ERR_ADDR_LO = 12'h0C0;
   localparam addr_t REG_BUS_ERR_ADDR_HI = 12'h0C4;
   localparam addr_t REG_BUS_ERR_INFO = 12'h0C8;
-  localparam addr_t REG_CNT_FIRST = 12'h0D0;  // seven counters, 4 bytes apart
+  localparam addr_t REG_CNT_FIRST = 12'h0D0;  // eight counters, 4 bytes apart
   localparam addr_t REG_POL_RATIO = 12'h0F0;
   localparam addr_t REG_POL_EL_MIN = 12'h0F4;
 

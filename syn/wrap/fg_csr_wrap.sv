@@ -51,6 +51,8 @@ module fg_csr_wrap
   output logic [SEQ_W-1:0] cfg_ring_tail_o,
   output logic [AXI_ADDR_W-1:0] cfg_dump_base_o,
   output logic [31:0] cfg_dump_stride_o,
+  output logic [AXI_ADDR_W-1:0] cfg_export_base_o,
+  output logic [31:0] cfg_export_stride_o,
   // stat
   input logic stat_dwell_active_i,
   input logic stat_late_event_i,
@@ -69,7 +71,8 @@ module fg_csr_wrap
   input logic stat_bus_error_i,
   input logic [1:0] stat_bus_resp_i,
   input logic [AXI_ADDR_W-1:0] stat_bus_addr_i,
-  input logic [ID_W-1:0] stat_bus_id_i
+  input logic [ID_W-1:0] stat_bus_id_i,
+  input logic stat_export_skip_i
 );
 
   // INTERFACES
@@ -122,6 +125,8 @@ module fg_csr_wrap
   assign cfg_ring_tail_o = cfg.ring_tail;
   assign cfg_dump_base_o = cfg.dump_base;
   assign cfg_dump_stride_o = cfg.dump_stride;
+  assign cfg_export_base_o = cfg.export_base;
+  assign cfg_export_stride_o = cfg.export_stride;
 
   assign stat.dwell_active = stat_dwell_active_i;
   assign stat.late_event = stat_late_event_i;
@@ -141,6 +146,7 @@ module fg_csr_wrap
   assign stat.bus_resp = stat_bus_resp_i;
   assign stat.bus_addr = stat_bus_addr_i;
   assign stat.bus_id = stat_bus_id_i;
+  assign stat.export_skip = stat_export_skip_i;
 
   // UNIT
   fg_csr #(

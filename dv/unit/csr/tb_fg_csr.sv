@@ -113,9 +113,10 @@ module tb_fg_csr
   // MODELS OF THE OTHER UNITS
   // Status inputs are driven by the test, and the dwell queue answers each
   // push in the next clock with the response the test selects.
-  logic [6:0] event_manual;  // indexed by event_e
-  logic [6:0] event_auto;
-  logic [6:0] events;
+  localparam int unsigned EVENTS = 8;
+  logic [EVENTS-1:0] event_manual;  // indexed by event_e
+  logic [EVENTS-1:0] event_auto;
+  logic [EVENTS-1:0] events;
   logic late_event;
   logic profile_event;
   logic [4:0] late_count;
@@ -223,7 +224,7 @@ module tb_fg_csr
     add(12'h028, ACCESS_RW, 0, 32'h1_FFFF, "DESC_SNAPSHOTS");
     add(12'h02C, ACCESS_RW, 0, 32'h1FF, "DESC_DECIM");
     add(12'h030, ACCESS_RW, 0, 32'hFFFF, "DESC_RHO");
-    add(12'h034, ACCESS_RW, 0, 32'h1_0F73, "DESC_MODE");
+    add(12'h034, ACCESS_RW, 0, 32'h3_0F73, "DESC_MODE");
     add(12'h038, ACCESS_RW, 0, 32'hFFFF, "DESC_ID");
     add(12'h03C, ACCESS_SPECIAL, 0, 0, "DESC_PUSH");
     add(12'h040, ACCESS_RO, 0, 0, "PUSH_SEQ");
@@ -250,6 +251,9 @@ module tb_fg_csr
     add(12'h0A8, ACCESS_RW, 0, 32'hFFFF_F000, "DUMP_BASE_LO");
     add(12'h0AC, ACCESS_RW, 0, 32'hFF, "DUMP_BASE_HI");
     add(12'h0B0, ACCESS_RW, 0, 32'hFFFF_F000, "DUMP_STRIDE");
+    add(12'h0B4, ACCESS_RW, 0, 32'hFFFF_F000, "EXPORT_BASE_LO");
+    add(12'h0B8, ACCESS_RW, 0, 32'hFF, "EXPORT_BASE_HI");
+    add(12'h0BC, ACCESS_RW, 0, 32'hFFFF_F000, "EXPORT_STRIDE");
     add(12'h0C0, ACCESS_RO, 0, 0, "BUS_ERR_ADDR_LO");
     add(12'h0C4, ACCESS_RO, 0, 0, "BUS_ERR_ADDR_HI");
     add(12'h0C8, ACCESS_RO, 0, 0, "BUS_ERR_INFO");
@@ -260,6 +264,7 @@ module tb_fg_csr
     add(12'h0E0, ACCESS_RC, 0, 0, "CNT_RECORDS");
     add(12'h0E4, ACCESS_RC, 0, 0, "CNT_BUS_ERR");
     add(12'h0E8, ACCESS_RC, 0, 0, "CNT_PROFILE");
+    add(12'h0EC, ACCESS_RC, 0, 0, "CNT_EXPORT_SKIP");
     add(12'h0F0, ACCESS_RW, 32'h4000, 32'hFFFF, "POL_RATIO");
     add(12'h0F4, ACCESS_RW, 32'd500, 32'hFFFF, "POL_EL_MIN");
     for (int p = 0; p < 4; p++) begin
@@ -327,6 +332,7 @@ module tb_fg_csr
     EVENT_BUS,
     EVENT_LATENCY,
     EVENT_PROFILE,
+    EVENT_EXPORT_SKIP,
     EVENT_NONE
   } event_e;
 
@@ -366,9 +372,10 @@ module tb_fg_csr
   assign bus_error = events[EVENT_BUS];
   assign latency_valid = events[EVENT_LATENCY];
   assign profile_event = events[EVENT_PROFILE];
+  assign stat.export_skip = events[EVENT_EXPORT_SKIP];
 
   task automatic drive_event(input event_e which, input logic value);
-    for (int index = 0; index < 7; index++) begin
+    for (int index = 0; index < EVENTS; index++) begin
       if (index == int'(which)) begin
         event_manual[index] <= value;
       end
@@ -564,7 +571,7 @@ module tb_fg_csr
   task automatic test_counters();
     int late_total;
     int saved_order;
-    for (int index = 0; index < 7; index++) begin
+    for (int index = 0; index < 8; index++) begin
       write_check(12'h0D0 + 12'(4 * index), 32'h0);
     end
     late_total = 0;
@@ -580,6 +587,7 @@ module tb_fg_csr
     pulse(EVENT_COMMIT, 7);
     pulse(EVENT_BUS, 2);
     pulse(EVENT_PROFILE, 5);
+    pulse(EVENT_EXPORT_SKIP, 6);
     next_push_resp = PUSH_FULL;
     write_check(12'h03C, 32'h1);
     write_check(12'h03C, 32'h1);
@@ -590,6 +598,9 @@ module tb_fg_csr
     read_check(12'h0E0, 32'd7, "CNT_RECORDS");
     read_check(12'h0E4, 32'd2, "CNT_BUS_ERR");
     read_check(12'h0E8, 32'd5, "CNT_PROFILE");
+    read_check(12'h0EC, 32'd6, "CNT_EXPORT_SKIP");
+    read_check(12'h0EC, 32'd6, "CNT_EXPORT_SKIP read twice");
+    read_check(12'h00C, 32'hF9, "ERROR after counter events");
 
     // A profile event in the clock of the clear is counted.
     saved_order = bfm.order;
@@ -599,6 +610,13 @@ module tb_fg_csr
     event_with_write = EVENT_NONE;
     read_check(12'h0E8, 32'd1, "CNT_PROFILE cleared with an event");
     read_check(12'h0E4, 32'd2, "CNT_BUS_ERR beside a CNT_PROFILE clear");
+    event_with_write = EVENT_EXPORT_SKIP;
+    write_check(12'h0EC, 32'h0);
+    event_with_write = EVENT_NONE;
+    read_check(12'h0EC, 32'd1, "CNT_EXPORT_SKIP cleared with an event");
+    read_check(12'h0E8, 32'd1, "CNT_PROFILE beside a CNT_EXPORT_SKIP clear");
+    write_check(12'h0EC, 32'h0, 4'h4);
+    read_check(12'h0EC, 32'd0, "CNT_EXPORT_SKIP cleared by one lane");
     bfm.order = saved_order;
 
     // Clear while counting: events from the clearing clock on are kept.
@@ -629,16 +647,24 @@ module tb_fg_csr
     expected.sources = SRC_W'($urandom());
     expected.sweeps = SWEEP_W'($urandom());
     expected.dump = 1'($urandom());
+    expected.cov_export = 1'($urandom());
     expected.dwell_id = ID_W'($urandom());
     write_check(12'h020, expected.start_time[31:0]);
     write_check(12'h024, expected.start_time[63:32]);
     write_check(12'h028, 32'(expected.snapshots));
     write_check(12'h02C, 32'(expected.decim));
     write_check(12'h030, 32'(expected.rho));
-    write_check(
-        12'h034, {
-        15'd0, expected.dump, 4'd0, expected.sweeps, 1'b0, expected.sources, 2'd0, expected.profile
-        });
+    write_check(12'h034, {
+                14'd0,
+                expected.cov_export,
+                expected.dump,
+                4'd0,
+                expected.sweeps,
+                1'b0,
+                expected.sources,
+                2'd0,
+                expected.profile
+                });
     write_check(12'h038, 32'(expected.dwell_id));
     for (int round = 0; round < 8; round++) begin
       int old_value;
@@ -659,6 +685,45 @@ module tb_fg_csr
     read_check(12'h010, 32'h10, "IRQ_STATUS.PUSH");
     write_check(12'h00C, 32'hFF);
     write_check(12'h010, 32'hFF);
+  endtask
+
+  task automatic test_export();
+    logic [31:0] base_lo;
+    logic [31:0] base_hi;
+    logic [31:0] stride;
+
+    // Export base and stride reach the record writer with bits [11:0] clear.
+    base_lo = $urandom();
+    base_hi = $urandom();
+    stride  = $urandom();
+    write_check(12'h0B4, base_lo);
+    write_check(12'h0B8, base_hi);
+    write_check(12'h0BC, stride);
+    if (cfg.export_base !== {base_hi[7:0], base_lo[31:12], 12'h000}) begin
+      fail($sformatf("cfg.export_base %h", cfg.export_base));
+    end
+    if (cfg.export_stride !== {stride[31:12], 12'h000}) begin
+      fail($sformatf("cfg.export_stride %h", cfg.export_stride));
+    end
+    read_check(12'h0B4, {base_lo[31:12], 12'h000}, "EXPORT_BASE_LO");
+    read_check(12'h0B8, 32'(base_hi[7:0]), "EXPORT_BASE_HI");
+    read_check(12'h0BC, {stride[31:12], 12'h000}, "EXPORT_STRIDE");
+    read_check(12'h0A8, 32'h0, "DUMP_BASE_LO beside the export base");
+    read_check(12'h0B0, 32'h0, "DUMP_STRIDE beside the export stride");
+    write_check(12'h0B4, 32'h0);
+    write_check(12'h0B8, 32'h0);
+    write_check(12'h0BC, 32'h0);
+
+    // DESC_MODE bit 17 alone, then by its own byte lane
+    write_check(12'h034, 32'h0002_0000);
+    read_check(12'h034, 32'h0002_0000, "DESC_MODE export bit");
+    if (push.desc.cov_export !== 1'b1 || push.desc.dump !== 1'b0) fail("descriptor export bit");
+    write_check(12'h034, 32'h0001_0000, 4'h3);
+    read_check(12'h034, 32'h0002_0000, "DESC_MODE export bit kept by other lanes");
+    write_check(12'h034, 32'h0001_0000, 4'h4);
+    read_check(12'h034, 32'h0001_0000, "DESC_MODE dump without export");
+    if (push.desc.cov_export !== 1'b0 || push.desc.dump !== 1'b1) fail("descriptor dump bit");
+    write_check(12'h034, 32'h0);
   endtask
 
   task automatic test_pps();
@@ -1310,6 +1375,7 @@ module tb_fg_csr
       test_access_types();
       test_unmapped();
       test_strobes();
+      test_export();
     end
     if (test_case == "all" || test_case == "status") begin
       test_w1c();
