@@ -24,6 +24,7 @@ if/fg_stat_if.sv
 if/fg_axil_if.sv
 if/fg_axi_wr_if.sv
 if/fg_dump_if.sv
+if/fg_export_if.sv
 if/fg_bulk_if.sv
 if/fg_record_if.sv
 common/fakeregfile_32x46.sv
@@ -74,6 +75,8 @@ dma/fg_dma_wdata.sv
 dma/fg_dma_writer.sv
 dma/fg_dma_status.sv
 dma/fg_dma.sv
+dma/fg_dma_slot_addr.sv
+dma/fg_dma_export.sv
 csr/fg_csr_pkg.sv
 csr/fg_csr_sets.sv
 csr/fg_csr.sv

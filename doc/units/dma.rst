@@ -6,8 +6,8 @@ Design
 
 The unit owns the record buffer, commits slots in sequence order and writes
 committed records to the ring with an AXI4 write master. The same master
-writes the coarse spectrum of a dwell that asks for it. The top module
-``fg_dma`` only connects its submodules.
+writes the coarse spectrum and the covariance of a dwell that asks for them.
+The top module ``fg_dma`` only connects its submodules.
 
 .. list-table::
    :header-rows: 1
@@ -20,6 +20,12 @@ writes the coarse spectrum of a dwell that asks for it. The top module
        latency and the overrun event
    * - ``fg_dma_dump``
      - packing, beat FIFO and burst planning of the spectrum dump
+   * - ``fg_dma_export``
+     - acceptance check, export buffer and burst planning of the covariance
+       export
+   * - ``fg_dma_slot_addr``
+     - shift-add multiply of a slot address, one instance in the dump and
+       one in the export
    * - ``fg_dma_writer``
      - ring mask and issue, burst arbitration, burst queues, response and
        retire
@@ -60,8 +66,8 @@ internal of the buffer.
 
 Every other writer of bursts is a bulk source on an ``fg_bulk_if`` (see
 "Bulk sources"). The same array of bulk ports also reaches the buffer, which
-reads only the sources' record notes from it. The spectrum dump is the only
-bulk source of this design.
+reads only the sources' record notes from it. The spectrum dump is bulk
+source 0 and the covariance export bulk source 1.
 
 Four sequence pointers, each a full 32-bit sequence number, describe every
 slot. A slot is the low five bits of its sequence number.
@@ -149,10 +155,18 @@ strobe of every result and of nothing else.
 Write master
 ------------
 
-A record is issued while ``cfg.ring_enable`` is set, fewer than four bursts
-are outstanding, ``(issue - RING_TAIL) >> RING_LOG2_SIZE`` is zero, it lies
-below ``written_seq`` and no bulk source holds its sequence number.
-A bulk burst that is ready goes first. The address is
+A record is ready while ``cfg.ring_enable`` is set,
+``(issue - RING_TAIL) >> RING_LOG2_SIZE`` is zero, it lies below
+``written_seq`` and no bulk source holds its sequence number. One address is
+registered at a time, and only while fewer than four bursts are outstanding.
+The dump goes first, then the export, then a ready record, except that a
+record that was ready when the last bulk address was registered goes next.
+The writer keeps that turn in a register (``record_next_q``), set when a bulk
+burst is taken while a record is ready. While it is set the bulk grant is
+off, so the grant and the address select depend on registers only and the
+ring check from the tail port still ends at the enable of the address
+registers. A turn that finds the record no longer ready (ring disabled, tail
+written back) lapses after one clock. The address is
 ``RING_BASE + ((issue mod 2^RING_LOG2_SIZE) << 8)``, formed by a 32-bit add on
 bits 39 to 8. The index mask is decoded from ``RING_LOG2_SIZE`` into a
 register, so a size write takes effect one clock later. ``awvalid``, the
@@ -180,8 +194,9 @@ Bulk sources
 A bulk source offers bursts of at most 16 beats, none across a 4 KB boundary,
 and streams their beats on request. ``fg_dma_writer`` takes an array of
 ``fg_bulk_if``, one per source, sized by ``BULK_SOURCES``. Sources are served
-in index order, all of them ahead of records, and the burst queues tag each
-burst with source 0 for a record and ``k + 1`` for bulk source ``k``.
+in index order ahead of records, except for the record turn above, and the
+burst queues tag each burst with source 0 for a record and ``k + 1`` for bulk
+source ``k``.
 
 .. list-table::
    :header-rows: 1
@@ -218,7 +233,8 @@ A source keeps its own count of bursts in flight from ``take`` and
 error state from ``error``. Adding a source takes its instance, one more
 element of the ``fg_bulk_if`` array and its position in the priority order.
 The dump is source 0 and does not read ``error``, because its errors are
-reported through the bus error status only.
+reported through the bus error status only. The export is source 1, limits
+itself to two bursts in flight and turns ``error`` into a record flag.
 
 The port has no stall on ``data``. Once a burst is taken, the engine reads its
 beats whenever the write data FIFO has room, up to one a clock, and expects
@@ -238,15 +254,21 @@ source named by the ``COUNT_SOURCE`` parameter, the dump, and the other
 sources' counts are ignored.
 
 The buffer keeps only the flags in the ``NOTE_FLAGS`` mask, today
-``FLAG_DUMP_CUT`` alone, so a slot holds one flag bit and a 16-bit count. A
-flag that a new source sets must be added to the mask.
+``FLAG_DUMP_CUT``, ``FLAG_EXPORT_SKIP`` and ``FLAG_EXPORT_ERROR``, so a slot
+holds three flag bits and a 16-bit count. A flag that a new source sets must
+be added to the mask. The note registers have a synchronous reset, because
+the equivalence proof of the unit against its netlist does not decide
+without it.
 
-The note is merged as the writer reads beat 0 of a result. The slot's note is
-registered beside the RAM read and ORed into the beat as it returns, the flags
-into ``[63:48]`` and the count into the dump-beats field ``[127:112]``, which
-the staging register leaves zero. Late, overrun and profile records take no
-notes, whatever was noted for their number, because their slot's error
-qualifier is set.
+The note is merged as the writer reads beat 0 of any record. The slot's note
+is registered beside the RAM read and ORed into the beat as it returns, the
+flags into ``[63:48]`` and the count into the dump-beats field
+``[127:112]``, which the staging register leaves zero. The count is merged
+into results only. The flags are merged into every record, because the
+overrun record of a dwell refused at stage B carries its export flags. Late,
+profile and stage A overrun records never receive a note: the dump notes only
+dwells whose coarse pass started and the export only dwells that stage A
+took. ``fg_dma_records_chk`` asserts this.
 
 A record is read only after it is issued, and the issue waits while a source
 holds the number, so the hold is what makes a note final. A source that
@@ -264,14 +286,23 @@ Spectrum dump
 dwell's sequence number, dwell ID and dump request, and then the coarse codes
 in grid order with ``dump.last`` on the final one. ``fg_dma_dump`` accepts a
 requested dump when ``cfg.ring_enable`` is set, ``(seq - RING_TAIL) >>
-RING_LOG2_SIZE`` is zero and the previous dump has ended. A dump that is
-requested and not accepted sets the cut flag at once.
+RING_LOG2_SIZE`` is zero, ``RING_ISSUE - RING_TAIL`` is at most the ring size
+and the previous dump has ended. A dump that is requested and not accepted
+sets the cut flag at once.
 
-On acceptance a shift-add multiply forms the slot's page number
-``DUMP_BASE[39:12] + (seq mod 2^RING_LOG2_SIZE) * DUMP_STRIDE[31:12]`` in 17
-clocks. The 28-bit sum is kept as two 14-bit halves with a registered carry
-between them, so no adder is wider than 15 bits. Bursts wait for the address,
-which is ready long before the first code arrives from the pipeline.
+The issue term compares the difference above the index bits with zero and
+with the ring size, which is the lowest clear bit of the registered mask. It
+needs no adder after the subtraction, so it runs beside the slot term and
+does not lengthen the path from the tail port into the acceptance. It must be
+taken in the clock of ``dump.start``, so it cannot be registered without
+moving the clock the interface specification gives.
+
+On acceptance ``fg_dma_slot_addr`` forms the slot's page number
+``DUMP_BASE[39:12] + (seq mod 2^RING_LOG2_SIZE) * DUMP_STRIDE[31:12]`` by
+shift-add in 17 clocks. The 28-bit sum is kept as two 14-bit halves with a
+registered carry between them, so no adder is wider than 15 bits. Bursts
+wait for the address, which is ready long before the first code arrives from
+the pipeline.
 
 Codes are packed four to a beat, the first in the low lanes. The last beat of
 a grid is padded with zero codes. A beat is written into a FIFO of 64 beats,
@@ -312,6 +343,114 @@ In reset ``awvalid``, ``wvalid``, ``bready`` and ``res_strobe_o`` are gated
 low by ``rst_ni`` itself, so no transfer can start in the clock that reset is
 first seen.
 
+Covariance export
+-----------------
+
+``fg_cov`` announces a possible handoff to stage A with ``ahead``,
+``ahead_seq`` and ``ahead_request`` one clock before it, and raises ``take``
+in the clock stage A takes the covariance. After the take comes one header
+clock, then the ``N(N+1)/2`` accumulators of the upper triangle in row-major
+order, one a clock with no gap.
+
+Acceptance
+~~~~~~~~~~
+
+``fg_dma_export`` loads copies of ``RING_TAIL``, ``CTRL.RING_EN`` and
+``RING_ISSUE`` in every clock. In the clock of ``ahead`` (``T - 1`` for a
+take at ``T``) the copies hold the values of clock ``T - 2``, and the check
+is evaluated from them with the writer's registered mask and registered:
+
+* the enable copy is set;
+* ``(ahead_seq - tail copy) >> RING_LOG2_SIZE`` is zero;
+* ``issue copy - tail copy`` is at most the ring size;
+* the buffer is idle.
+
+At the take the export is accepted when ``ahead_request`` and the registered
+check hold. A take that was asked for and fails the check sends a note with
+``FLAG_EXPORT_SKIP`` and pulses ``stat.export_skip`` one clock later. A take
+without a request, and an ``ahead`` without a take, do nothing.
+
+The buffer counts as busy from an accepted take until its last response
+(``busy_q``, set in the clock after the take and cleared in the clock after
+the last response). The idle term in the clock of ``ahead`` is the negation
+of an accept in that clock, of ``busy_q`` and of ``busy_q`` delayed by one
+clock. With the last response in clock ``R``, ``busy_q`` is clear from
+``R + 1`` and its delayed copy from ``R + 2``, so the term at ``T - 1`` is
+true exactly when ``R <= T - 3``. A take two clocks after the last response
+is refused and one three clocks after it is accepted, which the unit
+testbench checks.
+
+Buffer
+~~~~~~
+
+The export buffer is an ``fg_ram_1r1w`` of ``export_beats(N)`` words of 128
+bits (70 large, 30 small) that holds one whole export. Its single write port
+is enough because the stream never offers two beats in a clock:
+
+* the header clock writes beat 0 and keeps the two times in a register;
+* the clock of entry 0 writes beat 1 from that register, since entry 0 only
+  fills the low half of beat 2;
+* every odd entry writes beat ``2 + k/2`` with the previous entry in the low
+  half, and a last entry of even index (small build) writes its beat with a
+  zero upper half.
+
+Entries are sign-extended from 50 to 64 bits. The header flags keep bits 2 to
+7. Writes pass one register stage and enter the RAM in address order, and
+the count of beats in the RAM is taken from the write counter one clock
+later, so a burst reads only beats written in earlier clocks. The write port
+of the small build's register array therefore never meets a read of the same
+word, and the macros of the large build never read a word in the clock it is
+written.
+
+Bursts
+~~~~~~
+
+``fg_dma_slot_addr`` forms ``EXPORT_BASE + (seq mod 2^RING_LOG2_SIZE) *
+EXPORT_STRIDE`` in pages from the take, as for the dump. The slot is written
+in bursts of 16 beats in address order, the last one shorter (16, 16, 16, 16
+and 6 beats large, 16 and 14 small), each starting on a 256-byte boundary. A
+burst is offered when its last beat is in the RAM, the address is ready and
+fewer than two export bursts have been claimed without a response. The
+offer, its address and its length come from registers only. The block
+address is a register loaded from the product and advanced by each take.
+
+Hold and notes
+~~~~~~~~~~~~~~
+
+The export holds its sequence number from the clock after the take to the
+clock after its last response. A SLVERR or DECERR on any of its bursts is
+kept, and in the clock after the last response the export sends its closing
+note with ``FLAG_EXPORT_ERROR`` set if any burst failed. The note is written
+into the slot's note registers at the end of that clock, and the hold falls
+one clock later, so the record is never read before the note is final. A
+skip note that meets a closing note waits one clock. Bus error capture uses
+the burst's dwell ID from the header, through the writer's response queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - clocks
+   * - take
+     - slot address ready
+     - 19
+   * - take of a refused export
+     - skip note and ``stat.export_skip``
+     - 1 (2 when it meets a closing note)
+   * - last entry
+     - last beat in the RAM, last burst offered at the earliest
+     - 2
+   * - last export response
+     - closing note
+     - 1
+   * - last export response
+     - hold released
+     - 2
+   * - last export response
+     - earliest accepted take
+     - 3
+
 RAM macros
 ----------
 
@@ -338,6 +477,12 @@ models, because the macros have separate read and write clocks.
    * - dump FIFO
      - 64 x 128
      - 1 x 2 ``fakeregfile_64x64``
+   * - export buffer, large
+     - 70 x 128
+     - 1 x 2 ``fakeregfile_128x64``
+   * - export buffer, small
+     - 30 x 128
+     - registers
    * - overrun queue of ``fg_cov``, and of ``fg_rank``
      - 32 x 241
      - 1 x 6 ``fakeregfile_32x46``
@@ -399,6 +544,7 @@ follow whenever the ring and the bus allow and do not enter the latency.
      - earliest accepted start of the next dump
      - 2
 
+The synthesis figures below were taken before the export was added.
 Synthesis of the large build alone at the slow ASAP7 corner, with the
 Liberty models of the register files, meets 1.667 ns with 5 ps to spare by
 the estimate (-12 ps by netlist timing, before repair) at 15,436 cells. The
@@ -508,7 +654,46 @@ address, and checks:
        between them, so held ports wait up to several records and results
        complete behind younger completed slots
 
-Three bound checkers cover the unit. ``fg_dma_chk``, bound to ``fg_dma``,
+The export tests use a directed testbench, ``tb_fg_dma_export``, with the
+same memory slave and a model of the covariance stream with random 50-bit
+entries. Its scoreboard applies the acceptance rule at every take from its
+own history of the tail, the enable and ``RING_ISSUE`` and from the clock of
+the last response it saw, builds each export image from the stimulus by the
+layout table of the interface specification, and compares every retired
+record's beat 0 (flags and dump beats) and every accepted export slot with
+it. It also checks each export burst's address and length, at most two
+export bursts in flight, that a record is issued only after its export's last
+response, the count of ``stat.export_skip`` pulses and the bus error reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``dma_small_export_alone``, ``dma_large_export_alone``
+     - two exports to two slots, results after them
+   * - ``dma_small_export_dump``, ``dma_large_export_dump``
+     - a dump of 71 beats streaming while the export fills, both drained
+       together
+   * - ``dma_small_export_ring_full``, ``dma_large_export_ring_full``
+     - a ring of two with two unread records, so the third dwell is skipped
+       and completes as a stage B overrun with the skip flag, then a tail
+       beyond ``RING_ISSUE`` that refuses an export whose own slot is free
+   * - ``dma_small_export_busy``, ``dma_large_export_busy``
+     - bus stalled, so the first export cannot drain and the second is
+       skipped
+   * - ``dma_small_export_busy_edge``, ``dma_large_export_busy_edge``
+     - takes two and three clocks after the last response, refused and
+       accepted
+   * - ``dma_small_export_error``, ``dma_large_export_error``
+     - SLVERR on the middle export burst of a result and of a stage B overrun
+   * - ``dma_small_export_tail_edge``, ``dma_large_export_tail_edge``
+     - the tail that frees the slot appears at the take, one clock before
+       and two clocks before, and only the last is seen
+   * - ``dma_large_export_not_asked``
+     - a take without a request and an ``ahead`` without a take
+
+Four bound checkers cover the unit. ``fg_dma_chk``, bound to ``fg_dma``,
 asserts the AXI4 rules (stable address and data under backpressure, no burst
 across 4 KB, ``wlast`` on the last beat of each burst's own length, no data
 before its address, at most four outstanding bursts), the pointer order, the
@@ -538,6 +723,22 @@ flags and the dump-beats field of every beat 0 that the writer reads against
 them. On the intake it asserts the spacing of results, the completion kind of
 each port, stable held records and the locked port, with cover points on a
 result during a held write and on a commit run.
+
+``fg_dma_chk`` also asserts that no record is on AW while the export holds
+its number. ``fg_dma_records_chk`` asserts that no note reaches a slot
+completed on the late or overrun_a port, before or after its completion, and
+merges the notes' flags into every record in its shadow of beat 0.
+
+``fg_dma_export_chk``, bound to ``fg_dma_export``, keeps the register values
+of the two clocks before every take and its own count of the export's bursts
+and responses, and asserts that every take is accepted exactly when the rule
+holds, that no take is accepted while the buffer is busy, the skip pulse one
+clock after each refused take, at most two export bursts claimed without a
+response, every burst at its 256-byte block of the slot with its length, and
+offered only when its beats are in the RAM, beats written in order and read
+only after they are written, the buffer full after the last entry, the hold
+while the export is open, and the closing note in the clock before the hold
+falls.
 
 ``fg_dma_writer_chk``, bound to ``fg_dma_writer``, asserts the burst
 attributes (a record is ``B`` beats, a bulk burst at most 16), the issue and

@@ -28,6 +28,7 @@ module fg_dma_formal
   fg_cmpl_if overrun_a ();
   fg_cmpl_if overrun_b ();
   fg_dump_if dump ();
+  fg_export_if cov_export ();
   fg_cfg_if cfg ();
   fg_axi_wr_if axi ();
   fg_stat_if stat ();
@@ -48,6 +49,7 @@ module fg_dma_formal
     .overrun_a     (overrun_a),
     .overrun_b     (overrun_b),
     .dump          (dump),
+    .cov_export    (cov_export),
     .cfg           (cfg),
     .axi           (axi),
     .stat          (stat),
@@ -117,6 +119,8 @@ module fg_dma_formal
   assign cfg.ring_tail      = tail_q;
   assign cfg.dump_base      = '0;
   assign cfg.dump_stride    = '0;
+  assign cfg.export_base    = '0;
+  assign cfg.export_stride  = '0;
 
   // The dump path is cut free in the job file, so its bursts may come at
   // any time. The dump port itself stays idle.
@@ -127,6 +131,24 @@ module fg_dma_formal
   assign dump.valid         = 1'b0;
   assign dump.code          = '0;
   assign dump.last          = 1'b0;
+
+  // Export bursts, holds and notes are cut free like the dump's. The export
+  // port stays idle.
+  assign cov_export.ahead         = 1'b0;
+  assign cov_export.ahead_seq     = '0;
+  assign cov_export.ahead_request = 1'b0;
+  assign cov_export.take          = 1'b0;
+  assign cov_export.header_valid  = 1'b0;
+  assign cov_export.seq           = '0;
+  assign cov_export.dwell_id      = '0;
+  assign cov_export.flags         = '0;
+  assign cov_export.exponent      = '0;
+  assign cov_export.snapshots     = '0;
+  assign cov_export.start_time    = '0;
+  assign cov_export.end_time      = '0;
+  assign cov_export.entry_valid   = 1'b0;
+  assign cov_export.entry         = '0;
+  assign cov_export.entry_last    = 1'b0;
 
   // SLOT RESERVATION
   logic [SEQ_W-1:0] reserved;  // reserved and not retired
@@ -315,6 +337,11 @@ module fg_dma_formal
       if (retire) begin
         a_retire_issued : assert (retire_count_q != issue_count_q);
       end
+      // The export's hold is free, so this holds for any export timing.
+      if (u_dma.u_writer.aw_start && u_dma.u_writer.bulk_take == '0) begin
+        a_issue_export_held :
+        assert (!(u_dma.u_writer.bulk_hold[1] && u_dma.u_writer.bulk_hold_seq[1] == issue_count_q));
+      end
     end
   end
 
@@ -417,6 +444,8 @@ module fg_dma_formal
       cover (result_valid_i && result_record_i.seq != u_dma.u_records.commit_ptr_q);
       c_commit_run :
       cover (res_strobe && u_dma.u_records.commit_now && !u_dma.u_records.commit_bypass);
+      c_record_turn :
+      cover (u_dma.u_writer.aw_start && u_dma.u_writer.record_next_q && u_dma.u_writer.bulk_valid != '0);
     end
   end
 

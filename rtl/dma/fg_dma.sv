@@ -1,4 +1,4 @@
-// Record writer: record buffer, spectrum dump and the AXI4 write engine they share.
+// Record writer: record buffer, spectrum dump, covariance export and the AXI4 write engine they share.
 module fg_dma
   import fg_pkg::*;
 #(
@@ -13,6 +13,7 @@ module fg_dma
          fg_cmpl_if.dst                         overrun_a,
          fg_cmpl_if.dst                         overrun_b,
          fg_dump_if.dst                         dump,
+         fg_export_if.dst                       cov_export,
          fg_cfg_if.reader                       cfg,
          fg_axi_wr_if.master                    axi,
          fg_stat_if.dma                         stat,
@@ -24,9 +25,13 @@ module fg_dma
   localparam int unsigned BEATS = record_beats(N, M_MAX);
   localparam int unsigned DUMP_FIFO_DEPTH = 64;  // beats, behind the RAM wrapper
   localparam int unsigned BURST_MAX = 16;  // beats of a bulk burst
-  localparam int unsigned BULK_SOURCES = 1;
+  localparam int unsigned BULK_SOURCES = 2;
   localparam int unsigned BULK_DUMP = 0;  // bulk source of the spectrum dump
-  localparam logic [FLAG_W-1:0] NOTE_FLAGS = FLAG_W'(1) << FLAG_DUMP_CUT;  // flags set by notes
+  localparam int unsigned BULK_EXPORT = 1;  // bulk source of the covariance export
+  localparam int unsigned EXPORT_OPEN_MAX = 2;  // export bursts without a response
+  localparam logic [FLAG_W-1:0] NOTE_FLAGS = (FLAG_W'(1) << FLAG_DUMP_CUT)
+                                           | (FLAG_W'(1) << FLAG_EXPORT_SKIP)
+                                           | (FLAG_W'(1) << FLAG_EXPORT_ERROR);  // flags set by notes
 
   fg_record_if #(.BEATS(BEATS)) ring ();
   fg_bulk_if bulk[BULK_SOURCES] ();
@@ -76,11 +81,31 @@ module fg_dma
     .ring_enable_i(cfg.ring_enable),
     .ring_mask_i  (ring_mask),
     .ring_tail_i  (cfg.ring_tail),
+    .ring_issue_i (stat.ring_issue),
     .dump_base_i  (cfg.dump_base),
     .dump_stride_i(cfg.dump_stride),
     .burst        (bulk[BULK_DUMP]),
     .streaming_o  (dump_streaming),
     .overflow_o   (dump_overflow)
+  );
+
+  // COVARIANCE EXPORT
+  fg_dma_export #(
+    .N        (N),
+    .BURST_MAX(BURST_MAX),
+    .OPEN_MAX (EXPORT_OPEN_MAX)
+  ) u_export (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cov_export     (cov_export),
+    .ring_enable_i  (cfg.ring_enable),
+    .ring_mask_i    (ring_mask),
+    .ring_tail_i    (cfg.ring_tail),
+    .ring_issue_i   (stat.ring_issue),
+    .export_base_i  (cfg.export_base),
+    .export_stride_i(cfg.export_stride),
+    .burst          (bulk[BULK_EXPORT]),
+    .skip_o         (stat.export_skip)
   );
 
   // WRITE ENGINE

@@ -1,4 +1,4 @@
-// Assertions on the record writer's AXI4 master, sequence pointers and dump.
+// Assertions on the record writer's AXI4 master, sequence pointers, dump and export hold.
 module fg_dma_chk
   import fg_pkg::*;
 #(
@@ -36,6 +36,9 @@ module fg_dma_chk
   input logic                  dump_overflow,
   input logic                  dump_hold,
   input logic [     SEQ_W-1:0] dump_hold_seq,
+  // covariance export
+  input logic                  export_hold,
+  input logic [     SEQ_W-1:0] export_hold_seq,
   // bulk ports
   input logic [BULK_SOURCES-1:0]             bulk_take,
   input logic [BULK_SOURCES-1:0]             note_valid,
@@ -166,6 +169,12 @@ module fg_dma_chk
     else $error("bulk note for a record that has been issued");
   end
 
+  // The record of an open export waits for the export's last response.
+  a_export_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(aw_record && export_hold && export_hold_seq == issue_ptr))
+  else $error("record issued while its export is open");
+
   c_dump_overflow :
   cover property (@(posedge clk_i) disable iff (!rst_ni) dump_overflow);
 
@@ -212,6 +221,8 @@ bind fg_dma fg_dma_chk #(
   .dump_overflow (dump_overflow),
   .dump_hold     (bulk[BULK_DUMP].hold),
   .dump_hold_seq (bulk[BULK_DUMP].hold_seq),
+  .export_hold   (bulk[BULK_EXPORT].hold),
+  .export_hold_seq(bulk[BULK_EXPORT].hold_seq),
   .bulk_take     (bulk_take),
   .note_valid    (note_valid),
   .note_seq      (note_seq)

@@ -12,6 +12,7 @@ module fg_dma_dump
   input  logic                           ring_enable_i,
   input  logic          [     SEQ_W-1:0] ring_mask_i,    // ring index bits
   input  logic          [     SEQ_W-1:0] ring_tail_i,
+  input  logic          [     SEQ_W-1:0] ring_issue_i,
   input  logic          [AXI_ADDR_W-1:0] dump_base_i,
   input  logic          [          31:0] dump_stride_i,
   // bursts, beats, responses and the record note on the write engine
@@ -30,15 +31,18 @@ module fg_dma_dump
   localparam int unsigned BLOCK_SHIFT = $clog2(BURST_MAX * AXI_DATA_W / 8);
   localparam int unsigned BLOCK_W = AXI_ADDR_W - BLOCK_SHIFT;
   localparam int unsigned INDEX_W = 16;  // ring index, RING_LOG2_SIZE <= 16
-  localparam int unsigned STEP_W = $clog2(INDEX_W + 2);
-  localparam int unsigned HALF = PAGE_W / 2;
   localparam int unsigned OPEN_W = 4;
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(FIFO_DEPTH);
   localparam logic [COUNT_W-1:0] BURST = COUNT_W'(BURST_MAX);
 
   // START
-  // A dump starts when its ring slot is free and the previous dump has
-  // received its last response. Otherwise it is skipped and flagged.
+  // A dump starts when its ring slot is free, no tail beyond RING_ISSUE makes
+  // the ring look emptier than it is, and the previous dump has received its
+  // last response. Otherwise it is skipped and flagged.
+  logic [SEQ_W-1:0] issue_distance;
+  logic [SEQ_W-1:0] issue_excess;  // distance bits at or above the ring size
+  logic [SEQ_W-1:0] ring_size;
+  logic             issue_room;
   logic             slot_free;
   logic             accept;
   logic             refused;  // requested and not accepted
@@ -50,9 +54,15 @@ module fg_dma_dump
   logic [SEQ_W-1:0] start_seq_q;
   logic             overflow;
 
-  assign slot_free = ring_enable_i && (((dump.seq - ring_tail_i) & ~ring_mask_i) == '0);
-  assign accept    = dump.start && dump.request && slot_free && !busy_q;
-  assign refused   = dump.start && dump.request && !accept;
+  // The size is the lowest clear bit of the mask, so no adder follows it.
+  assign ring_size      = ~ring_mask_i & {ring_mask_i[SEQ_W-2:0], 1'b1};
+  assign issue_distance = ring_issue_i - ring_tail_i;
+  assign issue_excess   = issue_distance & ~ring_mask_i;
+  assign issue_room     = (issue_excess == '0) || (issue_excess == ring_size);
+  assign slot_free      = ring_enable_i && issue_room
+                       && (((dump.seq - ring_tail_i) & ~ring_mask_i) == '0);
+  assign accept         = dump.start && dump.request && slot_free && !busy_q;
+  assign refused        = dump.start && dump.request && !accept;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -74,51 +84,30 @@ module fg_dma_dump
   end
 
   // SLOT ADDRESS
-  // base + index * stride in 4 KB pages, modulo the address space, by a
-  // shift-add multiply over INDEX_W clocks. Bursts wait for it. The 28-bit
-  // sum is kept as two halves with the carry between them registered, and
-  // the extra last step, whose index bit is zero, folds in the final carry.
-  logic [     STEP_W-1:0] step_q;
-  logic [    INDEX_W-1:0] index_q;
-  logic [     PAGE_W-1:0] part_q;
-  logic [       HALF-1:0] page_low_q;
-  logic [PAGE_W-HALF-1:0] page_high_q;
-  logic                   carry_q;
-  logic [         HALF:0] low_sum;
-  logic [     PAGE_W-1:0] addend;
-  logic                   addr_ready_q;
-  logic [    BLOCK_W-1:0] block_q;
+  // Bursts wait for the product.
+  logic              address_done;
+  logic [PAGE_W-1:0] slot_page;
+  logic              addr_ready_q;
+  logic [BLOCK_W-1:0] block_q;
 
-  assign addend  = index_q[0] ? part_q : '0;
-  assign low_sum = {1'b0, page_low_q} + {1'b0, addend[HALF-1:0]};
+  fg_dma_slot_addr #(
+    .INDEX_W(INDEX_W)
+  ) u_slot_addr (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .start_i      (accept),
+    .index_i      (INDEX_W'(dump.seq & ring_mask_i)),
+    .stride_page_i(PAGE_W'(dump_stride_i[31:PAGE_SHIFT])),
+    .base_page_i  (dump_base_i[AXI_ADDR_W-1:PAGE_SHIFT]),
+    .page_o       (slot_page),
+    .done_o       (address_done)
+  );
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      step_q       <= '0;
+    if (!rst_ni || accept) begin
       addr_ready_q <= 1'b0;
-    end else if (accept) begin
-      step_q       <= STEP_W'(INDEX_W + 1);
-      addr_ready_q <= 1'b0;
-    end else if (step_q != '0) begin
-      step_q <= step_q - 1'b1;
-    end else if (busy_q) begin
+    end else if (address_done && busy_q) begin
       addr_ready_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      index_q     <= INDEX_W'(dump.seq & ring_mask_i);
-      part_q      <= PAGE_W'(dump_stride_i[31:PAGE_SHIFT]);
-      page_low_q  <= dump_base_i[PAGE_SHIFT+HALF-1:PAGE_SHIFT];
-      page_high_q <= dump_base_i[AXI_ADDR_W-1:PAGE_SHIFT+HALF];
-      carry_q     <= 1'b0;
-    end else if (step_q != '0) begin
-      page_low_q  <= low_sum[HALF-1:0];
-      page_high_q <= page_high_q + addend[PAGE_W-1:HALF] + (PAGE_W - HALF)'(carry_q);
-      carry_q     <= low_sum[HALF];
-      index_q     <= index_q >> 1;
-      part_q      <= part_q << 1;
     end
   end
 
@@ -251,8 +240,8 @@ module fg_dma_dump
   end
 
   always_ff @(posedge clk_i) begin
-    if (step_q == '0 && !addr_ready_q) begin
-      block_q <= {page_high_q, page_low_q, (PAGE_SHIFT - BLOCK_SHIFT)'(0)};
+    if (address_done && !addr_ready_q) begin
+      block_q <= {slot_page, (PAGE_SHIFT - BLOCK_SHIFT)'(0)};
     end else if (burst.take) begin
       block_q <= block_q + 1'b1;
     end

@@ -312,7 +312,9 @@ module fg_dma_records
   // BULK NOTES
   // A source may add to the note of a reserved record at any time until the
   // record is issued, which its hold guarantees. Flags are ORed and the count
-  // is replaced. Only the flags in NOTE_FLAGS are kept.
+  // is replaced. Only the flags in NOTE_FLAGS are kept. The registers are
+  // reset because the equivalence proof against the netlist does not decide
+  // without it.
   function automatic int unsigned count_flags(input logic [FLAG_W-1:0] mask);
     int unsigned count;
     count = 0;
@@ -393,8 +395,13 @@ module fg_dma_records
   end
 
   always_ff @(posedge clk_i) begin
-    note_flags_q <= note_flags_d;
-    note_count_q <= note_count_d;
+    if (!rst_ni) begin
+      note_flags_q <= '0;
+      note_count_q <= '0;
+    end else begin
+      note_flags_q <= note_flags_d;
+      note_count_q <= note_count_d;
+    end
   end
 
   // IN-ORDER COMMIT
@@ -537,9 +544,9 @@ module fg_dma_records
   assign ram_rd_en = ring.read;
   assign ram_rd_addr = BUFFER_ADDR_W'({ring.read_beat, ring.read_slot});
 
-  // Note merge into beat 0 of a result, taken beside the RAM read so that
-  // only an OR follows the memory. Late, overrun and profile records take no
-  // notes.
+  // Note merge into beat 0, taken beside the RAM read so that only an OR
+  // follows the memory. Every record takes its flags, which only results and
+  // stage B overruns ever receive. The dump-beats count goes to results only.
   note_t merge_flags_q;
   logic [DUMP_BEATS_W-1:0] merge_count_q;
   record_t merge_record;
@@ -548,9 +555,11 @@ module fg_dma_records
     if (ring.read) begin
       merge_flags_q <= '0;
       merge_count_q <= '0;
-      if (ring.read_beat == '0 && !error_q[ring.read_slot]) begin
+      if (ring.read_beat == '0) begin
         merge_flags_q <= note_flags_q[ring.read_slot];
-        merge_count_q <= note_count_q[ring.read_slot];
+        if (!error_q[ring.read_slot]) begin
+          merge_count_q <= note_count_q[ring.read_slot];
+        end
       end
     end
   end

@@ -232,8 +232,8 @@ module fg_dma_records_chk
     else $error("bulk note sets a flag that the buffer does not keep");
   end
 
-  // A result's beat 0 carries its own flags, its notes' flags and the count.
-  // Late, overrun and profile records carry their own flags and no count.
+  // Beat 0 carries the record's own flags and its notes' flags, and a result
+  // also the count. Other records have a count of zero.
   logic head_read_q;
   logic [FLAG_W-1:0] head_flags_q;
   logic [DUMP_BEATS_W-1:0] head_count_q;
@@ -247,13 +247,8 @@ module fg_dma_records_chk
   end
 
   always_ff @(posedge clk_i) begin
-    if (port_error_q[record_read_slot]) begin
-      head_flags_q <= written_flags_q[record_read_slot];
-      head_count_q <= '0;
-    end else begin
-      head_flags_q <= written_flags_q[record_read_slot] | shadow_flags_q[record_read_slot];
-      head_count_q <= shadow_count_q[record_read_slot];
-    end
+    head_flags_q <= written_flags_q[record_read_slot] | shadow_flags_q[record_read_slot];
+    head_count_q <= port_error_q[record_read_slot] ? '0 : shadow_count_q[record_read_slot];
   end
 
   a_note_merged :
@@ -261,6 +256,53 @@ module fg_dma_records_chk
     head_read_q |-> record_read_data[FLAGS_LSB+:FLAG_W] == head_flags_q
                  && record_read_data[DUMP_BEATS_LSB+:DUMP_BEATS_W] == head_count_q)
   else $error("beat 0 of a record does not carry its flags and its notes");
+
+  // Late, profile and stage A overrun records never take a note: no source
+  // notes a dwell that did not reach its coarse pass or its stage A take.
+  logic [SLOTS-1:0] noted_q;  // a note since the reservation
+  logic [SLOTS-1:0] unnoted_q;  // completed on the late or overrun_a port
+  logic [SLOTS-1:0] noted_now;
+
+  always_comb begin
+    noted_now = noted_q;
+    for (int source = 0; source < BULK_SOURCES; source++) begin
+      if (note_valid[source]) begin
+        noted_now[note_seq[source][SLOT_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      noted_q   <= '0;
+      unnoted_q <= '0;
+    end else begin
+      noted_q <= noted_now;
+      for (int port = 0; port < 2; port++) begin
+        if (wait_valid[port] && wait_ready[port]) begin
+          unnoted_q[wait_record[port].seq[SLOT_W-1:0]] <= 1'b1;
+        end
+      end
+      if (alloc) begin
+        noted_q[alloc_ptr[SLOT_W-1:0]]   <= 1'b0;
+        unnoted_q[alloc_ptr[SLOT_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < 2; port++) begin : g_unnoted
+    a_no_note_taken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wait_valid[port] && wait_ready[port] |-> !noted_now[wait_record[port].seq[SLOT_W-1:0]])
+    else $error("late, profile or stage A overrun record of a noted slot");
+  end
+
+  for (genvar source = 0; source < BULK_SOURCES; source++) begin : g_unnoted_note
+    a_no_note_after :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      note_valid[source] |-> !unnoted_q[note_seq[source][SLOT_W-1:0]])
+    else $error("note for a late, profile or stage A overrun record");
+  end
 
   // COMPLETION INTAKE
   a_result_spacing :

@@ -3,7 +3,7 @@ module fg_dma_writer
   import fg_pkg::*;
 #(
     parameter int unsigned BEATS = 9,  // beats of a record
-    parameter int unsigned BULK_SOURCES = 1,
+    parameter int unsigned BULK_SOURCES = 2,
     parameter int unsigned BURST_MAX = 16,  // beats of a bulk burst
     localparam int unsigned SOURCE_W = $clog2(BULK_SOURCES + 1)
 ) (
@@ -84,16 +84,20 @@ module fg_dma_writer
   assign ring_mask_o = ring_mask_q;
 
   // ADDRESS ISSUE
-  // Bulk bursts go first, the lowest source first, because a bulk source
-  // queues its beats in a FIFO that can overflow and a held record cannot. A
-  // record waits until the buffer has written it and while a bulk source
-  // holds its sequence number.
+  // Bulk bursts go first, the lowest source first, because the dump queues
+  // its beats in a FIFO that can overflow and a held record cannot. A record
+  // that was ready when a bulk address was issued goes next, so a stream of
+  // bulk bursts delays a record by one burst at most. A record waits until
+  // the buffer has written it and while a bulk source holds its sequence
+  // number.
   logic [SEQ_W-1:0] issue_ptr_q;
   logic [SEQ_W-1:0] tail_distance;
   logic ring_room;
   logic [OUTSTANDING_W-1:0] outstanding_q;
   logic record_held;
   logic record_ready;
+  logic record_next_q;  // a record was ready at the last bulk address
+  logic bulk_any;
   logic [BULK_SOURCES-1:0] bulk_grant;
   logic aw_start;
   logic awvalid_q;
@@ -118,23 +122,36 @@ module fg_dma_writer
     end
   end
 
+  // The grant depends on registers only. A record turn that finds the record
+  // no longer ready (ring disabled, tail moved back) lapses after one clock.
   always_comb begin
     bulk_grant = '0;
     for (int source = 0; source < BULK_SOURCES; source++) begin
-      if (bulk_valid[source] && bulk_grant == '0) begin
+      if (bulk_valid[source] && bulk_grant == '0 && !record_next_q) begin
         bulk_grant[source] = 1'b1;
       end
     end
   end
 
+  assign bulk_any = |bulk_grant;
   assign record_ready = cfg.ring_enable && ring_room
                      && (issue_ptr_q != ring.written_seq)
                      && !record_held;
-  assign aw_start = !awvalid_q && (record_ready || |bulk_valid)
+  assign aw_start = !awvalid_q && (record_ready || bulk_any)
                  && (outstanding_q < OUTSTANDING_W'(OUTSTANDING_MAX));
   assign bulk_take = aw_start ? bulk_grant : '0;
   assign aw_handshake = axi.awvalid && axi.awready;
   assign b_handshake = axi.bvalid && axi.bready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      record_next_q <= 1'b0;
+    end else if (aw_start) begin
+      record_next_q <= bulk_any && record_ready;
+    end else if (!record_ready) begin
+      record_next_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -43,6 +43,22 @@ module fg_dma_wrap
   input logic dump_valid_i,
   input logic [PCODE_W-1:0] dump_code_i,
   input logic dump_last_i,
+  // cov_export
+  input logic cov_export_ahead_i,
+  input logic [SEQ_W-1:0] cov_export_ahead_seq_i,
+  input logic cov_export_ahead_request_i,
+  input logic cov_export_take_i,
+  input logic cov_export_header_valid_i,
+  input logic [SEQ_W-1:0] cov_export_seq_i,
+  input logic [ID_W-1:0] cov_export_dwell_id_i,
+  input logic [FLAG_W-1:0] cov_export_flags_i,
+  input logic [EXP_W-1:0] cov_export_exponent_i,
+  input logic [LEN_W-1:0] cov_export_snapshots_i,
+  input logic [TIME_W-1:0] cov_export_start_time_i,
+  input logic [TIME_W-1:0] cov_export_end_time_i,
+  input logic cov_export_entry_valid_i,
+  input logic [ACC_W-1:0] cov_export_entry_i,
+  input logic cov_export_entry_last_i,
   // cfg
   input dwell_cfg_t cfg_next_set_i,
   input dwell_cfg_t cfg_active_set_i,
@@ -55,6 +71,8 @@ module fg_dma_wrap
   input logic [SEQ_W-1:0] cfg_ring_tail_i,
   input logic [AXI_ADDR_W-1:0] cfg_dump_base_i,
   input logic [31:0] cfg_dump_stride_i,
+  input logic [AXI_ADDR_W-1:0] cfg_export_base_i,
+  input logic [31:0] cfg_export_stride_i,
   // axi
   output logic axi_awvalid_o,
   input logic axi_awready_i,
@@ -83,7 +101,8 @@ module fg_dma_wrap
   output logic stat_bus_error_o,
   output logic [1:0] stat_bus_resp_o,
   output logic [AXI_ADDR_W-1:0] stat_bus_addr_o,
-  output logic [ID_W-1:0] stat_bus_id_o
+  output logic [ID_W-1:0] stat_bus_id_o,
+  output logic stat_export_skip_o
 );
 
   // INTERFACES
@@ -93,6 +112,7 @@ module fg_dma_wrap
   fg_cmpl_if overrun_a ();
   fg_cmpl_if overrun_b ();
   fg_dump_if dump ();
+  fg_export_if cov_export ();
   fg_cfg_if cfg ();
   fg_axi_wr_if axi ();
   fg_stat_if stat ();
@@ -131,6 +151,22 @@ module fg_dma_wrap
   assign dump.code = dump_code_i;
   assign dump.last = dump_last_i;
 
+  assign cov_export.ahead = cov_export_ahead_i;
+  assign cov_export.ahead_seq = cov_export_ahead_seq_i;
+  assign cov_export.ahead_request = cov_export_ahead_request_i;
+  assign cov_export.take = cov_export_take_i;
+  assign cov_export.header_valid = cov_export_header_valid_i;
+  assign cov_export.seq = cov_export_seq_i;
+  assign cov_export.dwell_id = cov_export_dwell_id_i;
+  assign cov_export.flags = cov_export_flags_i;
+  assign cov_export.exponent = cov_export_exponent_i;
+  assign cov_export.snapshots = cov_export_snapshots_i;
+  assign cov_export.start_time = cov_export_start_time_i;
+  assign cov_export.end_time = cov_export_end_time_i;
+  assign cov_export.entry_valid = cov_export_entry_valid_i;
+  assign cov_export.entry = cov_export_entry_i;
+  assign cov_export.entry_last = cov_export_entry_last_i;
+
   assign cfg.next_set = cfg_next_set_i;
   assign cfg.active_set = cfg_active_set_i;
   assign cfg.next_profile_ok = cfg_next_profile_ok_i;
@@ -142,6 +178,8 @@ module fg_dma_wrap
   assign cfg.ring_tail = cfg_ring_tail_i;
   assign cfg.dump_base = cfg_dump_base_i;
   assign cfg.dump_stride = cfg_dump_stride_i;
+  assign cfg.export_base = cfg_export_base_i;
+  assign cfg.export_stride = cfg_export_stride_i;
 
   assign axi_awvalid_o = axi.awvalid;
   assign axi.awready = axi_awready_i;
@@ -171,6 +209,7 @@ module fg_dma_wrap
   assign stat_bus_resp_o = stat.bus_resp;
   assign stat_bus_addr_o = stat.bus_addr;
   assign stat_bus_id_o = stat.bus_id;
+  assign stat_export_skip_o = stat.export_skip;
 
   // UNIT
   fg_dma #(
@@ -188,6 +227,7 @@ module fg_dma_wrap
     .overrun_a(overrun_a),
     .overrun_b(overrun_b),
     .dump(dump),
+    .cov_export(cov_export),
     .cfg(cfg),
     .axi(axi),
     .stat(stat)

@@ -25,6 +25,8 @@ module fg_axi_mem_model
   input  int                    w_ready_pct,
   input  int                    b_delay_max,
   input  int                    error_pct,
+  input  logic                  error_at,       // SLVERR for the burst at error_addr
+  input  logic [AXI_ADDR_W-1:0] error_addr,
   input  logic                  stall          // no address or data accepted
 );
 
@@ -73,6 +75,9 @@ module fg_axi_mem_model
         burst.resp = RESP_OKAY;
         if ($urandom_range(0, 99) < error_pct) begin
           burst.resp = ($urandom_range(0, 1) != 0) ? RESP_SLVERR : RESP_DECERR;
+        end
+        if (error_at && awaddr == error_addr) begin
+          burst.resp = RESP_SLVERR;
         end
         bursts.push_back(burst);
       end

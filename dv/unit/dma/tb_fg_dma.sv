@@ -142,6 +142,7 @@ module tb_fg_dma
   fg_cmpl_if overrun_a ();
   fg_cmpl_if overrun_b ();
   fg_dump_if dump ();
+  fg_export_if cov_export ();
   fg_cfg_if cfg ();
   fg_axi_wr_if axi ();
   fg_stat_if stat ();
@@ -161,6 +162,7 @@ module tb_fg_dma
       .overrun_a     (overrun_a),
       .overrun_b     (overrun_b),
       .dump          (dump),
+      .cov_export    (cov_export),
       .cfg           (cfg),
       .axi           (axi),
       .stat          (stat),
@@ -187,6 +189,8 @@ module tb_fg_dma
       .w_ready_pct (w_ready_pct),
       .b_delay_max (b_delay_max),
       .error_pct   (error_pct),
+      .error_at    (1'b0),
+      .error_addr  ('0),
       .stall       (stall)
   );
 
@@ -204,6 +208,8 @@ module tb_fg_dma
   assign cfg.ring_tail = tail;
   assign cfg.dump_base = DUMP_BASE;
   assign cfg.dump_stride = DUMP_STRIDE;
+  assign cfg.export_base = '0;
+  assign cfg.export_stride = '0;
   assign cfg.next_set = '0;
   assign cfg.active_set = '0;
   assign cfg.next_profile_ok = '0;
@@ -214,6 +220,23 @@ module tb_fg_dma
   assign stat.rate_drop = 1'b0;
   assign stat.stage_a_busy = 1'b0;
   assign stat.stage_b_busy = 1'b0;
+
+  // The covariance export has its own directed testbench.
+  assign cov_export.ahead = 1'b0;
+  assign cov_export.ahead_seq = '0;
+  assign cov_export.ahead_request = 1'b0;
+  assign cov_export.take = 1'b0;
+  assign cov_export.header_valid = 1'b0;
+  assign cov_export.seq = '0;
+  assign cov_export.dwell_id = '0;
+  assign cov_export.flags = '0;
+  assign cov_export.exponent = '0;
+  assign cov_export.snapshots = '0;
+  assign cov_export.start_time = '0;
+  assign cov_export.end_time = '0;
+  assign cov_export.entry_valid = 1'b0;
+  assign cov_export.entry = '0;
+  assign cov_export.entry_last = 1'b0;
 
   // Independent record formatter, from the record table of the interface
   // specification: fields are placed by their beat and bit offsets.
