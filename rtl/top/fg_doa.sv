@@ -80,6 +80,7 @@ module fg_doa
   fg_cmpl_if cmpl_overrun_a ();
   fg_cmpl_if cmpl_overrun_b ();
   fg_dump_if dump ();
+  fg_export_if cov_export ();
   fg_slot_if slot ();
   fg_push_if push ();
   fg_time_if time_port ();
@@ -170,12 +171,13 @@ module fg_doa
     .N   (N),
     .MACS(COV_MACS)
   ) u_cov (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .vec    (vec),
-    .closed (closed),
-    .mat    (mat),
-    .overrun(cmpl_overrun_a)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .vec       (vec),
+    .closed    (closed),
+    .mat       (mat),
+    .overrun   (cmpl_overrun_a),
+    .cov_export(cov_export)
   );
 
   // STAGE A
@@ -264,6 +266,7 @@ module fg_doa
     .overrun_a     (cmpl_overrun_a),
     .overrun_b     (cmpl_overrun_b),
     .dump          (dump),
+    .cov_export    (cov_export),
     .cfg           (cfg),
     .axi           (axi),
     .stat          (stat),
