@@ -55,6 +55,8 @@ FLAG_DUMP_CUT = 8
 FLAG_DETG_LOW = 9
 FLAG_NOISE_FORM = 10
 FLAG_PROFILE = 11
+FLAG_EXPORT_SKIP = 12
+FLAG_EXPORT_ERROR = 13
 
 CMPL_RESULT = 0
 CMPL_LATE = 1
@@ -152,6 +154,7 @@ class Descriptor:
     sweeps: int = 6
     dump: int = 0
     push_at: int = 0  # stream line before which the descriptor is queued
+    export: int = 0
 
 
 @dataclass
@@ -626,6 +629,50 @@ def normalize(build, r, signal_floor, snapshots):
 
 def upper_stream(build, mant):
     return [(i, j, mant[i][j]) for i in range(build.n) for j in range(i, build.n)]
+
+
+# COVARIANCE EXPORT
+EXPORT_BURST = 16  # beats of a full export burst
+EXPORT_HEADER_FLAGS = 0xFC  # flags 2 to 7 of the record
+EXPORT_ENTRY_W = 64
+
+
+def export_beats(build):
+    return 2 + -(-build.n * (build.n + 1) // 4)
+
+
+def export_bursts(build):
+    """(first beat, beats) of every burst of an export, in address order."""
+    total = export_beats(build)
+    return [(first, min(EXPORT_BURST, total - first))
+            for first in range(0, total, EXPORT_BURST)]
+
+
+def export_address(base, stride, seq, log2, burst=0):
+    slot = seq % (1 << log2)
+    return (base + slot * stride + burst * EXPORT_BURST * 16) % (1 << 40)
+
+
+def export_words(build, dwell, r, norm):
+    """The export of a dwell as 128-bit beats: the header of its record, then the upper
+    triangle of the accumulators, two to a beat."""
+    desc = dwell.desc
+    flags = (dwell.flags | (int(norm.zero) << FLAG_ZERO)) & EXPORT_HEADER_FLAGS
+    header = (dwell.seq & 0xFFFFFFFF) | (desc.dwell_id << 32) | (flags << 48) | \
+        (norm.exponent << 72) | (desc.snapshots << 80)
+    times = (desc.start_time & ((1 << 64) - 1)) | ((dwell.end_time & ((1 << 64) - 1)) << 64)
+    words = [header, times] + [0] * (export_beats(build) - 2)
+    mask = (1 << EXPORT_ENTRY_W) - 1
+    for k, (i, j, value) in enumerate(upper_stream(build, r)):
+        words[2 + k // 2] |= (value & mask) << (EXPORT_ENTRY_W * (k % 2))
+    return words
+
+
+def dwell_export(build, dwell, cfg):
+    """Export of a dwell that stage A took but stage B refused, from its own covariance."""
+    r = covariance(build, real_transform(build, dwell.re, dwell.im))
+    norm = normalize(build, r, cfg.thresh.signal_floor, dwell.desc.snapshots)
+    return export_words(build, dwell, r, norm)
 
 
 # EIGENDECOMPOSITION
@@ -1705,6 +1752,7 @@ class Expected:
     stages: dict = field(default_factory=dict)  # handoff, stage B start, slacks, refusing stage
     polar: List[tuple] = field(default_factory=list)  # (tilt, marks, mu1 code, mu2 code)
     polar_table: dict = field(default_factory=dict)  # (r, az, el) -> PolarRef
+    export: Optional[list] = None  # beats of the covariance export, where stage A took one
 
 
 @dataclass
@@ -2233,6 +2281,8 @@ def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref')
                     record = error_expected(dwell, CMPL_OVERRUN, FLAG_OVERRUN)
                     record.margins = ['stage timing'] if close else []
                     record.stages = dict(clocks, refused='b')
+                    if dwell.desc.export:
+                        record.export = dwell_export(build, dwell, config_of(cfg, dwell))
                     outcomes.append((dwell, record, False, {}))
                     continue
             stage_b_free = request + stages.stage_b + STAGE_B_GAP
@@ -2251,6 +2301,8 @@ def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref')
         expected, a, search = next(results)
         if dwell.desc.dump:
             expected.dump_beats = dump_beats(dwell_cfg.grids[dwell.desc.profile])
+        if dwell.desc.export:
+            expected.export = export_words(build, dwell, a.r, a.norm)
         if close:
             expected.margins.append('stage timing')
         expected.stages = clocks
@@ -2427,7 +2479,8 @@ def register_writes(build, cfg):
 
 
 def descriptor_writes(desc):
-    mode = desc.profile | (desc.sources << 4) | (desc.sweeps << 8) | (desc.dump << 16)
+    mode = desc.profile | (desc.sources << 4) | (desc.sweeps << 8) | (desc.dump << 16) | \
+        (desc.export << 17)
     return [(REG_DESC_START_LO, desc.start_time & 0xffffffff),
             (REG_DESC_START_HI, desc.start_time >> 32),
             (REG_DESC_SNAPSHOTS, desc.snapshots), (REG_DESC_DECIM, desc.decim),

@@ -1022,6 +1022,88 @@ def test_start_inside_running_dwell_is_late_at_once():
     assert dwells[1].late
 
 
+# COVARIANCE EXPORT
+def hand_dwell(re, im, **desc):
+    """A dwell of the small build whose calibrated takes are given directly."""
+    desc = fm.Descriptor(**dict(dict(dwell_id=0xABCD, start_time=(1 << 32) + 0x10,
+                                     snapshots=len(re)), **desc))
+    return fm.Dwell(5, desc, re=np.array(re), im=np.array(im),
+                    flags=(1 << fm.FLAG_GAP) | (1 << fm.FLAG_DEAD) | (1 << fm.FLAG_OVERRUN),
+                    end_time=(1 << 32) + 0x11)
+
+
+def test_export_of_two_snapshots_by_hand():
+    # y = (2, 0, 0, 0, 0, 0, 4, 0, 0, 0) and (-1, 0, 0, 0, -5, 3, 0, 0, 0, 0)
+    re = np.zeros((2, 10), dtype=np.int64)
+    im = np.zeros((2, 10), dtype=np.int64)
+    re[0, 0], re[0, 5], im[0, 1] = 3, 1, -4
+    re[1, 0], re[1, 9], im[1, 5] = -1, 5, -3
+    dwell = hand_dwell(re, im)
+    y = fm.real_transform(SMALL, dwell.re, dwell.im)
+    assert y.tolist() == [[2, 0, 0, 0, 0, 0, 4, 0, 0, 0], [-1, 0, 0, 0, -5, 3, 0, 0, 0, 0]]
+    # SIGNAL_FLOOR at its reset value of 1, so the largest diagonal of 25 is not zero
+    words = fm.dwell_export(SMALL, dwell, fm.Config(alpha=[0] * 5))
+    assert len(words) == fm.export_beats(SMALL) == 30
+    text = ['%032x' % w for w in words]
+    # seq 5, ID 0xABCD, gap and dead of the flags, e = 0, L = 2
+    assert text[0] == '00000000000200000044abcd00000005'
+    assert text[1] == '00000001000000110000000100000010'
+    # R00 = 5, R04 = 5, R05 = -3, R06 = 8, R44 = 25, R45 = -15, R55 = 9, R66 = 16
+    # at entries 0, 4, 5, 6, 34, 35, 40 and 45
+    low = {2: 5, 4: 5, 5: 8, 19: 25, 22: 9}
+    high = {4: (1 << 64) - 3, 19: (1 << 64) - 15, 24: 16}
+    for beat in range(2, 30):
+        assert words[beat] == low.get(beat, 0) | (high.get(beat, 0) << 64), beat
+
+
+def test_export_exponent_and_sign_extension():
+    re = np.zeros((1, 10), dtype=np.int64)
+    im = np.zeros((1, 10), dtype=np.int64)
+    re[0, 0], re[0, 5], im[0, 0], im[0, 5] = -32768, 32767, -32768, -32768
+    dwell = hand_dwell(re, im, snapshots=1)
+    words = fm.dwell_export(SMALL, dwell, dwell_config())
+    # R55 = 2^32 needs e = 10, and R05 = -65535 * 65536 is entry 5
+    assert (words[0] >> 72) & 0x3F == 10
+    assert (words[0] >> 48) & 0xFFFF == 0x44
+    assert words[4] >> 64 == (-65535 * 65536) & ((1 << 64) - 1)
+    assert words[22] & ((1 << 64) - 1) == 1 << 32
+    zero = hand_dwell(np.zeros((64, 10), dtype=np.int64), np.zeros((64, 10), dtype=np.int64))
+    header = fm.dwell_export(SMALL, zero, dwell_config())[0]
+    assert (header >> 48) & 0xFFFF == 0x44 | (1 << fm.FLAG_ZERO)
+    assert (header >> 72) & 0x3F == 0
+
+
+def test_export_bursts_and_slots():
+    assert fm.export_beats(LARGE) == 70
+    assert [b for _, b in fm.export_bursts(LARGE)] == [16, 16, 16, 16, 6]
+    assert fm.export_bursts(SMALL) == [(0, 16), (16, 14)]
+    assert fm.export_address(0xFF_FFFF_F000, 0x1000, 5, 2, 1) == 0x100
+    assert fm.descriptor_writes(fm.Descriptor(1, 0, 64, export=1))[5][1] >> 17 == 1
+
+
+def test_export_goes_with_the_stage_a_take():
+    # A result, a stage A overrun 256 clocks behind it, a stage B overrun and a late record,
+    # all asking for the export.
+    beats = beats_at([4 * (i + 1) for i in range(400)])
+    descs = [fm.Descriptor(1, 0, 64, sources=1, export=1),
+             fm.Descriptor(2, 64, 64, sources=1, export=1),
+             fm.Descriptor(3, 248, 64, sources=1, export=1),
+             fm.Descriptor(4, 10, 64, sources=1, export=1, push_at=350)]
+    timing = fm.StageTiming(handoff=29, stage_a=1000, stage_b=3000)
+    records, details, _ = fm.run_case(SMALL, beats, descs, dwell_config(), timing=timing)
+    assert [(r.kind, r.stages.get('refused')) for r in records] == [
+        (fm.CMPL_RESULT, None), (fm.CMPL_OVERRUN, 'a'), (fm.CMPL_OVERRUN, 'b'),
+        (fm.CMPL_LATE, None)]
+    assert [r.export is not None for r in records] == [True, False, True, False]
+    dwell, stage, _ = details[0]
+    assert records[0].export == fm.export_words(SMALL, dwell, stage.r, stage.norm)
+    assert (records[0].export[0] >> 72) & 0x3F == records[0].exponent
+    # the refused dwell's header holds its own covariance exponent, not the record's zero
+    assert (records[2].export[0] >> 72) & 0x3F > 0 and records[2].exponent == 0
+    assert records[2].export[0] & 0xFFFFFFFF == 2
+    assert records[2].export[1] >> 64 == records[2].end_time
+
+
 # CALIBRATION
 def test_calibration_rounds_half_up_and_saturates():
     cal = [(1 << 15, 0), (0, 1 << 16), (1 << 17, 0)] + [(1 << 16, 0)] * 7

@@ -18,10 +18,11 @@ REG = dict(
     SIGNAL_FLOOR=0x078, DEAD_FLOOR=0x07C, DEPTH_THRESH=0x080, COUNT_RULE=0x084,
     CFG_COMMIT=0x088, MERGE_SEP=0x08C, RING_BASE_LO=0x090, RING_BASE_HI=0x094, RING_LOG2_SIZE=0x098,
     RING_HEAD=0x09C, RING_TAIL=0x0A0, RING_ISSUE=0x0A4, DUMP_BASE_LO=0x0A8,
-    DUMP_BASE_HI=0x0AC, DUMP_STRIDE=0x0B0, BUS_ERR_ADDR_LO=0x0C0, BUS_ERR_ADDR_HI=0x0C4,
+    DUMP_BASE_HI=0x0AC, DUMP_STRIDE=0x0B0, EXPORT_BASE_LO=0x0B4, EXPORT_BASE_HI=0x0B8,
+    EXPORT_STRIDE=0x0BC, BUS_ERR_ADDR_LO=0x0C0, BUS_ERR_ADDR_HI=0x0C4,
     BUS_ERR_INFO=0x0C8, CNT_PUSH_REFUSED=0x0D0, CNT_LATE=0x0D4, CNT_OVERRUN=0x0D8,
     CNT_RATE_DROP=0x0DC, CNT_RECORDS=0x0E0, CNT_BUS_ERR=0x0E4, CNT_PROFILE=0x0E8,
-    POL_RATIO=0x0F0, POL_EL_MIN=0x0F4)
+    CNT_EXPORT_SKIP=0x0EC, POL_RATIO=0x0F0, POL_EL_MIN=0x0F4)
 GRID_BASE = 0x100
 GRID_PITCH = 0x20
 GRID_REGS = ['AZ_START', 'AZ_STEP', 'AZ_COUNT', 'EL_START', 'EL_STEP', 'EL_COUNT', 'FINE',
@@ -57,6 +58,15 @@ DUMP_EXACT = 0
 DUMP_CUT_ALLOWED = 1
 DUMP_CUT_REQUIRED = 2
 
+# EXPORT CHECK OF THE TESTBENCH
+EXPORT_WRITTEN = 0
+EXPORT_EITHER = 1  # written whole, or skipped
+EXPORT_SKIPPED = 2
+
+# EXPORT-ERROR FLAG OF A RECORD
+EXPORT_ERROR_MAY = 1
+EXPORT_ERROR_MUST = 2
+
 # CORNER-CASE TAGS, FOR THE CHECKER'S COVER POINTS
 TAG_ONE_CELL = 1 << 0
 TAG_SEAM = 1 << 1
@@ -72,6 +82,8 @@ RESULT_CLOCKS = {'small': 60000, 'large': 90000}
 
 RING_BASE = 0x12_3456_0000
 DUMP_BASE = 0x12_4000_0000
+EXPORT_BASE = 0x20_0000_0000
+EXPORT_STRIDE = 0x1000
 
 # Sweeps from which the eigenvalues meet the specification's bound.
 CONVERGED_SWEEPS = 6
@@ -105,7 +117,8 @@ def grid_words(grid):
 
 
 def mode_word(desc):
-    return desc.profile | (desc.sources << 4) | (desc.sweeps << 8) | (desc.dump << 16)
+    return desc.profile | (desc.sources << 4) | (desc.sweeps << 8) | (desc.dump << 16) | \
+        (desc.export << 17)
 
 
 class Script:
@@ -167,6 +180,11 @@ class TopTest:
         self.pencils = {}  # id of a result -> (dwell, configuration, stage A, solver)
         self.truth = {}  # id of a result -> function giving what the emitters require at a point
         self.polar_summary = []
+        self.export_mode = EXPORT_WRITTEN
+        self.export_modes = {}  # seq -> export check, where it differs from export_mode
+        self.export_errors = {}  # seq -> export-error flag that may or must be set
+        self.exports_written = 0  # export lines of mode 0 in every file saved
+        self.exports_saved = False
 
     def reset(self, clocks, scramble=False):
         """Reset in mid-traffic: what was expected before it is dropped."""
@@ -178,6 +196,8 @@ class TopTest:
         self.working = dict(SPARSE_RESET)
         self.pushed = 0
         self.drops = 0
+        self.export_modes = {}
+        self.export_errors = {}
         self.expect_at = len(self.script.lines)
 
     # SOFTWARE MODEL
@@ -217,6 +237,9 @@ class TopTest:
 
     def dump(self, stride, base=DUMP_BASE):
         self.script.add('dump', '%x' % base, '%x' % stride)
+
+    def export(self, stride=EXPORT_STRIDE, base=EXPORT_BASE):
+        self.script.add('export', '%x' % base, '%x' % stride)
 
     def reader(self, on=True, delay=0, poll=50):
         self.script.add('reader', int(on), delay, poll)
@@ -351,7 +374,19 @@ class TopTest:
         # A dump cut is left to the checker, which holds it against the count.
         dump_mode = self.dump_modes.get(record.seq, self.dump_mode)
         flag_mask = 0xFFFF & ~(1 << fm.FLAG_DUMP_CUT if dump_mode == DUMP_CUT_ALLOWED else 0)
-        words = [record.kind, record.seq, record.dwell_id, record.flags, flag_mask,
+        flags = record.flags
+        if record.export is not None:
+            mode = self.export_mode_of(record)
+            if mode == EXPORT_SKIPPED:
+                flags |= 1 << fm.FLAG_EXPORT_SKIP
+            elif mode == EXPORT_EITHER:
+                flag_mask &= ~(1 << fm.FLAG_EXPORT_SKIP)
+            error = self.export_errors.get(record.seq)
+            if error == EXPORT_ERROR_MUST:
+                flags |= 1 << fm.FLAG_EXPORT_ERROR
+            elif error == EXPORT_ERROR_MAY:
+                flag_mask &= ~(1 << fm.FLAG_EXPORT_ERROR)
+        words = [record.kind, record.seq, record.dwell_id, flags, flag_mask,
                  record.sources, record.dim, record.exponent, record.snapshots,
                  record.start_time, record.end_time, last, group, checks, record.angle_tol,
                  record.eig_tol, record.dump_beats, dump_mode,
@@ -401,6 +436,11 @@ class TopTest:
             s.rd(REG['RING_HEAD'], len(self.records))
             s.rd(REG['RING_ISSUE'], len(self.records))
             s.rd(REG['LEVELS'], 32 << 16)
+            modes = [self.export_mode_of(r) for r in self.exported()]
+            if modes and EXPORT_EITHER not in modes:
+                s.rd(REG['CNT_EXPORT_SKIP'], modes.count(EXPORT_SKIPPED))
+            elif modes:
+                s.rdp(REG['CNT_EXPORT_SKIP'])
 
     def outcome_lines(self, record, group, checks):
         """Further points of each source (kind bit 9), and the other outcomes that the model
@@ -454,6 +494,31 @@ class TopTest:
             lines.append(' '.join('%x' % w for w in words))
         return lines
 
+    # EXPORTS
+    def exported(self):
+        """Records with an export line: every dwell that stage A took and whose descriptor
+        asked for the export."""
+        return [record for record, _, _ in self.records if record.export is not None]
+
+    def export_mode_of(self, record):
+        return self.export_modes.get(record.seq, self.export_mode)
+
+    def export_line(self, record):
+        return ' '.join(['%x' % record.seq, '%d' % self.export_mode_of(record)] +
+                        ['%032x' % word for word in record.export])
+
+    def save_exports(self, name):
+        records = self.exported()
+        with open(os.path.join(self.work, name), 'w') as handle:
+            for record in records:
+                handle.write(self.export_line(record) + '\n')
+        self.exports_written += sum(1 for r in records
+                                    if self.export_mode_of(r) == EXPORT_WRITTEN)
+        self.exports_saved = True
+        modes = [self.export_mode_of(r) for r in records]
+        print('exports: %d written, %d either, %d skipped'
+              % tuple(modes.count(m) for m in (EXPORT_WRITTEN, EXPORT_EITHER, EXPORT_SKIPPED)))
+
     def save_expected(self, name):
         with open(os.path.join(self.work, name), 'w') as handle:
             for record, group, checks in self.records:
@@ -463,6 +528,10 @@ class TopTest:
                 for line in self.polar_lines(record, checks):
                     handle.write(line + '\n')
         self.script.lines.insert(self.expect_at, 'expect ' + name)
+        if self.exported():
+            exports = name.replace('expected', 'exports')
+            self.save_exports(exports)
+            self.script.lines.insert(self.expect_at + 1, 'exports ' + exports)
         checked = sum(n for n, _, _ in self.polar_summary)
         print('polarization: %d sources of %d results checked, %d reference points, %d of them '
               'with an open mark' % (checked, len(self.polar_summary),
@@ -471,6 +540,8 @@ class TopTest:
 
     def save(self):
         self.save_expected('expected.txt')
+        if self.exports_saved:
+            self.script.add('export_count', self.exports_written)
         self.script.lines.insert(0, 'limit %d' % self.clock_budget)
         self.script.save(self.work)
         print('%s: %d lines, %d records, clock budget %d'

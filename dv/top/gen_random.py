@@ -16,6 +16,9 @@ MARGIN = 2500  # clocks between a stage handoff and the end of the busy stage
 ACCESS_CLOCKS = 12  # rough length of one register access, for the pauses
 HANDOFF_RETRIES = 40
 MARK_SEED = 1  # seed offset of the flag placement's own generator
+EXPORT_SEED = 2  # seed offset of the export bits' own generator
+READ_CLOCKS = 1500  # a record from its commit to the reader's tail write past it
+DRAIN_CLOCKS = 4000  # an export from its handoff to its last write response
 WIDE_DECIM = 16  # decimation above this is drawn with a short dwell
 WIDE_SPAN = 16384  # most beats a dwell of wide decimation spans
 # dwell number -> (snapshots, decimation), drawn otherwise at random
@@ -121,6 +124,7 @@ class Plan:
     intended: dict = field(default_factory=dict)  # dwell ID -> first line
     order: int = 0
     marks: np.random.Generator = None  # flags on beats that no dwell takes
+    exports: np.random.Generator = None  # export bits
 
     def act(self, line, kind, *args):
         self.order += 1
@@ -283,7 +287,8 @@ def random_descriptor(plan, cfg, dwell_id):
         dwell_id=dwell_id, start_time=0, snapshots=snapshots, decim=decim,
         rho=int(rng.choice([3072, 2048, 3500])), profile=int(rng.choice(valid)),
         sources=int(rng.integers(1, build.m_max + 1)) if rng.random() < 0.5 else 0,
-        sweeps=int(rng.integers(2, 9)), dump=int(rng.random() < 0.3))
+        sweeps=int(rng.integers(2, 9)), dump=int(rng.random() < 0.3),
+        export=int(plan.exports.random() < 0.5))
 
 
 def idle_clocks(build, cfg):
@@ -294,6 +299,7 @@ def plan_traffic(name, build):
     rng = np.random.default_rng(SEEDS[name])
     plan = Plan(build, rng)
     plan.marks = np.random.default_rng(SEEDS[name] + MARK_SEED)
+    plan.exports = np.random.default_rng(SEEDS[name] + EXPORT_SEED)
     plan.sets.append(random_set(rng, build))
     current = 0
     dwell_id = 0x1000
@@ -579,6 +585,7 @@ def emit(work, plan):
     test.ring(ring_log2)
     points = max(g.az_count * g.el_count for c in plan.sets for g in c.grids)
     test.dump(4096 * -(-points // 1024))
+    test.export()
     test.reader(True, delay=int(rng.integers(0, 200)), poll=int(rng.integers(10, 80)))
     s.wr(REG['IRQ_ENABLE'], 0x7F)
     errors = sorted(set(int(e) for e in rng.integers(0, len(records), 4)))
@@ -629,6 +636,7 @@ def emit(work, plan):
         s.add('wait', 20)
         test.arm_pps(flush)
         s.add('pps')
+    export_plan(test, records, details, sets, ring_log2, errors)
     test.expect(records, details, cfg=sets)
     test.drops += len(trace.drops)
     test.clock_budget += sum(plan.pause_clocks(line) for line in plan.actions) + 200000
@@ -655,6 +663,61 @@ def emit(work, plan):
     print('records by kind (result, late, overrun, profile): %s, refused pushes %d, sets %d'
           % ([summary.get(k, 0) for k in range(4)], len(plan.refused), len(plan.sets)))
     test.save()
+
+
+def export_plan(test, records, details, sets, ring_log2, errors):
+    """Check of every export. An export is written when the model shows, from stream clocks
+    alone, that the reader has freed enough slots and the previous export has drained at
+    its take. Elsewhere it may be written or skipped. The error ordinals count every burst,
+    so an export can take an error only while the exports certainly written ahead of it
+    and the records freed ahead of it hold too few bursts to reach the last ordinal."""
+    build = test.build
+    size = 1 << ring_log2
+    front = fm.latency_terms(build, None, 2)['front']
+
+    # latest commit of every slot: no later than the next result's strobe
+    commit = {}
+    bound = None
+    for record in reversed(records):
+        if record.kind == fm.CMPL_RESULT:
+            desc = details[record.seq][0].desc
+            bound = record.end_clock + fm.latency(build, sets[record.seq].grids[desc.profile],
+                                                  desc.sweeps)
+        commit[record.seq] = bound
+    freed = []  # clock by which the reader has freed each slot, in order
+    for record in records:
+        if commit[record.seq] is None or (freed and freed[-1] is None):
+            freed.append(None)
+        else:
+            freed.append(max([commit[record.seq]] + freed[-1:]) + READ_CLOCKS)
+
+    drained = None
+    bursts = 0
+    for record in records:
+        if record.export is None:
+            continue
+        handoff = record.end_clock + front
+        tail = 0
+        while tail < len(freed) and freed[tail] is not None and \
+                freed[tail] <= handoff - 2:
+            tail += 1
+        if record.seq - tail < size and (drained is None or handoff >= drained):
+            mode = ft.EXPORT_WRITTEN
+        else:
+            mode = ft.EXPORT_EITHER
+            test.export_modes[record.seq] = mode
+        # the records freed before the take were written ahead of the export
+        if errors and bursts + tail <= max(errors):
+            test.export_errors[record.seq] = ft.EXPORT_ERROR_MAY
+        if mode == ft.EXPORT_WRITTEN:
+            bursts += len(fm.export_bursts(build))
+        drained = handoff + DRAIN_CLOCKS
+    modes = [test.export_modes.get(r.seq, ft.EXPORT_WRITTEN) for r in records
+             if r.export is not None]
+    asked = sum(1 for r in records if r.export is not None)
+    print('exports of %d dwells that stage A took: %d written, %d written or skipped, '
+          '%d that may take an error' % (asked, modes.count(ft.EXPORT_WRITTEN),
+                                        modes.count(ft.EXPORT_EITHER), len(test.export_errors)))
 
 
 def reach(build, records, details):

@@ -193,8 +193,9 @@ def tail_ahead(work, log2=2):
 
 def tail_at_dwell(work):
     """RING_TAIL beyond RING_ISSUE but equal to the sequence number of the dwell that runs:
-    the records are held, while the dump check of that dwell finds room and its dump is
-    written whole."""
+    the records are held, and although the dwell's own sequence number is within the ring
+    of the tail, RING_ISSUE - RING_TAIL exceeds the ring size, so its dump is not written
+    and the record carries the dump-cut flag with no beats."""
     build = ft.build_of(work)
     cfg = ft.config(build)
     test = ft.TopTest(work, build)
@@ -253,10 +254,10 @@ def tail_at_dwell(work):
 
     s.add('tail', '%x' % issue)
     test.reader(True)
+    fm.dump_not_written(records[dwell])
     test.expect(records, details, cfg=cfg)
     test.drops += len(trace.drops)
     test.wait_all()
-    write_dump(test, cfg, details, dwell)
     test.final_checks()
     test.save()
 
