@@ -40,7 +40,7 @@ Components
      - AXI4-Lite master: ``write``, ``read``, ``read_check``, random delays, a bus lock
    * - ``fg_tb_axi_mem.sv``
      - ``fg_tb_axi_mem``
-     - AXI4 write-only memory with random ready and response delays, error responses by burst, and the ring monitor
+     - AXI4 write-only memory with random ready and response delays or a fixed response latency, error responses by burst or address, and the monitor of the ring, dump and export areas
    * - ``fg_tb_snap.sv``
      - ``fg_tb_snap``
      - snapshot source replaying a stimulus file, and the PPS driver
@@ -91,6 +91,15 @@ it can fall in the clock of a beat.
    * - ``check_dump``
      - seq, file
      - compare the dump slot of a record with a file of code ranges
+   * - ``export``
+     - base, stride
+     - export registers, and the same export area for the memory monitor
+   * - ``exports``
+     - file
+     - expected covariance exports, one line per dwell
+   * - ``export_count``
+     - count
+     - check how many exports were compared as written, and print the open ones
    * - ``check_bus_error``
      -
      - compare ``BUS_ERR_*`` with the first error response the memory model sent
@@ -121,9 +130,12 @@ it can fall in the clock of a beat.
    * - ``bp``
      - AW, W, B
      - percentages of clocks with ready low, and of responses delayed
-   * - ``err``
-     - burst, response
-     - SLVERR or DECERR on the burst with that number
+   * - ``err``, ``err_addr``
+     - burst or address, response
+     - SLVERR or DECERR on the burst with that number, or once on the next burst that starts at that address
+   * - ``blat``
+     - clocks
+     - every write response sampled that many clocks after the last data beat of its burst (1 is the next clock), or the random delays of ``bp`` for 0
    * - ``expect``
      - file
      - expected records, in sequence order
@@ -142,6 +154,9 @@ it can fall in the clock of a beat.
    * - ``strobe_clocks``
      -
      - check every window given so far
+   * - ``commit_at``, ``tail_at``
+     - line, clocks, offsets [, tail]
+     - ``CFG_COMMIT`` with its address and data handshakes at offsets from the clock of a stimulus line, given as clocks after the stream's launch, or a ``RING_TAIL`` write with both handshakes at one offset. A handshake off its clock fails the test. ``tail_at`` moves neither the reader's tail nor the memory monitor
 
 The software model is split between the generator and the testbench. The
 generator writes the register sequences (grid profiles, pointing angles,
@@ -269,6 +284,39 @@ waits for its response. The expected dump is a range for every code, the
 specification's spectrum bound around the model's spectrum from both of its
 eigensolvers, and the unused codes of the last beat must be zero.
 
+A burst that lands in an export slot (``EXPORT_BASE + s EXPORT_STRIDE`` modulo
+2^40, for ``s`` below the ring size, with the stride as its extent) must start
+on a 256-byte boundary, have at most 16 beats and end within the slot's ``X``
+beats. It must not go to a slot whose record software has not freed. At most
+two export bursts may wait for their responses at any time, and a record burst
+must not be issued while an export burst of its slot waits for its response.
+``check_bus_error`` accepts a first error on a record, dump or export burst.
+The dwell ID of an export burst comes from the header of its slot.
+
+Every record read from the ring also has its covariance export checked,
+before the reader frees the slot. The memory model keeps, for each export slot,
+the sequence number of the last header (beat 0) written there since reset and
+which beats of the slot were written after it. The ``exports`` file has one line
+per dwell that asks for an export: the sequence number in hex, a mode, and the
+``X`` beats of the export as 32 hex digits each. The mode says how the record's
+export-skipped flag (bit 12) is judged:
+
+* written (0): the flag is clear;
+* either (1): the flag may be set or clear (for a decision the test does not
+  place exactly);
+* skipped (2): the flag is set.
+
+With the flag clear, the slot must hold a header of the record's sequence
+number written since reset, every beat of the slot must have been written after
+it, and each beat must equal the line. With the flag set, the slot must not
+hold such a header. A record whose sequence number has no line must have flags
+12 and 13 clear and must not find its header in the slot. Flags 12 and 13 are
+also compared through the expected records as every other flag. ``export_count``
+fails unless exactly the given number of written lines were checked, and prints
+how the open lines went. A line whose record was never read fails at the end of
+the test. A reset drops the loaded lines and the counts with the expected
+records, and clears the headers.
+
 Some expectations need care:
 
 * Where the model finds a count or a reported valley too close to its
@@ -334,6 +382,18 @@ the cover point one clock after a tagged record passed every check.
    * - ``c_dump_whole``, ``c_dump_cut``
      - a dump written whole, and one cut or not written
      - ``top_dump``, ``top_dump_cut``
+   * - ``c_export_written``, ``c_export_skipped``
+     - an export written and matched, and one skipped
+     - ``top_export_basic``, ``top_export_ring_full``
+   * - ``c_export_error``
+     - a record with the export-error flag
+     - ``top_export_bus_error``
+   * - ``c_export_dump``
+     - an export written for a dwell whose record has dump beats
+     - ``top_export_tail_ahead``
+   * - ``c_export_overrun``
+     - an export written for an overrun record
+     - ``top_export_back_to_back``
    * - ``c_ring_full_commit``, ``c_ring_full_result``
      - a commit, and a result commit, while the ring holds ``2^RING_LOG2_SIZE``
        unfreed records, seen from ``res_strobe_o`` and the register writes
@@ -346,8 +406,8 @@ The last two are in ``fg_doa_chk``, which follows ``RING_TAIL`` and
 
 * AXI4-Lite and AXI4: valid and payload stable until ready, responses only for
   accepted requests, known responses;
-* record bursts: ``awlen = B - 1`` (a dump burst up to 15, on a 256-byte
-  boundary), ``awsize = 4``, INCR, ``awcache = 0b0011``,
+* record bursts: ``awlen = B - 1`` (a dump or export burst up to 15, on a
+  256-byte boundary), ``awsize = 4``, INCR, ``awcache = 0b0011``,
   ``awprot = 0``, 16-byte alignment, no 4 KB crossing, full strobes, ``wlast``
   on the last beat of each burst, data never ahead of its address, at most four
   bursts outstanding;

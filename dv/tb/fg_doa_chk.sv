@@ -55,7 +55,7 @@ module fg_doa_chk
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
   localparam int unsigned PAGE_BYTES = 4096;
-  localparam int unsigned DUMP_LEN_MAX = 15;  // awlen of a spectrum dump burst
+  localparam int unsigned DUMP_LEN_MAX = 15;  // awlen of a dump or export burst
   localparam int unsigned LEN_DEPTH = 8;
   localparam int unsigned LEN_PTR_W = 3;
   localparam logic [AXIL_ADDR_W-1:0] REG_RING_LOG2_SIZE = 12'h098;
@@ -280,8 +280,8 @@ module fg_doa_chk
       m_axi_awburst_o == BURST_INCR && m_axi_awcache_o == CACHE_MODIFIABLE &&
       m_axi_awprot_o == 3'b000);
 
-  // A record burst has the record's length. A dump burst has up to 16 beats
-  // and starts on a 256-byte boundary.
+  // A record burst has the record's length. A dump or export burst has up to
+  // 16 beats and starts on a 256-byte boundary.
   a_axi_aw_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rst_ni && m_axi_awvalid_o |->

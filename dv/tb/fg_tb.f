@@ -16,6 +16,7 @@
 ../../rtl/dma/fg_dma_records_chk.sv
 ../../rtl/dma/fg_dma_writer_chk.sv
 ../../rtl/dma/fg_dma_chk.sv
+../../rtl/dma/fg_dma_export_chk.sv
 ../../rtl/csr/fg_csr_chk.sv
 fg_doa_chk.sv
 fg_tb_axil.sv

@@ -7,8 +7,10 @@ module fg_tb
 ) ();
 
   localparam int unsigned B = 2 + 2 * ((M_MAX + 1) / 2) + (N + 3) / 4;  // record beats
+  localparam int unsigned X = 2 + (N * (N + 1) + 3) / 4;  // export beats
   localparam longint unsigned CYCLE_LIMIT_DEFAULT = 64'd2_000_000;
   localparam int unsigned WAIT_LIMIT = 2_000_000;
+  localparam int unsigned TIMED_LEAD = 100;  // clocks a timed write holds the bus ahead
 
   // REGISTER OFFSETS USED BY THE TESTBENCH
   localparam logic [11:0] REG_LATENCY = 12'h018;
@@ -20,6 +22,9 @@ module fg_tb
   localparam logic [11:0] REG_DUMP_BASE_LO = 12'h0A8;
   localparam logic [11:0] REG_DUMP_BASE_HI = 12'h0AC;
   localparam logic [11:0] REG_DUMP_STRIDE = 12'h0B0;
+  localparam logic [11:0] REG_EXPORT_BASE_LO = 12'h0B4;
+  localparam logic [11:0] REG_EXPORT_BASE_HI = 12'h0B8;
+  localparam logic [11:0] REG_EXPORT_STRIDE = 12'h0BC;
   localparam logic [11:0] REG_BUS_ERR_ADDR_LO = 12'h0C0;
   localparam logic [11:0] REG_BUS_ERR_ADDR_HI = 12'h0C4;
   localparam logic [11:0] REG_BUS_ERR_INFO = 12'h0C8;
@@ -203,7 +208,9 @@ module fg_tb
     .rresp_i  (s_axil_rresp)
   );
 
-  fg_tb_axi_mem u_mem (
+  fg_tb_axi_mem #(
+    .EXPORT_BEATS(X)
+  ) u_mem (
     .clk_i    (clk),
     .rst_ni   (rst_ni),
     .awvalid_i(m_axi_awvalid),
@@ -281,10 +288,12 @@ module fg_tb
     logic [31:0] head;
     logic [1:0] resp;
     logic [AXI_DATA_W-1:0] beat[B];
+    logic [AXI_DATA_W-1:0] export_beat[X];
     longint unsigned first_beat;
     int unsigned slot;
     int unsigned dump_beats;
     bit dump_in_order;
+    int unsigned errors_before;
     u_axil.read(REG_RING_HEAD, head, resp);
     check_okay("RING_HEAD read", resp);
     while (reader_tail != head && reader_on) begin
@@ -292,7 +301,16 @@ module fg_tb
       first_beat = ring_first_beat + 64'(slot) * 64'(RECORD_BYTES / 16);
       for (int unsigned i = 0; i < B; i++) beat[i] = u_mem.read_beat(first_beat + 64'(i));
       dump_beats = u_mem.dump_written(slot, dump_in_order);
+      errors_before = u_records.errors;
       u_records.check_memory(reader_tail, beat, dump_beats, dump_in_order);
+
+      // export of the same slot
+      first_beat = u_mem.export_first_beat(slot);
+      for (int unsigned i = 0; i < X; i++) export_beat[i] = u_mem.read_beat(first_beat + 64'(i));
+      u_records.check_export(reader_tail, beat[0], export_beat,
+                             u_mem.export_holds(slot, reader_tail), u_mem.export_whole(slot),
+                             errors_before);
+
       repeat (reader_delay) @(posedge clk);
       reader_tail++;
       u_mem.free_slot(slot);
@@ -360,6 +378,18 @@ module fg_tb
     check_okay("DUMP_STRIDE write", resp);
   endtask
 
+  // COVARIANCE EXPORT
+  task automatic export_setup(input logic [AXI_ADDR_W-1:0] base, input longint unsigned stride);
+    logic [1:0] resp;
+    u_mem.set_export(base, stride);
+    u_axil.write(REG_EXPORT_BASE_LO, base[31:0], 4'hF, resp);
+    check_okay("EXPORT_BASE_LO write", resp);
+    u_axil.write(REG_EXPORT_BASE_HI, 32'(base[39:32]), 4'hF, resp);
+    check_okay("EXPORT_BASE_HI write", resp);
+    u_axil.write(REG_EXPORT_STRIDE, 32'(stride), 4'hF, resp);
+    check_okay("EXPORT_STRIDE write", resp);
+  endtask
+
   // Compare the dump of a record with a file of code ranges: the number of
   // codes, then the lowest and highest code of each, in grid order.
   task automatic check_dump(input logic [31:0] seq, input string path);
@@ -424,9 +454,9 @@ module fg_tb
     end
     info = {14'd0, u_mem.first_error_resp, u_mem.first_error_id};
     u_axil.read_check(REG_BUS_ERR_INFO, info, '1, 2'b00);
-    $display("TB_INFO first error response %0d at 0x%010h, dwell ID %0d%s", u_mem.first_error_resp,
-             u_mem.first_error_addr, u_mem.first_error_id,
-             u_mem.first_error_dump_slot >= 0 ? " (dump burst)" : "");
+    $display("TB_INFO first error response %0d at 0x%010h, dwell ID %0d (%s burst)",
+             u_mem.first_error_resp, u_mem.first_error_addr, u_mem.first_error_id,
+             u_mem.kind_name(u_mem.first_error_kind));
   endtask
 
   // WRITE MASTER ACTIVITY
@@ -555,15 +585,17 @@ module fg_tb
     end
   endtask
 
-  // TIMED COMMIT
-  // CFG_COMMIT with its address and data handshakes at given offsets from the
-  // clock in which a beat is sampled. The beat's clock is predicted from the
-  // launch of its stream and checked once the beat has come, so a write that
-  // missed its clocks fails the test instead of testing another offset.
+  // TIMED WRITES
+  // A register write with its address and data handshakes at given offsets
+  // from the clock in which a beat is sampled. The beat's clock is predicted
+  // from the launch of its stream and checked once the beat has come, so a
+  // write that missed its clocks fails the test instead of testing another
+  // offset.
   longint unsigned stream_cycle = 0;  // clock of the last stream launch
 
-  task automatic commit_at(input int unsigned line, input int unsigned rel,
-                           input int aw_offset, input int w_offset);
+  task automatic write_at(input string what, input logic [11:0] address, input logic [31:0] data,
+                          input int unsigned line, input int unsigned rel, input int aw_offset,
+                          input int w_offset);
     longint unsigned beat;
     longint unsigned now;
     longint          aw_wait;
@@ -571,36 +603,47 @@ module fg_tb
     int unsigned     aw_at;
     int unsigned     w_at;
     int unsigned     waited;
+    longint          lead;
     logic [1:0]      resp;
     beat = stream_cycle + rel;
     now = cycle;
     aw_wait = longint'(beat) + aw_offset - longint'(now) - 1;
     w_wait = longint'(beat) + w_offset - longint'(now) - 1;
     if (aw_wait < 0 || w_wait < 0) begin
-      $display("TB_ERROR commit at beat %0d: clock %0d has passed", line,
+      $display("TB_ERROR %s at beat %0d: clock %0d has passed", what, line,
                aw_wait < w_wait ? aw_offset : w_offset);
       u_records.errors++;
       return;
     end
-    u_axil.write_timed(REG_CFG_COMMIT, 32'd1, int'(aw_wait), int'(w_wait), aw_at, w_at, resp);
-    check_okay("CFG_COMMIT write", resp);
+
+    // The bus model gives up on a timed write after a bounded wait, so a
+    // write far ahead idles here until shortly before its first handshake.
+    lead = aw_wait < w_wait ? aw_wait : w_wait;
+    if (lead > TIMED_LEAD) begin
+      repeat (lead - TIMED_LEAD) @(posedge clk);
+      now = cycle;
+      aw_wait = longint'(beat) + aw_offset - longint'(now) - 1;
+      w_wait = longint'(beat) + w_offset - longint'(now) - 1;
+    end
+    u_axil.write_timed(address, data, int'(aw_wait), int'(w_wait), aw_at, w_at, resp);
+    check_okay($sformatf("%s write", what), resp);
     waited = 0;
     while (!u_snap.beat_cycle.exists(line) && waited < WAIT_LIMIT) begin
       @(posedge clk);
       waited++;
     end
     if (!u_snap.beat_cycle.exists(line) || u_snap.beat_cycle[line] != beat) begin
-      $display("TB_ERROR commit at beat %0d: the beat came in clock %0d, not %0d", line,
+      $display("TB_ERROR %s at beat %0d: the beat came in clock %0d, not %0d", what, line,
                u_snap.beat_cycle.exists(line) ? u_snap.beat_cycle[line] : 0, beat);
       u_records.errors++;
     end else if (longint'(now + aw_at) != longint'(beat) + aw_offset ||
                  longint'(now + w_at) != longint'(beat) + w_offset) begin
-      $display("TB_ERROR commit at beat %0d: handshakes %0d and %0d clocks after it, not %0d and %0d",
-               line, longint'(now + aw_at) - longint'(beat), longint'(now + w_at) - longint'(beat),
-               aw_offset, w_offset);
+      $display("TB_ERROR %s at beat %0d: handshakes %0d and %0d clocks after it, not %0d and %0d",
+               what, line, longint'(now + aw_at) - longint'(beat),
+               longint'(now + w_at) - longint'(beat), aw_offset, w_offset);
       u_records.errors++;
     end else begin
-      $display("TB_INFO commit at beat %0d: address %0d, data %0d clocks after it", line,
+      $display("TB_INFO %s at beat %0d: address %0d, data %0d clocks after it", what, line,
                aw_offset, w_offset);
     end
   endtask
@@ -611,23 +654,25 @@ module fg_tb
     u_axil.acquire();
     u_snap.abort = 1'b1;
     u_records.restart();
-    u_mem.clear();
     strobe_cycle.delete();
     windows.delete();
     @(posedge clk);
     rst_ni <= 1'b0;
     u_axil.idle();
+    // Clear the memory model only once the block is in reset, because a burst
+    // accepted before it may still send data until then.
+    @(posedge clk);
+    u_mem.clear();
     if (scramble && clocks > 2) begin
       // Random values on every input from the second clock of reset on, and
       // idle inputs in its last clock.
-      @(posedge clk);
       fork
         u_snap.scramble(clocks - 2);
         u_axil.scramble(clocks - 2);
       join
       @(posedge clk);
     end else begin
-      repeat (clocks) @(posedge clk);
+      repeat (clocks > 0 ? clocks - 1 : 0) @(posedge clk);
     end
     // The bus is already idle here. Idling it again in this clock would put two
     // nonblocking writes on one valid, which one simulator does not order.
@@ -746,6 +791,18 @@ module fg_tb
           void'($fscanf(handle, "%h %h", address, data));
           dump_setup(address, 64'(data));
         end
+        "export": begin
+          void'($fscanf(handle, "%h %h", address, data));
+          export_setup(address, 64'(data));
+        end
+        "exports": begin
+          void'($fscanf(handle, "%s", name));
+          u_records.load_exports({work, "/", name});
+        end
+        "export_count": begin
+          void'($fscanf(handle, "%d", count));
+          u_records.check_export_count(count);
+        end
         "check_dump": begin
           void'($fscanf(handle, "%h %s", data, name));
           check_dump(data, {work, "/", name});
@@ -800,6 +857,11 @@ module fg_tb
           void'($fscanf(handle, "%d %h", arg, resp));
           u_mem.error_of[arg] = resp;
         end
+        "err_addr": begin
+          void'($fscanf(handle, "%h %h", address, resp));
+          u_mem.error_at[64'(address)] = resp;
+        end
+        "blat": void'($fscanf(handle, "%d", u_mem.b_latency));
         "expect": begin
           void'($fscanf(handle, "%s", name));
           u_records.load({work, "/", name});
@@ -826,7 +888,11 @@ module fg_tb
         end
         "commit_at": begin
           void'($fscanf(handle, "%d %d %d %d", arg, count, offset, second));
-          commit_at(arg, count, offset, second);
+          write_at("commit", REG_CFG_COMMIT, 32'd1, arg, count, offset, second);
+        end
+        "tail_at": begin
+          void'($fscanf(handle, "%d %d %d %h", arg, count, offset, data));
+          write_at("tail", REG_RING_TAIL, data, arg, count, offset, offset);
         end
         "strobe_at": begin
           window_t window;

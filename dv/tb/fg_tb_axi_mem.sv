@@ -2,7 +2,9 @@
 // monitor of the record ring.
 module fg_tb_axi_mem
   import fg_pkg::*;
-(
+#(
+  parameter int unsigned EXPORT_BEATS = 30
+) (
   input  logic                  clk_i,
   input  logic                  rst_ni,
   input  logic                  awvalid_i,
@@ -24,18 +26,28 @@ module fg_tb_axi_mem
 );
 
   localparam int unsigned RESP_DELAY_MAX = 12;
+  localparam int unsigned EXPORT_OPEN_MAX = 2;  // export bursts without a response
+  localparam longint unsigned ADDR_MASK = (64'd1 << AXI_ADDR_W) - 1;
+
+  // KINDS OF BURSTS
+  localparam int unsigned BURST_RECORD = 0;
+  localparam int unsigned BURST_DUMP = 1;
+  localparam int unsigned BURST_EXPORT = 2;
 
   typedef struct {
     logic [AXI_ADDR_W-1:0] addr;
     int unsigned           beats;
     int unsigned           ordinal;
-    int                    dump_slot;  // -1 for a record burst
+    int unsigned           kind;
+    int                    slot;   // ring index of a dump or export burst
+    logic [1:0]            resp;
   } burst_t;
 
   typedef struct {
-    logic [1:0]      resp;
-    longint unsigned due;        // cycle from which the response may be sent
-    int              dump_slot;
+    logic [1:0]            resp;
+    longint unsigned       due;   // cycle from which the response may be sent
+    int unsigned           kind;
+    int                    slot;
     logic [AXI_ADDR_W-1:0] addr;
   } response_t;
 
@@ -54,7 +66,9 @@ module fg_tb_axi_mem
   int unsigned aw_stall;  // percent of clocks with ready low
   int unsigned w_stall;
   int unsigned b_stall;  // percent chance of an extra response delay
+  int unsigned b_latency;  // clocks from a last data beat to its response, 0 for random
   logic [1:0] error_of[int unsigned];  // response by burst ordinal
+  logic [1:0] error_at[longint unsigned];  // response by start address, used once
 
   // RING UNDER WATCH
   bit ring_enabled;
@@ -74,12 +88,24 @@ module fg_tb_axi_mem
   int unsigned dump_top[int unsigned];  // highest beat index + 1
   bit dump_again[int unsigned];  // a beat written twice
 
+  // COVARIANCE EXPORT UNDER WATCH
+  bit export_enabled;
+  logic [AXI_ADDR_W-1:0] export_base;
+  longint unsigned export_stride;
+  int unsigned export_open[int unsigned];  // export bursts of a slot without a response
+  int unsigned exports_open;  // export bursts without a response
+  int unsigned max_exports_open;
+  int unsigned export_bursts;
+  logic [31:0] export_header[int unsigned];  // seq of the header written since reset
+  bit [127:0] export_seen[int unsigned];  // beats written since the slot's header
+
   // FIRST ERROR RESPONSE
   bit first_error_seen;
   logic [AXI_ADDR_W-1:0] first_error_addr;
   logic [1:0] first_error_resp;
-  int first_error_dump_slot;  // -1 when it hit a record burst
-  logic [15:0] first_error_id;  // from the record's beat 0, once written
+  int unsigned first_error_kind;
+  int first_error_slot;  // ring index of a dump or export burst
+  logic [15:0] first_error_id;  // from the header of the record or export, once written
   bit first_error_id_known;
 
   // STORAGE AND COUNTS
@@ -87,7 +113,7 @@ module fg_tb_axi_mem
   burst_t address_queue[$];
   response_t response_queue[$];
   int unsigned bursts_accepted;
-  int unsigned record_bursts;  // bursts outside the dump area
+  int unsigned record_bursts;  // bursts outside the dump and export areas
   int unsigned bursts_done;
   int unsigned beat_in_burst;
   int unsigned errors;
@@ -95,31 +121,44 @@ module fg_tb_axi_mem
   longint unsigned cycle;
 
   initial begin
-    aw_stall        = 0;
-    w_stall         = 0;
-    b_stall         = 0;
-    ring_enabled    = 1'b0;
-    dump_enabled    = 1'b0;
-    dump_base       = '0;
-    dump_stride     = 0;
-    ring_base       = '0;
-    ring_log2       = 0;
-    bursts_accepted = 0;
-    record_bursts   = 0;
-    bursts_done     = 0;
-    beat_in_burst   = 0;
-    errors          = 0;
-    max_outstanding = 0;
-    cycle           = 0;
+    aw_stall         = 0;
+    w_stall          = 0;
+    b_stall          = 0;
+    b_latency        = 0;
+    ring_enabled     = 1'b0;
+    dump_enabled     = 1'b0;
+    dump_base        = '0;
+    dump_stride      = 0;
+    export_enabled   = 1'b0;
+    export_base      = '0;
+    export_stride    = 0;
+    exports_open     = 0;
+    max_exports_open = 0;
+    export_bursts    = 0;
+    ring_base        = '0;
+    ring_log2        = 0;
+    bursts_accepted  = 0;
+    record_bursts    = 0;
+    bursts_done      = 0;
+    beat_in_burst    = 0;
+    errors           = 0;
+    max_outstanding  = 0;
+    cycle            = 0;
     first_error_seen = 1'b0;
-    awready_q       = 1'b0;
-    wready_q        = 1'b0;
-    bvalid_q        = 1'b0;
-    bresp_o         = 2'b00;
+    awready_q        = 1'b0;
+    wready_q         = 1'b0;
+    bvalid_q         = 1'b0;
+    bresp_o          = 2'b00;
   end
 
   function automatic bit draw_ready(input int unsigned stall);
     return ($urandom % 100) >= stall;
+  endfunction
+
+  function automatic string kind_name(input int unsigned kind);
+    if (kind == BURST_DUMP) return "dump";
+    if (kind == BURST_EXPORT) return "export";
+    return "record";
   endfunction
 
   // Beat of 16 bytes at a beat address (byte address / 16).
@@ -152,6 +191,16 @@ module fg_tb_axi_mem
     dump_open.delete();
   endfunction
 
+  function automatic void set_export(input logic [AXI_ADDR_W-1:0] base,
+                                     input longint unsigned stride);
+    export_enabled = 1'b1;
+    export_base    = base;
+    export_stride  = stride;
+    export_open.delete();
+    export_header.delete();
+    export_seen.delete();
+  endfunction
+
   // Dump slot of an address, or -1 outside the dump area.
   function automatic int dump_slot_of(input logic [AXI_ADDR_W-1:0] addr);
     longint unsigned offset;
@@ -161,29 +210,96 @@ module fg_tb_axi_mem
     return int'(offset / dump_stride);
   endfunction
 
-  // Address checks of a burst. Returns its dump slot, or -1 for a record.
-  function automatic int check_address(input logic [AXI_ADDR_W-1:0] addr, input logic [7:0] len);
-    int slot;
-    int dump;
-    slot = ring_slot(addr);
-    dump = dump_slot_of(addr);
-    if (!ring_enabled) return -1;
+  // Export slot of an address, or -1 outside the export area. The area wraps
+  // at 2^40 like the block's own slot addresses.
+  function automatic int export_slot_of(input logic [AXI_ADDR_W-1:0] addr);
+    longint unsigned offset;
+    if (!export_enabled || export_stride == 0) return -1;
+    offset = 64'(addr - export_base);
+    if (offset / export_stride >= 64'(1 << ring_log2)) return -1;
+    return int'(offset / export_stride);
+  endfunction
+
+  // Beat index of an address within its export slot.
+  function automatic longint unsigned export_index(input logic [AXI_ADDR_W-1:0] addr,
+                                                   input int unsigned slot);
+    return (64'(addr - export_base) - 64'(slot) * export_stride) / 16;
+  endfunction
+
+  // Beat address of the first beat of an export slot.
+  function automatic longint unsigned export_first_beat(input int unsigned slot);
+    return ((64'(export_base) + 64'(slot) * export_stride) & ADDR_MASK) >> 4;
+  endfunction
+
+  // Whether a header of this sequence number was written to the slot since
+  // reset, and whether every beat of the slot followed it.
+  function automatic bit export_holds(input int unsigned slot, input logic [31:0] seq);
+    return export_header.exists(slot) && export_header[slot] == seq;
+  endfunction
+
+  function automatic bit export_whole(input int unsigned slot);
+    bit [127:0] all;
+    all = (128'd1 << EXPORT_BEATS) - 128'd1;
+    return export_seen.exists(slot) && (export_seen[slot] & all) == all;
+  endfunction
+
+  // Address checks of a burst, which set its kind and slot.
+  function automatic void check_address(inout burst_t burst, input logic [7:0] len);
+    int              slot;
+    int              dump;
+    int              export_slot;
+    longint unsigned index;
+    slot = ring_slot(burst.addr);
+    dump = dump_slot_of(burst.addr);
+    export_slot = export_slot_of(burst.addr);
+    burst.kind = BURST_RECORD;
+    burst.slot = -1;
+    if (!ring_enabled) return;
+
+    // dump
     if (dump >= 0) begin
-      if (len > 8'd15 || addr[7:0] != 8'h00)
-        fail($sformatf("dump burst at 0x%010h with awlen %0d", addr, len));
+      burst.kind = BURST_DUMP;
+      burst.slot = dump;
+      if (len > 8'd15 || burst.addr[7:0] != 8'h00)
+        fail($sformatf("dump burst at 0x%010h with awlen %0d", burst.addr, len));
       if (slot_written.exists(dump) && slot_written[dump])
         fail($sformatf("dump slot %0d written while its record is unread", dump));
       dump_open[dump] = dump_open.exists(dump) ? dump_open[dump] + 1 : 1;
-      return dump;
+      return;
     end
-    if (slot < 0) fail($sformatf("burst at 0x%010h outside the ring", addr));
-    else if (addr[7:0] != 8'h00) fail($sformatf("burst at 0x%010h off a slot boundary", addr));
+
+    // export
+    if (export_slot >= 0) begin
+      burst.kind = BURST_EXPORT;
+      burst.slot = export_slot;
+      index = export_index(burst.addr, export_slot);
+      export_bursts++;
+      if (len > 8'd15 || burst.addr[7:0] != 8'h00)
+        fail($sformatf("export burst at 0x%010h with awlen %0d", burst.addr, len));
+      if (index + 64'(len) + 1 > 64'(EXPORT_BEATS))
+        fail($sformatf("export burst at 0x%010h with awlen %0d runs past beat %0d of slot %0d",
+                       burst.addr, len, EXPORT_BEATS, export_slot));
+      if (slot_written.exists(export_slot) && slot_written[export_slot])
+        fail($sformatf("export slot %0d written while its record is unread", export_slot));
+      exports_open++;
+      if (exports_open > EXPORT_OPEN_MAX)
+        fail($sformatf("%0d export bursts outstanding at 0x%010h", exports_open, burst.addr));
+      if (exports_open > max_exports_open) max_exports_open = exports_open;
+      export_open[export_slot] = export_open.exists(export_slot) ? export_open[export_slot] + 1 : 1;
+      return;
+    end
+
+    // record
+    if (slot < 0) fail($sformatf("burst at 0x%010h outside the ring", burst.addr));
+    else if (burst.addr[7:0] != 8'h00)
+      fail($sformatf("burst at 0x%010h off a slot boundary", burst.addr));
     else if (slot_written.exists(slot) && slot_written[slot])
       fail($sformatf("ring slot %0d written again before software freed it", slot));
     else if (dump_open.exists(slot) && dump_open[slot] != 0)
       fail($sformatf("record of ring slot %0d ahead of its dump's responses", slot));
+    else if (export_open.exists(slot) && export_open[slot] != 0)
+      fail($sformatf("record of ring slot %0d ahead of its export's responses", slot));
     if (slot >= 0) slot_written[slot] = 1'b1;
-    return -1;
   endfunction
 
   function automatic void fail(input string text);
@@ -217,6 +333,22 @@ module fg_tb_axi_mem
     if (index + 1 > 64'(dump_top[slot])) dump_top[slot] = int'(index + 1);
   endfunction
 
+  // Beat 0 of an export starts the slot afresh.
+  function automatic void note_export_beat(input int unsigned slot, input longint unsigned index,
+                                           input logic [AXI_DATA_W-1:0] data);
+    if (index == 0) begin
+      export_header[slot] = data[31:0];
+      export_seen[slot] = '0;
+      if (first_error_seen && !first_error_id_known && first_error_kind == BURST_EXPORT &&
+          first_error_slot == int'(slot)) begin
+        first_error_id = data[47:32];
+        first_error_id_known = 1'b1;
+      end
+    end
+    if (!export_seen.exists(slot)) export_seen[slot] = '0;
+    if (index < 128) export_seen[slot][7'(index)] = 1'b1;
+  endfunction
+
   // Dump beats of a slot since it was freed, and whether they are exactly
   // beats 0 up, once each.
   function automatic int unsigned dump_written(input int unsigned slot, output bit in_order);
@@ -237,8 +369,32 @@ module fg_tb_axi_mem
     dump_distinct.delete();
     dump_top.delete();
     dump_again.delete();
+    export_open.delete();
+    export_header.delete();
+    export_seen.delete();
+    exports_open = 0;
     first_error_seen = 1'b0;
     beat_in_burst = 0;
+  endfunction
+
+  // First error response: its address, and the dwell ID from the header of
+  // the record or export, or later from the dump's record.
+  function automatic void capture_error(input response_t response);
+    longint unsigned header;
+    first_error_seen = 1'b1;
+    first_error_addr = response.addr;
+    first_error_resp = response.resp;
+    first_error_kind = response.kind;
+    first_error_slot = response.slot;
+    first_error_id_known = 1'b0;
+    if (response.kind == BURST_RECORD) begin
+      first_error_id = read_beat(64'(response.addr[AXI_ADDR_W-1:4]))[47:32];
+      first_error_id_known = 1'b1;
+    end else if (response.kind == BURST_EXPORT && export_header.exists(response.slot)) begin
+      header = export_first_beat(response.slot);
+      first_error_id = read_beat(header)[47:32];
+      first_error_id_known = 1'b1;
+    end
   endfunction
 
   // CHANNELS
@@ -269,8 +425,14 @@ module fg_tb_axi_mem
                      awaddr_i, awsize_i, awburst_i, awcache_i, awprot_i);
             errors++;
           end
-          burst.dump_slot = check_address(awaddr_i, awlen_i);
-          if (burst.dump_slot < 0) record_bursts++;
+          check_address(burst, awlen_i);
+          if (burst.kind == BURST_RECORD) record_bursts++;
+          burst.resp = 2'b00;
+          if (error_at.exists(64'(awaddr_i))) begin
+            burst.resp = error_at[64'(awaddr_i)];
+            error_at.delete(64'(awaddr_i));
+          end
+          if (error_of.exists(burst.ordinal)) burst.resp = error_of[burst.ordinal];
           address_queue.push_back(burst);
         end
 
@@ -282,12 +444,15 @@ module fg_tb_axi_mem
           end else begin
             burst = address_queue[0];
             mem[64'(burst.addr[AXI_ADDR_W-1:4])+64'(beat_in_burst)] = wdata_i;
-            if (burst.dump_slot >= 0)
-              note_dump_beat(burst.dump_slot,
-                             (64'(burst.addr) - 64'(dump_base) - 64'(burst.dump_slot) * dump_stride)
+            if (burst.kind == BURST_DUMP)
+              note_dump_beat(burst.slot,
+                             (64'(burst.addr) - 64'(dump_base) - 64'(burst.slot) * dump_stride)
                              / 16 + 64'(beat_in_burst));
+            else if (burst.kind == BURST_EXPORT)
+              note_export_beat(burst.slot, export_index(burst.addr, burst.slot) +
+                               64'(beat_in_burst), wdata_i);
             else if (beat_in_burst == 0 && first_error_seen && !first_error_id_known &&
-                     first_error_dump_slot >= 0 && ring_slot(burst.addr) == first_error_dump_slot)
+                     first_error_kind == BURST_DUMP && ring_slot(burst.addr) == first_error_slot)
             begin
               first_error_id = wdata_i[47:32];
               first_error_id_known = 1'b1;
@@ -305,10 +470,17 @@ module fg_tb_axi_mem
             if (beat_in_burst == burst.beats) begin
               void'(address_queue.pop_front());
               beat_in_burst = 0;
-              response.resp = error_of.exists(burst.ordinal) ? error_of[burst.ordinal] : 2'b00;
-              delay = ($urandom % 100) < b_stall ? $urandom % RESP_DELAY_MAX : 0;
-              response.due = cycle + 1 + 64'(delay);
-              response.dump_slot = burst.dump_slot;
+              response.resp = burst.resp;
+              // A fixed latency counts from this clock to the one in which
+              // bvalid is first sampled, so it is driven one clock ahead.
+              if (b_latency != 0) begin
+                response.due = cycle + 64'(b_latency) - 1;
+              end else begin
+                delay = ($urandom % 100) < b_stall ? $urandom % RESP_DELAY_MAX : 0;
+                response.due = cycle + 1 + 64'(delay);
+              end
+              response.kind = burst.kind;
+              response.slot = burst.slot;
               response.addr = burst.addr;
               response_queue.push_back(response);
             end
@@ -317,18 +489,13 @@ module fg_tb_axi_mem
 
         // response
         if (bvalid_q && bready_i) begin
-          if (response_queue[0].dump_slot >= 0) dump_open[response_queue[0].dump_slot]--;
-          if (response_queue[0].resp != 2'b00 && !first_error_seen) begin
-            first_error_seen = 1'b1;
-            first_error_addr = response_queue[0].addr;
-            first_error_resp = response_queue[0].resp;
-            first_error_dump_slot = response_queue[0].dump_slot;
-            first_error_id_known = 1'b0;
-            if (response_queue[0].dump_slot < 0) begin
-              first_error_id = mem[64'(response_queue[0].addr[AXI_ADDR_W-1:4])][47:32];
-              first_error_id_known = 1'b1;
-            end
+          if (response_queue[0].kind == BURST_DUMP) dump_open[response_queue[0].slot]--;
+          if (response_queue[0].kind == BURST_EXPORT) begin
+            export_open[response_queue[0].slot]--;
+            exports_open--;
           end
+          if (response_queue[0].resp != 2'b00 && !first_error_seen)
+            capture_error(response_queue[0]);
           void'(response_queue.pop_front());
           bursts_done++;
         end

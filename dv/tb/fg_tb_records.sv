@@ -45,6 +45,12 @@ module fg_tb_records
   localparam int unsigned TAG_SEAM = 1;  // a source within a coarse step of azimuth 0
   localparam int unsigned TAG_EL_EDGE = 2;  // a source on an edge of the elevation range
 
+  // COVARIANCE EXPORT
+  localparam int unsigned X = 2 + (N * (N + 1) + 3) / 4;  // beats of an export
+  localparam int unsigned EXPORT_WRITTEN = 0;
+  localparam int unsigned EXPORT_EITHER = 1;
+  localparam int unsigned EXPORT_SKIPPED = 2;
+
   typedef struct {
     int unsigned     kind;                 // completion kind
     logic [31:0]     seq;
@@ -114,6 +120,18 @@ module fg_tb_records
   int unsigned polar_open = 0;  // of them, accepted on an open mark
   int unsigned polar_truth = 0;  // of them, held to the emitter's own tilt
 
+  typedef struct {
+    int unsigned           mode;
+    bit                    checked;
+    logic [AXI_DATA_W-1:0] beat[X];
+  } export_t;
+
+  export_t exports[logic [31:0]];  // expected exports by sequence number
+  int unsigned exports_written = 0;  // mode-0 lines checked
+  int unsigned exports_either_written = 0;
+  int unsigned exports_either_skipped = 0;
+  int unsigned exports_skipped = 0;  // mode-2 lines checked
+
   // COVER EVENTS
   // Each is high for one clock after a record that passed its checks.
   logic seen_one_cell = 1'b0;
@@ -124,6 +142,11 @@ module fg_tb_records
   logic seen_profile = 1'b0;
   logic seen_dump_cut = 1'b0;
   logic seen_dump_whole = 1'b0;
+  logic seen_export_written = 1'b0;
+  logic seen_export_skipped = 1'b0;
+  logic seen_export_error = 1'b0;
+  logic seen_export_dump = 1'b0;
+  logic seen_export_overrun = 1'b0;
   bit event_one_cell;
   bit event_seam;
   bit event_el_edge;
@@ -132,6 +155,11 @@ module fg_tb_records
   bit event_profile;
   bit event_dump_cut;
   bit event_dump_whole;
+  bit event_export_written;
+  bit event_export_skipped;
+  bit event_export_error;
+  bit event_export_dump;
+  bit event_export_overrun;
 
   always @(posedge clk_i) begin
     seen_one_cell   <= event_one_cell;
@@ -142,6 +170,11 @@ module fg_tb_records
     seen_profile    <= event_profile;
     seen_dump_cut   <= event_dump_cut;
     seen_dump_whole <= event_dump_whole;
+    seen_export_written <= event_export_written;
+    seen_export_skipped <= event_export_skipped;
+    seen_export_error <= event_export_error;
+    seen_export_dump <= event_export_dump;
+    seen_export_overrun <= event_export_overrun;
     event_one_cell   = 1'b0;
     event_seam       = 1'b0;
     event_el_edge    = 1'b0;
@@ -150,6 +183,11 @@ module fg_tb_records
     event_profile    = 1'b0;
     event_dump_cut   = 1'b0;
     event_dump_whole = 1'b0;
+    event_export_written = 1'b0;
+    event_export_skipped = 1'b0;
+    event_export_error = 1'b0;
+    event_export_dump = 1'b0;
+    event_export_overrun = 1'b0;
   end
 
   c_one_cell_pair :
@@ -168,6 +206,16 @@ module fg_tb_records
   cover property (@(posedge clk_i) seen_dump_cut);
   c_dump_whole :
   cover property (@(posedge clk_i) seen_dump_whole);
+  c_export_written :
+  cover property (@(posedge clk_i) seen_export_written);
+  c_export_skipped :
+  cover property (@(posedge clk_i) seen_export_skipped);
+  c_export_error :
+  cover property (@(posedge clk_i) seen_export_error);
+  c_export_dump :
+  cover property (@(posedge clk_i) seen_export_dump);
+  c_export_overrun :
+  cover property (@(posedge clk_i) seen_export_overrun);
 
   // LOADING
   task automatic load(input string path);
@@ -256,6 +304,36 @@ module fg_tb_records
     $display("TB_INFO %0d expected records from %s", expected.size(), path);
   endtask
 
+  // One line per dwell: seq, mode, then the X beats of the export.
+  task automatic load_exports(input string path);
+    int          handle;
+    int          count;
+    logic [31:0] seq;
+    export_t     line;
+    int unsigned lines;
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      fail($sformatf("records: cannot open %s", path));
+      return;
+    end
+    lines = 0;
+    forever begin
+      if ($fscanf(handle, "%h %d", seq, line.mode) != 2) break;
+      count = 0;
+      for (int unsigned i = 0; i < X; i++) count += $fscanf(handle, "%h", line.beat[i]);
+      if (count != X || line.mode > EXPORT_SKIPPED) begin
+        fail($sformatf("export line of seq %0d in %s: mode %0d with %0d of %0d beats", seq, path,
+                       line.mode, count, X));
+        break;
+      end
+      line.checked = 1'b0;
+      exports[seq] = line;
+      lines++;
+    end
+    $fclose(handle);
+    $display("TB_INFO %0d expected exports from %s", lines, path);
+  endtask
+
   function automatic string polar_key(input int unsigned dim, input int unsigned az,
                                       input int unsigned el);
     return $sformatf("%0d.%0d.%0d", dim, az, el);
@@ -278,6 +356,11 @@ module fg_tb_records
     strobes_seen = 0;
     group_latency.delete();
     have_latency = 1'b0;
+    exports.delete();
+    exports_written = 0;
+    exports_either_written = 0;
+    exports_either_skipped = 0;
+    exports_skipped = 0;
   endfunction
 
   function automatic void fail(input string text);
@@ -659,6 +742,89 @@ module fg_tb_records
     end
   endfunction
 
+  // COVARIANCE EXPORT
+  // Runs after the record of the same slot was compared, with the export
+  // slot as memory holds it, whether a header of this seq was written to the
+  // slot since reset and whether every beat of the slot followed it. Cover
+  // events fire only when the record and its export both passed.
+  function automatic void check_export(input logic [31:0] seq,
+                                       input logic [AXI_DATA_W-1:0] header,
+                                       input logic [AXI_DATA_W-1:0] beat[X], input bit holds,
+                                       input bit whole, input int unsigned errors_before);
+    string       where;
+    bit          skipped;
+    bit          failed;
+    bit          written;
+    int unsigned wrong;
+    export_t     want;
+    where   = $sformatf("export of seq %0d", seq);
+    skipped = header[48+FLAG_EXPORT_SKIP];
+    failed  = header[48+FLAG_EXPORT_ERROR];
+    written = 1'b0;
+
+    // no export expected
+    if (!exports.exists(seq)) begin
+      if (skipped || failed)
+        fail($sformatf("%s: skipped flag %0b and error flag %0b, no export was asked for", where,
+                       skipped, failed));
+      if (holds) fail($sformatf("%s: its slot holds its header, no export was asked for", where));
+      return;
+    end
+
+    want = exports[seq];
+    exports[seq].checked = 1'b1;
+    if (want.mode == EXPORT_WRITTEN && skipped)
+      fail($sformatf("%s: skipped flag set, expected written", where));
+    if (want.mode == EXPORT_SKIPPED && !skipped)
+      fail($sformatf("%s: skipped flag clear, expected skipped", where));
+
+    // beats of a written export
+    if (!skipped && want.mode != EXPORT_SKIPPED) begin
+      written = 1'b1;
+      if (!holds)
+        fail($sformatf("%s: no header of this seq written to its slot since reset", where));
+      else if (!whole) fail($sformatf("%s: not every beat written after its header", where));
+      wrong = 0;
+      for (int unsigned i = 0; i < X; i++) begin
+        if (beat[i] !== want.beat[i]) begin
+          if (wrong < 5)
+            fail($sformatf("%s: beat %0d is 0x%032h, expected 0x%032h", where, i, beat[i],
+                           want.beat[i]));
+          else errors++;
+          wrong++;
+        end
+      end
+    end else if (holds) begin
+      fail($sformatf("%s: skipped flag %0b, and its slot holds its header", where, skipped));
+    end
+
+    // counts
+    case (want.mode)
+      EXPORT_WRITTEN: exports_written++;
+      EXPORT_EITHER: if (skipped) exports_either_skipped++; else exports_either_written++;
+      default: exports_skipped++;
+    endcase
+
+    // cover events
+    if (errors == errors_before) begin
+      event_export_written = written;
+      event_export_skipped = skipped;
+      event_export_error = failed;
+      event_export_dump = written && header[127:112] != 16'd0;
+      event_export_overrun = written && header[48+FLAG_OVERRUN];
+    end
+  endfunction
+
+  function automatic void check_export_count(input int unsigned count);
+    string text;
+    text = $sformatf("TB_INFO exports: %0d written as expected, %0d open ones written",
+                     exports_written, exports_either_written);
+    $display("%s and %0d skipped, %0d skipped as expected", text, exports_either_skipped,
+             exports_skipped);
+    if (exports_written != count)
+      fail($sformatf("%0d exports checked as written, expected %0d", exports_written, count));
+  endfunction
+
   // RESULT STROBE
   function automatic void check_strobe(input logic [15:0] dwell_id, input logic error,
                                        input bit timed, input int unsigned latency);
@@ -718,6 +884,9 @@ module fg_tb_records
       fail($sformatf("%0d of %0d expected records read from memory", next_record, expected.size()));
     if (next_strobe != expected.size())
       fail($sformatf("%0d of %0d expected records committed", next_strobe, expected.size()));
+    foreach (exports[seq])
+      if (!exports[seq].checked)
+        fail($sformatf("export of seq %0d never checked, its record was never read", seq));
   endfunction
 
 endmodule
