@@ -332,6 +332,59 @@ with the registers that reset leaves unset taken as chosen after reset, and
 by hand with a budget of 2,400 s. The registers new since the release are the
 per-slot notes, which are cleared when a slot is reserved and not by reset.
 
+The covariance export changed two of these units again. ``fg_cov`` gained a
+registered tap on its normalization stream and the export port, and
+``fg_csr`` gained the export base and stride registers, an eighth counter and
+a descriptor bit. We laid both out again with ``make pnr UNIT=cov`` and then
+``make pnr UNIT=csr`` on three threads (``PNR_CORES=3``), and both meet every
+layout target. The table gives their figures in the columns of the release
+table, and these replace the release rows for the RTL as it now stands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - unrouted nets
+     - router violations
+     - run time (s)
+   * - ``fg_csr``
+     - 30,668
+     - 4,006
+     - +94.7
+     - +57.7
+     - +430.1
+     - +30.6
+     - 0 of 30,851
+     - 0
+     - 126
+   * - ``fg_cov``
+     - 123,655
+     - 16,259
+     - +109.4
+     - +48.2
+     - +529.1
+     - +18.6
+     - 0 of 126,946
+     - 0
+     - 458
+
+The synthesis step of these layouts counts 24,875 cells (3,589 um2) for
+``fg_csr`` and 106,870 cells (15,703 um2, macros included) for ``fg_cov``.
+The latest setup path of ``fg_csr`` at the slow corner runs from the input
+``stat_overrun_event_i`` into the top bit of the overrun counter, and that of
+``fg_cov`` from a partial-product register of MAC 32 into its product
+register. The closest hold path of ``fg_cov`` now runs from the context
+register into the write pins of an overrun-queue register file, at the fast
+corner. Both routed netlists were proved equal to their RTL in both steps.
+The proof of the RTL against synthesis took 111 s for ``fg_csr`` and 52 s for
+``fg_cov``, and the proof of synthesis against layout took 2 s and 7 s.
+
 Reduced units
 -------------
 

@@ -260,8 +260,10 @@ Units changed since the release
 The table above is the release run. These units were synthesized again alone
 by ``make synth-<unit>`` after their RTL changed. The figures of the record
 writer are from its RTL before the record grew to twelve beats. The record
-writer, the register block and the valley search at the RTL as it stands are
-given only by the synthesis step of their layouts (the README's table).
+writer and the valley search at the RTL as it stands are given only by the
+synthesis step of their layouts (the README's table). The rows of ``fg_cov``
+and ``fg_csr`` are from their RTL with the covariance export, measured by
+``make synth-cov`` and ``make synth-csr`` in 202 s and 60 s on four threads.
 
 .. list-table::
    :header-rows: 1
@@ -277,10 +279,15 @@ given only by the synthesis step of their layouts (the README's table).
      - +5
      - -11.6
    * - ``fg_cov``
-     - 108,159
-     - 15,858
-     - +7
-     - -162
+     - 106,158
+     - 15,655
+     - +8
+     - -189
+   * - ``fg_csr``
+     - 24,875
+     - 3,589
+     - +1
+     - -75
    * - ``fg_spec``
      - 407,201
      - 62,676
@@ -295,6 +302,11 @@ given only by the synthesis step of their layouts (the README's table).
 The latest netlist path of ``fg_polar`` runs from a high-fanout output
 register of the elevation CORDIC into the partial products of the ``sin el``
 multiplier. Its layout meets the clock at both corners.
+
+The latest path of ``fg_csr`` by the estimate runs from the input
+``stat_export_skip_i`` into the top bit of the eighth counter, with 1 ps to
+spare. Its layout meets the clock at both corners, with +94.7 ps of setup
+slack at the slow corner.
 
 Gate-level simulation
 ---------------------
