@@ -95,12 +95,25 @@ def main():
             if name.endswith('.sv') and not name.endswith('_chk.sv') and not is_generated(path):
                 paths.append(path)
     control, datapath = candidate_lines(paths)
+    # A row is known by its file and text as well as its line, because lines move
+    # when the file changes after a draw.
     existing = set()
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
-            existing = {line.split('\t')[0] for line in handle if line.strip()}
-    control = [c for c in shuffled(control, args.seed_file) if c not in existing]
-    datapath = [d for d in shuffled(datapath, args.seed_file) if d not in existing]
+            for line in handle:
+                if line.strip():
+                    fields = line.split('\t')
+                    existing.add(fields[0])
+                    existing.add((fields[0].rsplit(':', 1)[0], fields[3]))
+
+    def drawn(entry):
+        rel, number = entry.rsplit(':', 1)
+        with open(os.path.join(ROOT, rel)) as handle:
+            text = handle.readlines()[int(number) - 1].strip()
+        return entry in existing or (rel, text) in existing
+
+    control = [c for c in shuffled(control, args.seed_file) if not drawn(c)]
+    datapath = [d for d in shuffled(datapath, args.seed_file) if not drawn(d)]
     half = args.count // 2
     picks = control[:args.count - half] + datapath[:half]
     rows = []
