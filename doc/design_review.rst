@@ -323,3 +323,70 @@ requirements, the plan and the specification as it stood.
      - ``top_polar_marks`` and ``_large`` (a strong elliptical emitter at
        40 dB and 8,192 snapshots is marked); every record of every top-level
        test is checked against the bound
+
+Review of the covariance export
+-------------------------------
+
+The plan for the covariance export was reviewed in the same way before its
+specification was written, by one reviewer with the requirements, the plan and
+the specification as it stood.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - X1
+     - An export burst answered with SLVERR left a slot that mixed two dwells
+       (the burst at 0x200 kept dwell 21's words under dwell 37's header),
+       and the record said nothing. With ``ERROR.BUS`` already set,
+       ``BUS_ERR_*`` still named an older dwell.
+     - high
+     - An error response on any burst of an export sets a per-slot
+       export-error bit, which the record carries as its own flag (bit 13).
+     - ``top_export_bus_error`` and ``_large`` (SLVERR on a middle burst and
+       DECERR on the last burst of another dwell: the flag is set, every
+       other word matches the model, and the capture registers are checked);
+       ``dma_small_export_error`` and ``dma_large_export_error``
+   * - X2
+     - One export filled all four outstanding bursts while a coarse dump
+       streamed under a slave with 220-clock write responses. No place freed
+       for about 230 clocks, the dump FIFO overflowed and the dump was cut,
+       which the same bus never does without the export.
+     - medium
+     - At most two export bursts are outstanding. The specification states
+       the arbitration among dump, export and record bursts and how long a
+       ready record can wait.
+     - ``top_export_dump_slow`` and ``_large`` (responses 220 clocks after
+       each burst, an export during the dump ahead of it: the dump is
+       written whole); the testbench's memory model and the export checker
+       hold every test to two export bursts outstanding
+   * - X3
+     - The longest path of ``fg_dma`` already ran from the ring-tail port
+       through the slot check, about 1 ps short in netlist timing. A third
+       copy of the check and a third 40-bit address source on that cone
+       could only make it worse.
+     - medium
+     - The export check works on registered copies of ``RING_TAIL``,
+       ``RING_ISSUE`` and ``CTRL.RING_EN`` and is registered in the clock
+       before the take. The address select is registered. The specification
+       states which register values the check sees.
+     - ``top_export_tail_clock`` and ``_large`` (tail writes one and two
+       clocks either side of the last one seen); ``dma_small_export_tail_edge``
+       and ``dma_large_export_tail_edge``; ``make pnr UNIT=dma``
+   * - X4
+     - Ring of four, records 10 and 11 held after a tail written to 12,
+       beyond ``RING_ISSUE``: dwell 14's export passed ``14 - 12 < 4`` and
+       overwrote record 10's export in slot 2. The dump check had the same
+       hole.
+     - low
+     - Export and dump also require ``RING_ISSUE - RING_TAIL <= 2^RING_LOG2_SIZE``
+       modulo 2^32.
+     - ``top_export_tail_ahead`` and ``_large`` (no export or dump reaches
+       the slot of a held record, and the held exports still match when
+       read); ``top_ring_tail_dump`` and ``_large`` (a tail equal to the
+       running dwell's sequence number no longer lets its dump through)

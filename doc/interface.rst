@@ -402,13 +402,18 @@ The entries are the accumulators of "Real-valued transform and covariance"
 before rounding, in row-major order of the upper triangle, so entry ``k``
 runs over ``(i, j) = (0, 0), (0, 1), ..., (0, N-1), (1, 1), ...`` with
 ``i <= j``. In the small build the upper half of the last beat is zero. The
-header fields are those of the dwell's record, so ``round_e(R_ij)`` of the
-entries are the mantissas that the eigen stage took.
+header carries the exponent and the zero flag that stage A took, so
+``round_e(R_ij)`` of the entries are the mantissas of the eigen stage. They
+equal the record's fields, except in the overrun record of a dwell refused at
+stage B, which carries neither.
 
 ``EXPORT_STRIDE`` must be a multiple of 4,096, which always holds an export,
 and the export slots must not overlap the ring or the dump slots. Other values
 give overlapping writes. Bits ``[11:0]`` of the stride and of ``EXPORT_BASE``
-are zero. A slot is written by INCR bursts of up to 16 beats in address order,
+are zero. The slot address is formed from ``EXPORT_BASE`` and
+``EXPORT_STRIDE`` as held in the clock of the take and ``RING_LOG2_SIZE`` as
+held in the clock before it, so software changes none of them while dwells
+that ask for an export run. A slot is written by INCR bursts of up to 16 beats in address order,
 each starting on a 256-byte boundary (five bursts of 16, 16, 16, 16 and 6
 beats in the large build, two of 16 and 14 in the small).
 
