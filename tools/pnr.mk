@@ -16,10 +16,13 @@ PNR_SRC     = $(or $(PNR_SOURCE_$(UNIT)),$(UNIT))
 # because the equivalence proof gave no answer on registers that synthesis
 # had merged by an invariant of the design.
 PNR_KEEP_REGISTERS := dwell
-# Units whose first proof takes the hints of write_hints in place of the
-# stages alone. These also tie each register copy to its source, which the
-# proof did not find by itself for the copies of the record writer's ring
-# pointers.
+# Units synthesized with write_hints, whose first proof is split at the netlist
+# without register copies (copies/single.v of the hints). The RTL is proved
+# against that netlist, and it against the synthesized one under mode: reset
+# with the copies folder as hints. With copies in the first proof eqcheck
+# related none of them on the record writer and gave no answer. The split
+# holds only while synthesis copies no register without a reset, so
+# set_register_policy must not take -unreset for these units.
 PNR_COPY_HINTS := dma
 PNR_DIR    := $(BUILD_DIR)/pnr/$(UNIT)
 PNR_CONFIG := syn/pnr/config.mk
@@ -92,7 +95,10 @@ pnr-report:
 # EQUIVALENCE
 # Two proofs: the RTL against the synthesized netlist with the stages of
 # synthesis as hints, then that netlist against the routed one register by
-# register. eqcheck refuses inputs in its own folder, so they lie in in/.
+# register. For the units of PNR_COPY_HINTS the first proof stops at the
+# netlist without register copies, and a third proves that netlist against
+# the synthesized one. eqcheck refuses inputs in its own folder, so they lie
+# in in/.
 # An x of the reference is allowed, because the jobs keep golden_x: free, under
 # which the netlist must agree with every value of the x. gatesyn ref writes
 # one as the unused arm of an if chain whose registers hold otherwise.
@@ -103,7 +109,8 @@ PNR_EQ_DIR  := $(PNR_DIR)/eqcheck
 # The register files are compared at their pins, so their Liberty cells stay.
 PNR_EQ_LIBS := $(SYNTH_LIBS)
 PNR_EQ_TOP  := fg_$(UNIT)_wrap
-PNR_EQ_HINTS = $(PNR_DIR)/synth/$(if $(filter $(UNIT),$(PNR_COPY_HINTS)),hints,stages)
+PNR_EQ_SPLIT = $(filter $(UNIT),$(PNR_COPY_HINTS))
+PNR_EQ_FIRST = $(if $(PNR_EQ_SPLIT),single.v,synth.v)
 
 define pnr_eq_job
 { echo "input_paths:"; \
@@ -121,19 +128,25 @@ endef
 
 pnr-equiv:
 	@test -s $(PNR_DIR)/results/asap7/fg_$(UNIT)/base/6_final.v || { echo "pnr-equiv: no routed netlist of $(UNIT)"; exit 1; }
-	@test -s $(PNR_EQ_HINTS)/hints.lec || { echo "pnr-equiv: no synthesis hints of $(UNIT)"; exit 1; }
+	@test -s $(PNR_DIR)/synth/stages/hints.lec || { echo "pnr-equiv: no synthesis stages of $(UNIT)"; exit 1; }
+	@test -z "$(PNR_EQ_SPLIT)" || test -s $(PNR_DIR)/synth/hints/copies/single.v \
+	  || { echo "pnr-equiv: no netlist without register copies of $(UNIT)"; exit 1; }
 	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
 	@cp $(PNR_DIR)/synth/netlist.v $(PNR_EQ_DIR)/in/synth.v
 	@cp $(PNR_DIR)/results/asap7/fg_$(UNIT)/base/6_final.v $(PNR_EQ_DIR)/in/route.v
-	@cp -r $(PNR_EQ_HINTS) $(PNR_EQ_DIR)/in/stages
+	@cp -r $(PNR_DIR)/synth/stages $(PNR_EQ_DIR)/in/stages
+	@test -z "$(PNR_EQ_SPLIT)" || { cp $(PNR_DIR)/synth/hints/copies/single.v $(PNR_EQ_DIR)/in/single.v \
+	  && cp -r $(PNR_DIR)/synth/hints/copies $(PNR_EQ_DIR)/in/copies; }
 	gatesyn ref --top $(PNR_EQ_TOP) $(addprefix --lib ,$(PNR_EQ_LIBS)) -o $(PNR_EQ_DIR)/in/ref.v \
 	  --findings $(PNR_EQ_DIR)/findings.txt $$(cat $(PNR_DIR)/synth/files.f) > $(PNR_EQ_DIR)/ref.log 2>&1
 	@! grep -Eq '^(z|undriven|full_case|parallel_case|stop) ' $(PNR_EQ_DIR)/findings.txt \
 	  || { echo "pnr-equiv: the reference holds z or undriven nets, see findings.txt"; exit 1; }
-	@$(call pnr_eq_job,ref.v,synth.v,synth,mode: replace\ngolden_x: free\ncoarse_cells: true\nhints: ['in/stages']\nreset: {rst_ni: 0}\nreset_cycles: 1\n)
+	@$(call pnr_eq_job,ref.v,$(PNR_EQ_FIRST),synth,mode: replace\ngolden_x: free\ncoarse_cells: true\nhints: ['in/stages']\nreset: {rst_ni: 0}\nreset_cycles: 1\n)
+	@test -z "$(PNR_EQ_SPLIT)" || $(call pnr_eq_job,single.v,synth.v,copies,mode: reset\nhints: ['in/copies']\nreset: {rst_ni: 0}\nreset_cycles: 1\n)
 	@$(call pnr_eq_job,synth.v,route.v,route,registers: paired\n)
 	cd $(PNR_EQ_DIR) && eqcheck --config synth.yaml > synth.out 2>&1 || { tail -n 3 synth.out; exit 1; }
+	$(if $(PNR_EQ_SPLIT),cd $(PNR_EQ_DIR) && eqcheck --config copies.yaml > copies.out 2>&1 || { tail -n 3 copies.out; exit 1; })
 	cd $(PNR_EQ_DIR) && eqcheck --config route.yaml > route.out 2>&1 || { tail -n 3 route.out; exit 1; }
-	@grep -h 'Verdict' $(PNR_EQ_DIR)/synth.out $(PNR_EQ_DIR)/route.out | sed 's/.*Verdict: //'
+	@grep -h 'Verdict' $(addprefix $(PNR_EQ_DIR)/,synth.out $(if $(PNR_EQ_SPLIT),copies.out) route.out) | sed 's/.*Verdict: //'
 
 .DEFAULT_GOAL := $(PNR_SAVED_GOAL)
