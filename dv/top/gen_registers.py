@@ -20,7 +20,7 @@ ACCESS = {
     'DESC_SNAPSHOTS': ('RW', 0, 0x1FFFF),
     'DESC_DECIM': ('RW', 0, 0x1FF),
     'DESC_RHO': ('RW', 0, 0xFFFF),
-    'DESC_MODE': ('RW', 0, 0x10F73),
+    'DESC_MODE': ('RW', 0, 0x30F73),
     'DESC_ID': ('RW', 0, 0xFFFF),
     'DESC_PUSH': ('PUSH', 0, 0x107),
     'PUSH_SEQ': ('RO', 0, 0xFFFFFFFF),
@@ -47,6 +47,9 @@ ACCESS = {
     'DUMP_BASE_LO': ('RW', 0, 0xFFFFF000),
     'DUMP_BASE_HI': ('RW', 0, 0xFF),
     'DUMP_STRIDE': ('RW', 0, 0xFFFFF000),
+    'EXPORT_BASE_LO': ('RW', 0, 0xFFFFF000),
+    'EXPORT_BASE_HI': ('RW', 0, 0xFF),
+    'EXPORT_STRIDE': ('RW', 0, 0xFFFFF000),
     'BUS_ERR_ADDR_LO': ('RO', 0, 0xFFFFFFFF),
     'BUS_ERR_ADDR_HI': ('RO', 0, 0xFF),
     'BUS_ERR_INFO': ('RO', 0, 0x3FFFF),
@@ -57,6 +60,7 @@ ACCESS = {
     'CNT_RECORDS': ('RC', 0, 0xFFFFFFFF),
     'CNT_BUS_ERR': ('RC', 0, 0xFFFFFFFF),
     'CNT_PROFILE': ('RC', 0, 0xFFFFFFFF),
+    'CNT_EXPORT_SKIP': ('RC', 0, 0xFFFFFFFF),
     'POL_RATIO': ('RW', 0x4000, 0xFFFF),
     'POL_EL_MIN': ('RW', 500, 0xFFFF),
 }
@@ -102,7 +106,7 @@ def access_types(s, build):
         if access != 'RW':
             continue
         for pattern in PATTERNS:
-            if name in ('DUMP_STRIDE',):
+            if name in ('DUMP_STRIDE', 'EXPORT_STRIDE'):
                 pattern &= 0xFFFFF000
             if name == 'RING_LOG2_SIZE':
                 pattern &= 0xF
