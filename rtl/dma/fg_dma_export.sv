@@ -28,6 +28,7 @@ module fg_dma_export
   localparam int unsigned RAM_DEPTH = 1 << RAM_ADDR_W;  // whole address space, no read past the end
   localparam int unsigned BURSTS = (BEATS + BURST_MAX - 1) / BURST_MAX;
   localparam int unsigned LAST_BEATS = BEATS - BURST_MAX * (BURSTS - 1);
+  localparam int unsigned FIRST_BEATS = (BURSTS == 1) ? BEATS : BURST_MAX;
   localparam int unsigned BURST_W = $clog2(BURSTS + 1);
   localparam int unsigned OPEN_W = $clog2(OPEN_MAX + 1);
   localparam int unsigned PAGE_SHIFT = 12;  // export slots are 4 KB aligned
@@ -255,8 +256,8 @@ module fg_dma_export
   always_ff @(posedge clk_i) begin
     if (!rst_ni || accept) begin
       claimed_q   <= '0;
-      burst_end_q <= COUNT_W'((BURSTS == 1) ? BEATS : BURST_MAX);
-      burst_len_q <= 8'(((BURSTS == 1) ? BEATS : BURST_MAX) - 1);
+      burst_end_q <= COUNT_W'(FIRST_BEATS);
+      burst_len_q <= 8'(FIRST_BEATS - 1);
     end else if (burst.take) begin
       claimed_q <= claimed_q + 1'b1;
       if (claimed_q + 1'b1 == BURST_W'(BURSTS - 1)) begin

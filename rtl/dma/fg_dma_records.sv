@@ -312,19 +312,8 @@ module fg_dma_records
   // BULK NOTES
   // A source may add to the note of a reserved record at any time until the
   // record is issued, which its hold guarantees. Flags are ORed and the count
-  // is replaced. Only the flags in NOTE_FLAGS are kept. The registers are
-  // reset because the equivalence proof against the netlist does not decide
-  // without it.
-  function automatic int unsigned count_flags(input logic [FLAG_W-1:0] mask);
-    int unsigned count;
-    count = 0;
-    for (int flag = 0; flag < FLAG_W; flag++) begin
-      count += int'(mask[flag]);
-    end
-    return count;
-  endfunction
-
-  localparam int unsigned NOTE_W = count_flags(NOTE_FLAGS);
+  // is replaced. Only the flags in NOTE_FLAGS are kept.
+  localparam int unsigned NOTE_W = $countones(NOTE_FLAGS);
 
   typedef logic [NOTE_W-1:0] note_t;
 
