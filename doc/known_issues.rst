@@ -14,9 +14,8 @@ None. ``dv/known_failures.txt`` is empty.
 Not built
 ---------
 
-The covariance export, track mode, the wideband mode with per-subband
-covariances and the full mutual-coupling correction ahead of the transform
-are not built.
+Track mode, the wideband mode with per-subband covariances and the full
+mutual-coupling correction ahead of the transform are not built.
 
 Formal
 ------
@@ -33,8 +32,12 @@ Formal
 * The record buffer's cover task runs at six elements and one source, whose
   record of six beats lets it reach a retired record within depth 24. At the
   small build's nine beats it did not get there within depth 24.
-* Record and dump data, the AXI4 handshake rules and the large build are not
-  proved. The strengthening invariants of the queue proof have no concurrent
+* The record writer's proof ties the covariance export's port idle. A hold
+  from the export source is left free, so the proof covers a record held by
+  an export at any time, but the export's own acceptance, buffer and bursts
+  are checked in simulation only.
+* Record, dump and export data, the AXI4 handshake rules and the large build
+  are not proved. The strengthening invariants of the queue proof have no concurrent
   counterpart in simulation.
 
 Mutants that survive
@@ -62,13 +65,6 @@ Layout and equivalence
   one rotation unit and one W column (see ``doc/layout.rst``). The routing
   between the eight rotation units and the eight W columns of the full units
   is not laid out.
-* The record writer's RTL is not proved equal to its synthesized netlist.
-  The proof gave no answer in three runs (900 s, 900 s with unset registers
-  chosen after reset, and 2,400 s), finding no relation for its registers and
-  no run in which the two differ. Its routed netlist is proved equal to the
-  synthesized one, and ``make pnr UNIT=dma`` fails on this step. The per-slot
-  notes, which reset does not clear, are the registers new since the last
-  decided proof.
 * DRC and LVS of the merged GDS, IR drop and several placement seeds are not
   run.
 * The register-file macros have a typical-corner Liberty only, so paths
@@ -104,6 +100,14 @@ Weaknesses
 * Below about 10 degrees elevation two emitters at the reference paper's
   conditions are often not both reported at any separation, because the
   valley of one emitter takes both sources or a fine window holds no valley.
+* ``top_export_dump_slow`` does not show that the limit of two export bursts
+  outstanding is needed. On a copy of the RTL that allows four, the dump of
+  that test is still written whole at write responses of 220 clocks, and the
+  test fails only on the testbench's own count of export bursts outstanding.
+  The dump that the review cut needs a backlog in the dump FIFO at the moment
+  the export takes its fourth place, which the test does not arrange.
+* In the small build an export has two bursts, so the limit of two export
+  bursts outstanding never binds there.
 * The spectrum dump's note for a dump that was refused at its start is not
   covered by a hold, and reaches the record buffer well before the record
   can be issued only because of the stage B duration. An assertion checks

@@ -89,7 +89,7 @@ by ``UNIT``.
    * - ``PLACE_PINS_ARGS``
      - every track, for ``fg_dma``, ``fg_dwell``, ``fg_ingest``, ``fg_rank``,
        ``fg_steer`` and ``fg_jacobi_rot16``
-     - their wrappers have 4,375 to 9,024 ports, more than every second track
+     - their wrappers have 4,375 to 10,070 ports, more than every second track
        of the die's edge holds
    * - ``PLACE_DENSITY_LB_ADDON``
      - 0.20
@@ -102,8 +102,9 @@ by ``UNIT``.
      - 1
      - the reset is timed like any input, except in the floorplan step
 
-The wrapper of ``fg_dma`` has 8,111 ports, which do not fit the perimeter of
-a die at 50% utilization even on every track, so its core is sized at 30%.
+The wrapper of ``fg_dma`` has 10,070 ports with the covariance export, which
+do not fit the perimeter of a die at 50% utilization even on every track, so
+its core is sized at 30%.
 The dwell sequencer's 6,692 ports almost fill every track at 50%, so its core
 is sized at 40%.
 
@@ -324,19 +325,20 @@ polarization unit is new. Each of these was laid out again with
 ``make pnr UNIT=...`` on its RTL as it now stands, and the README's table
 gives their figures. Every one routed every net with no router violation and
 positive slack at both corners. Every routed netlist was proved equal to its
-RTL except the record writer's. Its routed netlist is proved equal to its
-synthesized one, but the proof of the RTL against the synthesized netlist
-gave no answer (exit 2, no relation found for its registers and no differing
-run either) in three runs on a loaded machine: within the 900 s budget, again
-with the registers that reset leaves unset taken as chosen after reset, and
-by hand with a budget of 2,400 s. The registers new since the release are the
-per-slot notes, which are cleared when a slot is reserved and not by reset.
+RTL except the record writer's, whose proof of the RTL against the
+synthesized netlist gave no answer before the covariance export (see
+"Equivalence").
 
-The covariance export changed two of these units again. ``fg_cov`` gained a
+The covariance export changed three of these units again. ``fg_cov`` gained a
 registered tap on its normalization stream and the export port, and
 ``fg_csr`` gained the export base and stride registers, an eighth counter and
-a descriptor bit. We laid both out again with ``make pnr UNIT=cov`` and then
-``make pnr UNIT=csr`` on three threads (``PNR_CORES=3``), and both meet every
+a descriptor bit. ``fg_dma`` gained the export as a second bulk source, with
+an export buffer of two register files behind the RAM wrapper, a slot-address
+module shared with the dump, registered copies of the ring registers for the
+export's slot check, a registered address select into the write engine, and a
+synchronous reset of the per-slot notes. We laid the three out again with
+``make pnr UNIT=cov``, ``make pnr UNIT=csr`` and ``make pnr UNIT=dma``, one
+after the other, on three threads (``PNR_CORES=3``), and all three meet every
 layout target. The table gives their figures in the columns of the release
 table, and these replace the release rows for the RTL as it now stands.
 
@@ -373,6 +375,16 @@ table, and these replace the release rows for the RTL as it now stands.
      - 0 of 126,946
      - 0
      - 458
+   * - ``fg_dma``
+     - 35,142
+     - 3,912
+     - +73.0
+     - +33.0
+     - +371.8
+     - +31.4
+     - 0 of 38,008
+     - 0
+     - 373
 
 The synthesis step of these layouts counts 24,875 cells (3,589 um2) for
 ``fg_csr`` and 106,870 cells (15,703 um2, macros included) for ``fg_cov``.
@@ -384,6 +396,20 @@ register into the write pins of an overrun-queue register file, at the fast
 corner. Both routed netlists were proved equal to their RTL in both steps.
 The proof of the RTL against synthesis took 111 s for ``fg_csr`` and 52 s for
 ``fg_cov``, and the proof of synthesis against layout took 2 s and 7 s.
+
+The synthesis step of the layout of ``fg_dma`` counts 20,693 cells
+(5,673 um2, with the ten register files). Its estimate meets the clock with
+30 ps to spare on the path from ``cfg_ring_tail_i`` through the dump's slot
+check, and its netlist timing with 12.0 ps. The layout's latest setup path at
+the slow corner runs from the completion input ``overrun_b_valid_i`` through
+the commit bypass into bit 31 of the commit pointer (+73.0 ps). The export's
+slot check, which starts at its registered copy of ``RING_TAIL``, follows
+with +102.7 ps, and the latest path from ``cfg_ring_tail_i`` runs through the
+dump's slot check into its ready register with +136.7 ps. Both closest hold
+paths end in the export, one from ``cfg_ring_tail_i`` into its registered
+copy at the slow corner and one from its beat count into the write address of
+the export buffer at the fast corner. The routed netlist of ``fg_dma`` was
+proved equal to its RTL in both steps (see "Equivalence").
 
 Reduced units
 -------------
@@ -518,14 +544,23 @@ for it within 1,800 s. With the registers paired the proof passes, and the
 layout still meets every target.
 
 Synthesis copies bits of the commit and issue pointers of ``fg_dma`` for
-their fan-out, and the proof with the inner stages alone found no relation
-for these copies within 1,500 s, whether or not every register was paired to
-the RTL. The unit is synthesized for layout with its hints for the proof
-written as well (``PNR_COPY_HINTS`` in ``tools/pnr.mk``), which add the
-netlist before the copies and tie each copy to its source. With these hints
-the RTL is proved equal to the synthesized netlist in 48 s, and that netlist
-to the routed one in 4 s. The synthesized netlist has the same 13,225 cells
-as before, and the layout still meets every target.
+their fan-out, and since the per-slot notes and the export also bits of the
+allocation pointer and of the dump's note registers. The unit is synthesized
+for layout with its hints for the proof written as well (``PNR_COPY_HINTS``
+in ``tools/pnr.mk``), whose folder holds the netlist without these copies and
+ties each copy to its source. The first proof of ``fg_dma`` is split at that
+netlist: the RTL is proved equal to it, and it to the synthesized netlist,
+then the synthesized netlist to the routed one. On the RTL with the export
+the three proofs took 25 s, 5 s and 3 s.
+
+Before the split, the proof of the RTL against the netlist with its copies
+gave no answer (exit 2, no relation found for the copies of the allocation
+pointer and the dump's note registers, and no differing run either) in three
+runs while the per-slot notes had no reset, and in three more runs of a probe
+with the notes reset (900 s each, one with every register paired to the RTL
+and one with unset registers taken as chosen after reset). One run on the RTL
+with the export decided it unsplit in 452 s on a loaded machine. The split
+decides in seconds with and without the reset of the notes.
 
 Not run
 -------

@@ -544,18 +544,18 @@ follow whenever the ring and the bus allow and do not enter the latency.
      - earliest accepted start of the next dump
      - 2
 
-The synthesis figures below were taken before the export was added.
-Synthesis of the large build alone at the slow ASAP7 corner, with the
-Liberty models of the register files, meets 1.667 ns with 5 ps to spare by
-the estimate (-12 ps by netlist timing, before repair) at 15,436 cells. The
-logic takes 2,294 square micrometres and the eight macros 2,110 more. The
-notes of the 32 slots account for 544 of the 3,562 registers and about 300
-square micrometres. The closest paths start at the completion ports and the
-cycle port, at the port budget of the constraints, and run through the
-increment of the commit pointer and the latency subtraction. The ring check
-from the ring tail port into the dump's acceptance follows with 8 ps to
-spare. The commit bypass is decided per completion port beside the arbiter,
-so the wide record select is off the commit path.
+Synthesis of the large build alone at the slow ASAP7 corner
+(``make synth-dma``), with the Liberty models of the register files, meets
+1.667 ns with 23 ps to spare by the estimate (-11.7 ps by netlist timing,
+before repair) at 20,675 cells and 5,671 square micrometres with the ten
+macros. The estimate's closest path runs from the announced sequence number
+of the export port into the registered export check, and the netlist's from
+the export's copy of the ring tail through the same subtraction. After layout
+(``make pnr UNIT=dma``) the worst setup path runs from the stage B completion
+port into the commit pointer with 73.0 ps to spare, and the ring check from
+the ring tail port into the dump's acceptance keeps 136.7 ps. The commit
+bypass is decided per completion port beside the arbiter, so the wide record
+select is off the commit path.
 
 Verification
 ------------

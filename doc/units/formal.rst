@@ -259,8 +259,9 @@ beat count apart. Waiting completions hold their record until taken. The write s
 answers in order, one response per burst whose last beat has been taken, with
 random backpressure on every channel. Ring base and size are fixed for a run,
 and software moves the tail forward, never past the head. The bulk ports of
-the write engine are cut free, so dump bursts may take the address channel at
-any time.
+the write engine are cut free, so dump and export bursts may take the address
+channel at any time, and the export source may hold any sequence number for
+any time. The covariance export's own port is tied idle.
 
 The properties are:
 
@@ -273,6 +274,8 @@ The properties are:
   ``RING_ISSUE`` equal to the issue count);
 * a record is issued only while its sequence number minus the tail is below
   the ring size, so no unread slot is overwritten (``a_issue_room``);
+* no record is issued while the export source holds its sequence number
+  (``a_issue_export_held``);
 * a record retires only after it was issued, in order, and ``RING_HEAD``
   counts the retirements (``a_retire_issued``, ``a_head_port``);
 * at most 32 numbers are reserved and the free count matches
@@ -290,8 +293,10 @@ What is not proved
   with the last step still open. An undecided step is not a pass.
 * Progress with longer dwells, decimation above 2 or PPS loads (see above).
 * The dead-channel and saturation flags and the calibration products.
-* The data of records and of the dump, and the AXI4 handshake rules of the
-  write master, which the bound checker covers in simulation.
+* The data of records, of the dump and of the export, the export's
+  acceptance and bursts, and the AXI4 handshake rules of the write master,
+  which the bound checkers cover in simulation. The cover task also reaches a
+  record issued in its turn after a bulk burst (``c_record_turn``).
 * The large build. The queue, the slots and the widths are the same in both
   builds. Only the element count differs, and the proofs do not depend on
   it.

@@ -7,7 +7,8 @@ small build) in azimuth and elevation on every dwell. It estimates with
 real-valued polarization MUSIC over a fixed-point Jacobi eigendecomposition,
 gives the polarization state of each source, and writes one record per dwell,
 stamped with the timestamps of its first and last snapshot, to a ring in
-memory.
+memory. On request it also writes the dwell's exact covariance next to the
+record, for stations that fuse their estimates.
 
 ```
  s_axis ─> fg_ingest ─> fg_dwell ─> fg_rvt ─> fg_cov ══> fg_jacobi ─> fg_rank ══> fg_valley ⇄ fg_steer ─> fg_spec
@@ -16,8 +17,9 @@ memory.
                                                                                     │                      v
                                                                                     │◄──────────────── fg_polar
                                                                                     v
- s_axil <─> fg_csr (registers, configuration sets, interrupts)        m_axi <── fg_dma (record buffer, ring)
-                                                                                  res_strobe_o
+ s_axil <─> fg_csr (registers, configuration sets, interrupts)        m_axi <── fg_dma (record buffer, ring, dump, export)
+                                                                                  res_strobe_o     ^
+                                                                      export tap of fg_cov ────────┘
 ```
 
 The specification is [doc/interface.rst](doc/interface.rst). Unit notes are in
@@ -62,6 +64,14 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
   and note their record's flags and counts on it until the record is issued.
   The record buffer and the dump FIFO sit in the platform's register-file
   macros behind the RAM wrapper.
+- Covariance export on request: the dwell's exact 50-bit upper-triangle
+  accumulators with a header, written to an export slot next to its record
+  (70 beats in the large build, 30 in the small) from a buffer that holds a
+  whole export, so the covariance stream never waits. An export is written
+  only into a slot whose record software has freed, at most two export bursts
+  are outstanding, a record waits behind at most one bulk burst at the
+  address channel, and the record says when its export was skipped or had a
+  bus error.
 - A result latency that depends only on configuration, readable in a register.
 
 ## Measured results
