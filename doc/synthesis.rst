@@ -255,15 +255,14 @@ unit laid out whole and in the Jacobi and spectrum units at six elements.
      - none needed now
 
 Units changed since the release
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The table above is the release run. These units were synthesized again alone
-by ``make synth-<unit>`` after their RTL changed. The figures of the record
-writer are from its RTL before the record grew to twelve beats. The record
-writer and the valley search at the RTL as it stands are given only by the
-synthesis step of their layouts (the README's table). The rows of ``fg_cov``
-and ``fg_csr`` are from their RTL with the covariance export, measured by
-``make synth-cov`` and ``make synth-csr`` in 202 s and 60 s on four threads.
+by ``make synth-<unit>`` after their RTL changed. The valley search at the
+RTL as it stands is given only by the synthesis step of its layout (the
+README's table). The rows of ``fg_cov``, ``fg_csr`` and ``fg_dma`` are from
+their RTL with the covariance export, measured by ``make synth-cov``, ``make
+synth-csr`` and ``make synth-dma`` in 202 s, 60 s and 115 s on four threads.
 
 .. list-table::
    :header-rows: 1
@@ -273,11 +272,11 @@ and ``fg_csr`` are from their RTL with the covariance export, measured by
      - area
      - slack, estimate (ps)
      - slack, netlist (ps)
-   * - ``fg_dma`` (nine-beat record)
-     - 15,436
-     - 4,404
-     - +5
-     - -11.6
+   * - ``fg_dma``
+     - 20,675
+     - 5,671
+     - +23
+     - -11.7
    * - ``fg_cov``
      - 106,158
      - 15,655
@@ -307,6 +306,14 @@ The latest path of ``fg_csr`` by the estimate runs from the input
 ``stat_export_skip_i`` into the top bit of the eighth counter, with 1 ps to
 spare. Its layout meets the clock at both corners, with +94.7 ps of setup
 slack at the slow corner.
+
+The area of ``fg_dma`` includes its ten register files, two of them the
+export buffer. Its latest netlist path runs from the export's registered copy
+of ``RING_TAIL`` through the subtraction of the export's slot check into the
+check register, and the estimate ends at the same register, from the input
+``cov_export_ahead_seq_i``. Its layout meets the clock at both corners. At
+the slow corner the check register has a setup slack of +102.7 ps, and the
+worst path of the unit +73.0 ps.
 
 Gate-level simulation
 ---------------------
