@@ -19,6 +19,13 @@ PROOFS = {
         'rtl/if/fg_point_if.sv', 'rtl/if/fg_steer_if.sv', 'rtl/spec/fg_spec_delay.sv',
         'rtl/spec/fg_spec_mul.sv', 'rtl/spec/fg_spec_mul_wide.sv', 'rtl/steer/fg_steer_phase.sv',
         'rtl/steer/fg_steer_angle.sv', 'rtl/steer/fg_steer.sv', 'syn/wrap/fg_steer_wrap.sv']),
+    'rtl/cov/fg_cov.sv:49': ('cov_entry_loop.eqy', [
+        'rtl/pkg/fg_pkg.sv', 'rtl/if/fg_vec_if.sv', 'rtl/if/fg_ctx_if.sv', 'rtl/if/fg_mat_if.sv',
+        'rtl/if/fg_cmpl_if.sv', 'rtl/if/fg_export_if.sv', 'rtl/common/fakeregfile_32x46.sv',
+        'rtl/common/fakeregfile_64x64.sv', 'rtl/common/fakeregfile_128x64.sv',
+        'rtl/common/fakeregfile_model.sv', 'rtl/common/fg_ram_1r1w_tile.sv',
+        'rtl/common/fg_ram_1r1w.sv', 'rtl/common/fg_overrun_queue.sv', 'rtl/cov/fg_cov.sv',
+        'syn/wrap/fg_cov_wrap.sv']),
 }
 
 
