@@ -37,8 +37,8 @@ wrappers ``fg_doa_small`` and ``fg_doa_large`` fix them.
      - 2
      - 1
    * - record beats ``B``
-     - 9
-     - 12
+     - 10
+     - 13
 
 There is one clock, ``clk_i`` (600 MHz in the reference flow), and one
 synchronous active-low reset, ``rst_ni``. Every port is in this domain.
@@ -179,6 +179,10 @@ only the changed fields and a push.
    * - export
      - 0 or 1
      - request the covariance export (see "Covariance export")
+   * - track
+     - 0 or 1
+     - a track dwell, whose fine windows are placed on the seeds of earlier
+       results (see "Track dwells"); not together with the dump
    * - dwell ID
      - 16 bits
      - software's tag, returned on ``res_dwell_id_o`` and in the record
@@ -197,7 +201,8 @@ exact.
 
 A push is refused, and enters nothing, when the queue already holds 16
 descriptors (response full), when all 32 record slots are reserved (no slot), or
-when a field is out of range (range). A refused push increments
+when a field is out of range (range). A descriptor with both the track and the
+dump bit is out of range, because a track dwell has no coarse pass to dump. A refused push increments
 ``CNT_PUSH_REFUSED`` and sets the matching ``ERROR`` bit and
 ``IRQ_STATUS.PUSH``. An accepted push reserves the next sequence number and its
 record slot. ``DESC_PUSH`` reads back the response of the last push, and
@@ -462,6 +467,73 @@ and have no export, even when their descriptor asked for one, and
 ``CNT_EXPORT_SKIP`` does not count them. Nothing in the export path changes the
 latency of a result.
 
+Track dwells
+~~~~~~~~~~~~
+
+A track dwell follows the emitters that earlier dwells found, at a higher rate
+than a search gives. It runs no coarse and no middle pass. Its fine windows
+are placed on the seeds, the sources of the last result that found any, and
+everything else (merge, source count, polarization pass, record) is as for a
+search dwell.
+
+The block keeps one seed table: up to ``M_MAX`` points (azimuth, elevation),
+their count ``C`` (0 to ``M_MAX``) and the sequence number of the dwell they
+came from. Stage B runs one dwell at a time in sequence order, and the table
+changes only when a dwell completes there:
+
+.. list-table::
+   :header-rows: 1
+
+   * - completion
+     - seed table
+   * - a result with ``M >= 1``, search or track
+     - its ``M`` sources in record order, ``C = M``, its sequence number
+   * - a search result with ``M = 0`` and none of the dead, zero and
+       det G low flags
+     - emptied: ``C = 0``, its sequence number
+   * - a track result with ``M = 0``, or any result with ``M = 0`` and one of
+       those flags
+     - unchanged
+   * - late, overrun and profile records
+     - unchanged
+   * - reset
+     - emptied: ``C = 0``, sequence number 0
+
+A track that loses its emitters therefore coasts on the last seeds, and a
+search that finds nothing ends it. The table is written in the clock in which
+the result completes (the clock before its ``res_strobe_o``). A track dwell
+takes a copy of the table at its stage B start, which by the stage rules of
+"Latency" comes at least two clocks after the completion of the dwell ahead
+of it, so it always sees that dwell's write.
+
+A track dwell runs exactly ``M_MAX`` fine windows of its own profile's
+``FINE_SIZE`` at ``FINE_STEP``. Window ``i < C`` is centred on seed ``i``: its
+columns lie at the seed's azimuth plus multiples of ``FINE_STEP``, wrapped
+modulo 36000, and its rows follow the rule of "Search" with the seed's
+elevation as the centre ``c``, so the window keeps the seed's lattice unless
+it is shifted to stay inside the elevation range. The seeds need not lie on
+the coarse grid, and the seed dwell may have used another profile. Windows
+``i >= C`` run over the same points as window 0 and their valleys are
+discarded, as are those of list entries without a valley in a search. With
+``C = 0`` every window is discarded, and the dwell completes in the same time
+with ``M = 0`` and the empty-table flag. A track dwell with ``C >= 1`` whose
+windows hold no source below the depth threshold completes with ``M = 0``
+and no further flag.
+
+The record of a track dwell has the track flag and carries the sequence number
+of the table it used, so every estimate names the dwell that placed its
+windows as well as its own snapshots.
+
+A window reaches ``(FINE_SIZE - 1)/2 FINE_STEP`` from its seed in elevation,
+less on the side where it is shifted at the edge of the elevation range, and
+``(FINE_SIZE - 1)/2 FINE_STEP`` in azimuth, which is
+``(FINE_SIZE - 1)/2 FINE_STEP cos(el)`` across the line of sight. An emitter
+that moves further between the seed dwell and the track dwell leaves its
+window. With 41 points at 0.2 degree the reach is 4 degrees in elevation and
+4 degrees times ``cos(el)`` across, 0.14 degree at elevation 88 degrees, so
+near the zenith a track holds only a slow emitter, and software renews such
+tracks with search dwells.
+
 Register map
 ------------
 
@@ -542,7 +614,7 @@ register is ignored with OKAY. Fields not listed read as zero.
      - ``DESC_MODE``
      - RW
      - 0
-     - ``[1:0]`` profile, ``[6:4]`` sources, ``[11:8]`` sweeps, ``[16]`` dump, ``[17]`` export
+     - ``[1:0]`` profile, ``[6:4]`` sources, ``[11:8]`` sweeps, ``[16]`` dump, ``[17]`` export, ``[18]`` track
    * - 0x038
      - ``DESC_ID``
      - RW
@@ -864,6 +936,9 @@ A record is ``B`` beats of 128 bits, little-endian, with unused bits zero.
      - ``64(j%2)`` up
      - polarization of source ``j < M_MAX``: ``[15:0]`` tilt, ``[18:16]`` marks,
        ``[47:32]`` ``mu1`` code, ``[63:48]`` ``mu2`` code (see "Polarization state")
+   * - ``B - 1``
+     - ``[31:0]``
+     - seed sequence number of a track dwell (see "Track dwells"), 0 otherwise
 
 Sources ``j < M`` are in ascending spectrum code, and the others are zero,
 including their polarization fields. An eigenvalue is ``field * 2^(e-4)`` in
@@ -948,6 +1023,12 @@ codes are still reported.
    * - 13
      - export error
      - a burst of the covariance export had a SLVERR or DECERR response
+   * - 14
+     - track
+     - the result is of a track dwell
+   * - 15
+     - seeds empty
+     - a track dwell found the seed table empty
 
 The gap and overrange flags look at every accepted beat from the dwell's first
 snapshot to its last, taken or not, including a saturation in calibration. The
@@ -955,7 +1036,7 @@ dead-channel test looks at the beats that the dwell takes.
 
 Late, overrun and profile records carry the sequence number, dwell ID, flags,
 ``L`` and the start time. An overrun record also carries the end time. Their
-other fields are zero. ``res_error_o`` is set for all three.
+other fields are zero, and they never carry the track or seeds-empty flag. ``res_error_o`` is set for all three.
 
 Arithmetic
 ----------
@@ -1443,10 +1524,16 @@ point is issued (135 in the small build, 133 in the large). Hence
 
 which is 143 clocks in the small build and 142 in the large.
 
+A track dwell runs no coarse and no middle pass and has no pipeline fill ahead
+of its fine windows, so for a track dwell
+
+``T_B = PL + 5 M_MAX + 26 + SPEC_II M_MAX FINE_SIZE^2 + T_P``.
+
 In the large build's target configuration (six sweeps, azimuth 0 to 358 degrees
 and elevation 0 to 90 degrees at 2 degrees, six 41x41 fine windows, no middle
 pass) this gives ``T_front = 29``, ``T_A = 11,051`` and ``T_B = 18,789``, so
-``T = 29,870`` clocks. ``LATENCY`` reads ``T`` for the most recent result. No
+``T = 29,870`` clocks. A track dwell of the same configuration has
+``T_B = 10,347`` and ``T = 21,428``. ``LATENCY`` reads ``T`` for the most recent result. No
 stage ever waits: a handoff that finds the next stage busy ends the dwell with
 an overrun record. Late, overrun and profile records are not at a fixed
 latency from their dwell's beats. Their commit clocks are given under "Error
@@ -1466,7 +1553,17 @@ stage is busy then follows from these clocks alone:
   ``T_B``.
 
 A handoff one clock earlier than either bound ends the dwell with an overrun
-record. A dwell that stage A refuses never reaches stage B, and the next dwell
+record.
+
+A track dwell that follows a search dwell is bounded by the search dwell's
+longer ``T_B``. In the target configuration its stage B start must come at
+least 18,791 clocks after that of the search dwell, and with the same sweep
+count so must its last beat after the search dwell's last beat. A track dwell
+of 4,096 snapshots at decimation 1 therefore needs its first beat at least
+2,411 clocks after the search dwell's last beat, and one that follows with no
+gap needs at least 4,698 snapshots. Track dwells that follow track dwells are
+bounded by stage A (``T_A - D_A = 11,002`` clocks) and stage B (10,349
+clocks), so track dwells of 4,096 snapshots (16,384 clocks) run back to back. A dwell that stage A refuses never reaches stage B, and the next dwell
 is measured against the last dwell each stage took.
 
 Error record clocks

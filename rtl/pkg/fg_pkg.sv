@@ -91,10 +91,13 @@ package fg_pkg;
   localparam int unsigned FLAG_PROFILE = 11;
   localparam int unsigned FLAG_EXPORT_SKIP = 12;
   localparam int unsigned FLAG_EXPORT_ERROR = 13;
+  localparam int unsigned FLAG_TRACK = 14;
+  localparam int unsigned FLAG_SEEDS_EMPTY = 15;
 
   // DESCRIPTOR
   typedef struct packed {
     logic [ID_W-1:0]      dwell_id;
+    logic                 track;  // fine windows on the seed table, no coarse pass
     logic                 cov_export;  // covariance export requested
     logic                 dump;
     logic [SWEEP_W-1:0]   sweeps;
@@ -149,6 +152,7 @@ package fg_pkg;
   // RECORD CONTENT
   typedef struct packed {
     logic [31:0]                     end_cycle;  // not written out, feeds the latency register
+    logic [SEQ_W-1:0]                seed_seq;  // seed table of a track dwell
     logic [DUMP_BEATS_W-1:0]         dump_beats;
     logic [M_LIMIT-1:0][POL_W-1:0]   pol;
     logic [N_MAX-1:0][EIG_W-1:0]     eig;  // descending
@@ -192,7 +196,7 @@ package fg_pkg;
 
   // Number of 128-bit beats in a record of a build.
   function automatic int unsigned record_beats(input int unsigned n, input int unsigned m);
-    return 2 + 2 * ((m + 1) / 2) + (n + 3) / 4;
+    return 3 + 2 * ((m + 1) / 2) + (n + 3) / 4;
   endfunction
 
   // Number of 128-bit beats in a covariance export: header, then two entries a beat.
