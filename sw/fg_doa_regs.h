@@ -130,6 +130,7 @@
 #define FG_DESC_MODE_SWEEPS_MASK   0x00000F00u
 #define FG_DESC_MODE_DUMP          0x00010000u
 #define FG_DESC_MODE_EXPORT        0x00020000u
+#define FG_DESC_MODE_TRACK         0x00040000u
 #define FG_DESC_ID_MASK         0x0000FFFFu
 
 /* DESC_PUSH read */
@@ -205,7 +206,7 @@
 
 /* Record: B beats of 16 bytes, byte offsets from the ring slot */
 #define FG_RECORD_BEAT_BYTES    16u
-#define FG_RECORD_BEATS(n, m)   (2u + 2u * (((m) + 1u) / 2u) + ((n) + 3u) / 4u)
+#define FG_RECORD_BEATS(n, m)   (3u + 2u * (((m) + 1u) / 2u) + ((n) + 3u) / 4u)
 #define FG_REC_SEQ              0x00u   /* 32 bits */
 #define FG_REC_DWELL_ID         0x04u   /* 16 bits */
 #define FG_REC_FLAGS            0x06u   /* 16 bits */
@@ -226,6 +227,7 @@
 #define FG_REC_SOURCE_DEPTH     0x4u    /* 32 bits, spectrum code */
 #define FG_REC_EIG(m, k)        (0x20u + 16u * (((m) + 1u) / 2u) + 4u * (k))
 #define FG_REC_POL(n, m, j)     (0x20u + 16u * (((m) + 1u) / 2u) + 16u * (((n) + 3u) / 4u) + 8u * (j))
+#define FG_REC_SEED_SEQ(n, m)   (FG_RECORD_BEAT_BYTES * (FG_RECORD_BEATS(n, m) - 1u))   /* 32 bits */
 
 /* Polarization field of a source, 64 bits */
 #define FG_POL_TILT_MASK        0x000000000000FFFFull   /* 0.01 degree, 0 to 17999 */
@@ -258,6 +260,8 @@
 #define FG_FLAG_PROFILE         0x0800u
 #define FG_FLAG_EXPORT_SKIP     0x1000u
 #define FG_FLAG_EXPORT_ERROR    0x2000u
+#define FG_FLAG_TRACK           0x4000u
+#define FG_FLAG_SEEDS_EMPTY     0x8000u
 
 /* Covariance export: X beats of 16 bytes, byte offsets from the export slot */
 #define FG_EXPORT_BEAT_BYTES    16u

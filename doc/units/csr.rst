@@ -79,9 +79,10 @@ following details are not fixed by the register map and are decided here.
        ``EXPORT_STRIDE``
      - the bits below the alignment are not stored and read as zero
    * - ``DESC_MODE``
-     - bit 16 is the dump request and bit 17 the export request
-       (``desc.cov_export``). Both are staged and pushed like the other
-       fields, and no range check looks at them.
+     - bit 16 is the dump request, bit 17 the export request
+       (``desc.cov_export``) and bit 18 the track bit (``desc.track``). They
+       are staged and pushed like the other fields. The register accepts
+       track with dump, and the queue refuses that push as out of range.
    * - counters
      - a write with any strobe clears the counter. An event in the clock of
        the clear is counted, so the counter reads 1 (or the late count)
@@ -187,6 +188,10 @@ register table written from the register map of the interface specification.
 * Export base and stride on ``cfg`` with their low bits clear, read back
   beside the dump registers, and the ``DESC_MODE`` export bit alone, by its
   own byte lane, and on the pushed descriptor.
+* The ``DESC_MODE`` track bit alone, by its own byte lane, with the dump bit
+  and cleared, on the pushed descriptor. A track push with dump answered as
+  out of range counts in ``CNT_PUSH_REFUSED`` and sets ``ERROR.PUSH_RANGE``,
+  and a track push alone is answered with its sequence number.
 * Descriptor push: the staged fields, every answer, ``PUSH_SEQ`` and the
   push error bits.
 * PPS arm and disarm pulses.

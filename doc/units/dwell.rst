@@ -36,8 +36,9 @@ that clock. The checks, in order of priority:
        previous clock is taking it
    * - ``PUSH_RANGE``
      - snapshots outside 64 to 65,536, decimation outside 1 to 256, sweeps
-       outside 2 to 8, sources above ``M_MAX``, or the selected profile fails
-       the profile check in ``cfg.next_set`` (``cfg.next_profile_ok``)
+       outside 2 to 8, sources above ``M_MAX``, the track and dump bits both
+       set, or the selected profile fails the profile check in
+       ``cfg.next_set`` (``cfg.next_profile_ok``)
    * - ``PUSH_OK``
      - otherwise; ``resp_seq`` is the sequence number that ``slot.alloc`` takes
 
@@ -174,6 +175,10 @@ left the calibration. ``closed.ctx`` is loaded from it in the clock the last
 take leaves, with the saturation of the dwell's beats added, and
 ``closed.valid`` pulses with ``take.last``.
 
+A track dwell is sequenced and taken like any other. Its track bit only
+travels in ``closed.ctx.desc`` to stage B, and the unit sets neither the track
+nor the seeds-empty flag.
+
 Calibration
 -----------
 
@@ -229,7 +234,8 @@ Both checkers are bound in every run.
    * - test
      - content
    * - ``exact_start``
-     - three dwells start on their programmed stamps, decimation 1 to 3
+     - three dwells start on their programmed stamps, decimation 1 to 3, the
+       second a track dwell
    * - ``decimation``
      - dwells at decimation 1, 2, 7, 256 and 3, and one of 300 snapshots
    * - ``late_single``
@@ -252,8 +258,9 @@ Both checkers are bound in every run.
      - -32768 on both channels of a pair (``y = +65536``) and full-scale
        values of both signs
    * - ``push_refusals``
-     - every range refusal, boundary values accepted, no slot, two pushes on
-       the last slot, full queue
+     - every range refusal including track with dump, boundary values
+       accepted (one of them a track dwell), no slot, two pushes on the last
+       slot, full queue
    * - ``flags``
      - gap, overrange, a dead channel, a channel that exceeds the floor once,
        and a channel that is quiet on every take but loud on the beats between
@@ -311,7 +318,8 @@ expression where it can be proved:
   equal the stamps of the first and last takes;
 * the queue pointers stay in bounds, the response follows the push by one
   clock, and ``slot.alloc`` comes with an accepted response and its sequence
-  number.
+  number;
+* no accepted push has both the track and the dump bit.
 
 A late record is held until it is taken. In simulation a head that is late by
 the rule of the specification, with its start time below ``snap.next_time``

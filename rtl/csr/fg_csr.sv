@@ -316,7 +316,8 @@ module fg_csr
 
   assign mode = merge(
       {
-        14'd0,
+        13'd0,
+        desc_q.track,
         desc_q.cov_export,
         desc_q.dump,
         4'd0,
@@ -355,6 +356,7 @@ module fg_csr
         desc_q.sweeps     <= mode[11:8];
         desc_q.dump       <= mode[16];
         desc_q.cov_export <= mode[17];
+        desc_q.track      <= mode[18];
       end
       if (write_exec && word_match(wr_addr_q, REG_DESC_ID)) begin
         desc_q.dwell_id <= ID_W'(merge(word_t'(desc_q.dwell_id), wr_data_q, wr_strb_q));
@@ -617,7 +619,8 @@ module fg_csr
         REG_DESC_RHO: read_data = word_t'(desc_q.rho);
         REG_DESC_MODE: begin
           read_data = {
-            14'd0,
+            13'd0,
+            desc_q.track,
             desc_q.cov_export,
             desc_q.dump,
             4'd0,

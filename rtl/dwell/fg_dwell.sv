@@ -115,6 +115,9 @@ module fg_dwell
     if (!cfg.next_profile_ok[push.desc.profile]) begin
       push_range_ok = 1'b0;
     end
+    if (push.desc.track && push.desc.dump) begin
+      push_range_ok = 1'b0;
+    end
   end
 
   // The slot and sequence number of an accept in the previous clock are

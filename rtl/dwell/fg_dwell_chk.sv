@@ -23,6 +23,8 @@ module fg_dwell_chk
   input logic       [  PTR_W-1:0] remove_count,
   input logic                     push_valid,
   input logic                     push_accept,
+  input logic                     push_track,
+  input logic                     push_dump,
   input logic       [  SEQ_W-1:0] push_seq,
   input logic                     resp_valid,
   input push_resp_e               resp,
@@ -174,6 +176,9 @@ module fg_dwell_chk
   a_written_in_order :
   assert property (@(posedge clk_i)
     !rst_ni || !push_accept || !written_any_q || push_seq == written_seq_q + 1'b1);
+
+  a_track_without_dump :
+  assert property (@(posedge clk_i) !rst_ni || !push_accept || !(push_track && push_dump));
 
   a_consumed_in_order :
   assert property (@(posedge clk_i)
@@ -330,6 +335,8 @@ bind fg_dwell fg_dwell_chk #(
   .remove_count    (remove_count),
   .push_valid      (push.valid),
   .push_accept     (push_accept),
+  .push_track      (push.desc.track),
+  .push_dump       (push.desc.dump),
   .push_seq        (push_seq),
   .resp_valid      (push.resp_valid),
   .resp            (push.resp),

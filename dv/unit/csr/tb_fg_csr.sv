@@ -224,7 +224,7 @@ module tb_fg_csr
     add(12'h028, ACCESS_RW, 0, 32'h1_FFFF, "DESC_SNAPSHOTS");
     add(12'h02C, ACCESS_RW, 0, 32'h1FF, "DESC_DECIM");
     add(12'h030, ACCESS_RW, 0, 32'hFFFF, "DESC_RHO");
-    add(12'h034, ACCESS_RW, 0, 32'h3_0F73, "DESC_MODE");
+    add(12'h034, ACCESS_RW, 0, 32'h7_0F73, "DESC_MODE");
     add(12'h038, ACCESS_RW, 0, 32'hFFFF, "DESC_ID");
     add(12'h03C, ACCESS_SPECIAL, 0, 0, "DESC_PUSH");
     add(12'h040, ACCESS_RO, 0, 0, "PUSH_SEQ");
@@ -648,6 +648,7 @@ module tb_fg_csr
     expected.sweeps = SWEEP_W'($urandom());
     expected.dump = 1'($urandom());
     expected.cov_export = 1'($urandom());
+    expected.track = 1'($urandom());
     expected.dwell_id = ID_W'($urandom());
     write_check(12'h020, expected.start_time[31:0]);
     write_check(12'h024, expected.start_time[63:32]);
@@ -655,7 +656,8 @@ module tb_fg_csr
     write_check(12'h02C, 32'(expected.decim));
     write_check(12'h030, 32'(expected.rho));
     write_check(12'h034, {
-                14'd0,
+                13'd0,
+                expected.track,
                 expected.cov_export,
                 expected.dump,
                 4'd0,
@@ -723,6 +725,49 @@ module tb_fg_csr
     write_check(12'h034, 32'h0001_0000, 4'h4);
     read_check(12'h034, 32'h0001_0000, "DESC_MODE dump without export");
     if (push.desc.cov_export !== 1'b0 || push.desc.dump !== 1'b1) fail("descriptor dump bit");
+    write_check(12'h034, 32'h0);
+  endtask
+
+  task automatic test_track();
+    // DESC_MODE bit 18 alone, by its own byte lane, and beside the dump bit,
+    // which the queue and not the register refuses
+    write_check(12'h034, 32'h0004_0000);
+    read_check(12'h034, 32'h0004_0000, "DESC_MODE track bit");
+    if (push.desc.track !== 1'b1 || push.desc.dump !== 1'b0 || push.desc.cov_export !== 1'b0) begin
+      fail("descriptor track bit");
+    end
+    write_check(12'h034, 32'h0000_0F00, 4'h3);
+    read_check(12'h034, 32'h0004_0F00, "DESC_MODE track bit kept by other lanes");
+    write_check(12'h034, 32'h0005_0000, 4'h4);
+    read_check(12'h034, 32'h0005_0F00, "DESC_MODE track and dump");
+    if (push.desc.track !== 1'b1 || push.desc.dump !== 1'b1) fail("descriptor track with dump");
+    write_check(12'h034, 32'hFFFB_FFFF, 4'h4);
+    read_check(12'h034, 32'h0003_0F00, "DESC_MODE track cleared");
+    if (push.desc.track !== 1'b0) fail("descriptor track bit cleared");
+
+    // The queue refuses track with dump as out of range, and takes track alone.
+    write_check(12'h0D0, 32'h0);
+    write_check(12'h00C, 32'hFF);
+    write_check(12'h010, 32'hFF);
+    write_check(12'h034, 32'h0005_0000);
+    next_push_resp = PUSH_RANGE;
+    write_check(12'h03C, 32'h1);
+    if (pushed_desc.track !== 1'b1 || pushed_desc.dump !== 1'b1) fail("track push with dump");
+    read_check(12'h03C, {23'd0, 1'b1, 5'd0, 3'(PUSH_RANGE)}, "DESC_PUSH after track with dump");
+    read_check(12'h0D0, 32'd1, "CNT_PUSH_REFUSED after track with dump");
+    read_check(12'h00C, 32'h04, "ERROR after track with dump");
+    read_check(12'h010, 32'h10, "IRQ_STATUS.PUSH after track with dump");
+    write_check(12'h00C, 32'hFF);
+    write_check(12'h010, 32'hFF);
+    write_check(12'h034, 32'h0004_0000);
+    next_push_resp = PUSH_OK;
+    next_push_seq = 32'h0000_0123;
+    write_check(12'h03C, 32'h1);
+    if (pushed_desc.track !== 1'b1 || pushed_desc.dump !== 1'b0) fail("track push alone");
+    read_check(12'h03C, {23'd0, 1'b1, 5'd0, 3'(PUSH_OK)}, "DESC_PUSH after track alone");
+    read_check(12'h040, 32'h0000_0123, "PUSH_SEQ after track alone");
+    read_check(12'h0D0, 32'd1, "CNT_PUSH_REFUSED after track alone");
+    read_check(12'h00C, 32'h00, "ERROR after track alone");
     write_check(12'h034, 32'h0);
   endtask
 
@@ -1376,6 +1421,7 @@ module tb_fg_csr
       test_unmapped();
       test_strobes();
       test_export();
+      test_track();
     end
     if (test_case == "all" || test_case == "status") begin
       test_w1c();

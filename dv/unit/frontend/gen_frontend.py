@@ -146,9 +146,9 @@ class Stimulus:
                     out.write('R %d %x\n' % (cycle, fields[0]))
                 elif kind == 'Q':
                     d = fields[0]
-                    out.write('Q %d %x %d %d %d %d %d %d %d %d\n' % (
+                    out.write('Q %d %x %d %d %d %d %d %d %d %d %d\n' % (
                         cycle, d['start'], d['snapshots'], d['decim'], d['rho'], d['profile'],
-                        d['sources'], d['sweeps'], d['dump'], d['id']))
+                        d['sources'], d['sweeps'], d['dump'], d['id'], d['track']))
                 elif kind in ('G', 'H'):
                     p, g = fields
                     out.write('%s %d %d %d %d %d %d %d %d %d %d %d %d %d\n' % (
@@ -163,7 +163,7 @@ class Stimulus:
 
 def descriptor(start, snapshots=64, decim=1, ident=0, profile=0, sources=0, sweeps=6):
     return dict(start=start, snapshots=snapshots, decim=decim, rho=0x0800, profile=profile,
-                sources=sources, sweeps=sweeps, dump=0, id=ident)
+                sources=sources, sweeps=sweeps, dump=0, id=ident, track=0)
 
 
 class Golden:
@@ -231,6 +231,7 @@ class Golden:
     def range_ok(self, d):
         return (64 <= d['snapshots'] <= 65536 and 1 <= d['decim'] <= 256
                 and 2 <= d['sweeps'] <= 8 and 0 <= d['sources'] <= self.m_max
+                and not (d['track'] and d['dump'])
                 and self.profile_valid(self.next_grid(d['profile'])))
 
     def push(self, cycle, d):
@@ -354,7 +355,7 @@ class Golden:
                                             c['desc']['snapshots'], c['desc']['decim'],
                                             c['desc']['profile'], c['grid']['az_count'],
                                             c['grid']['el_count'], c['grid']['fine_size'],
-                                            c['dead_floor'], c['alpha0']))
+                                            c['dead_floor'], c['alpha0'], c['desc']['track']))
                         self.active = False
                         self.span = 0
                         return
@@ -470,7 +471,7 @@ class Golden:
             for item in self.closed:
                 when = item[0]
                 if keep(when, when - TAKE_DELAY):
-                    out.write('%d %d %x %x %d %x %d %d %d %d %d %d %d %d\n' % item[1:])
+                    out.write('%d %d %x %x %d %x %d %d %d %d %d %d %d %d %d\n' % item[1:])
         with open(os.path.join(folder, 'exp_late.txt'), 'w') as out:
             for seq, ident, start, snapshots, kind in self.late:
                 out.write('%d %d %x %d %d\n' % (seq, ident, start, snapshots, kind))
@@ -517,7 +518,9 @@ def beats(stim, rng, first, count, period=SPACING, shape=None):
 
 def sc_exact_start(stim, rng):
     stim.push(10, descriptor(20, ident=1))
-    stim.push(14, descriptor(100, decim=3, ident=2))
+    track = descriptor(100, decim=3, ident=2)
+    track['track'] = 1
+    stim.push(14, track)
     stim.push(18, descriptor(400, snapshots=70, decim=2, ident=3, profile=1))
     end = beats(stim, rng, 40, 600)
     stim.end(end + 40)
@@ -642,7 +645,8 @@ def sc_push_refusals(stim, rng):
     m_max = BUILDS[stim.build][1]
     cycle = 5
     bad = [dict(snapshots=63), dict(snapshots=65537), dict(decim=0), dict(decim=257),
-           dict(sweeps=1), dict(sweeps=9), dict(sources=m_max + 1), dict(profile=3)]
+           dict(sweeps=1), dict(sweeps=9), dict(sources=m_max + 1), dict(profile=3),
+           dict(track=1, dump=1)]
     for i, change in enumerate(bad):
         d = descriptor(100000, ident=700 + i)
         d.update(change)
@@ -664,7 +668,7 @@ def sc_push_refusals(stim, rng):
         cycle += 6
     # boundary values are accepted
     good = [dict(snapshots=64, decim=256, sweeps=8, sources=m_max),
-            dict(snapshots=65536, decim=1, sweeps=2, sources=0)]
+            dict(snapshots=65536, decim=1, sweeps=2, sources=0, track=1)]
     for i, change in enumerate(good):
         d = descriptor(300 + 100 * i, ident=730 + i)
         d.update(change)

@@ -158,6 +158,7 @@ module tb_frontend
     int          fine_size;
     int          dead_floor;
     int          alpha0;
+    int          track;
   } closed_exp_t;
 
   typedef struct {
@@ -229,7 +230,7 @@ module tb_frontend
     fd = open_file("exp_closed.txt", "r");
     while ($fscanf(
       fd,
-      "%d %d %h %h %d %h %d %d %d %d %d %d %d %d",
+      "%d %d %h %h %d %h %d %d %d %d %d %d %d %d %d",
       c.seq,
       c.dwell_id,
       c.start_time,
@@ -243,8 +244,9 @@ module tb_frontend
       c.el_count,
       c.fine_size,
       c.dead_floor,
-      c.alpha0
-    ) == 14) begin
+      c.alpha0,
+      c.track
+    ) == 15) begin
       closed_exp.push_back(c);
     end
     $fclose(fd);
@@ -430,7 +432,7 @@ module tb_frontend
       "Q": begin
         code = $sscanf(
           line,
-          "%s %d %h %d %d %d %d %d %d %d %d",
+          "%s %d %h %d %d %d %d %d %d %d %d %d",
           kind,
           at,
           wide,
@@ -441,9 +443,10 @@ module tb_frontend
           values[4],
           values[5],
           values[6],
-          values[7]
+          values[7],
+          values[8]
         );
-        expected = 11;
+        expected = 12;
         desc.start_time = wide;
         desc.snapshots = LEN_W'(values[0]);
         desc.decim = DECIM_W'(values[1]);
@@ -453,6 +456,7 @@ module tb_frontend
         desc.sweeps = SWEEP_W'(values[5]);
         desc.dump = values[6][0];
         desc.dwell_id = ID_W'(values[7]);
+        desc.track = values[8][0];
         push.valid = 1'b1;
         push.desc = desc;
       end
@@ -713,7 +717,8 @@ module tb_frontend
               || int'(x.desc.snapshots) != c.snapshots || int'(x.desc.decim) != c.decim
               || int'(x.desc.profile) != c.profile || int'(x.grid.az_count) != c.az_count
               || int'(x.grid.el_count) != c.el_count || int'(x.grid.fine_size) != c.fine_size
-              || int'(x.thresh.dead_floor) != c.dead_floor || int'(x.alpha[0]) != c.alpha0) begin
+              || int'(x.thresh.dead_floor) != c.dead_floor || int'(x.alpha[0]) != c.alpha0
+              || int'(x.desc.track) != c.track) begin
             fail($sformatf(
                  "closed seq %0d id %0d start %0d end %0d cycle %0d flags %h",
                  x.seq,
