@@ -122,7 +122,13 @@ owns the memory's write port. A held completion therefore takes ``B`` clocks
 at the least, and a port can wait for the other two and for results in
 between. This is the backpressure that keeps removed late descriptors in the
 queue until their records are written. Late, overrun and profile records
-carry 0 in the dump-beats field, whatever the port delivers there.
+carry 0 in the dump-beats field and in the seed number, whatever the port
+delivers there.
+
+Both paths format a record with the same function. The seed number of a
+track result (``record.seed_seq``) goes into ``[31:0]`` of beat ``B - 1``,
+the last beat, which holds nothing else. The track and seeds-empty flags come
+with the result's own flags from stage B, and the unit passes them through.
 
 The buffer takes at most one completion a clock, a result or the last beat of
 a held record. Completions may come in any order. The commit pointer advances
@@ -469,10 +475,10 @@ models, because the macros have separate read and write clocks.
      - words x bits
      - macros
    * - record buffer, large
-     - 384 x 128
-     - 3 x 2 ``fakeregfile_128x64``
+     - 416 x 128
+     - 4 x 2 ``fakeregfile_128x64``
    * - record buffer, small
-     - 288 x 128
+     - 320 x 128
      - 3 x 2 ``fakeregfile_128x64``
    * - dump FIFO
      - 64 x 128
@@ -506,7 +512,7 @@ The unit adds a fixed delay to the record path that depends on nothing else.
      - 2
    * - result completion
      - last staged beat written
-     - ``B`` (9 large, 7 small)
+     - ``B`` (13 large, 10 small)
    * - result completion
      - earliest ``awvalid`` of its record
      - ``B + 2``
@@ -548,7 +554,9 @@ Synthesis of the large build alone at the slow ASAP7 corner
 (``make synth-dma``), with the Liberty models of the register files, meets
 1.667 ns with 23 ps to spare by the estimate (-11.7 ps by netlist timing,
 before repair) at 20,675 cells and 5,671 square micrometres with the ten
-macros. The estimate's closest path runs from the announced sequence number
+macros. These figures are for records of 12 beats. The 13th beat adds a row
+of two register files to the record buffer and does not touch the paths
+named here. The estimate's closest path runs from the announced sequence number
 of the export port into the registered export check, and the netlist's from
 the export's copy of the ring tail through the same subtraction. After layout
 (``make pnr UNIT=dma``) the worst setup path runs from the stage B completion

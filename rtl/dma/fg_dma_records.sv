@@ -33,6 +33,7 @@ module fg_dma_records
   localparam int unsigned SOURCE_BEAT = 2;
   localparam int unsigned EIG_BEAT = SOURCE_BEAT + (M_MAX + 1) / 2;
   localparam int unsigned POL_BEAT = EIG_BEAT + (N + 3) / 4;
+  localparam int unsigned SEED_BEAT = BEATS - 1;
   localparam int unsigned SOURCE_BITS = 64;
   localparam int unsigned EIG_BITS = 32;
   localparam int unsigned WAIT_PORTS = 3;  // late, overrun_a, overrun_b
@@ -75,6 +76,7 @@ module fg_dma_records
     for (int j = 0; j < M_MAX; j++) begin
       beats[POL_BEAT+j/2][POL_W*(j%2)+:POL_W] = record.pol[j];
     end
+    beats[SEED_BEAT][SEQ_W-1:0] = record.seed_seq;
     return beats;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -171,10 +173,11 @@ module fg_dma_records
     end
   end
 
-  // Late, overrun and profile records never carry dump beats.
+  // Late, overrun and profile records never carry dump beats or a seed.
   always_comb begin
     held_output = held_record;
     held_output.dump_beats = '0;
+    held_output.seed_seq = '0;
   end
 
   assign held_slot = held_record.seq[SLOT_W-1:0];

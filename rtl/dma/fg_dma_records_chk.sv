@@ -15,6 +15,7 @@ module fg_dma_records_chk
     input logic       [     SEQ_W-1:0] result_seq,
     input logic       [      ID_W-1:0] result_dwell_id,
     input logic       [    FLAG_W-1:0] result_flags,
+    input logic       [     SEQ_W-1:0] result_seed_seq,
     input logic       [           2:0] wait_valid,  // late, overrun_a, overrun_b
     input logic       [           2:0] wait_ready,
     input record_t    [           2:0] wait_record,
@@ -257,6 +258,57 @@ module fg_dma_records_chk
                  && record_read_data[DUMP_BEATS_LSB+:DUMP_BEATS_W] == head_count_q)
   else $error("beat 0 of a record does not carry its flags and its notes");
 
+  // SEED BEAT
+  // The last beat holds only the seed number, which results of track dwells
+  // alone carry.
+  localparam int unsigned SEED_BEAT = BEATS - 1;
+
+  logic [SLOTS-1:0][SEQ_W-1:0] seed_q;
+  logic seed_read_q;
+  logic [SEQ_W-1:0] seed_expected_q;
+
+  always_ff @(posedge clk_i) begin
+    if (result_valid) begin
+      seed_q[result_slot] <= result_seed_seq;
+    end
+    for (int port = 0; port < 3; port++) begin
+      if (wait_valid[port] && wait_ready[port]) begin
+        seed_q[wait_record[port].seq[SLOT_W-1:0]] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      seed_read_q <= 1'b0;
+    end else begin
+      seed_read_q <= record_read && record_read_beat == 4'(SEED_BEAT);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    seed_expected_q <= seed_q[record_read_slot];
+  end
+
+  a_seed_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seed_read_q |-> record_read_data == AXI_DATA_W'(seed_expected_q))
+  else $error("last beat of a record does not carry its seed number alone");
+
+  a_seed_of_track :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    result_valid |-> (result_flags[FLAG_TRACK] || result_seed_seq == '0)
+                  && (!result_flags[FLAG_SEEDS_EMPTY] || result_flags[FLAG_TRACK]))
+  else $error("seed number or seeds-empty flag on a result of a search dwell");
+
+  for (genvar port = 0; port < 3; port++) begin : g_untracked
+    a_error_untracked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wait_valid[port] |-> !wait_record[port].flags[FLAG_TRACK]
+                        && !wait_record[port].flags[FLAG_SEEDS_EMPTY])
+    else $error("late, overrun or profile record with the track or seeds-empty flag");
+  end
+
   // Late, profile and stage A overrun records never take a note: no source
   // notes a dwell that did not reach its coarse pass or its stage A take.
   logic [SLOTS-1:0] noted_q;  // a note since the reservation
@@ -365,6 +417,7 @@ bind fg_dma_records fg_dma_records_chk #(
     .result_seq     (result.record.seq),
     .result_dwell_id(result.record.dwell_id),
     .result_flags   (result.record.flags),
+    .result_seed_seq(result.record.seed_seq),
     .wait_valid     (wait_valid),
     .wait_ready     ({overrun_b.ready, overrun_a.ready, late.ready}),
     .wait_record    ({overrun_b.record, overrun_a.record, late.record}),

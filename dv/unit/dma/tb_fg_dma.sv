@@ -249,12 +249,20 @@ module tb_fg_dma
     end
   endfunction
 
+  // The seed beat follows the polarization beats and is the record's last.
+  initial begin
+    if (2 + 2 * ((M_MAX + 1) / 2) + (N + 3) / 4 != BEATS - 1) begin
+      $fatal(1, "record of %0d beats has no room for the seed beat alone", BEATS);
+    end
+  end
+
   // The end cycle is not part of the image.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic image_t expected_image(input record_t record);
     image_t image;
     int eig_beat;
     int pol_beat;
+    int seed_beat;
     image = '0;
     place(image, 0, 0, 32, 64'(record.seq));
     place(image, 0, 32, 16, 64'(record.dwell_id));
@@ -279,6 +287,8 @@ module tb_fg_dma
     for (int j = 0; j < int'(M_MAX); j++) begin
       place(image, pol_beat + j / 2, 64 * (j % 2), 64, record.pol[j]);
     end
+    seed_beat = pol_beat + (int'(M_MAX) + 1) / 2;
+    place(image, seed_beat, 0, 32, 64'(record.seed_seq));
     return image;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -294,6 +304,22 @@ module tb_fg_dma
     return record;
   endfunction
 
+  // Sources give a seed number and the seeds-empty flag to track results only,
+  // and neither flag to a late, overrun or profile record. The random seed of
+  // those records stays, as the buffer must clear it.
+  function automatic record_t shape_record(input record_t record, input kind_e kind);
+    record_t shaped;
+    shaped = record;
+    if (kind != KIND_RESULT) begin
+      shaped.flags[FLAG_TRACK] = 1'b0;
+      shaped.flags[FLAG_SEEDS_EMPTY] = 1'b0;
+    end else if (!shaped.flags[FLAG_TRACK]) begin
+      shaped.flags[FLAG_SEEDS_EMPTY] = 1'b0;
+      shaped.seed_seq = '0;
+    end
+    return shaped;
+  endfunction
+
   // SCOREBOARD STATE
   record_t records_q[MAX_RECORDS];
   kind_e kinds_q[MAX_RECORDS];
@@ -305,6 +331,7 @@ module tb_fg_dma
   int issue_count;
   int retire_count;
   int checked_count;
+  int seed_checks = 0;  // track results checked with a nonzero seed
   int overrun_accepted;
   int overrun_events;
   int bus_errors_expected;
@@ -436,6 +463,7 @@ module tb_fg_dma
         end else begin
           kinds_q[alloc_count] = kind_e'($urandom_range(1, 3));
         end
+        records_q[alloc_count] = shape_record(records_q[alloc_count], kinds_q[alloc_count]);
         alloc_count++;
       end
       alloc <= running && slot.free && !slot.alloc && (alloc_count < records) && ($urandom_range(
@@ -1046,6 +1074,11 @@ module tb_fg_dma
         if (dump_started_q[checked_count] && dump_request_q[checked_count]) begin
           record.dump_beats = DUMP_BEATS_W'(dump_beats_q[checked_count]);
         end
+        if (kinds_q[checked_count] != KIND_RESULT) begin
+          record.seed_seq = '0;
+        end else if (record.seed_seq != '0) begin
+          seed_checks++;
+        end
         expected = expected_image(record);
         check_dump(checked_count);
         for (int beat = 0; beat < int'(BEATS); beat++) begin
@@ -1136,6 +1169,7 @@ module tb_fg_dma
     $display("held completion waited up to %0d clocks, %0d results behind a younger completion",
              held_wait_max, results_ahead);
     $display("dumps with an exact cut check %0d", exact_checks);
+    $display("track results with a seed number checked %0d", seed_checks);
     $display("records held for their dump %0d, %s %0d, %s %0d", dumps_held,
              "records between dump bursts", dumps_interleaved, "dump error responses", dump_errors);
     if (dumps_skipped < min_skipped || dumps_overflow < min_overflow
@@ -1144,6 +1178,9 @@ module tb_fg_dma
         || held_wait_max < min_held_wait || results_ahead < min_ahead
         || (cut_exact != 0 && exact_checks < min_overflow)) begin
       fail("a dump outcome this test must reach was not reached");
+    end
+    if (seed_checks == 0) begin
+      fail("no record with a seed number was checked");
     end
   endtask
 

@@ -194,6 +194,9 @@ module tb_fg_dma_export
     record.flags[FLAG_EXPORT_SKIP] = 1'b0;
     record.flags[FLAG_EXPORT_ERROR] = 1'b0;
     record.dump_beats = '0;
+    record.flags[FLAG_TRACK] = 1'b0;
+    record.flags[FLAG_SEEDS_EMPTY] = 1'b0;
+    record.seed_seq = '0;
     return record;
   endfunction
 
