@@ -515,7 +515,8 @@ it is shifted to stay inside the elevation range. The seeds need not lie on
 the coarse grid, and the seed dwell may have used another profile. Windows
 ``i >= C`` run over the same points as window 0 and their valleys are
 discarded, as are those of list entries without a valley in a search. With
-``C = 0`` every window is discarded, and the dwell completes in the same time
+``C = 0`` every window is centred on the profile's first grid point
+(``AZ_START``, ``EL_START``) and discarded, and the dwell completes in the same time
 with ``M = 0`` and the empty-table flag. A track dwell with ``C >= 1`` whose
 windows hold no source below the depth threshold completes with ``M = 0``
 and no further flag.

@@ -68,6 +68,7 @@ polar/fg_polar_setup.sv
 polar/fg_polar.sv
 valley/fg_valley_list.sv
 valley/fg_valley_scan.sv
+valley/fg_valley_seeds.sv
 valley/fg_valley.sv
 dma/fg_dma_records.sv
 dma/fg_dma_dump.sv

@@ -7,7 +7,9 @@ Design
 The unit runs stage B of a dwell. It issues grid points to the steering and
 spectrum pipeline, finds the valleys of the returned spectrum codes, issues
 the merged valleys once more for their polarization states, and completes the
-result record. It is split in three modules:
+result record. A search dwell places its fine windows from a coarse pass, and
+a track dwell places them on the seed table. The unit is split in four
+modules:
 
 * ``fg_valley`` captures the dwell, runs the schedule, places the windows,
   issues the points, collects the polarization states and assembles the
@@ -15,14 +17,16 @@ result record. It is split in three modules:
 * ``fg_valley_scan`` holds the line buffers, the 3x3 valley test, the middle
   window minimum, the coarse list, the fine candidate pool and the merge;
 * ``fg_valley_list`` is a sorted list of keys with shift insertion and
-  optional removal of duplicate coordinates.
+  optional removal of duplicate coordinates;
+* ``fg_valley_seeds`` holds the seed table and the copy of it that a running
+  track dwell uses.
 
 On ``sub.start`` the unit captures the grid profile, the automatic-count mode,
-``DEPTH_THRESH``, ``MERGE_SEP``, ``sources_max`` and every record field of the active bank, so
-the bank may change once ``sub.busy`` is high. ``sub.busy`` and
-``stat.stage_b_busy`` are high from the clock after the start up to and
-including the clock of ``result.valid``. A start while busy is ignored, and
-the checker flags it.
+``DEPTH_THRESH``, ``MERGE_SEP``, ``sources_max``, the track bit and every
+record field of the active bank, so the bank may change once ``sub.busy`` is
+high. ``sub.busy`` and ``stat.stage_b_busy`` are high from the clock after the
+start up to and including the clock of ``result.valid``. A start while busy is
+ignored, and the checker flags it.
 
 Each issued point carries a 16-bit tag on ``point.meta``, which the pipeline
 returns unchanged. The tag is private to the unit:
@@ -84,6 +88,54 @@ The pass field of their tag keeps their codes out of the scan, so the lists
 and the merge stay as they are. The states arrive ``POL_LATENCY`` clocks after
 their points and are kept in order of arrival. The record takes the states of
 sources ``0`` to ``M - 1``, and the others are zero.
+
+Track dwells
+------------
+
+The seed table holds up to ``M_MAX`` points (azimuth, elevation), a count
+``C`` kept as a mask of the entries below it, and the sequence number of the
+dwell that wrote it. Reset empties it with sequence number 0. It is written
+in the clock of ``result.valid``, from the completed record itself:
+
+.. list-table::
+   :header-rows: 1
+
+   * - completed record
+     - table
+   * - ``M >= 1``, search or track
+     - sources ``0`` to ``M - 1``, ``C = M``, the record's sequence number
+   * - search, ``M = 0``, none of the dead, zero and det G low flags
+     - ``C = 0``, the record's sequence number
+   * - any other
+     - unchanged
+
+Late, overrun and profile records are completed by other units and never
+reach the table. A write stores all ``M_MAX`` coordinate pairs of the record,
+so entries at and above ``C`` hold zeros.
+
+A track dwell copies the table in the clock of its ``sub.start``, so the copy
+and the write can never fall in one clock (the unit is idle at a start and
+busy at a completion). A start can come in the clock after a completion at the
+earliest, and its copy then already reads the written table. The copy places
+the windows directly. Entry ``i < C`` keeps its seed, entries at and above
+``C`` take seed 0, and an empty table puts every window on the first grid
+point of the track dwell's own profile (``AZ_START``, ``EL_START``), as an
+empty list entry of a search does.
+
+A track dwell starts with the fine pass selected, so the setup is followed
+by the window placement, and no coarse or middle point is issued. The windows
+are placed by the same plan pipeline as a search with the seeds as centres,
+so the columns wrap modulo 36000 and the rows shift at the edges of the
+dwell's own elevation range. A seed outside that range gives a window on the
+nearer edge. The pool takes the valleys of windows ``i < C`` only, through a
+window mask that is registered from the copy for a track dwell and from the
+coarse list for a search. Merge, count, polarization pass and record are
+those of a search.
+
+The record of a track dwell has flag 14 (track), flag 15 (seeds empty) when
+the copy had ``C = 0``, and ``seed_seq`` from the copy. A search has neither
+flag and ``seed_seq = 0``. A track dwell on an empty table always reports
+``M = 0``.
 
 Valley test
 -----------
@@ -233,6 +285,20 @@ large-build target profile (180 columns and 46 rows at 2 degrees, six 41 x 41
 fine windows at 0.1 degree, no middle pass) takes 18,789 clocks, within the
 18,800 of the budget.
 
+A track dwell skips the coarse pass, its drain and the middle pass, and goes
+from the setup to the window placement. Its ``result.valid`` is high exactly
+
+``T_B = PIPE_LATENCY + 5 M_MAX + 26 + SPEC_II M_MAX FINE_SIZE^2 + T_P``
+
+clocks after ``sub.start``, whatever the seed table holds. That is 10,347
+clocks for six 41 x 41 windows in the large build. The first polarization
+point is issued ``PIPE_LATENCY + 5 M_MAX + 26 + SPEC_II M_MAX FINE_SIZE^2``
+clocks after ``sub.start`` and reaches ``fg_polar`` ``POL_LATENCY - 80``
+clocks later. With the smallest window (3 x 3) it arrives at clock 226 in the
+large build and 217 in the small, so the per-dwell terms of
+``fg_polar_setup``, which hold from clock 46, are ready 180 and 171 clocks
+ahead of it.
+
 Limits
 ------
 
@@ -244,18 +310,18 @@ A full circle of one or two columns is searched as well. Its wrap neighbours
 are then its own columns, so with one column a point meets itself and is
 never a valley.
 
-Synthesis of the unit alone at the slow ASAP7 corner meets 1.667 ns with 6
-ps of slack in its estimate of the layout (42,729 cells, 6,413 square
-micrometres). Static timing of the netlist reads -119 ps, on the middle
-minimum, the coarse list and the pool, where the select of a 64-bit compare
-drives the enables of about 100 to 1,600 registers before placement buffers
-it. The window span, the top row of the window, the step sizes and the last
-column and row of the running pass are registered off the pass select, and
-the first coarse column is formed during setup from the captured grid, so no
-path starts at the pass select or at the bank. The comparisons of the valley
-test, the list and pool insertion and the middle minimum take one clock
-each, and the merge takes one stage each for differences, limits and
-decision. The line buffers are 4,096 register bits.
+Synthesis of the unit alone at the slow ASAP7 corner meets 1.667 ns with 0 ps
+of slack in its estimate of the layout (46,582 cells, 7,069 square
+micrometres, with the seed table). Static timing of the netlist reads -72 ps,
+on the middle minimum, the coarse list and the pool, where the select of a
+64-bit compare drives the enables of about 100 to 1,600 registers before
+placement buffers it. The window span, the top row of the window, the step
+sizes and the last column and row of the running pass are registered off the
+pass select, and the first coarse column is formed during setup from the
+captured grid, so no path starts at the pass select or at the bank. The
+comparisons of the valley test, the list and pool insertion and the middle
+minimum take one clock each, and the merge takes one stage each for
+differences, limits and decision. The line buffers are 4,096 register bits.
 
 Verification
 ------------
@@ -279,6 +345,14 @@ the state of that source's own coordinates and entry, and zero beyond ``M``.
 Dwells ask for the dump at random, and the small full circles of the random
 case always do.
 
+The model also runs track dwells and keeps its own seed table across the
+dwells of a case, by the rules of the specification, including the empty
+table after a reset in mid-dwell. For a track dwell it gives the same
+expected values, and its duration is checked against the specification's
+track formula. After every dwell the testbench reads the seed count and
+sequence number of the unit's table and compares them with the model's
+table, and each record's ``seed_seq`` with the model's.
+
 The testbench scrambles the bank while the stage runs, and the checker
 ``fg_valley_chk`` asserts the issue spacing, the pipeline latency, busy from
 start to completion, one completion per start, the duration formula, the dump
@@ -287,11 +361,24 @@ requested. For the merge it asserts that at most ``M_MAX`` entries are
 accepted, that the accepted list ascends, that no two accepted entries lie
 within the separation (computed again from the captured ``MERGE_SEP`` and
 ``FINE_STEP``) and no two both at the zenith, that the pool takes no valley once the merge reads it, and
-that the merge has finished at completion. For the polarization pass it
+that the merge has finished at completion. Every dwell issues exactly
+``M_MAX`` fine windows. For the polarization pass it
 asserts that a returned point of a merged entry has exactly that entry's
 spectrum code, that every point names an entry below ``M_MAX``, that states
 arrive only while busy, and that exactly ``M_MAX`` states have arrived at
 completion. ``c_pol_empty`` covers a point issued for an empty entry.
+
+For track dwells it asserts that no coarse or middle point is issued, the
+track and seeds-empty flags and ``seed_seq`` against the table as it stood at
+the start, ``M = 0`` on an empty table, and one duration for every track
+dwell of a window size. For the table it asserts a write only in a
+completion clock and by the rule above, a copy exactly at the start of a track
+dwell, never a write and a copy in one clock, the table content after a
+write, no change without a write, and an empty table with sequence number 0
+after reset. Cover points mark a track dwell on an empty table
+(``c_track_empty``), with fewer seeds than ``M_MAX`` (``c_track_partial``),
+one that keeps its seeds with ``M = 0`` (``c_track_coast``) and a search that
+leaves the table unchanged (``c_table_kept``).
 
 Cover points of the checker mark a coarse valley in the first or last
 column of a full circle (``c_seam``), on the lowest and the highest row
@@ -335,3 +422,15 @@ entries (``c_merge_full``) and several entries accepted with ``MERGE_SEP =
        azimuth, with a separation of four steps and with ``MERGE_SEP = 0``; a
        rippled spectrum with about 100 (small) and 1,000 (large) distinct fine
        valleys, which overflows the pool
+   * - ``valley_small_track``, ``valley_large_track``
+     - a track dwell after reset with an emitter in the discarded windows; two
+       seeds, one across the 0/360 seam, with the emitters moved; coasting
+       on the seeds, searches with the zero, dead and det G low flags that
+       keep them, and a search that empties the table; seeds at the lower
+       edge and the zenith, followed on their own profile, on a profile
+       whose range starts above the lower seed and on a finer lattice, and
+       back, where that emitter has left its window; ``M_MAX`` seeds with
+       a fixed count; a track result with the dead flag and one source; one
+       seed; 3 x 3 windows; a search with sources and the det G low flag;
+       reset in a track dwell; random emitters drifting between a search and
+       three track dwells

@@ -1,4 +1,4 @@
-// Coarse-to-fine valley search sequencer.
+// Coarse-to-fine valley search and track sequencer.
 module fg_valley
   import fg_pkg::*;
 #(
@@ -89,6 +89,7 @@ module fg_valley
   logic   [       31:0]            end_cycle_q;
   logic   [      N-1:0][EIG_W-1:0] eig_q;
   logic                            dump_request_q;
+  logic                            track_q;
   logic                            launch;
 
   assign launch = sub.start && (state_q == ST_IDLE);
@@ -110,8 +111,52 @@ module fg_valley
       end_cycle_q    <= sub.ctx.end_cycle;
       eig_q          <= sub.eig;
       dump_request_q <= sub.ctx.desc.dump;
+      track_q        <= sub.ctx.desc.track;
     end
   end
+
+  // SEED TABLE
+  logic                             seed_write;
+  logic    [M_MAX-1:0]              seed_valid;
+  logic    [SEQ_W-1:0]              seed_seq;
+  logic    [M_MAX-1:0][ANGLE_W-1:0] seed_az;
+  logic    [M_MAX-1:0][ANGLE_W-1:0] seed_el;
+  logic    [M_MAX-1:0][ANGLE_W-1:0] result_az;
+  logic    [M_MAX-1:0][ANGLE_W-1:0] result_el;
+  record_t                          record_q;
+
+  // A result with sources replaces the seeds. A search that finds none
+  // empties them, unless it has the dead, zero or det G low flag, because
+  // such a dwell could not have seen the emitters.
+  assign seed_write = result.valid && ((record_q.sources != '0) ||
+                      !(record_q.flags[FLAG_TRACK] || record_q.flags[FLAG_DEAD] ||
+                        record_q.flags[FLAG_ZERO] || record_q.flags[FLAG_DETG_LOW]));
+
+  always_comb begin
+    for (int i = 0; i < M_MAX; i++) begin
+      result_az[i] = record_q.az[i];
+      result_el[i] = record_q.el[i];
+    end
+  end
+
+  fg_valley_seeds #(
+    .M_MAX(M_MAX)
+  ) u_seeds (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .write_i      (seed_write),
+    .write_count_i(record_q.sources),
+    .write_seq_i  (record_q.seq),
+    .write_az_i   (result_az),
+    .write_el_i   (result_el),
+    .copy_i       (launch && sub.ctx.desc.track),
+    .fill_az_i    (sub.ctx.grid.az_start),
+    .fill_el_i    (sub.ctx.grid.el_start),
+    .seed_valid_o (seed_valid),
+    .seed_seq_o   (seed_seq),
+    .seed_az_o    (seed_az),
+    .seed_el_o    (seed_el)
+  );
 
   // SETUP
   // Window spans and the top of the elevation range come from a shift-add
@@ -218,6 +263,8 @@ module fg_valley
   logic [ WINDOWS-1:0][ANGLE_W-1:0] mid_el_all;
   logic [ WINDOWS-1:0][ANGLE_W-1:0] plan_az_all;
   logic [ WINDOWS-1:0][   EL_W-1:0] plan_el_all;
+  logic [ WINDOWS-1:0][ANGLE_W-1:0] seed_az_all;
+  logic [ WINDOWS-1:0][ANGLE_W-1:0] seed_el_all;
 
   assign coarse_valid_all = WINDOWS'(coarse_valid);
   assign coarse_az_all    = (WINDOWS * ANGLE_W)'(coarse_az);
@@ -226,6 +273,8 @@ module fg_valley
   assign mid_el_all       = (WINDOWS * ANGLE_W)'(mid_el);
   assign plan_az_all      = (WINDOWS * ANGLE_W)'(plan_az_q);
   assign plan_el_all      = (WINDOWS * EL_W)'(plan_el_q);
+  assign seed_az_all      = (WINDOWS * ANGLE_W)'(seed_az);
+  assign seed_el_all      = (WINDOWS * ANGLE_W)'(seed_el);
 
   assign plan_next        = 3'(PLAN_CLOCKS - count_q);
   assign plan_index       = (32'(plan_next) < M_MAX) ? WINDOW_W'(plan_next) : '0;
@@ -253,7 +302,10 @@ module fg_valley
     plan_window_q <= {plan_window_q[1:0], plan_next};
 
     // centre
-    if (pass_q == PASS_FINE && grid_q.mid_size != '0) begin
+    if (track_q) begin
+      centre_az_q <= seed_az_all[plan_index];
+      centre_el_q <= seed_el_all[plan_index];
+    end else if (pass_q == PASS_FINE && grid_q.mid_size != '0) begin
       centre_az_q <= mid_az_all[plan_index];
       centre_el_q <= mid_el_all[plan_index];
     end else if (coarse_valid_all[plan_index]) begin
@@ -449,6 +501,13 @@ module fg_valley
   tag_t pval_tag;
   /* verilator lint_on UNUSEDSIGNAL */
   logic scan_point;
+  logic [M_MAX-1:0] window_real_q;  // window whose valleys enter the pool
+
+  // The coarse list settles in the coarse drain, long before the first fine
+  // valley, so its valid bits are registered here.
+  always_ff @(posedge clk_i) begin
+    window_real_q <= track_q ? seed_valid : coarse_valid;
+  end
 
   assign pval_tag   = tag_t'(pval.meta);
   assign scan_point = pval.valid && (state_q != ST_IDLE) && (pval_tag.pass != PASS_POL);
@@ -466,6 +525,7 @@ module fg_valley
     .el_start_i       (grid_q.el_start),
     .el_step_i        (grid_q.el_step),
     .fine_size_i      (grid_q.fine_size),
+    .window_real_i    (window_real_q),
     .bottom_edge_i    (bottom_edge_q),
     .top_edge_i       (top_edge_q),
     .point_valid_i    (scan_point),
@@ -555,13 +615,19 @@ module fg_valley
         ST_IDLE: begin
           if (sub.start) begin
             state_q <= ST_SETUP;
-            pass_q  <= PASS_COARSE;
+            pass_q  <= sub.ctx.desc.track ? PASS_FINE : PASS_COARSE;
             count_q <= COUNT_W'(SETUP_CLOCKS);
           end
         end
         ST_SETUP: begin
+          // A track dwell places its fine windows straight after the setup.
           if (count_q == 1) begin
-            state_q <= ST_ISSUE;
+            if (track_q) begin
+              state_q <= ST_PLAN;
+              count_q <= COUNT_W'(PLAN_CLOCKS);
+            end else begin
+              state_q <= ST_ISSUE;
+            end
           end
         end
         ST_PLAN: begin
@@ -640,10 +706,13 @@ module fg_valley
   end
 
   // SOURCE COUNT AND RECORD
-  logic    [M_MAX-1:0] deep;
-  logic    [DIM_W-1:0] found_q;
-  logic    [DIM_W-1:0] reported_q;
-  record_t             record_q;
+  logic [ M_MAX-1:0] deep;
+  logic [ DIM_W-1:0] found_q;
+  logic [ DIM_W-1:0] reported_q;
+  logic [FLAG_W-1:0] track_flags;
+
+  assign track_flags = (FLAG_W'(track_q) << FLAG_TRACK) |
+                       (FLAG_W'(track_q && !seed_valid[0]) << FLAG_SEEDS_EMPTY);
 
   always_comb begin
     for (int i = 0; i < M_MAX; i++) begin
@@ -662,7 +731,8 @@ module fg_valley
       record_q            <= '0;
       record_q.seq        <= seq_q;
       record_q.dwell_id   <= dwell_id_q;
-      record_q.flags      <= flags_q;
+      record_q.flags      <= flags_q | track_flags;
+      record_q.seed_seq   <= track_q ? seed_seq : '0;
       record_q.sources    <= reported_q;
       record_q.dim        <= dim_q;
       record_q.exponent   <= exponent_q;

@@ -1,4 +1,4 @@
-// Issue, busy and completion properties of the search sequencer.
+// Issue, busy, completion and seed table properties of the search sequencer.
 module fg_valley_chk
   import fg_pkg::*;
 #(
@@ -13,6 +13,7 @@ module fg_valley_chk
   input logic                        rst_ni,
   input logic                        start,
   input logic                        busy,
+  input logic                        track,
   input logic                        full_circle,
   input logic       [AZ_COUNT_W-1:0] az_count,
   input logic       [EL_COUNT_W-1:0] el_count,
@@ -22,6 +23,8 @@ module fg_valley_chk
   input logic       [     SEP_W-1:0] merge_sep,
   input logic                        stage_busy,
   input logic                        point_valid,
+  input logic       [           1:0] point_pass,
+  input logic                        point_first,
   input logic                        pval_valid,
   input logic       [         15:11] pval_meta,  // pass and window of the tag
   input logic       [   PCODE_W-1:0] pval_pcode,
@@ -29,10 +32,22 @@ module fg_valley_chk
   input logic                        result_valid,
   input cmpl_kind_e                  result_kind,
   input logic       [     DIM_W-1:0] result_sources,
+  input logic       [     SEQ_W-1:0] result_seq,
+  input logic       [    FLAG_W-1:0] result_flags,
+  input logic       [     SEQ_W-1:0] seed_seq,
+  input logic       [M_MAX-1:0][ANGLE_W-1:0] result_az,
+  input logic       [M_MAX-1:0][ANGLE_W-1:0] result_el,
   input logic                        dump_start,
   input logic                        dump_request,
   input logic                        dump_valid,
   input logic                        dump_last,
+  // seed table
+  input logic                        seed_write,
+  input logic                        seed_copy,
+  input logic       [     M_MAX-1:0] table_valid,
+  input logic       [     SEQ_W-1:0] table_seq,
+  input logic       [M_MAX-1:0][ANGLE_W-1:0] table_az,
+  input logic       [M_MAX-1:0][ANGLE_W-1:0] table_el,
   // valley lists and merge
   input logic                        coarse_valley,
   input logic       [AZ_COUNT_W-1:0] coarse_index,
@@ -55,7 +70,8 @@ module fg_valley_chk
   localparam int unsigned FINISH = 3;
   localparam int unsigned POL_PLAN = 2;
   localparam int unsigned POL_DRAIN = POL_LATENCY + 2 - SPEC_II;
-  localparam logic [1:0] PASS_POL = 2'd3;  // tag bits [15:14]
+  localparam logic [1:0] PASS_FINE = 2'd2;  // tag bits [15:14]
+  localparam logic [1:0] PASS_POL = 2'd3;
   localparam int unsigned CIRCLE = 36000;
 
   logic rst_q;
@@ -67,17 +83,21 @@ module fg_valley_chk
 
   assign off = !rst_ni || !rst_q;
 
-  // Stage duration from the grid alone
+  // Stage duration from the grid alone. A track dwell has no coarse or
+  // middle pass, whatever its profile holds.
   function automatic int unsigned duration();
     int unsigned columns;
     int unsigned clocks;
     columns = int'(az_count) + (full_circle ? 2 : 0);
-    clocks  = SETUP + columns * int'(el_count) * SPEC_II + DRAIN;
-    if (!full_circle) begin
-      clocks += int'(el_count);
-    end
-    if (mid_size != '0) begin
-      clocks += PLAN + M_MAX * int'(mid_size) * int'(mid_size) * SPEC_II + DRAIN;
+    clocks  = SETUP;
+    if (!track) begin
+      clocks += columns * int'(el_count) * SPEC_II + DRAIN;
+      if (!full_circle) begin
+        clocks += int'(el_count);
+      end
+      if (mid_size != '0) begin
+        clocks += PLAN + M_MAX * int'(mid_size) * int'(mid_size) * SPEC_II + DRAIN;
+      end
     end
     clocks += PLAN + M_MAX * int'(fine_size) * int'(fine_size) * SPEC_II + DRAIN;
     clocks += MERGE + POL_PLAN + M_MAX * SPEC_II + POL_DRAIN + FINISH;
@@ -87,18 +107,21 @@ module fg_valley_chk
   int unsigned expected_q;
   int unsigned elapsed_q;
   int unsigned states_q;  // polarization states since the start
+  int unsigned windows_q;  // fine windows issued since the start
   logic [1:0] open_q;  // starts not yet completed
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       elapsed_q <= 0;
       states_q  <= 0;
+      windows_q <= 0;
       open_q    <= '0;
     end else begin
       if (start) begin
         expected_q <= duration();
         elapsed_q  <= 1;
         states_q   <= 0;
+        windows_q  <= 0;
       end else begin
         if (busy) begin
           elapsed_q <= elapsed_q + 1;
@@ -106,8 +129,62 @@ module fg_valley_chk
         if (pol_valid) begin
           states_q <= states_q + 1;
         end
+        if (point_valid && point_pass == PASS_FINE && point_first) begin
+          windows_q <= windows_q + 1;
+        end
       end
       open_q <= open_q + 2'(start) - 2'(result_valid);
+    end
+  end
+
+  // Track dwell and the seed table as the dwell found it at its start
+  logic             track_q;
+  logic             seeds_empty_q;
+  logic [SEQ_W-1:0] seeds_seq_q;
+  logic [WIN_W-1:0] track_size_q;  // fine window size of the running dwell
+  logic             last_seen_q;  // a track dwell has completed since reset
+  logic [WIN_W-1:0] last_size_q;
+  int unsigned      last_clocks_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      track_q       <= 1'b0;
+      seeds_empty_q <= 1'b0;
+      seeds_seq_q   <= '0;
+    end else if (start && !busy) begin
+      track_q       <= track;
+      seeds_empty_q <= (table_valid == '0);
+      seeds_seq_q   <= table_seq;
+      track_size_q  <= fine_size;
+    end
+  end
+
+  // A completion that writes the table
+  function automatic logic table_taken();
+    if (result_sources != '0) begin
+      return 1'b1;
+    end
+    return !track_q && !result_flags[FLAG_DEAD] && !result_flags[FLAG_ZERO] &&
+           !result_flags[FLAG_DETG_LOW];
+  endfunction
+
+  function automatic logic [M_MAX-1:0] count_mask(logic [DIM_W-1:0] count);
+    logic [M_MAX-1:0] mask;
+    for (int i = 0; i < int'(M_MAX); i++) begin
+      mask[i] = (i < int'(count));
+    end
+    return mask;
+  endfunction
+
+  // Track dwells of one window size take one duration, whatever their
+  // seeds and their other profile fields.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      last_seen_q <= 1'b0;
+    end else if (result_valid && track_q) begin
+      last_seen_q   <= 1'b1;
+      last_size_q   <= track_size_q;
+      last_clocks_q <= elapsed_q;
     end
   end
 
@@ -283,6 +360,77 @@ module fg_valley_chk
   c_pol_empty :
   cover property (@(posedge clk_i) disable iff (off) pol_point && !pol_listed);
 
+  // TRACK DWELLS
+  a_track_pass :
+  assert property (@(posedge clk_i) disable iff (off)
+    point_valid && track_q |-> point_pass inside {PASS_FINE, PASS_POL});
+
+  a_windows :
+  assert property (@(posedge clk_i) disable iff (off) result_valid |-> windows_q == M_MAX);
+
+  a_track_flags :
+  assert property (@(posedge clk_i) disable iff (off)
+    result_valid |-> result_flags[FLAG_TRACK] == track_q &&
+                     result_flags[FLAG_SEEDS_EMPTY] == (track_q && seeds_empty_q));
+
+  a_track_seed_seq :
+  assert property (@(posedge clk_i) disable iff (off)
+    result_valid |-> seed_seq == (track_q ? seeds_seq_q : '0));
+
+  a_track_empty :
+  assert property (@(posedge clk_i) disable iff (off)
+    result_valid && track_q && seeds_empty_q |-> result_sources == '0);
+
+  // SEED TABLE
+  a_table_write :
+  assert property (@(posedge clk_i) disable iff (off) seed_write |-> result_valid);
+
+  a_table_rule :
+  assert property (@(posedge clk_i) disable iff (off)
+    result_valid |-> seed_write == table_taken());
+
+  a_table_copy :
+  assert property (@(posedge clk_i) disable iff (off) seed_copy |-> start && !busy && track);
+
+  a_table_copy_due :
+  assert property (@(posedge clk_i) disable iff (off) start && !busy && track |-> seed_copy);
+
+  a_table_one :
+  assert property (@(posedge clk_i) disable iff (off) !(seed_write && seed_copy));
+
+  a_table_content :
+  assert property (@(posedge clk_i) disable iff (off)
+    seed_write |=> table_valid == count_mask($past(result_sources)) &&
+                   table_seq == $past(result_seq) && table_az == $past(result_az) &&
+                   table_el == $past(result_el));
+
+  a_table_hold :
+  assert property (@(posedge clk_i) disable iff (off)
+    !seed_write |=> $stable(table_valid) && $stable(table_seq));
+
+  a_table_reset :
+  assert property (@(posedge clk_i) !rst_ni |=> table_valid == '0 && table_seq == '0);
+
+  a_track_clocks :
+  assert property (@(posedge clk_i) disable iff (off)
+    result_valid && track_q && last_seen_q && track_size_q == last_size_q |->
+    elapsed_q == last_clocks_q);
+
+  c_track_empty :
+  cover property (@(posedge clk_i) disable iff (off) result_valid && track_q && seeds_empty_q);
+
+  c_track_partial :
+  cover property (@(posedge clk_i) disable iff (off)
+    start && !busy && track && table_valid[0] && !table_valid[M_MAX-1]);
+
+  c_track_coast :
+  cover property (@(posedge clk_i) disable iff (off)
+    result_valid && track_q && !seeds_empty_q && result_sources == '0);
+
+  c_table_kept :
+  cover property (@(posedge clk_i) disable iff (off)
+    result_valid && !track_q && result_sources == '0 && !seed_write);
+
   // SPECTRUM DUMP
   a_dump_start :
   assert property (@(posedge clk_i) disable iff (off) start && !busy |=> dump_start);
@@ -368,6 +516,7 @@ bind fg_valley fg_valley_chk #(
   .rst_ni        (rst_ni),
   .start         (sub.start),
   .busy          (sub.busy),
+  .track         (sub.ctx.desc.track),
   .full_circle   (sub.ctx.grid.full_circle),
   .az_count      (sub.ctx.grid.az_count),
   .el_count      (sub.ctx.grid.el_count),
@@ -377,6 +526,8 @@ bind fg_valley fg_valley_chk #(
   .merge_sep     (sub.ctx.thresh.merge_sep),
   .stage_busy    (stat.stage_b_busy),
   .point_valid   (point.valid),
+  .point_pass    (point.meta[15:14]),
+  .point_first   (point.meta[10]),
   .pval_valid    (pval.valid),
   .pval_meta     (pval.meta[15:11]),
   .pval_pcode    (pval.pcode),
@@ -384,10 +535,21 @@ bind fg_valley fg_valley_chk #(
   .result_valid  (result.valid),
   .result_kind   (result.kind),
   .result_sources(result.record.sources),
+  .result_seq    (result.record.seq),
+  .result_flags  (result.record.flags),
+  .seed_seq      (result.record.seed_seq),
+  .result_az     (result_az),
+  .result_el     (result_el),
   .dump_start    (dump.start),
   .dump_request  (dump.request),
   .dump_valid    (dump.valid),
   .dump_last     (dump.last),
+  .seed_write    (seed_write),
+  .seed_copy     (u_seeds.copy_i),
+  .table_valid   (u_seeds.table_valid_q),
+  .table_seq     (u_seeds.table_seq_q),
+  .table_az      (u_seeds.table_az_q),
+  .table_el      (u_seeds.table_el_q),
   .coarse_valley (u_scan.valley_q && u_scan.valley_coarse_q),
   .coarse_index  (u_scan.valley_index_q),
   .coarse_row    (u_scan.valley_row_q),

@@ -17,6 +17,7 @@ module fg_valley_scan
   input logic [WIN_W-1:0] fine_size_i,
   input logic [M_MAX-1:0] bottom_edge_i,  // window starts on the lowest row
   input logic [M_MAX-1:0] top_edge_i,  // window ends on the highest row
+  input logic [M_MAX-1:0] window_real_i,  // fine window whose valleys enter the pool
   // returned points, tag decoded
   input logic point_valid_i,
   input logic [PCODE_W-1:0] point_pcode_i,
@@ -445,18 +446,18 @@ module fg_valley_scan
   end
 
   // FINE POOL
-  // Windows beyond the coarse valley count run for timing only. The pool tag
-  // names the window of each valley and is only read by the checker.
+  // Windows beyond the coarse valley or seed count run for timing only. The
+  // pool tag names the window of each valley and is only read by the checker.
   logic [   POOL-1:0]                 pool_valid;
   logic [   POOL-1:0][FINE_KEY_W-1:0] pool_key;
   logic [   POOL-1:0][           2:0] pool_window;
   logic                               fine_insert;
-  logic [WINDOWS-1:0]                 coarse_valid;
+  logic [WINDOWS-1:0]                 window_real;
 
-  assign coarse_valid = WINDOWS'(coarse_valid_o);
+  assign window_real = WINDOWS'(window_real_i);
   assign fine_insert = valley_q && valley_fine_q &&
                        (32'(valley_window_q) < M_MAX) &&
-                       coarse_valid[WINDOW_W'(valley_window_q)];
+                       window_real[WINDOW_W'(valley_window_q)];
 
   fg_valley_list #(
     .DEPTH  (POOL),

@@ -8,6 +8,7 @@
 ../../../rtl/if/fg_stat_if.sv
 ../../../rtl/valley/fg_valley_list.sv
 ../../../rtl/valley/fg_valley_scan.sv
+../../../rtl/valley/fg_valley_seeds.sv
 ../../../rtl/valley/fg_valley.sv
 ../../../rtl/valley/fg_valley_chk.sv
 tb_fg_valley.sv

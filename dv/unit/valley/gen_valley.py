@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the search stage cases and their expected records into a work folder."""
+"""Write the search and track stage cases and their expected records into a work folder."""
 import os
 import random
 import sys
@@ -11,8 +11,9 @@ BUILDS = {
     'large': dict(n=16, m_max=6, spec_ii=1, pipe_latency=61, pol_latency=133),
 }
 
-FLAG_ZERO = 7
-FLAG_DETG_LOW = 9
+FLAG_DEAD = vm.FLAG_DEAD
+FLAG_ZERO = vm.FLAG_ZERO
+FLAG_DETG_LOW = vm.FLAG_DETG_LOW
 TARGET_CLOCKS = 18800
 MERGE_SEP = 4  # default separation of the generated windows
 
@@ -36,8 +37,10 @@ def spec(emitters=(), base=vm.PCODE_MAX, mask=0, seed=0):
 class Dwell:
     def __init__(self, build, grid, spectrum, rng, automatic=True, sources_max=None,
                  depth_thresh=0x01000000, flags=0, reset_at=0, gap=3, dump=None,
-                 merge_sep=MERGE_SEP):
+                 merge_sep=MERGE_SEP, table=None):
         self.build = build
+        self.track = table is not None
+        self.table_used = table
         self.grid = grid
         self.spec = spectrum
         self.automatic = automatic
@@ -61,34 +64,59 @@ class Dwell:
         self.reset_at = reset_at
         self.gap = gap
 
-        merged, issued, self.stats = vm.search(grid, self.spec, m_max, merge_sep)
+        if self.track:
+            merged, issued, self.stats = vm.track(grid, self.spec, m_max, merge_sep,
+                                                  list(table.seeds))
+        else:
+            merged, issued, self.stats = vm.search(grid, self.spec, m_max, merge_sep)
         self.duration = vm.duration(grid, m_max, build['spec_ii'], build['pipe_latency'],
-                                    build['pol_latency'])
+                                    build['pol_latency'], self.track)
+        if self.track:
+            assert self.duration == vm.track_duration(
+                m_max, build['spec_ii'], build['pipe_latency'], build['pol_latency'],
+                grid.fine_size), self.duration
         self.points = len(issued)
         self.checksum = vm.issue_checksum(issued)
         self.count = vm.report_count(merged, automatic, self.sources_max, depth_thresh)
         self.sources = [merged[i] if i < self.count else (0, 0, 0) for i in range(m_max)]
         self.record_flags = flags | (self.noise_form << 10)
+        self.seed_seq = 0
+        if self.track:
+            self.record_flags |= 1 << vm.FLAG_TRACK
+            if not table.seeds:
+                self.record_flags |= 1 << vm.FLAG_SEEDS_EMPTY
+            self.seed_seq = table.seq
+            dump = 0
         self.dump = rng.randrange(2) if dump is None else dump
         codes = vm.dump_codes(grid, self.spec) if self.dump else []
         self.dump_count = len(codes)
         self.dump_checksum = vm.code_checksum(codes)
 
-    def lines(self):
+    def next_table(self, table):
+        """Seed table after this dwell, from the table before it."""
+        if self.reset_at:
+            return vm.SeedTable()
+        if self.track:
+            assert table == self.table_used, (table, self.table_used)
+        found = [(az, el) for _, az, el in self.sources[:self.count]]
+        return table.after(self.seq, self.track, found, self.flags)
+
+    def lines(self, table):
         out = ['%d %d' % (self.reset_at, self.gap),
                ' '.join(str(v) for v in self.grid.fields()),
-               '%d %d %d %d %d %d %d %d %d %d %d %d %d %d' % (
+               '%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d' % (
                    self.desc_sources, self.sources_max, self.depth_thresh, self.dim,
                    self.noise_form, self.exponent, self.flags, self.seq, self.dwell_id,
                    self.snapshots, self.start_time, self.end_time, self.end_cycle,
-                   self.merge_sep),
+                   self.merge_sep, int(self.track)),
                ' '.join(str(v) for v in self.eig),
                '%d %d %d %d' % (self.spec['base'], self.spec['mask'], self.spec['seed'],
                                 len(self.spec['emitters']))]
         out += [' '.join(str(v) for v in e) for e in self.spec['emitters']]
-        out.append('%d %d %d %d %d %d %d %d' % (
+        out.append('%d %d %d %d %d %d %d %d %d %d %d' % (
             self.duration, self.points, self.checksum, self.count, self.record_flags,
-            self.dump, self.dump_count, self.dump_checksum))
+            self.dump, self.dump_count, self.dump_checksum, self.seed_seq,
+            len(table.seeds), table.seq))
         out += ['%d %d %d' % (az, el, code) for code, az, el in self.sources]
         return out
 
@@ -350,8 +378,171 @@ def reset_cases(name, build, rng):
     return dwells
 
 
+class Chain:
+    """Dwells in run order, with the seed table that each track dwell finds."""
+
+    def __init__(self, build, rng):
+        self.build = build
+        self.rng = rng
+        self.dwells = []
+        self.table = vm.SeedTable()
+
+    def search(self, grid, spectrum, **extra):
+        return self.add(Dwell(self.build, grid, spectrum, self.rng, **extra))
+
+    def track(self, grid, spectrum, **extra):
+        return self.add(Dwell(self.build, grid, spectrum, self.rng, table=self.table, **extra))
+
+    def add(self, dwell):
+        self.dwells.append(dwell)
+        self.table = dwell.next_table(self.table)
+        return dwell
+
+
+def moved(point, grid, daz, del_):
+    """A point moved by whole fine steps, kept inside the elevation range."""
+    az = (point[0] + daz * grid.fine_step) % vm.CIRCLE
+    el = min(max(point[1] + del_ * grid.fine_step, grid.el_start), grid.el_end)
+    return az, el
+
+
+def track_cases(name, build, rng):
+    m_max = build['m_max']
+    large = m_max == 6
+    grid = target_grid if large else paper_grid
+    chain = Chain(build, rng)
+    empty = spec(base=0x02000000)
+    seeds_empty = 1 << vm.FLAG_SEEDS_EMPTY
+
+    # track dwell on the empty table after reset, with an emitter inside the
+    # windows at the first grid point, whose valleys are all discarded
+    d = chain.track(grid(), spec([bowl(100, 200)]))
+    assert d.count == 0 and d.record_flags & seeds_empty and d.seed_seq == 0, d.sources
+    assert d.stats['fine'] == 0, d.stats
+
+    # a search finds two emitters, one beside the 0/360 seam
+    found = chain.search(grid(), spec([bowl(35950, 1500), bowl(12000, 800, 0x200)]))
+    assert found.count == 2 and len(chain.table.seeds) == 2, found.sources
+
+    # fewer seeds than M_MAX, one window across the seam, emitters moved
+    first, second = chain.table.seeds
+    drift = spec([bowl(*moved(first, grid(), 7, 3)), bowl(*moved(second, grid(), -5, -4), 0x200)])
+    followed = chain.track(grid(), drift)
+    assert followed.count == 2 and followed.seed_seq == found.seq, followed.sources
+    assert {(v[1], v[2]) for v in followed.sources[:2]} == {
+        moved(first, grid(), 7, 3), moved(second, grid(), -5, -4)}, followed.sources
+    kept = chain.table
+
+    # the emitters vanish: the track coasts on its seeds
+    d = chain.track(grid(), empty)
+    assert d.count == 0 and not d.record_flags & seeds_empty and chain.table == kept
+
+    # searches that find nothing in dwells with no news keep the seeds
+    d = chain.search(grid(), spec(base=0), sources_max=0, flags=1 << FLAG_ZERO)
+    assert d.count == 0 and chain.table == kept
+    d = chain.search(grid(), empty, flags=1 << FLAG_DEAD)
+    assert d.count == 0 and chain.table == kept
+    d = chain.search(grid(), empty, flags=1 << FLAG_DETG_LOW)
+    assert d.count == 0 and chain.table == kept
+
+    # the emitters return and the track dwell finds them on the kept seeds
+    d = chain.track(grid(), drift)
+    assert d.count == 2 and d.seed_seq == followed.seq, d.sources
+
+    # a search that finds nothing ends the track, and the next track dwell
+    # reports the empty table with that search's sequence number
+    ended = chain.search(grid(), empty)
+    assert chain.table == vm.SeedTable((), ended.seq)
+    d = chain.track(grid(), spec([bowl(100, 200), bowl(*moved(first, grid(), 7, 3))]))
+    assert d.count == 0 and d.record_flags & seeds_empty and d.seed_seq == ended.seq
+
+    # seeds on the lower edge of the range and at the zenith
+    if large:
+        edge_grid = target_grid
+        emitters = [bowl(4000, 9000, 0x40), bowl(20000, 0), bowl(30000, 4400, 0x180)]
+        other = vm.Grid(0, 200, 180, 1000, 200, 41, 20, 21)
+    else:
+        edge_grid = lambda: vm.Grid(0, 200, 180, 6000, 200, 16, 20, 21)
+        emitters = [bowl(4000, 9000, 0x40), bowl(20000, 6000), bowl(30000, 7400, 0x180)]
+        other = vm.Grid(0, 200, 180, 6400, 200, 14, 10, 15)
+    d = chain.search(edge_grid(), spec(emitters))
+    elevations = {el for _, el in chain.table.seeds}
+    assert d.count == 3 and {9000, edge_grid().el_start} <= elevations, d.sources
+    edge_seeds = chain.table
+
+    # windows shifted down from the zenith and up from the lower edge
+    d = chain.track(edge_grid(), spec(emitters))
+    assert d.count == 3 and chain.table.seeds == edge_seeds.seeds, (d.sources, edge_seeds)
+
+    # another profile whose range starts above the lower seed and whose fine
+    # lattice differs from the seed dwell's
+    d = chain.track(other, spec(emitters))
+    assert d.count == 3 and other.el_start in {el for _, el in chain.table.seeds}, d.sources
+
+    # back to the first profile, on seeds that lie off its coarse grid: the
+    # emitter at the lower edge is now below the window on its shifted seed
+    d = chain.track(edge_grid(), spec(emitters))
+    assert d.count == 2 and edge_grid().el_start not in {v[2] for v in d.sources[:2]}, d.sources
+
+    # M_MAX seeds, followed with a fixed count after a drift
+    spread = [(3000 + 6000 * i, 800 + 350 * i) for i in range(m_max)]
+    d = chain.search(grid(), spec([bowl(az, el, 0x100 + 0x20 * i)
+                                   for i, (az, el) in enumerate(spread)]),
+                     automatic=False, sources_max=m_max)
+    assert d.count == m_max, d.sources
+    seeds = chain.table.seeds
+    d = chain.track(grid(), spec([bowl(*moved(p, grid(), 2 - i, i - 2), 0x100 + 0x20 * i)
+                                  for i, p in enumerate(seeds)]),
+                    automatic=False, sources_max=m_max)
+    assert d.count == m_max, d.sources
+
+    # a track result with sources replaces the seeds even with the dead flag,
+    # and a fixed count of one leaves a single seed
+    d = chain.track(grid(), spec([bowl(*moved(p, grid(), 1, 1), 0x100 + 0x20 * i)
+                                  for i, p in enumerate(chain.table.seeds)]),
+                    automatic=False, sources_max=1, flags=1 << FLAG_DEAD)
+    assert d.count == 1 and len(chain.table.seeds) == 1 and chain.table.seq == d.seq
+
+    # one seed, so every later window repeats the points of window 0
+    d = chain.track(grid(), spec([bowl(*moved(chain.table.seeds[0], grid(), -2, 1))]))
+    assert d.count == 1, d.sources
+
+    # the smallest window
+    small_window = vm.Grid(0, 200, 180, 0, 200, 16, 20, 3)
+    d = chain.track(small_window, spec([bowl(*chain.table.seeds[0])]))
+
+    # a search with sources writes the seeds whatever its flags
+    d = chain.search(grid(), spec([bowl(17000, 1200)]), flags=1 << FLAG_DETG_LOW)
+    assert d.count == 1 and chain.table.seq == d.seq
+
+    # reset in a track dwell empties the table with sequence number 0
+    probe = Dwell(build, grid(), spec([bowl(17000, 1200)]), rng, table=chain.table)
+    chain.track(grid(), spec([bowl(17000, 1200)]), reset_at=probe.duration // 2)
+    d = chain.track(grid(), spec([bowl(17000, 1200)]), gap=0)
+    assert d.count == 0 and d.record_flags & seeds_empty and d.seed_seq == 0
+
+    # random emitters drifting between searches and track dwells
+    g = grid()
+    for _ in range(2):
+        positions = [(rng.randrange(0, vm.CIRCLE) // g.fine_step * g.fine_step,
+                      rng.randrange(g.el_start, g.el_end + 1) // g.fine_step * g.fine_step)
+                     for _ in range(rng.randrange(1, m_max + 1))]
+        depths = [rng.randrange(0, 0x10000) for _ in positions]
+        chain.search(g, spec([bowl(az, el, depth) for (az, el), depth in zip(positions, depths)],
+                             mask=rng.choice([0, 0xFF]), seed=rng.randrange(0, 1 << 32)))
+        for _ in range(3):
+            positions = [moved(p, g, rng.randrange(-4, 5), rng.randrange(-4, 5))
+                         for p in positions]
+            chain.track(g, spec([bowl(az, el, depth)
+                                 for (az, el), depth in zip(positions, depths)],
+                                mask=rng.choice([0, 0xFF]), seed=rng.randrange(0, 1 << 32)),
+                        automatic=bool(rng.randrange(2)),
+                        sources_max=rng.randrange(1, m_max + 1), gap=rng.choice([0, 1, 5]))
+    return chain.dwells
+
+
 CASES = {'corners': corner_cases, 'random': random_cases, 'reset': reset_cases,
-         'merge': merge_cases}
+         'merge': merge_cases, 'track': track_cases}
 
 
 def main():
@@ -364,8 +555,10 @@ def main():
             lines = ['%d %d %d %d %d %d' % (build['pipe_latency'], build['spec_ii'],
                                             build['m_max'], build['n'], build['pol_latency'],
                                             len(dwells))]
+            table = vm.SeedTable()
             for d in dwells:
-                lines += d.lines()
+                table = d.next_table(table)
+                lines += d.lines(table)
             path = os.path.join(work, '%s_%s.txt' % (build_name, case_name))
             with open(path, 'w') as handle:
                 handle.write('\n'.join(lines) + '\n')

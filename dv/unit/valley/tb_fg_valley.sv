@@ -1,4 +1,4 @@
-// Search stage testbench with a behavioural steering and spectrum pipeline.
+// Search and track stage testbench with a behavioural steering and spectrum pipeline.
 module tb_fg_valley
   import fg_pkg::*;
 #(
@@ -162,6 +162,7 @@ module tb_fg_valley
   int        points;
   bit [31:0] checksum;
   int        results;
+  int        pol_first;  // clocks from the start to the first polarization point
 
   always_ff @(posedge clk) begin
     clocks <= clocks + 1;
@@ -169,9 +170,13 @@ module tb_fg_valley
       start_clock <= clocks;
       points      <= 0;
       checksum    <= '0;
+      pol_first   <= 0;
     end else if (rst_n && point.valid) begin
       points   <= points + 1;
       checksum <= checksum + {point.az, point.el} * 32'(points + 1);
+      if (point.meta[15:14] == 2'd3 && pol_first == 0) begin
+        pol_first <= clocks - start_clock;
+      end
     end
     if (rst_n && result.valid) begin
       results      <= results + 1;
@@ -237,7 +242,7 @@ module tb_fg_valley
   int     fd;
   int     reset_at;
   int     gap;
-  longint dwell_field          [   14];
+  longint dwell_field          [   15];
   longint eig                  [    N];
   int     expect_duration;
   int     expect_points;
@@ -247,6 +252,9 @@ module tb_fg_valley
   int     expect_dump;
   int     expect_dump_count;
   longint expect_dump_checksum;
+  longint expect_seed_seq;
+  int     expect_table_count;  // seed table after the dwell
+  longint expect_table_seq;
   longint expect_source        [M_MAX] [3];
 
   function automatic int read_value(output longint value);
@@ -267,7 +275,7 @@ module tb_fg_valley
       got += read_value(value);
       grid_field[i] = int'(value);
     end
-    for (int i = 0; i < 14; i++) begin
+    for (int i = 0; i < 15; i++) begin
       got += read_value(dwell_field[i]);
     end
     for (int i = 0; i < int'(N); i++) begin
@@ -297,12 +305,16 @@ module tb_fg_valley
     got += read_value(value);
     expect_dump_count = int'(value);
     got += read_value(expect_dump_checksum);
+    got += read_value(expect_seed_seq);
+    got += read_value(value);
+    expect_table_count = int'(value);
+    got += read_value(expect_table_seq);
     for (int i = 0; i < int'(M_MAX); i++) begin
       for (int k = 0; k < 3; k++) begin
         got += read_value(expect_source[i][k]);
       end
     end
-    if (got != 2 + 11 + 14 + int'(N) + 4 + 5 * spec_emitters + 8 + 3 * int'(M_MAX)) begin
+    if (got != 2 + 11 + 15 + int'(N) + 4 + 5 * spec_emitters + 11 + 3 * int'(M_MAX)) begin
       $error("case file ends early");
       errors++;
     end
@@ -334,6 +346,7 @@ module tb_fg_valley
     ctx.end_time            = TIME_W'(dwell_field[11]);
     ctx.end_cycle           = 32'(dwell_field[12]);
     ctx.desc.dump           = 1'(expect_dump);
+    ctx.desc.track          = dwell_field[14][0];
     sub.ctx                 = ctx;
     sub.sources_max         = DIM_W'(dwell_field[1]);
     sub.dim                 = DIM_W'(dwell_field[3]);
@@ -383,6 +396,7 @@ module tb_fg_valley
     check("end_time", longint'(record.end_time), dwell_field[11]);
     check("end_cycle", longint'(record.end_cycle), dwell_field[12]);
     check("dump_beats", longint'(record.dump_beats), 0);
+    check("seed_seq", longint'(record.seed_seq), expect_seed_seq);
     for (int i = 0; i < int'(N_MAX); i++) begin
       check($sformatf("eig[%0d]", i), longint'(record.eig[i]),
             (i < int'(N)) ? (eig[i] & PCODE_MAX) : 0);
@@ -398,6 +412,13 @@ module tb_fg_valley
             (i < expect_count) ? longint'(pol_state(
             ANGLE_W'(expect_source[i][0]), ANGLE_W'(expect_source[i][1]), 3'(i))) : 0);
     end
+  endtask
+
+  // The seed table is read straight from the unit, after every dwell.
+  task automatic check_table();
+    check("seed count", longint'($countones(dut.u_seeds.table_valid_q)),
+          longint'(expect_table_count));
+    check("seed table seq", longint'(dut.u_seeds.table_seq_q), expect_table_seq);
   endtask
 
   task automatic run_dwell(int index);
@@ -418,6 +439,7 @@ module tb_fg_valley
       check("stage busy in reset", longint'(stat.stage_b_busy), 0);
       check("point in reset", longint'(point.valid), 0);
       check("results of a reset dwell", longint'(results) - longint'(results_before), 0);
+      check_table();
       rst_n = 1'b1;
       $display("dwell %0d: reset %0d clocks after start", index, reset_at);
       return;
@@ -429,6 +451,7 @@ module tb_fg_valley
     check("points issued", longint'(points), longint'(expect_points));
     check("issue checksum", longint'(checksum), expect_checksum);
     check_record();
+    check_table();
     check("busy after completion", longint'(sub.busy), 0);
     check("dump starts", longint'(dump_starts), 1);
     check("dump request", longint'(dump_request_seen), longint'(expect_dump));
@@ -438,8 +461,9 @@ module tb_fg_valley
     check("dump last flags", longint'(dump_lasts), longint'(expect_dump));
     check("dump codes off the grid", longint'(dump_mismatches), 0);
     check("dump checksum", longint'(dump_checksum), expect_dump_checksum);
-    $display("dwell %0d: %0d clocks, %0d points, %0d sources, %0d dump codes", index,
-             result_clock - start_clock, points, result.record.sources, dump_codes);
+    $display("dwell %0d: %0s, %0d clocks, %0d points, %0d sources, %0d dump codes, %0s %0d",
+             index, dwell_field[14][0] ? "track" : "search", result_clock - start_clock, points,
+             result.record.sources, dump_codes, "first polarization point at", pol_first);
   endtask
 
   initial begin

@@ -1,9 +1,18 @@
-"""Independent model of the search stage, written from its rules."""
+"""Independent model of the search and track stage, written from its rules."""
 
 CIRCLE = 36000
 ZENITH = 9000
 PCODE_MAX = (1 << 32) - 1
 MASK32 = (1 << 32) - 1
+
+# Record flags
+FLAG_DEAD = 6
+FLAG_ZERO = 7
+FLAG_DETG_LOW = 9
+FLAG_TRACK = 14
+FLAG_SEEDS_EMPTY = 15
+# A search that finds nothing keeps the seeds when one of these is set.
+NO_NEWS = (1 << FLAG_DEAD) | (1 << FLAG_ZERO) | (1 << FLAG_DETG_LOW)
 
 # Fixed parts of the stage duration, in clocks.
 SETUP_CLOCKS = 9
@@ -190,6 +199,22 @@ def search(grid, spec, m_max, merge_sep=0):
             mid_centres.append((best[1], best[2]))
         centres = mid_centres
 
+    kept, fine_stats = fine_pass(grid, spec, m_max, merge_sep, centres, len(listed), issued)
+    stats = dict(coarse=len(coarse),
+                 coarse_seam=any(v[1] // grid.el_count in (0, grid.az_count - 1)
+                                 for v in coarse[:m_max]) and bool(grid.full_circle),
+                 coarse_el_edge=any(v[1] % grid.el_count in (0, grid.el_count - 1)
+                                    for v in coarse[:m_max]))
+    stats.update(fine_stats)
+    return kept, issued, stats
+
+
+def fine_pass(grid, spec, m_max, merge_sep, centres, real, issued):
+    """Fine windows on the centres, merge and polarization pass.
+
+    Only the first `real` windows give valleys. The points are appended to
+    `issued`.
+    """
     merged = []
     origin = {}
     windows_with_valleys = 0
@@ -198,7 +223,7 @@ def search(grid, spec, m_max, merge_sep=0):
         points = window_points(az_low, el_low, grid.fine_size, grid.fine_step)
         for column in points:
             issued.extend(column)
-        if w >= len(listed):
+        if w >= real:
             continue
         fcode = [[spectrum(az, el, spec) for az, el in column] for column in points]
         found = window_valleys(points, fcode, bottom, top)
@@ -215,16 +240,50 @@ def search(grid, spec, m_max, merge_sep=0):
         issued.append(kept[index][1:] if index < len(kept) else (grid.az_start, grid.el_start))
 
     windows = [origin[v] for v in kept]
-    stats = dict(coarse=len(coarse), fine=len(merged), duplicates=len(merged) - len(unique),
+    stats = dict(fine=len(merged), duplicates=len(merged) - len(unique),
                  listed_duplicates=sorted(merged)[:4 * m_max] != pool,
                  windows_with_valleys=windows_with_valleys, distinct=len(unique),
                  pool=len(pool), dropped=dropped,
-                 shared_window=len(set(windows)) < len(windows),
-                 coarse_seam=any(v[1] // grid.el_count in (0, grid.az_count - 1)
-                                 for v in coarse[:m_max]) and bool(grid.full_circle),
-                 coarse_el_edge=any(v[1] % grid.el_count in (0, grid.el_count - 1)
-                                    for v in coarse[:m_max]))
+                 shared_window=len(set(windows)) < len(windows))
+    return kept, stats
+
+
+def track(grid, spec, m_max, merge_sep, seeds):
+    """Run a track dwell on the seeds, a list of (az, el) in table order.
+
+    Windows beyond the seeds run over the points of window 0 and give no
+    valleys. An empty table puts every window on the first grid point, as an
+    empty list entry of a search does.
+    """
+    issued = []
+    if seeds:
+        centres = list(seeds) + [seeds[0]] * (m_max - len(seeds))
+    else:
+        centres = [(grid.az_start, grid.el_start)] * m_max
+    kept, stats = fine_pass(grid, spec, m_max, merge_sep, centres, len(seeds), issued)
     return kept, issued, stats
+
+
+class SeedTable:
+    """Seeds of the track dwells: sources of the last result that found any."""
+
+    def __init__(self, seeds=(), seq=0):
+        self.seeds = tuple(seeds)
+        self.seq = seq
+
+    def __eq__(self, other):
+        return (self.seeds, self.seq) == (other.seeds, other.seq)
+
+    def __repr__(self):
+        return 'SeedTable(%r, %d)' % (self.seeds, self.seq)
+
+    def after(self, seq, is_track, sources, flags):
+        """Table after a completed result with its reported sources (az, el)."""
+        if sources:
+            return SeedTable(sources, seq)
+        if not is_track and not flags & NO_NEWS:
+            return SeedTable((), seq)
+        return self
 
 
 def report_count(merged, automatic, sources_max, depth_thresh):
@@ -239,20 +298,27 @@ def pol_clocks(m_max, spec_ii, pol_latency):
     return POL_PLAN_CLOCKS + m_max * spec_ii + pol_latency + 2 - spec_ii
 
 
-def duration(grid, m_max, spec_ii, pipe_latency, pol_latency):
+def duration(grid, m_max, spec_ii, pipe_latency, pol_latency, is_track=False):
     """Clocks from the start pulse to the result completion."""
     drain = pipe_latency + DRAIN_EXTRA
     plan = m_max + 3
     coarse_cols = grid.az_count + (2 if grid.full_circle else 0)
     total = 1 + SETUP_CLOCKS
-    total += coarse_cols * grid.el_count * spec_ii + drain
-    if not grid.full_circle:
-        total += grid.el_count
-    if grid.mid_size:
-        total += plan + m_max * grid.mid_size ** 2 * spec_ii + drain
+    if not is_track:
+        total += coarse_cols * grid.el_count * spec_ii + drain
+        if not grid.full_circle:
+            total += grid.el_count
+        if grid.mid_size:
+            total += plan + m_max * grid.mid_size ** 2 * spec_ii + drain
     total += plan + m_max * grid.fine_size ** 2 * spec_ii + drain
     total += 4 * m_max + MERGE_EXTRA + pol_clocks(m_max, spec_ii, pol_latency) + FINISH_CLOCKS
     return total
+
+
+def track_duration(m_max, spec_ii, pipe_latency, pol_latency, fine_size):
+    """The specification's track T_B, written out as it states it."""
+    t_p = spec_ii * (m_max - 1) + pol_latency + 4
+    return pipe_latency + 5 * m_max + 26 + spec_ii * m_max * fine_size ** 2 + t_p
 
 
 def issue_checksum(issued):
