@@ -20,7 +20,7 @@ the test's work folder together with the snapshot stimulus and the expected
 records. The testbench reads the folder from ``+work=``. The generators call
 the reference model in ``dv/model`` for every expected record, so no expected
 value comes from the design. ``gen_registers.py``, ``gen_dwells.py``,
-``gen_emitters.py``, ``gen_ring.py``, ``gen_handoff.py``, ``gen_commits.py``, ``gen_polar.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
+``gen_emitters.py``, ``gen_ring.py``, ``gen_handoff.py``, ``gen_commits.py``, ``gen_polar.py``, ``gen_track.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
 the name of the work folder, which the test runner sets to the test name.
 
 Components
@@ -145,6 +145,9 @@ it can fall in the clock of a beat.
    * - ``limit``, ``misses``
      - clocks, count
      - watchdog limit, and the number of sources allowed outside the angle tolerance
+   * - ``track_callable``
+     - percent
+     - print how many track records checked since the last reset were callable, and fail when their share is below the percentage
    * - ``strobe_at``
      - seq, ``beat`` or ``strobe``, line or seq, low, high
      - window of a strobe's clock, counted from a beat's clock or from an earlier strobe
@@ -185,8 +188,12 @@ expected record, exactly once and in order:
   eigenvalue plus one;
 * the polarization field of every reported source at the point the block
   reported (below), and zero polarization fields beyond ``M``;
+* the seed sequence number in beat ``B - 1`` exactly;
 * every bit that no field covers is zero;
 * the dump-beat count against the dump slot in memory (below).
+
+``B`` is taken from ``fg_pkg::record_beats`` in the testbench, the record
+checker and ``fg_doa_chk``.
 
 Where the model's decision is open within its bounds (the acceptance rule of
 the specification), the expected file carries the other outcomes that the
@@ -317,6 +324,34 @@ how the open lines went. A line whose record was never read fails at the end of
 the test. A reset drops the loaded lines and the counts with the expected
 records, and clears the headers.
 
+Track records
+~~~~~~~~~~~~~
+
+The estimate of a track dwell depends on the seeds, which are the sources of
+an earlier record, and the block's sources may differ from the model's within
+the angle tolerance. Every expected line therefore ends with the seed
+sequence number, a seed count ``C`` and ``M_MAX`` seed pairs (unused pairs 0).
+A count of 0xFF means the seeds are not checked, which is the case for every
+search and error record. For a track result the generator gives the ``C``
+seeds that the model assumed, in record order.
+
+The checker keeps ``M`` and the source angles of every record it reads since
+the last reset, by sequence number. A track line is looked up by its seed
+sequence number. A number without a record read since reset stands for the
+table that reset leaves, which is empty. The record is callable when that
+record has ``M = C`` and its sources equal the assumed seeds exactly, and it
+is then checked in full. Otherwise the checker prints ``seeds differ from the
+block's record``, and holds the record only to its flags, its seed beat and
+its latency. A record is always read before any later one, so the seed record
+is there when it is needed. ``track_callable`` counts the track lines with
+checked seeds since the last reset and the callable ones among them.
+
+A line of kind bit 11 after a record gives true emitter positions: a count,
+an azimuth and an elevation tolerance, and the positions. Every position
+must have a reported source of that record within both tolerances (azimuth
+modulo 36000), and the checker prints one line per truth line. The truth is
+not checked for a record that is not callable.
+
 Some expectations need care:
 
 * Where the model finds a count or a reported valley too close to its
@@ -394,6 +429,18 @@ the cover point one clock after a tagged record passed every check.
    * - ``c_export_overrun``
      - an export written for an overrun record
      - ``top_export_back_to_back``
+   * - ``c_track_callable``
+     - a track record on the seeds of the block's own record, checked in full
+     - ``top_track_follow``
+   * - ``c_track_partial``
+     - the same with ``C < M_MAX``, so that some windows are discarded
+     - ``top_track_follow``
+   * - ``c_seeds_empty``
+     - a record with the seeds-empty flag
+     - ``top_track_empty``
+   * - ``c_truth_near``
+     - a record whose truth lines all passed
+     - ``top_track_follow``
    * - ``c_ring_full_commit``, ``c_ring_full_result``
      - a commit, and a result commit, while the ring holds ``2^RING_LOG2_SIZE``
        unfreed records, seen from ``res_strobe_o`` and the register writes

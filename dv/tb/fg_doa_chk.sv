@@ -48,7 +48,7 @@ module fg_doa_chk
   input logic                   res_error_o
 );
 
-  localparam int unsigned BEATS = 2 + 2 * ((M_MAX + 1) / 2) + (N + 3) / 4;
+  localparam int unsigned BEATS = record_beats(N, M_MAX);
   localparam int unsigned OUTSTANDING_MAX = 4;
   localparam int unsigned COUNT_W = 32;
   localparam logic [2:0] SIZE_16_BYTES = 3'd4;

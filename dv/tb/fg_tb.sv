@@ -6,7 +6,7 @@ module fg_tb
   parameter int unsigned M_MAX = 3
 ) ();
 
-  localparam int unsigned B = 2 + 2 * ((M_MAX + 1) / 2) + (N + 3) / 4;  // record beats
+  localparam int unsigned B = record_beats(N, M_MAX);
   localparam int unsigned X = 2 + (N * (N + 1) + 3) / 4;  // export beats
   localparam longint unsigned CYCLE_LIMIT_DEFAULT = 64'd2_000_000;
   localparam int unsigned WAIT_LIMIT = 2_000_000;
@@ -914,6 +914,10 @@ module fg_tb
         "strobe_clocks": check_strobe_clocks();
         "limit": void'($fscanf(handle, "%d", cycle_limit));
         "misses": void'($fscanf(handle, "%d", u_records.miss_limit));
+        "track_callable": begin
+          void'($fscanf(handle, "%d", count));
+          u_records.check_track_callable(count);
+        end
         "note": begin
           void'($fscanf(handle, "%s", name));
           $display("TB_INFO %0d: %s", cycle, name);

@@ -12,7 +12,8 @@ module fg_tb_records
   localparam int unsigned SOURCE_BEATS = (M_MAX + 1) / 2;
   localparam int unsigned EIG_BEAT = 2 + SOURCE_BEATS;
   localparam int unsigned POLAR_BEAT = EIG_BEAT + (N + 3) / 4;
-  localparam int unsigned B = POLAR_BEAT + SOURCE_BEATS;
+  localparam int unsigned B = record_beats(N, M_MAX);
+  localparam int unsigned SEED_BEAT = B - 1;
 
   // CHECK SELECTION
   localparam int unsigned CHECK_HEADER = 0;  // seq, ID, flags, L, times, exponent
@@ -27,6 +28,11 @@ module fg_tb_records
   localparam int unsigned KIND_OUTCOME = 8;  // another outcome of the record before
   localparam int unsigned KIND_REGION = 9;  // further source points of the outcome before
   localparam int unsigned KIND_POLAR = 10;  // polarization reference of the record before
+  localparam int unsigned KIND_TRUTH = 11;  // true emitter positions of the record before
+
+  // SEEDS OF A TRACK RECORD
+  localparam int unsigned SEEDS_UNCHECKED = 'hFF;  // seed count when the seeds are not checked
+  localparam int unsigned TRUTH_MAX = 16;  // positions on one truth line
 
   // POLARIZATION FIELD
   localparam int unsigned TILT_UNITS = 18000;
@@ -76,7 +82,27 @@ module fg_tb_records
     logic [31:0]     depth_low[M_LIMIT];   // spectrum code range of the source
     logic [31:0]     depth_high[M_LIMIT];
     logic [31:0]     eig[N_MAX];
+    logic [31:0]     seed_seq;
+    int unsigned     seed_count;
+    logic [15:0]     seed_az[M_LIMIT];
+    logic [15:0]     seed_el[M_LIMIT];
   } expected_t;
+
+  typedef struct {
+    int unsigned count;
+    int unsigned tol_az;
+    int unsigned tol_el;
+    int unsigned az[TRUTH_MAX];
+    int unsigned el[TRUTH_MAX];
+  } truth_t;
+
+  // The block's own result as the reader read it, the seeds that a later
+  // track dwell may take from it.
+  typedef struct {
+    int unsigned sources;
+    logic [15:0] az[M_LIMIT];
+    logic [15:0] el[M_LIMIT];
+  } block_record_t;
 
   // Reference at one point and subspace dimension: the allowed tilt arc of a
   // determined source, the model's marks and those that may go either way, and
@@ -104,6 +130,10 @@ module fg_tb_records
   polar_ref_t polar_refs[int unsigned][string];  // by record and point
   expected_t alternatives[int unsigned][$];  // other outcomes the model accepts on its margins
   expected_t regions[string][$];  // further points of each source, per outcome
+  truth_t truths[int unsigned][$];  // by record
+  block_record_t block_records[logic [31:0]];  // by sequence number, since reset
+  int unsigned track_checked = 0;  // track records with their seeds checked, since reset
+  int unsigned track_callable = 0;  // of them, on the seeds of the block's own record
   bit quiet = 1'b0;  // count errors without printing them, while outcomes are tried
   int unsigned margin_accepts = 0;
   int unsigned next_record = 0;  // next expected record to be read from memory
@@ -147,6 +177,10 @@ module fg_tb_records
   logic seen_export_error = 1'b0;
   logic seen_export_dump = 1'b0;
   logic seen_export_overrun = 1'b0;
+  logic seen_track_callable = 1'b0;
+  logic seen_seeds_empty = 1'b0;
+  logic seen_track_partial = 1'b0;
+  logic seen_truth = 1'b0;
   bit event_one_cell;
   bit event_seam;
   bit event_el_edge;
@@ -160,6 +194,10 @@ module fg_tb_records
   bit event_export_error;
   bit event_export_dump;
   bit event_export_overrun;
+  bit event_track_callable;
+  bit event_seeds_empty;
+  bit event_track_partial;
+  bit event_truth;
 
   always @(posedge clk_i) begin
     seen_one_cell   <= event_one_cell;
@@ -175,6 +213,10 @@ module fg_tb_records
     seen_export_error <= event_export_error;
     seen_export_dump <= event_export_dump;
     seen_export_overrun <= event_export_overrun;
+    seen_track_callable <= event_track_callable;
+    seen_seeds_empty <= event_seeds_empty;
+    seen_track_partial <= event_track_partial;
+    seen_truth <= event_truth;
     event_one_cell   = 1'b0;
     event_seam       = 1'b0;
     event_el_edge    = 1'b0;
@@ -188,6 +230,10 @@ module fg_tb_records
     event_export_error = 1'b0;
     event_export_dump = 1'b0;
     event_export_overrun = 1'b0;
+    event_track_callable = 1'b0;
+    event_seeds_empty = 1'b0;
+    event_track_partial = 1'b0;
+    event_truth = 1'b0;
   end
 
   c_one_cell_pair :
@@ -216,6 +262,14 @@ module fg_tb_records
   cover property (@(posedge clk_i) seen_export_dump);
   c_export_overrun :
   cover property (@(posedge clk_i) seen_export_overrun);
+  c_track_callable :
+  cover property (@(posedge clk_i) seen_track_callable);
+  c_seeds_empty :
+  cover property (@(posedge clk_i) seen_seeds_empty);
+  c_track_partial :
+  cover property (@(posedge clk_i) seen_track_partial);
+  c_truth_near :
+  cover property (@(posedge clk_i) seen_truth);
 
   // LOADING
   task automatic load(input string path);
@@ -259,6 +313,23 @@ module fg_tb_records
         polar_refs[expected.size()-1][polar_key(entry.dim, entry.az, entry.el)] = entry;
         continue;
       end
+      if (record.kind[KIND_TRUTH]) begin
+        truth_t truth;
+        count = $fscanf(handle, "%h %h %h", truth.count, truth.tol_az, truth.tol_el);
+        if (count != 3 || truth.count > TRUTH_MAX || expected.size() == 0) begin
+          fail($sformatf("truth line after record %0d of %s", expected.size(), path));
+          break;
+        end
+        count = 0;
+        for (int unsigned i = 0; i < truth.count; i++)
+          count += $fscanf(handle, "%h %h", truth.az[i], truth.el[i]);
+        if (count != 2 * truth.count) begin
+          fail($sformatf("truth line after record %0d of %s", expected.size(), path));
+          break;
+        end
+        truths[expected.size()-1].push_back(truth);
+        continue;
+      end
       count = $fscanf(
           handle,
           "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
@@ -292,6 +363,14 @@ module fg_tb_records
           record.depth_high[j]
       ));
       for (int unsigned k = 0; k < N; k++) void'($fscanf(handle, "%h", record.eig[k]));
+      count = $fscanf(handle, "%h %h", record.seed_seq, record.seed_count);
+      for (int unsigned j = 0; j < M_MAX; j++)
+        count += $fscanf(handle, "%h %h", record.seed_az[j], record.seed_el[j]);
+      if (count != 2 + 2 * M_MAX ||
+          (record.seed_count > M_MAX && record.seed_count != SEEDS_UNCHECKED)) begin
+        fail($sformatf("seed fields of seq %0d in %s", record.seq, path));
+        break;
+      end
       if (record.kind[KIND_OUTCOME] && expected.size() > 0) begin
         alternatives[expected.size()-1].push_back(record);
       end else if (record.kind[KIND_REGION] && expected.size() > 0) begin
@@ -350,6 +429,10 @@ module fg_tb_records
     alternatives.delete();
     regions.delete();
     polar_refs.delete();
+    truths.delete();
+    block_records.delete();
+    track_checked = 0;
+    track_callable = 0;
     next_record = 0;
     next_strobe = 0;
     records_checked = 0;
@@ -592,6 +675,72 @@ module fg_tb_records
     end
   endfunction
 
+  // SEEDS AND TRUTH
+  function automatic void keep_block_record(input logic [AXI_DATA_W-1:0] beat[B]);
+    block_record_t entry;
+    entry.sources = int'(beat[0][67:64]);
+    for (int unsigned j = 0; j < M_LIMIT; j++) begin
+      entry.az[j] = '0;
+      entry.el[j] = '0;
+    end
+    for (int unsigned j = 0; j < M_MAX; j++) begin
+      entry.az[j] = beat[2+j/2][64*(j%2)+:16];
+      entry.el[j] = beat[2+j/2][64*(j%2)+16+:16];
+    end
+    block_records[beat[0][31:0]] = entry;
+  endfunction
+
+  // A seed sequence number with no record read since reset stands for the
+  // table that reset leaves, which is empty.
+  function automatic bit seeds_match(input expected_t want);
+    block_record_t seed;
+    seed.sources = 0;
+    if (block_records.exists(want.seed_seq)) seed = block_records[want.seed_seq];
+    if (seed.sources != want.seed_count) return 1'b0;
+    for (int unsigned j = 0; j < want.seed_count; j++)
+      if (seed.az[j] !== want.seed_az[j] || seed.el[j] !== want.seed_el[j]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void check_truth(input string where, input int unsigned index,
+                                      input logic [AXI_DATA_W-1:0] beat[B]);
+    int unsigned count;
+    int unsigned near;
+    count = int'(beat[0][67:64]);
+    if (count > M_MAX) count = M_MAX;
+    for (int unsigned t = 0; t < truths[index].size(); t++) begin
+      truth_t truth;
+      truth = truths[index][t];
+      near  = 0;
+      for (int unsigned i = 0; i < truth.count; i++) begin
+        bit found;
+        found = 1'b0;
+        for (int unsigned j = 0; j < count; j++) begin
+          logic [31:0] field;
+          field = beat[2+j/2][64*(j%2)+:32];
+          if (angle_distance(int'(field[15:0]), truth.az[i], 1'b1) <= truth.tol_az &&
+              angle_distance(int'(field[31:16]), truth.el[i], 1'b0) <= truth.tol_el)
+            found = 1'b1;
+        end
+        if (found) near++;
+        else
+          fail($sformatf("%s: no source within %0d, %0d of the emitter at (%0d, %0d)", where,
+                         truth.tol_az, truth.tol_el, truth.az[i], truth.el[i]));
+      end
+      $display("TB_INFO %s: %0d of %0d emitters within %0d, %0d of a source", where, near,
+               truth.count, truth.tol_az, truth.tol_el);
+    end
+  endfunction
+
+  function automatic void check_track_callable(input int unsigned min_percent);
+    $display("TB_INFO track records: %0d of %0d callable, at least %0d%% required", track_callable,
+             track_checked, min_percent);
+    if (track_callable * 100 < min_percent * track_checked ||
+        (track_checked == 0 && min_percent > 0))
+      fail($sformatf("%0d of %0d track records callable, below %0d%%", track_callable,
+                     track_checked, min_percent));
+  endfunction
+
   // MEMORY RECORD
   // The memory model gives the dump beats written to the record's dump slot
   // since the slot was last freed, and whether they are exactly beats 0 to
@@ -609,6 +758,7 @@ module fg_tb_records
     int unsigned                  misses_before;
     int unsigned                  count;
     bit                           cut;
+    bit                           callable;
     errors_before = errors;
     misses_before = misses;
     if (next_record >= expected.size()) begin
@@ -619,12 +769,26 @@ module fg_tb_records
     next_record++;
     records_checked++;
     where = $sformatf("record seq %0d (ID %0d)", want.seq, want.dwell_id);
+
+    // seeds of a track record against the block's record of the seed dwell
+    callable = 1'b1;
+    if (want.seed_count != SEEDS_UNCHECKED) begin
+      track_checked++;
+      callable = seeds_match(want);
+      if (callable) track_callable++;
+      else
+        $display("TB_INFO seq %0d: seeds differ from the block's record of seq %0d", want.seq,
+                 want.seed_seq);
+    end
+    keep_block_record(beat);
+
     // every bit outside the record's fields must be zero
     for (int unsigned i = 0; i < B; i++) zero_mask[i] = '1;
     zero_mask[0][77:0] = '0;
     zero_mask[0][96:80] = '0;
     zero_mask[0][127:112] = '0;
     zero_mask[1] = '0;
+    zero_mask[SEED_BEAT][31:0] = '0;
     for (int unsigned k = 0; k < N; k++) zero_mask[EIG_BEAT+k/4][32*(k%4)+:32] = '0;
     // the sources of late, overrun and profile records stay in the mask
     if (want.kind == int'(CMPL_RESULT)) begin
@@ -636,9 +800,24 @@ module fg_tb_records
 
     // header
     same(where, "seq", 64'(beat[0][31:0]), 64'(want.seq));
+    same(where, "seed seq", 64'(beat[SEED_BEAT][31:0]), 64'(want.seed_seq));
+    if (want.checks[CHECK_HEADER])
+      same(where, "flags", 64'(beat[0][63:48] & want.flag_mask), 64'(want.flags & want.flag_mask));
+
+    // On other seeds than the model assumed, only the flags, the seed field
+    // and the latency can be held to the model.
+    if (!callable) begin
+      if (beat[SEED_BEAT][127:32] !== '0)
+        fail($sformatf("%s: seed beat has 0x%032h in unused bits", where,
+                       beat[SEED_BEAT] & zero_mask[SEED_BEAT]));
+      if (truths.exists(next_record - 1))
+        $display("TB_INFO %s: truth not checked, the record is not callable", where);
+      if (errors == errors_before) event_seeds_empty = beat[0][48+FLAG_SEEDS_EMPTY];
+      return;
+    end
+
     if (want.checks[CHECK_HEADER]) begin
       same(where, "dwell ID", 64'(beat[0][47:32]), 64'(want.dwell_id));
-      same(where, "flags", 64'(beat[0][63:48] & want.flag_mask), 64'(want.flags & want.flag_mask));
       same(where, "snapshots", 64'(beat[0][96:80]), 64'(want.snapshots));
       same(where, "start time", 64'(beat[1][63:0]), 64'(want.start_time));
       same(where, "end time", 64'(beat[1][127:64]), 64'(want.end_time));
@@ -726,6 +905,9 @@ module fg_tb_records
       end
     end
 
+    // true emitter positions
+    if (truths.exists(next_record - 1)) check_truth(where, next_record - 1, beat);
+
     // cover events
     if (errors == errors_before && misses == misses_before) begin
       event_one_cell = want.tags[TAG_ONE_CELL];
@@ -739,6 +921,10 @@ module fg_tb_records
       event_profile = want.kind == int'(CMPL_PROFILE) && beat[0][48+FLAG_PROFILE];
       event_dump_cut = want.dump_beats != 0 && cut;
       event_dump_whole = want.dump_beats != 0 && !cut && count == want.dump_beats;
+      event_track_callable = want.seed_count != SEEDS_UNCHECKED;
+      event_track_partial = want.seed_count < M_MAX;
+      event_seeds_empty = beat[0][48+FLAG_SEEDS_EMPTY];
+      event_truth = truths.exists(next_record - 1);
     end
   endfunction
 
@@ -875,6 +1061,8 @@ module fg_tb_records
     $display("TB_INFO latency of configuration %0d: %0d clocks", group, group_latency[group]);
     text = $sformatf("TB_INFO polarization: %0d sources checked, %0d", polar_checked, polar_open);
     $display("%s accepted on an open mark, %0d held to the emitter's tilt", text, polar_truth);
+    if (track_checked > 0)
+      $display("TB_INFO %0d of %0d track records callable", track_callable, track_checked);
     if (miss_limit >= 0) begin
       $display("TB_INFO %0d of %0d records missed a source, %0d allowed", misses, records_checked,
                miss_limit);
