@@ -57,6 +57,10 @@ FLAG_NOISE_FORM = 10
 FLAG_PROFILE = 11
 FLAG_EXPORT_SKIP = 12
 FLAG_EXPORT_ERROR = 13
+FLAG_TRACK = 14
+FLAG_SEEDS_EMPTY = 15
+# results with M = 0 and one of these flags leave the seed table as it is
+SEED_KEEP_FLAGS = (1 << FLAG_DEAD) | (1 << FLAG_ZERO) | (1 << FLAG_DETG_LOW)
 
 CMPL_RESULT = 0
 CMPL_LATE = 1
@@ -155,6 +159,7 @@ class Descriptor:
     dump: int = 0
     push_at: int = 0  # stream line before which the descriptor is queued
     export: int = 0
+    track: int = 0  # fine windows on the seed table, no coarse or middle pass
 
 
 @dataclass
@@ -213,7 +218,7 @@ def clog2(value):
     return (value - 1).bit_length()
 
 
-def latency_terms(build, grid, sweeps):
+def latency_terms(build, grid, sweeps, track=False):
     """Terms of the specification's latency, last beat to result strobe. Without a grid
     only the front end and stage A are given."""
     front = 4 + 7 + 1 + 2 + 11 + clog2(build.n)
@@ -221,6 +226,10 @@ def latency_terms(build, grid, sweeps):
                + 72 * build.k + 78)
     if grid is None:
         return dict(front=front, stage_a=stage_a)
+    if track:
+        stage_b = track_stage_b(build, grid)
+        return dict(front=front, stage_a=stage_a, stage_b=stage_b, commit=1,
+                    total=front + stage_a + stage_b + 1)
     full = int(grid.full_circle)
     middle = int(grid.mid_size > 0)
     pipeline = 56 + 4 * (build.spec_ii - 1) + clog2(build.n) + clog2(build.k)
@@ -235,6 +244,13 @@ def latency_terms(build, grid, sweeps):
                 total=front + stage_a + stage_b + 1)
 
 
+def track_stage_b(build, grid):
+    """T_B of a track dwell: fine windows on the seeds, with no coarse or middle pass."""
+    pipeline = 56 + 4 * (build.spec_ii - 1) + clog2(build.n) + clog2(build.k)
+    return (pipeline + 5 * build.m_max + 26 + build.spec_ii * build.m_max * grid.fine_size ** 2
+            + polar_pass(build))
+
+
 def polar_pass(build):
     """T_P, the polarization pass at the end of stage B."""
     pipeline = 56 + 4 * (build.spec_ii - 1) + clog2(build.n) + clog2(build.k)
@@ -242,8 +258,8 @@ def polar_pass(build):
     return build.spec_ii * (build.m_max - 1) + state + 4
 
 
-def latency(build, grid, sweeps):
-    return latency_terms(build, grid, sweeps)['total']
+def latency(build, grid, sweeps, track=False):
+    return latency_terms(build, grid, sweeps, track)['total']
 
 
 # Stage A frees D_A clocks before the end of T_A, stage B two clocks after T_B.
@@ -261,15 +277,24 @@ def near_decision(slack, margin):
     return -margin <= slack < margin
 
 
-def stage_timing(build, grid, sweeps, margin=0):
-    terms = latency_terms(build, grid, sweeps)
+def stage_timing(build, grid, sweeps, margin=0, track=False):
+    terms = latency_terms(build, grid, sweeps, track)
     return StageTiming(terms['front'], terms['stage_a'], terms['stage_b'], margin)
+
+
+def dwell_timing(build, cfg, margin=0):
+    """Stage durations of every dwell from its own set, profile, sweeps and track bit."""
+    def timing(dwell):
+        grid = config_of(cfg, dwell).grids[dwell.desc.profile]
+        return stage_timing(build, grid, dwell.desc.sweeps, margin, bool(dwell.desc.track))
+    return timing
 
 
 def check_descriptor(build, desc, grid=None):
     ok = (64 <= desc.snapshots <= 65536 and 1 <= desc.decim <= 256
           and 2 <= desc.sweeps <= 8 and 0 <= desc.sources <= build.m_max
-          and 0 <= desc.profile < 4 and (grid is None or profile_valid(grid)))
+          and 0 <= desc.profile < 4 and (grid is None or profile_valid(grid))
+          and not (desc.dump and desc.track))
     if not ok:
         raise ValueError('descriptor %d out of range' % desc.dwell_id)
 
@@ -1597,10 +1622,11 @@ def evaluate(value_fn, az, el):
     return value_fn(np.asarray(az, dtype=np.float64), np.asarray(el, dtype=np.float64))
 
 
-def run_search(build, grid, value_fn, merge_sep=4, entries=None, range_fn=None):
+def run_search(build, grid, value_fn, merge_sep=4, entries=None, range_fn=None, seeds=None):
     """Coarse, middle and fine passes and the merge. entries replaces the coarse list. With
     range_fn, which gives the code range of each point, the valleys that the ranges allow
-    are listed too."""
+    are listed too. With seeds, a list of (az, el), the fine windows of a track dwell are
+    centred on them and nothing else runs."""
     az_index = np.arange(grid.az_count)
     el_index = np.arange(grid.el_count)
     az = (grid.az_start + az_index * grid.az_step) % FULL_CIRCLE
@@ -1608,6 +1634,8 @@ def run_search(build, grid, value_fn, merge_sep=4, entries=None, range_fn=None):
     az_grid, el_grid = np.meshgrid(az, el, indexing='ij')
     values = None
     coarse_all = []
+    if seeds is not None:
+        entries = []
     if entries is None:
         values = evaluate(value_fn, az_grid.ravel(), el_grid.ravel()).reshape(az_grid.shape)
         keys = az_index[:, None] * grid.el_count + el_index[None, :]
@@ -1625,6 +1653,8 @@ def run_search(build, grid, value_fn, merge_sep=4, entries=None, range_fn=None):
                     int(high[i, j]), bool(sure[i, j])) for i, j in zip(*np.nonzero(possible))],
             key=lambda v: (v.value, v.key))
     centres = []
+    if seeds is not None:
+        centres = [Valley(int(az), int(el), 0) for az, el in seeds]
     for entry in coarse:
         if grid.mid_size > 0:
             wa, we, wv = window(grid, value_fn, entry, grid.mid_size, grid.mid_step)
@@ -1720,6 +1750,35 @@ def report_count(desc, ranked, fine, depth_thresh):
     return min(ranked.sources_max, len(fine))
 
 
+# SEED TABLE
+@dataclass
+class SeedTable:
+    points: List[tuple] = field(default_factory=list)  # (az, el) in record order
+    seq: int = 0
+
+    def copy(self):
+        return SeedTable(list(self.points), self.seq)
+
+    def complete(self, record, track):
+        """Update on a result that completes at stage B."""
+        if record.kind != CMPL_RESULT:
+            return
+        if record.sources >= 1:
+            self.points = list(zip(record.az[:record.sources], record.el[:record.sources]))
+            self.seq = record.seq
+        elif not track and not record.flags & SEED_KEEP_FLAGS:
+            self.points = []
+            self.seq = record.seq
+
+
+def track_window(grid, seed):
+    """Azimuth columns and elevation rows of the fine window on a seed."""
+    half = grid.fine_size // 2
+    az = [(seed[0] + (i - half) * grid.fine_step) % FULL_CIRCLE for i in range(grid.fine_size)]
+    low = window_el_start(grid, seed[1], grid.fine_size, grid.fine_step)
+    return az, [low + j * grid.fine_step for j in range(grid.fine_size)]
+
+
 # DWELL PROCESSING
 @dataclass
 class Expected:
@@ -1753,6 +1812,9 @@ class Expected:
     polar: List[tuple] = field(default_factory=list)  # (tilt, marks, mu1 code, mu2 code)
     polar_table: dict = field(default_factory=dict)  # (r, az, el) -> PolarRef
     export: Optional[list] = None  # beats of the covariance export, where stage A took one
+    seed_seq: int = 0  # seed field of the record
+    seeds: Optional[list] = None  # (az, el) of the seeds a track result was computed from
+    refined: bool = False  # taken from the Jacobi solver at the dwell's sweep count
 
 
 @dataclass
@@ -1789,18 +1851,31 @@ def neighbourhood_range(build, subs, rho, grid, az, el, mode='ref'):
     return int(low.min()), int(high.max())
 
 
-def process_result(build, dwell, cfg, mode='ref', outcomes=True):
+def process_result(build, dwell, cfg, mode='ref', outcomes=True, table=None):
+    """Expected result of a dwell. A track dwell needs the seed table at its stage B start."""
     desc = dwell.desc
     grid = cfg.grids[desc.profile]
+    seeds = None
+    if desc.track:
+        if table is None:
+            raise ValueError('track dwell %d without a seed table' % dwell.seq)
+        seeds = list(table.points)
     a = stage_a(build, dwell, cfg)
     sub = a.sub
     search = run_search(build, grid,
                         lambda az, el: pcode(spectrum(build, sub, desc.rho, az, el, mode)),
-                        cfg.thresh.merge_sep)
+                        cfg.thresh.merge_sep, seeds=seeds)
     count = report_count(desc, a.ranked, search.fine, cfg.thresh.depth_thresh)
     margins = list(a.ranked.margins)
-    expected = Expected(CMPL_RESULT, dwell.seq, desc.dwell_id,
-                        dwell.flags | a.ranked.flags | sub.flags)
+    flags = dwell.flags | a.ranked.flags | sub.flags
+    if desc.track:
+        flags |= 1 << FLAG_TRACK
+        if not seeds:
+            flags |= 1 << FLAG_SEEDS_EMPTY
+    expected = Expected(CMPL_RESULT, dwell.seq, desc.dwell_id, flags)
+    if desc.track:
+        expected.seed_seq = table.seq
+        expected.seeds = seeds
     expected.sources = count
     expected.dim = a.ranked.dim
     expected.exponent = a.norm.exponent
@@ -1834,7 +1909,7 @@ def process_result(build, dwell, cfg, mode='ref', outcomes=True):
         margins.append('last reported valley')
     expected.margins = margins
     if margins or outcomes:
-        expected.outcomes = record_outcomes(build, dwell, cfg, a, jac, expected)
+        expected.outcomes = record_outcomes(build, dwell, cfg, a, jac, expected, seeds)
         if not expected.margins and expected.outcomes:
             expected.margins.append('code order')
     points = list(zip(expected.az, expected.el))
@@ -2117,8 +2192,9 @@ def coarse_lists(build, grid, coarse, bound, range_fn):
     return lists
 
 
-def search_outcomes(build, desc, cfg, ranked, sub, jsub):
-    """Every outcome of the search of one subspace that the code ranges allow."""
+def search_outcomes(build, desc, cfg, ranked, sub, jsub, seeds=None):
+    """Every outcome of the search of one subspace that the code ranges allow. A track dwell
+    has one list of windows, its seeds."""
     grid = cfg.grids[desc.profile]
     thresh = cfg.thresh
     separation = thresh.merge_sep * grid.fine_step
@@ -2137,15 +2213,19 @@ def search_outcomes(build, desc, cfg, ranked, sub, jsub):
             ranges[(az, el)] = neighbourhood_range(build, [sub, jsub], desc.rho, grid, az, el)
         return ranges[(az, el)]
 
-    base = run_search(build, grid, value_fn, thresh.merge_sep, range_fn=range_fn)
+    base = run_search(build, grid, value_fn, thresh.merge_sep, range_fn=range_fn, seeds=seeds)
     fine = clusters(base.fine_possible, grid.fine_step, {(v.az, v.el) for v in base.candidates},
                     optional=True)
     bound = report_bound(build, desc, ranked, thresh, fine, separation)
-    coarse = clusters(base.coarse_possible, grid.az_step,
-                      {(v.az, v.el) for v in base.coarse_all}, grid.el_step)
+    if seeds is None:
+        coarse = clusters(base.coarse_possible, grid.az_step,
+                          {(v.az, v.el) for v in base.coarse_all}, grid.el_step)
+        searches = (run_search(build, grid, value_fn, thresh.merge_sep, entry, range_fn)
+                    for entry in coarse_lists(build, grid, coarse, bound, range_fn))
+    else:
+        searches = [base]
     outcomes = {}
-    for entry in coarse_lists(build, grid, coarse, bound, range_fn):
-        search = run_search(build, grid, value_fn, thresh.merge_sep, entry, range_fn)
+    for search in searches:
         candidates = [v for v in clusters(search.fine_possible, grid.fine_step,
                                           {(v.az, v.el) for v in search.candidates},
                                           optional=True)
@@ -2189,14 +2269,14 @@ def widen_regions(known, outcome):
         known.regions[index] += [p for p in further[point] if p[:2] not in have]
 
 
-def record_outcomes(build, dwell, cfg, a, jac, expected):
+def record_outcomes(build, dwell, cfg, a, jac, expected, seeds=None):
     """Outcomes other than the model's own that a record may take, or None when there are
     too many to call."""
     desc = dwell.desc
     outcomes = {}
     try:
         for ranked, sub, jsub in subspace_variants(build, desc, cfg.thresh, a, jac):
-            for outcome in search_outcomes(build, desc, cfg, ranked, sub, jsub):
+            for outcome in search_outcomes(build, desc, cfg, ranked, sub, jsub, seeds):
                 outcomes.setdefault(outcome.key(), outcome)
                 if len(outcomes) > OUTCOME_LIMIT:
                     raise Uncallable('too many outcomes')
@@ -2242,9 +2322,13 @@ def process_results(build, jobs):
         return list(pool.map(_process_dwell, jobs))
 
 
-def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref'):
+def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref', table=None,
+             refine=None):
     """Expected records of a case. Overruns are predicted only when timing is given, as a
-    StageTiming or a function of the dwell that returns one."""
+    StageTiming or a function of the dwell that returns one. The seed table starts as
+    after reset unless one is given, and follows the results in sequence order, each
+    after refine(record, dwell, cfg) where that is given. A track result is computed from
+    the seeds of the model's own earlier results."""
     trace = run_ingest(beats, events)
     dwells = run_dwells(build, trace, descriptors, cfg)
     outcomes = []  # (dwell, error record or None for a result, close, stage clocks)
@@ -2290,15 +2374,23 @@ def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref')
         outcomes.append((dwell, None, close, clocks))
 
     jobs = [(build, dwell, config_of(cfg, dwell), mode)
-            for dwell, record, _, _ in outcomes if record is None]
+            for dwell, record, _, _ in outcomes if record is None and not dwell.desc.track]
     results = iter(process_results(build, jobs))
+    table = SeedTable() if table is None else table
     records, details = [], {}
     for dwell, record, close, clocks in outcomes:
         if record is not None:
             records.append(record)
             continue
         dwell_cfg = config_of(cfg, dwell)
-        expected, a, search = next(results)
+        if dwell.desc.track:
+            expected, a, search = process_result(build, dwell, dwell_cfg, mode,
+                                                 table=table.copy())
+        else:
+            expected, a, search = next(results)
+        if refine is not None:
+            refine(expected, dwell, dwell_cfg)
+        table.complete(expected, bool(dwell.desc.track))
         if dwell.desc.dump:
             expected.dump_beats = dump_beats(dwell_cfg.grids[dwell.desc.profile])
         if dwell.desc.export:
@@ -2480,7 +2572,7 @@ def register_writes(build, cfg):
 
 def descriptor_writes(desc):
     mode = desc.profile | (desc.sources << 4) | (desc.sweeps << 8) | (desc.dump << 16) | \
-        (desc.export << 17)
+        (desc.export << 17) | (desc.track << 18)
     return [(REG_DESC_START_LO, desc.start_time & 0xffffffff),
             (REG_DESC_START_HI, desc.start_time >> 32),
             (REG_DESC_SNAPSHOTS, desc.snapshots), (REG_DESC_DECIM, desc.decim),
@@ -2594,7 +2686,8 @@ def parse_expected_line(build, line):
 # A line holds either one fg_pkg::record_t as packed hex, or the B beats of a record in memory
 # as 32-digit hex words, beat 0 first.
 RECORD_LAYOUT = [
-    ('end_cycle', 32, 1), ('dump_beats', 16, 1), ('eig', 32, N_LIMIT), ('depth', 32, M_LIMIT),
+    ('end_cycle', 32, 1), ('seed_seq', 32, 1), ('dump_beats', 16, 1), ('polar', 64, M_LIMIT),
+    ('eig', 32, N_LIMIT), ('depth', 32, M_LIMIT),
     ('el', 16, M_LIMIT), ('az', 16, M_LIMIT), ('end_time', 64, 1), ('start_time', 64, 1), ('snapshots', 17, 1),
     ('exponent', 6, 1), ('dim', 4, 1), ('sources', 4, 1), ('flags', 16, 1), ('dwell_id', 16, 1),
     ('seq', 32, 1)]
@@ -2602,6 +2695,10 @@ RECORD_BITS = sum(width * count for _, width, count in RECORD_LAYOUT)
 
 
 def record_beats(build):
+    return seed_beat(build) + 1
+
+
+def seed_beat(build):
     return polar_beat(build) + (build.m_max + 1) // 2
 
 
@@ -2659,6 +2756,7 @@ def decode_memory(build, words):
     eig_low = 128 * eig_beat(build)
     fields['eig'] = [from_signed(bits(eig_low + 32 * k, 32), EIG_W) for k in range(build.n)]
     fields['polar'] = [bits(128 * polar_beat(build) + 64 * j, 64) for j in range(build.m_max)]
+    fields['seed_seq'] = bits(128 * seed_beat(build), 32)
     return fields
 
 
@@ -2676,6 +2774,7 @@ def encode_memory(build, fields):
         value |= (fields['eig'][k] & 0xffffffff) << (eig_low + 32 * k)
     for j, word in enumerate(fields.get('polar', [])):
         value |= word << (128 * polar_beat(build) + 64 * j)
+    value |= fields.get('seed_seq', 0) << (128 * seed_beat(build))
     return ' '.join('%032x' % ((value >> (128 * i)) & ((1 << 128) - 1))
                     for i in range(record_beats(build)))
 
@@ -2691,7 +2790,8 @@ def expected_fields(build, record):
     fields = dict(seq=record.seq, dwell_id=record.dwell_id, flags=record.flags,
                   sources=record.sources, dim=record.dim, exponent=record.exponent,
                   snapshots=record.snapshots, dump_beats=record.dump_beats,
-                  start_time=record.start_time, end_time=record.end_time)
+                  start_time=record.start_time, end_time=record.end_time,
+                  seed_seq=record.seed_seq)
     pad = build.m_max - record.sources
     fields['az'] = list(record.az) + [0] * pad
     fields['el'] = list(record.el) + [0] * pad
@@ -2709,10 +2809,10 @@ def compare_record(build, expected, actual):
     exact = [('seq', expected.seq), ('dwell_id', expected.dwell_id), ('flags', expected.flags),
              ('exponent', expected.exponent), ('snapshots', expected.snapshots),
              ('start_time', expected.start_time), ('end_time', expected.end_time),
-             ('dump_beats', expected.dump_beats)]
+             ('dump_beats', expected.dump_beats), ('seed_seq', expected.seed_seq)]
     for name, value in exact:
-        if actual[name] != value:
-            problems.append('%s %d, expected %d' % (name, actual[name], value))
+        if actual.get(name, 0) != value:
+            problems.append('%s %d, expected %d' % (name, actual.get(name, 0), value))
     if expected.kind != CMPL_RESULT:
         for name, value in (('sources', expected.sources), ('dim', expected.dim)):
             if actual[name] != value:

@@ -790,7 +790,7 @@ def test_polarization_pass_of_the_latency():
 
 
 def test_record_beats_of_the_builds():
-    assert (fm.record_beats(SMALL), fm.record_beats(LARGE)) == (9, 12)
+    assert (fm.record_beats(SMALL), fm.record_beats(LARGE)) == (10, 13)
     assert (fm.polar_beat(SMALL), fm.polar_beat(LARGE)) == (7, 9)
 
 
@@ -910,11 +910,11 @@ def test_overrun_clocks_against_the_result_ahead(build):
 
 
 # An error record behind a result, ready some clocks before the result's strobe, and its
-# strobe after that one. B is 9 in the small build and 12 in the large one.
+# strobe after that one. B is 10 in the small build and 13 in the large one.
 @pytest.mark.parametrize('build, before, strobe', [
-    (SMALL, 0, 18), (SMALL, 1, 18), (SMALL, 2, 17), (SMALL, 8, 11), (SMALL, 9, 10), (SMALL, 10, 1),
-    (LARGE, 0, 24), (LARGE, 1, 24), (LARGE, 2, 23), (LARGE, 11, 14), (LARGE, 12, 13),
-    (LARGE, 13, 1)])
+    (SMALL, 0, 20), (SMALL, 1, 20), (SMALL, 2, 19), (SMALL, 9, 12), (SMALL, 10, 11),
+    (SMALL, 11, 1), (LARGE, 0, 26), (LARGE, 1, 26), (LARGE, 2, 25), (LARGE, 12, 15),
+    (LARGE, 13, 14), (LARGE, 14, 1)])
 def test_error_record_pauses_for_a_result(build, before, strobe):
     assert fm.record_strobes(build, [('result', 5000), ('error', 5000 - before)]) == \
         {(5000, 5000 + strobe)}
@@ -922,22 +922,22 @@ def test_error_record_pauses_for_a_result(build, before, strobe):
 
 def test_error_records_around_a_pause():
     # ahead of the result, written before the pause
-    assert fm.record_strobes(SMALL, [('error', 4990), ('result', 5000)]) == {(4999, 5000)}
+    assert fm.record_strobes(SMALL, [('error', 4989), ('result', 5000)]) == {(4999, 5000)}
     # the second starts in the pause and writes after the result
-    assert fm.record_strobes(SMALL, [('result', 5000), ('error', 4990), ('error', 4996)]) == \
-        {(5000, 5001, 5018)}
+    assert fm.record_strobes(SMALL, [('result', 5000), ('error', 4989), ('error', 4996)]) == \
+        {(5000, 5001, 5020)}
     # written between a result and the next, in sequence order
     assert fm.record_strobes(SMALL, [('result', 5000), ('error', 4998), ('result', 5020)]) \
-        == {(5000, 5017, 5020)}
-    # one beat, pause, two beats, pause, six beats
-    assert fm.record_strobes(SMALL, [('result', 5000), ('result', 5012), ('error', 4998)]) \
-        == {(5000, 5012, 5027)}
+        == {(5000, 5019, 5020)}
+    # one beat, pause, two beats, pause, seven beats
+    assert fm.record_strobes(SMALL, [('result', 5000), ('result', 5013), ('error', 4998)]) \
+        == {(5000, 5013, 5030)}
 
 
 def test_error_records_ready_in_one_pause_in_either_order():
     # both wait for the first free clock after the result, so either may go first
     assert fm.record_strobes(SMALL, [('result', 5000), ('error', 4999), ('error', 5003)]) == \
-        {(5000, 5018, 5027), (5000, 5027, 5028)}
+        {(5000, 5020, 5030), (5000, 5030, 5031)}
 
 
 def test_record_path_cases_left_open():
@@ -1128,3 +1128,126 @@ def test_calibration_case_finds_the_emitter():
 
 if __name__ == '__main__':
     sys.exit(pytest.main(['-q', '-p', 'no:cacheprovider', os.path.abspath(__file__)]))
+
+
+# TRACK DWELLS
+def result(seq, sources=0, flags=0, points=()):
+    record = fm.Expected(fm.CMPL_RESULT, seq, seq, flags, sources=sources)
+    record.az = [p[0] for p in points]
+    record.el = [p[1] for p in points]
+    return record
+
+
+def test_seed_table_follows_the_rules():
+    table = fm.SeedTable()
+    assert (table.points, table.seq) == ([], 0)
+    steps = [
+        (result(1, 2, points=[(1000, 500), (2000, 700)]), False, [(1000, 500), (2000, 700)], 1),
+        (result(2), True, [(1000, 500), (2000, 700)], 1),
+        (result(3, flags=1 << fm.FLAG_DEAD), False, [(1000, 500), (2000, 700)], 1),
+        (result(4, flags=1 << fm.FLAG_ZERO), False, [(1000, 500), (2000, 700)], 1),
+        (result(5, flags=1 << fm.FLAG_DETG_LOW), False, [(1000, 500), (2000, 700)], 1),
+        (fm.Expected(fm.CMPL_OVERRUN, 6, 6, 1 << fm.FLAG_OVERRUN), True,
+         [(1000, 500), (2000, 700)], 1),
+        (fm.Expected(fm.CMPL_LATE, 7, 7, 1 << fm.FLAG_LATE), False, [(1000, 500), (2000, 700)], 1),
+        (result(8, 1, flags=1 << fm.FLAG_TRACK, points=[(35990, 8990)]), True, [(35990, 8990)], 8),
+        (result(9, 1, flags=1 << fm.FLAG_GAP, points=[(10, 0)]), False, [(10, 0)], 9),
+        (result(10, flags=1 << fm.FLAG_GAP), False, [], 10),
+        (result(11, flags=(1 << fm.FLAG_TRACK) | (1 << fm.FLAG_SEEDS_EMPTY)), True, [], 10),
+    ]
+    for record, track, points, seq in steps:
+        table.complete(record, track)
+        assert (table.points, table.seq) == (points, seq), record.seq
+
+
+def window_points(grid, seed):
+    seen = []
+
+    def value_fn(az, el):
+        seen.extend(zip(np.atleast_1d(az).astype(int).tolist(),
+                        np.atleast_1d(el).astype(int).tolist()))
+        return np.ones(np.shape(az))
+    fm.run_search(SMALL, grid, value_fn, seeds=[seed])
+    return set(seen)
+
+
+def lattice(az, el):
+    return {(a % fm.FULL_CIRCLE, e) for a in az for e in el}
+
+
+def test_track_window_off_the_coarse_grid():
+    grid = fm.Grid()  # elevation 0 to 3000, 21 fine points at 20
+    az = range(12145, 12546, 20)
+    el = range(1034, 1435, 20)
+    assert window_points(grid, (12345, 1234)) == lattice(az, el)
+    assert fm.track_window(grid, (12345, 1234)) == (list(az), list(el))
+
+
+def test_track_window_at_the_elevation_edges():
+    grid = fm.Grid()
+    assert window_points(grid, (5000, 50)) == lattice(range(4800, 5201, 20), range(0, 401, 20))
+    assert window_points(grid, (5000, 2950)) == \
+        lattice(range(4800, 5201, 20), range(2600, 3001, 20))
+    # a seed above the track profile's range, from a seed dwell with a higher range
+    assert window_points(grid, (5000, 8000)) == \
+        lattice(range(4800, 5201, 20), range(2600, 3001, 20))
+
+
+def test_track_window_across_the_seam():
+    grid = fm.Grid()
+    assert window_points(grid, (35990, 1500)) == \
+        lattice(range(35790, 36191, 20), range(1300, 1701, 20))
+    assert window_points(grid, (5, 1500)) == lattice(range(-195, 206, 20), range(1300, 1701, 20))
+
+
+def test_track_stage_b_of_the_target_configuration():
+    grid = gen_cases.large_grids()[0]
+    terms = fm.latency_terms(LARGE, grid, 6, track=True)
+    assert (terms['stage_a'], terms['stage_b'], terms['total']) == (11051, 10347, 21428)
+    assert fm.latency(LARGE, grid, 6) == 29870
+    search_b = fm.latency_terms(LARGE, grid, 6)['stage_b']
+    assert search_b + fm.STAGE_B_GAP == 18791
+    assert terms['stage_a'] - fm.stage_a_early(LARGE) == 11002
+    assert terms['stage_b'] + fm.STAGE_B_GAP == 10349
+
+
+def test_track_with_dump_is_out_of_range():
+    fm.check_descriptor(SMALL, fm.Descriptor(1, 0, 64, track=1))
+    with pytest.raises(ValueError):
+        fm.check_descriptor(SMALL, fm.Descriptor(1, 0, 64, track=1, dump=1))
+    assert fm.descriptor_writes(fm.Descriptor(1, 0, 64, track=1))[5][1] >> 18 == 1
+
+
+def test_track_results_follow_the_seeds():
+    cfg = gen_cases.config(SMALL)
+    first = [fm.Emitter(az=250.0, el=12.0), fm.Emitter(az=100.0, el=30.0)]
+    moved = [fm.Emitter(az=250.5, el=12.3), fm.Emitter(az=100.4, el=29.7)]
+    beats = []
+    for index, emitters in enumerate([first, moved, moved]):
+        re, im, over = gen_cases.emitter_samples(SMALL, 3072, cfg.alpha, emitters, 256, 20.0,
+                                                 40 + index)
+        beats += fm.beats_from_samples(re, im, over, first_delay=1 if index == 0 else 30000)
+    descriptors = [fm.Descriptor(1, 0, 256, track=1), fm.Descriptor(2, 256, 256),
+                   fm.Descriptor(3, 512, 256, track=1)]
+    records, _, _ = fm.run_case(SMALL, beats, descriptors, cfg)
+    empty, search, track = records
+    assert empty.flags == (1 << fm.FLAG_TRACK) | (1 << fm.FLAG_SEEDS_EMPTY)
+    assert (empty.sources, empty.seed_seq, empty.seeds) == (0, 0, [])
+    assert search.seed_seq == 0 and search.seeds is None and search.sources == 2
+    assert track.flags == 1 << fm.FLAG_TRACK and track.seed_seq == 1
+    assert track.seeds == list(zip(search.az, search.el))
+    truth = [(10040, 2970), (25050, 1230)]
+    for (az, el), (true_az, true_el) in zip(sorted(zip(track.az, track.el)), truth):
+        assert fm.angle_distance(az, true_az) <= 40 and abs(el - true_el) <= 40
+
+
+def test_record_carries_the_seed_field():
+    case = gen_cases.build_case('paper_small')
+    fields = fm.expected_fields(SMALL, case.records[0])
+    fields['seed_seq'] = 0x89ABCDEF
+    words = fm.encode_memory(SMALL, fields).split()
+    assert len(words) == 10 and words[9] == '%032x' % 0x89ABCDEF
+    assert fm.decode_memory(SMALL, words)['seed_seq'] == 0x89ABCDEF
+    assert fm.compare_record(SMALL, case.records[0], fm.decode_memory(SMALL, words)) == \
+        ['seed_seq %d, expected 0' % 0x89ABCDEF]
+    assert fm.decode_packed(fm.encode_packed(fields))['seed_seq'] == 0x89ABCDEF

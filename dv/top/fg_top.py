@@ -52,6 +52,10 @@ CHECK_ALL = 0x7F
 KIND_OUTCOME = 0x100  # another outcome of the record before
 KIND_REGION = 0x200  # further source points of the outcome before
 KIND_POLAR = 0x400  # polarization reference at one point of the record before
+KIND_TRUTH = 0x800  # true emitter positions of the record before
+
+# SEED FIELDS OF AN EXPECTED LINE
+SEEDS_UNCHECKED = 0xFF  # seed count of a record whose seeds the testbench does not look up
 
 # DUMP CHECK OF THE RECORD CHECKER
 DUMP_EXACT = 0
@@ -118,7 +122,7 @@ def grid_words(grid):
 
 def mode_word(desc):
     return desc.profile | (desc.sources << 4) | (desc.sweeps << 8) | (desc.dump << 16) | \
-        (desc.export << 17)
+        (desc.export << 17) | (desc.track << 18)
 
 
 class Script:
@@ -185,6 +189,7 @@ class TopTest:
         self.export_errors = {}  # seq -> export-error flag that may or must be set
         self.exports_written = 0  # export lines of mode 0 in every file saved
         self.exports_saved = False
+        self.positions = {}  # id of a result -> (azimuth and elevation tolerance, true points)
 
     def reset(self, clocks, scramble=False):
         """Reset in mid-traffic: what was expected before it is dropped."""
@@ -315,7 +320,7 @@ class TopTest:
             if end > line:
                 self.stream(beats[line:end], wait=index + 1 < len(splits))
         records, details, trace = fm.run_case(self.build, beats, descriptors, cfg, events,
-                                              timing)
+                                              timing, refine=refine_result(self.build))
         self.expect(records, details, cfg=cfg)
         self.drops += len(trace.drops)
         return records, details, trace
@@ -323,7 +328,8 @@ class TopTest:
     # EXPECTED RECORDS
     def group_of(self, desc, cfg=None):
         grid = tuple(grid_words(cfg.grids[desc.profile])) if cfg is not None else ()
-        key = (desc.sweeps, desc.profile, grid)
+        # a track dwell has its own stage B duration, so it never shares a group with a search
+        key = (desc.sweeps, desc.profile, grid) + ((1,) if desc.track else ())
         return self.groups.setdefault(key, len(self.groups))
 
     def expect(self, records, details, checks=None, cfg=None):
@@ -332,7 +338,8 @@ class TopTest:
             if record.kind == fm.CMPL_RESULT:
                 dwell = details[record.seq][0]
                 dwell_cfg = fm.config_of(cfg, dwell) if cfg is not None else None
-                if dwell.desc.sweeps < CONVERGED_SWEEPS and cfg is not None:
+                if dwell.desc.sweeps < CONVERGED_SWEEPS and cfg is not None and \
+                        not record.refined:
                     # Below six sweeps the specification's eigenvalue bound does
                     # not hold, so the whole result is taken from the model run
                     # with its Jacobi solver at the dwell's own sweep count.
@@ -400,7 +407,30 @@ class TopTest:
                 words += ['0', '0', '0', '0']
         eig = record.eig if record.eig else [0] * self.build.n
         words += [fm.to_hex(v, fm.EIG_W) for v in eig]
-        return ' '.join(words)
+        return ' '.join(words + self.seed_words(record))
+
+    def seed_words(self, record):
+        """Seed field, seed count and seeds. Only a track result lists the seeds that the
+        model assumed, for the testbench to hold against the block's own record."""
+        if record.kind & (KIND_OUTCOME | KIND_REGION):
+            return ['0', '%x' % SEEDS_UNCHECKED] + ['0'] * (2 * self.build.m_max)
+        seeds = record.seeds if record.kind == fm.CMPL_RESULT else None
+        count = SEEDS_UNCHECKED if seeds is None else len(seeds)
+        pairs = list(seeds or []) + [(0, 0)] * (self.build.m_max - len(seeds or []))
+        return ['%x' % record.seed_seq, '%x' % count] + \
+            ['%x' % v for pair in pairs for v in pair]
+
+    def truth_lines(self, record):
+        """True emitter positions that the record's sources must come near (kind bit 11)."""
+        if id(record) not in self.positions:
+            return []
+        tol_az, tol_el, points = self.positions[id(record)]
+        words = [KIND_TRUTH, len(points), tol_az, tol_el]
+        words += [v for point in points for v in point]
+        return [' '.join('%x' % w for w in words)]
+
+    def track_callable(self, percent):
+        self.script.add('track_callable', percent)
 
     def wait_all(self):
         count = len(self.records)
@@ -527,6 +557,8 @@ class TopTest:
                     handle.write(line + '\n')
                 for line in self.polar_lines(record, checks):
                     handle.write(line + '\n')
+                for line in self.truth_lines(record):
+                    handle.write(line + '\n')
         self.script.lines.insert(self.expect_at, 'expect ' + name)
         if self.exported():
             exports = name.replace('expected', 'exports')
@@ -561,6 +593,16 @@ def polar_summary(record, table):
     return record.sources, len(table), sum(1 for ref in table.values() if ref.open)
 
 
+def refine_result(build):
+    """Hook of the model's run: a result below six sweeps follows the Jacobi solver before
+    it updates the seed table."""
+    def refine(record, dwell, cfg):
+        if dwell.desc.sweeps < CONVERGED_SWEEPS:
+            follow_jacobi(build, record, dwell, cfg)
+            record.refined = True
+    return refine
+
+
 def follow_jacobi(build, record, dwell, cfg):
     """Replace the eigen, count and source fields of an expected result with those of
     the model's Jacobi solver at the dwell's sweep count."""
@@ -569,8 +611,11 @@ def follow_jacobi(build, record, dwell, cfg):
     def jacobi_stage_a(build, dwell, cfg, solver='eigh'):
         return original(build, dwell, cfg, solver='jacobi')
     fm.stage_a = jacobi_stage_a
+    table = None
+    if record.seeds is not None:
+        table = fm.SeedTable(list(record.seeds), record.seed_seq)
     try:
-        jacobi, _, _ = fm.process_result(build, dwell, cfg)
+        jacobi, _, _ = fm.process_result(build, dwell, cfg, table=table)
     finally:
         fm.stage_a = original
     for name in ('flags', 'sources', 'dim', 'az', 'el', 'depth', 'eig', 'eig_tol', 'margins',

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import copy
+import dataclasses
 import os
 import sys
 from dataclasses import dataclass, field
@@ -17,6 +18,10 @@ ACCESS_CLOCKS = 12  # rough length of one register access, for the pauses
 HANDOFF_RETRIES = 40
 MARK_SEED = 1  # seed offset of the flag placement's own generator
 EXPORT_SEED = 2  # seed offset of the export bits' own generator
+TRACK_SEED = 3  # seed offset of the track bits and the track dwells' own generator
+TRACK_SHARE = 0.45  # track dwells among the dwells without a dump
+TRACK_CALLABLE = 90  # least share of track results whose seeds the block must confirm
+SEED_RETRIES = 4
 READ_CLOCKS = 1500  # a record from its commit to the reader's tail write past it
 DRAIN_CLOCKS = 4000  # an export from its handoff to its last write response
 WIDE_DECIM = 16  # decimation above this is drawn with a short dwell
@@ -125,6 +130,8 @@ class Plan:
     order: int = 0
     marks: np.random.Generator = None  # flags on beats that no dwell takes
     exports: np.random.Generator = None  # export bits
+    tracks: np.random.Generator = None  # track bits and the stimulus of track dwells
+    last_emitters: list = field(default_factory=list)  # emitters of the last dwell with any
 
     def act(self, line, kind, *args):
         self.order += 1
@@ -250,8 +257,15 @@ def dwell_beats(plan, cfg, desc, delay, kind):
         emitters = scene(rng, build, cfg, desc.profile, max(1, desc.sources) if desc.sources
                          else int(rng.integers(1, build.m_max + 1)))
         amplitude = 24000.0 if kind == 'overrange' else float(rng.uniform(1500, 4000))
-        x = fm.synthesize(build, desc.rho, cfg.alpha, emitters, count,
-                          float(rng.uniform(20, 30)), amplitude, rng)
+        snr_db = float(rng.uniform(20, 30))
+        x = fm.synthesize(build, desc.rho, cfg.alpha, emitters, count, snr_db, amplitude, rng)
+        if desc.track and plan.last_emitters:
+            # The track follows the emitters of the dwell before, moved by up to a third
+            # of its window's reach. Its own generator keeps the draws of the other dwells.
+            emitters = followed(plan, cfg.grids[desc.profile])
+            x = fm.synthesize(build, desc.rho, cfg.alpha, emitters, count, snr_db, amplitude,
+                              plan.tracks)
+        plan.last_emitters = emitters
         re, im, over = fm.quantize_samples(x)
         if kind == 'dead':
             channel = int(rng.integers(0, build.n))
@@ -271,6 +285,16 @@ def dwell_beats(plan, cfg, desc, delay, kind):
     return beats
 
 
+def followed(plan, grid):
+    third = (grid.fine_size - 1) // 2 * grid.fine_step / 300.0  # degrees
+    emitters = []
+    for emitter in plan.last_emitters:
+        d_az, d_el = plan.tracks.uniform(-third, third, 2)
+        el = min(max(emitter.el + d_el, grid.el_min / 100.0), grid.el_max / 100.0)
+        emitters.append(dataclasses.replace(emitter, az=(emitter.az + d_az) % 360, el=el))
+    return emitters
+
+
 def random_descriptor(plan, cfg, dwell_id):
     build, rng = plan.build, plan.rng
     roll = rng.random()
@@ -283,12 +307,14 @@ def random_descriptor(plan, cfg, dwell_id):
     if decim > WIDE_DECIM:
         snapshots = int(rng.integers(64, max(64, WIDE_SPAN // decim) + 1))
     valid = [p for p in range(4) if fm.profile_valid(cfg.grids[p])]
-    return fm.Descriptor(
+    desc = fm.Descriptor(
         dwell_id=dwell_id, start_time=0, snapshots=snapshots, decim=decim,
         rho=int(rng.choice([3072, 2048, 3500])), profile=int(rng.choice(valid)),
         sources=int(rng.integers(1, build.m_max + 1)) if rng.random() < 0.5 else 0,
         sweeps=int(rng.integers(2, 9)), dump=int(rng.random() < 0.3),
         export=int(plan.exports.random() < 0.5))
+    desc.track = int(plan.tracks.random() < TRACK_SHARE and not desc.dump)
+    return desc
 
 
 def idle_clocks(build, cfg):
@@ -300,6 +326,7 @@ def plan_traffic(name, build):
     plan = Plan(build, rng)
     plan.marks = np.random.default_rng(SEEDS[name] + MARK_SEED)
     plan.exports = np.random.default_rng(SEEDS[name] + EXPORT_SEED)
+    plan.tracks = np.random.default_rng(SEEDS[name] + TRACK_SEED)
     plan.sets.append(random_set(rng, build))
     current = 0
     dwell_id = 0x1000
@@ -500,7 +527,8 @@ def timing_function(plan, sets, before):
 
     def timing(dwell):
         cfg = sets[dwell.seq]
-        terms = fm.latency_terms(build, cfg.grids[dwell.desc.profile], dwell.desc.sweeps)
+        terms = fm.latency_terms(build, cfg.grids[dwell.desc.profile], dwell.desc.sweeps,
+                                 bool(dwell.desc.track))
         return fm.StageTiming(handoff=terms['front'] + before(dwell.end_line),
                               stage_a=terms['stage_a'], stage_b=terms['stage_b'],
                               margin=MARGIN)
@@ -552,23 +580,17 @@ def emit(work, plan):
     build = plan.build
     descriptors, pushes = descriptors_in_order(plan)
     sets = set_list(plan, descriptors, pushes)
-    dwells, trace, events, timing = settle_handoffs(plan, descriptors, sets)
-    for dwell in dwells:
-        if not dwell.late and not dwell.refused and \
-                dwell.takes[0].line != plan.intended[dwell.desc.dwell_id]:
-            raise SystemExit('dwell %x starts on line %d, not %d'
-                             % (dwell.desc.dwell_id, dwell.takes[0].line,
-                                plan.intended[dwell.desc.dwell_id]))
-    # descriptors still queued at the end are flushed by a load past all of them
-    flush = None
-    if len(dwells) < len(descriptors):
-        flush = max(d.start_time for d in descriptors) + 1000
-        events = events + [fm.Event(fm.line_clocks(plan.beats)[-1] + 20, fm.EVENT_ARM, flush),
-                           fm.Event(fm.line_clocks(plan.beats)[-1] + 40, fm.EVENT_PPS)]
-    records, details, trace = fm.run_case(build, plan.beats, descriptors, sets, events,
-                                          timing=timing)
-    if len(records) != len(descriptors):
-        raise SystemExit('%d records for %d descriptors' % (len(records), len(descriptors)))
+    # A track dwell whose seed field the model cannot fix runs as a search instead.
+    for _ in range(SEED_RETRIES):
+        records, details, trace, events, flush, dwells = model_run(plan, descriptors, sets)
+        unsure = open_seed_fields(records)
+        if not unsure:
+            break
+        print('seq %s: seed field open, run as searches' % ', '.join(str(s) for s in unsure))
+        for seq in unsure:
+            descriptors[seq].track = 0
+    else:
+        raise SystemExit('seed fields stay open')
     for record in records:
         if 'stage timing' in record.margins:
             raise SystemExit('seq %d: stage handoff close to its decision' % record.seq)
@@ -654,9 +676,11 @@ def emit(work, plan):
          ((1 << ft.ERROR_BITS['PUSH_RANGE']) if plan.refused else 0), bits)
     s.add('check_bus_error')
     s.add('irq', 1)
+    test.track_callable(TRACK_CALLABLE)
     print('dwells flagged by beats they skip: %d, flagged beats outside every dwell: %d'
           % skipped_flags(dwells, trace, sets))
     reach(build, records, details)
+    track_summary(records)
     summary = {}
     for record in records:
         summary[record.kind] = summary.get(record.kind, 0) + 1
@@ -682,7 +706,7 @@ def export_plan(test, records, details, sets, ring_log2, errors):
         if record.kind == fm.CMPL_RESULT:
             desc = details[record.seq][0].desc
             bound = record.end_clock + fm.latency(build, sets[record.seq].grids[desc.profile],
-                                                  desc.sweeps)
+                                                  desc.sweeps, bool(desc.track))
         commit[record.seq] = bound
     freed = []  # clock by which the reader has freed each slot, in order
     for record in records:
@@ -718,6 +742,59 @@ def export_plan(test, records, details, sets, ring_log2, errors):
     print('exports of %d dwells that stage A took: %d written, %d written or skipped, '
           '%d that may take an error' % (asked, modes.count(ft.EXPORT_WRITTEN),
                                         modes.count(ft.EXPORT_EITHER), len(test.export_errors)))
+
+
+def model_run(plan, descriptors, sets):
+    build = plan.build
+    dwells, trace, events, timing = settle_handoffs(plan, descriptors, sets)
+    for dwell in dwells:
+        if not dwell.late and not dwell.refused and \
+                dwell.takes[0].line != plan.intended[dwell.desc.dwell_id]:
+            raise SystemExit('dwell %x starts on line %d, not %d'
+                             % (dwell.desc.dwell_id, dwell.takes[0].line,
+                                plan.intended[dwell.desc.dwell_id]))
+    # descriptors still queued at the end are flushed by a load past all of them
+    flush = None
+    if len(dwells) < len(descriptors):
+        flush = max(d.start_time for d in descriptors) + 1000
+        events = events + [fm.Event(fm.line_clocks(plan.beats)[-1] + 20, fm.EVENT_ARM, flush),
+                           fm.Event(fm.line_clocks(plan.beats)[-1] + 40, fm.EVENT_PPS)]
+    records, details, trace = fm.run_case(build, plan.beats, descriptors, sets, events,
+                                          timing=timing, refine=ft.refine_result(build))
+    if len(records) != len(descriptors):
+        raise SystemExit('%d records for %d descriptors' % (len(records), len(descriptors)))
+    return records, details, trace, events, flush, dwells
+
+
+def open_seed_fields(records):
+    """Track results whose seed field the model cannot fix, because the result that last
+    wrote the table may also have left it as it was: a track result that may or may not
+    find a source, or one the model cannot call."""
+    unsure = False
+    found = []
+    for record in records:
+        if record.kind != fm.CMPL_RESULT:
+            continue
+        if record.seeds is not None and unsure:
+            found.append(record.seq)
+        counts = {record.sources} | {o.sources for o in record.outcomes or []}
+        if record.seeds is not None:
+            if record.outcomes is None or (0 in counts and len(counts) > 1):
+                unsure = True
+            elif 0 not in counts:
+                unsure = False
+        elif not record.flags & fm.SEED_KEEP_FLAGS:
+            unsure = False
+    return found
+
+
+def track_summary(records):
+    tracks = [r for r in records if r.kind == fm.CMPL_RESULT and r.seeds is not None]
+    print('track results: %d, %d with an empty table, %d without sources, %d seeded from a '
+          'track' % (len(tracks), sum(1 for r in tracks if not r.seeds),
+                     sum(1 for r in tracks if r.seeds and not r.sources),
+                     sum(1 for r in tracks
+                         if any(o.seq == r.seed_seq and o.seeds is not None for o in tracks))))
 
 
 def reach(build, records, details):

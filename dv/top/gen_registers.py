@@ -20,7 +20,7 @@ ACCESS = {
     'DESC_SNAPSHOTS': ('RW', 0, 0x1FFFF),
     'DESC_DECIM': ('RW', 0, 0x1FF),
     'DESC_RHO': ('RW', 0, 0xFFFF),
-    'DESC_MODE': ('RW', 0, 0x30F73),
+    'DESC_MODE': ('RW', 0, 0x70F73),
     'DESC_ID': ('RW', 0, 0xFFFF),
     'DESC_PUSH': ('PUSH', 0, 0x107),
     'PUSH_SEQ': ('RO', 0, 0xFFFFFFFF),
