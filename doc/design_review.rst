@@ -174,7 +174,7 @@ change that the case breaks.
      - severity
      - fix
      - covered by
-   * - T1
+   * - C1
      - Calibration switched by a timestamp match in ingest. A PPS load gives a
        beat of the running dwell the start stamp of the next descriptor, and
        the rest of the running dwell is calibrated with the next set. A late
@@ -187,7 +187,7 @@ change that the case breaks.
        coincide with the application of the set.
      - ``frontend_profile_commit_small``, ``frontend_cal_switch_small``;
        ``top_cal_pps_running``, ``top_cal_late_head``, ``top_cal_commit_race``
-   * - T2
+   * - C2
      - The record buffer in one memory, written a beat a clock. Late records
        no longer take a clock each, so ``LEVELS`` and a push after a run of
        late records do not behave as specified.
@@ -197,7 +197,7 @@ change that the case breaks.
        queue entries are freed only then.
      - ``dma_large_held_wait``, ``dma_small_held_wait``;
        ``top_late_records_large``, ``top_pps_late``
-   * - T3
+   * - C3
      - Merge with separation. Two fine windows near the zenith each report a
        zenith valley at their own centre azimuth, both are accepted, and a
        zenith emitter is reported twice.
@@ -206,7 +206,7 @@ change that the case breaks.
        whatever ``MERGE_SEP``.
      - ``valley_small_merge``, ``valley_large_merge``;
        ``top_zenith_two_windows``
-   * - T4
+   * - C4
      - Pointing angles at their reset value give ``det G0 = 0``, the spectrum
        is 0/0 everywhere, and automatic mode reports a source at a grid
        corner.
@@ -214,7 +214,7 @@ change that the case breaks.
      - A dwell with flag 9 completes as a no-source record with ``r = 0``,
        like a zero or dead dwell.
      - ``rank_small_det_low``, ``rank_large_det_low``; ``top_alpha_reset``
-   * - T5
+   * - C5
      - Profile check. An elevation grid that reaches past 90 degrees, an
        azimuth grid that overlaps itself, or a zero fine step passes the
        check and gives wrong or duplicate valleys.
@@ -223,7 +223,7 @@ change that the case breaks.
        push and at start.
      - ``csr_small_all``, ``csr_large_all``, ``frontend_profile_window_small``;
        ``top_profile_ranges``
-   * - T6
+   * - C6
      - Merge with separation. Two emitters inside one coarse cell closer than
        the reset separation in both angles are reported as one.
      - low
@@ -234,7 +234,7 @@ change that the case breaks.
        once.
      - ``valley_small_merge`` (pairs just inside and just beyond the
        separation); ``top_one_cell``
-   * - T7
+   * - C7
      - The reset ``NOISE_FLOOR`` limits the automatic count, which the
        specification did not say.
      - low
@@ -390,3 +390,80 @@ the specification as it stood.
        the slot of a held record, and the held exports still match when
        read); ``top_ring_tail_dump`` and ``_large`` (a tail equal to the
        running dwell's sequence number no longer lets its dump through)
+
+Review of track mode
+--------------------
+
+The plan for track mode was reviewed in the same way before its specification
+was written, by one reviewer with the requirements, the plan and the
+specification as it stood after the covariance export. The rows of the third
+review above are labelled C1 to C7, so that T1 to T4 name these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - A search dwell, then track dwells of 4,096 snapshots back to back:
+       their stage B starts are 16,384 clocks apart, but stage B takes a
+       dwell only ``T_B + 2`` of the search, about 18,850 clocks, after the
+       search dwell's start. The first track dwell is an overrun, the second
+       is seeded from the search two periods old, and an emitter that moves a
+       third of a window per dwell has left its window.
+     - high
+     - The specification states the search-to-track spacing (18,791 clocks
+       between stage B starts in the target configuration: a first track
+       dwell of 4,096 snapshots needs its first beat 2,411 clocks after the
+       search's last, or one with no gap at least 4,698 snapshots). The rate
+       of track dwells applies to those that follow track dwells.
+     - ``top_track_spacing`` and ``_large`` (one clock inside the spacing: an
+       overrun, and the next track dwell seeded from the search; exactly at
+       the spacing: taken); ``top_track_back_to_back`` and ``_large``
+       (track dwells of 4,096 snapshots back to back behind a search, each
+       seeded from the one before)
+   * - T2
+     - A seed at the zenith and an emitter that moves 2 degrees: every point
+       of the clamped window is about 2 degrees from the emitter, and the
+       track reports the seed until the next search. Across the line of
+       sight a window reaches ``(FINE_SIZE - 1)/2 FINE_STEP cos(el)``, 0.14
+       degree at elevation 88. A model run around the same seeds shares the
+       wrong window.
+     - high
+     - The specification states the reach in elevation and across the line
+       of sight, and the known issues list the limit near the zenith, where
+       software renews tracks with search dwells.
+     - ``top_track_follow`` and ``_large`` (every track result held to the
+       true positions as well as to the model); ``top_track_edges`` and
+       ``_large`` (a track at 85 degrees that moves half its reach is held
+       to the truth, one that moves twice its reach is lost and coasts)
+   * - T3
+     - A plan that forms the polarization whitening factor of ``G0`` in the
+       clocks before the first polarization point, about 250 on the smallest
+       profile, would be late in a track dwell, which leaves about 180
+       (large) and 169 (small) clocks.
+     - medium
+     - Not needed in this design. The factor is formed in stage B but is
+       ready 46 clocks after the stage B start, and the first polarization
+       point of a track dwell with windows of three points reaches the
+       polarization unit at clock 226 (large) and 217 (small), a margin of
+       180 and 171 clocks. The polarization unit's checker asserts that the
+       factor is ready before the first point of every dwell.
+     - ``top_track_smallest`` and ``_large`` (track dwells with windows of
+       three points, polarization state checked); ``valley_small_track`` and
+       ``valley_large_track``
+   * - T4
+     - Emitters fall silent and an automatic search completes with ``M = 0``:
+       the table keeps the older seeds, and a new emitter near them is
+       reported as the old track's continuation.
+     - low
+     - A search that completes with ``M = 0`` and none of the dead, zero and
+       det G low flags empties the table. Track dwells and flagged dwells with
+       ``M = 0`` leave it, so a track coasts.
+     - ``top_track_empty`` and ``_large`` (the table emptied by a reset and
+       by a search without sources, kept by a track dwell without sources, a
+       dead-channel dwell and overruns at stage A and stage B)
