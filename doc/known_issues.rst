@@ -65,6 +65,10 @@ Layout and equivalence
   one rotation unit and one W column (see ``doc/layout.rst``). The routing
   between the eight rotation units and the eight W columns of the full units
   is not laid out.
+* The covariance export added a bit to the shared descriptor type. The units
+  other than ``fg_cov``, ``fg_csr`` and ``fg_dma`` carry it in their dwell
+  context without reading it, and their layouts and proofs were not run
+  again for it.
 * DRC and LVS of the merged GDS, IR drop and several placement seeds are not
   run.
 * The register-file macros have a typical-corner Liberty only, so paths

@@ -88,8 +88,8 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
 | synthesis, whole large build, slow corner | 1,027,051 cells, 156,909 um^2, +3 ps by the estimate, -326 ps by netlist timing, on the RTL of release 1.0 (not run since) | 1,667 ps | `make synth-top` |
 | gate-level, synthesized large build | on the RTL of release 1.0 (not run since): `top_large_target` passes on the netlist; from unknown state, every control output known from the first clock after a reset of one or two clocks | passes | `make gl` |
-| layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +74.4 ps (`fg_dwell`, WC) and worst hold +13.0 ps (`fg_cov`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
-| routed netlist equal to the RTL | 13 of 14 layout units proved in both steps; the routed netlist of `fg_dma` is proved equal to its synthesized netlist, and its RTL-to-netlist proof gave no answer in three runs (known issue) | every unit | `make pnr` (`make pnr-equiv`) |
+| layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +73.0 ps (`fg_dma`, WC) and worst hold +15.5 ps (`fg_steer`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
+| routed netlist equal to the RTL | all 14 layout units proved, the RTL against the synthesized netlist and that against the routed one (`fg_dma` through its netlist without register copies) | every unit | `make pnr` (`make pnr-equiv`) |
 
 Cells, area and worst slack of every unit from `make pnr`: after its synthesis
 step (slow corner, area with macros) and after layout (cell area without
@@ -97,17 +97,21 @@ macros, worst slack at each corner in ps). The synthesis of each unit alone
 is in [doc/synthesis.rst](doc/synthesis.rst) (`make synth-<unit>`). The rows
 of `fg_rvt`, `fg_ingest`, `fg_dwell`, `fg_rank`, `fg_steer` and
 `fg_jacobi_n6` come from the release run, as their RTL has not changed since.
-The other rows come from runs of `make pnr UNIT=...` on the RTL as it stands.
+The other rows come from runs of `make pnr UNIT=...` on the RTL of the
+polarization state or, for `fg_cov`, `fg_csr` and `fg_dma`, of the covariance
+export. The export added a bit to the shared descriptor type, which the other
+units carry in their dwell context without reading it; they were not laid out
+again for it.
 
 | unit | synthesis cells | synthesis area (um^2) | layout cells | layout area (um^2) | setup WC | hold WC | setup BC | hold BC |
 |---|---|---|---|---|---|---|---|---|
 | `fg_rvt` | 2,390 | 339 | 3,479 | 412 | +160.1 | +65.1 | +646.8 | +29.6 |
-| `fg_csr` | 24,527 | 3,538 | 30,259 | 3,952 | +121.6 | +58.2 | +404.0 | +29.9 |
-| `fg_dma` | 18,150 | 4,707 | 30,705 | 3,389 | +114.3 | +55.6 | +402.9 | +32.5 |
+| `fg_csr` | 24,875 | 3,589 | 30,668 | 4,006 | +94.7 | +57.7 | +430.1 | +30.6 |
+| `fg_dma` | 20,693 | 5,673 | 35,142 | 3,912 | +73.0 | +33.0 | +371.8 | +31.4 |
 | `fg_ingest` | 30,642 | 4,550 | 35,611 | 4,914 | +81.6 | +45.4 | +649.3 | +20.6 |
 | `fg_dwell` | 23,962 | 3,320 | 29,869 | 3,715 | +74.4 | +53.4 | +394.1 | +24.4 |
 | `fg_valley` | 45,416 | 6,824 | 52,607 | 7,369 | +129.8 | +48.2 | +736.7 | +19.5 |
-| `fg_cov` | 107,884 | 15,828 | 124,984 | 16,430 | +99.8 | +50.5 | +777.8 | +13.0 |
+| `fg_cov` | 106,870 | 15,703 | 123,655 | 16,259 | +109.4 | +48.2 | +529.1 | +18.6 |
 | `fg_rank` | 84,691 | 12,702 | 102,607 | 13,432 | +89.4 | +47.0 | +610.1 | +16.4 |
 | `fg_steer` | 72,048 | 10,942 | 77,091 | 11,308 | +109.8 | +36.0 | +631.7 | +15.5 |
 | `fg_polar` | 108,784 | 16,916 | 116,855 | 17,511 | +95.2 | +32.8 | +626.4 | +16.3 |
