@@ -14,8 +14,8 @@ None. ``dv/known_failures.txt`` is empty.
 Not built
 ---------
 
-Track mode, the wideband mode with per-subband covariances and the full
-mutual-coupling correction ahead of the transform are not built.
+The wideband mode with per-subband covariances and the full mutual-coupling
+correction ahead of the transform are not built.
 
 Formal
 ------
@@ -65,10 +65,11 @@ Layout and equivalence
   one rotation unit and one W column (see ``doc/layout.rst``). The routing
   between the eight rotation units and the eight W columns of the full units
   is not laid out.
-* The covariance export added a bit to the shared descriptor type. The units
-  other than ``fg_cov``, ``fg_csr`` and ``fg_dma`` carry it in their dwell
-  context without reading it, and their layouts and proofs were not run
-  again for it.
+* The covariance export and track mode each added a bit to the shared
+  descriptor type. The units that take the dwell context through an
+  interface without reading these bits (``fg_jacobi``, ``fg_rank``,
+  ``fg_steer``, ``fg_spec`` and ``fg_polar``, and ``fg_cov`` for the track
+  bit) were not laid out or proved again for them.
 * DRC and LVS of the merged GDS, IR drop and several placement seeds are not
   run.
 * The register-file macros have a typical-corner Liberty only, so paths
@@ -79,6 +80,30 @@ Layout and equivalence
 
 Weaknesses
 ----------
+
+* A track window reaches ``(FINE_SIZE - 1)/2 FINE_STEP cos(el)`` across the
+  line of sight, which shrinks towards zero near the zenith (0.14 degree at
+  elevation 88 degrees with 41 points at 0.2 degree). A track there holds only
+  a slow emitter and reports the old seed once the emitter has left its
+  window, and a model run around the same seeds shares the wrong window.
+  Software renews such tracks with search dwells.
+* A track result is checked against the model only when the block's record of
+  its seed dwell equals the model's seeds exactly. Otherwise only its flags,
+  seed field and latency are checked. ``top_track_follow`` calls 40% of its
+  track records and the other directed track tests all of them.
+* Most random search dwells report no source, so most random track dwells see
+  an empty table, and a track seeded from a track is reached mainly by the
+  directed tests. A random track dwell whose outcome the model cannot call is
+  run as a search instead.
+* The polarization unit forms its whitening factor in stage B, not in stage A
+  as the plan of track mode asked. It is ready 46 clocks after the stage B
+  start, 171 clocks (small) and 180 (large) before a track dwell with windows
+  of three points needs it, and an assertion checks it on every dwell.
+* In the model, an emitter at azimuth 359.6 degrees and below about 3 degrees
+  elevation is not found by a search on the small test profile (3-degree
+  azimuth steps), nor in the large target configuration. This was seen while
+  writing the track tests and not investigated; the low-edge track test uses a
+  range that starts at 10 degrees.
 
 * The reset ``MERGE_SEP`` of 24 merges every split valley of one emitter that
   the model's merge study found, but with a margin of one step. The largest

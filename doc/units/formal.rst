@@ -8,10 +8,11 @@ starts or is rejected within a number of snapshots set by its start time, and
 the record buffer commits, issues and retires every record exactly once and
 in sequence order without overwriting an unread ring slot. All harnesses use
 the small build (``N = 10``, ``M_MAX = 3``), except the record buffer's cover
-task, which runs at six elements and one source (a record of six beats). At
-the small build's nine beats its last statement, a retired record, lies
-beyond depth 24, which it did not reach in 753 s of a loaded machine, and at
-six beats it is reached at step 18 in under two minutes. The record buffer's
+task, which runs at six elements and one source (a record of seven beats
+since the seed beat of track mode). At the small build's nine beats, as they
+were then, its last statement, a retired record, lay beyond depth 24, which it
+did not reach in 753 s of a loaded machine. At seven beats it is reached at
+step 20, and the task takes 253 s. The record buffer's
 proof stays at the small build.
 
 The ingest and record buffer proofs use the widths, the queue depth (16) and

@@ -8,7 +8,8 @@ real-valued polarization MUSIC over a fixed-point Jacobi eigendecomposition,
 gives the polarization state of each source, and writes one record per dwell,
 stamped with the timestamps of its first and last snapshot, to a ring in
 memory. On request it also writes the dwell's exact covariance next to the
-record, for stations that fuse their estimates.
+record, for stations that fuse their estimates, and a track dwell follows the
+emitters of earlier dwells with fine windows on their positions.
 
 ```
  s_axis ─> fg_ingest ─> fg_dwell ─> fg_rvt ─> fg_cov ══> fg_jacobi ─> fg_rank ══> fg_valley ⇄ fg_steer ─> fg_spec
@@ -57,7 +58,13 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
   of the field and the two pencil eigenvalues, with marks where the state is
   not determined (far from linear, spread below the datapath's floor, or
   elevation below a programmable minimum).
-- Records (12 beats in the large build, 9 in the small) written in dwell order
+- Track dwells: no coarse or middle pass, and fine windows centred on the
+  sources of the last result that found any, kept in a seed table that
+  searches and tracks update by fixed rules. Each record names the dwell its
+  seeds came from. In the large build's target configuration a track dwell's
+  latency is 21,428 clocks against 29,870 for a search, so track dwells of
+  4,096 snapshots run back to back.
+- Records (13 beats in the large build, 10 in the small) written in dwell order
   to a ring in memory by an AXI4 master, with ring-full hold, bus-error capture
   and an optional coarse-spectrum dump whose written length is in the record.
   Bulk sources such as the dump write through one port of the write engine
@@ -79,6 +86,7 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | figure | result | target | measured by |
 |---|---|---|---|
 | latency, large build, target configuration | 29,870 clocks, identical over 200 random dwells and equal to the specification's formula; counts, sources and polarization states checked on the 185 that the model can call | at most 36,000, identical | `make test` (`long_large_latency`, `top_large_target`) |
+| track dwells, large build, target configuration | 21,428 clocks, identical over 20 back-to-back track dwells of 4,096 snapshots and equal to the specification's formula; none lost, each seeded from the one before | identical, the specification's formula | `make test` (`top_track_back_to_back_large`) |
 | 20 back-to-back dwells of 8,192 snapshots, large build | no lost snapshot or record | none lost | `make test` (`long_large_back_to_back`) |
 | paper scenario, small build, 100 trials | 100 of 100 within one fine step of the float64 model | at least 98 | `make test` (`long_paper_accuracy`) |
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
