@@ -35,7 +35,15 @@ The model follows the data path of the block, one function per stage:
   state").
 * ``latency_terms`` gives the terms of the specification's latency, and
   ``stage_timing`` the stage durations that ``run_case`` uses to predict
-  overruns.
+  overruns. A track dwell's stage B duration is in one function
+  (``track_stage_b``).
+* The export of a dwell (header and exact accumulators, beat by beat) comes
+  from the same covariance and exponent, for every result and stage B overrun
+  whose descriptor asked for one.
+* The seed table is updated in sequence order by the model's own results, and
+  a track dwell's windows are placed on the seeds of the model's seed-dwell
+  result. Each expected track record lists those seeds, so that the testbench
+  can check them against the block's own record of the seed dwell.
 
 A case has one configuration set, or one per descriptor in push order when a
 test changes the set between dwells.
