@@ -411,6 +411,182 @@ copy at the slow corner and one from its beat count into the write address of
 the export buffer at the fast corner. The routed netlist of ``fg_dma`` was
 proved equal to its RTL in both steps (see "Equivalence").
 
+Track mode
+~~~~~~~~~~
+
+Track mode changed four units. ``fg_valley`` gained the seed table
+(``fg_valley_seeds``) and the track pass, ``fg_dma`` the record's last beat
+with the seed sequence number, ``fg_csr`` the track bit of ``DESC_MODE``, and
+``fg_dwell`` the check that refuses a push with both track and dump. The new
+beat takes the record buffer of the large build from 384 to 416 words, which
+the RAM wrapper builds from eight ``fakeregfile_128x64`` in place of six, so
+``fg_dma`` now has twelve register files. We laid the four out again with
+``make pnr UNIT=valley``, ``make pnr UNIT=dma``, ``make pnr UNIT=csr`` and
+``make pnr UNIT=dwell``, one after the other, on two threads
+(``PNR_CORES=2``), with the settings above unchanged. All four meet every
+layout target. The table gives their figures in the columns of the release
+table, and these replace the earlier rows for the RTL as it now stands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - unrouted nets
+     - router violations
+     - run time (s)
+   * - ``fg_valley``
+     - 53,708
+     - 7,619
+     - +107.1
+     - +47.7
+     - +735.3
+     - +20.7
+     - 0 of 53,507
+     - 0
+     - 379
+   * - ``fg_dma``
+     - 36,241
+     - 4,009
+     - +77.0
+     - +33.6
+     - +387.7
+     - +29.7
+     - 0 of 38,584
+     - 0
+     - 518
+   * - ``fg_csr``
+     - 30,782
+     - 4,014
+     - +120.9
+     - +54.9
+     - +419.3
+     - +26.7
+     - 0 of 30,945
+     - 0
+     - 226
+   * - ``fg_dwell``
+     - 30,553
+     - 3,781
+     - +71.5
+     - +55.5
+     - +399.8
+     - +26.4
+     - 0 of 31,674
+     - 0
+     - 155
+
+The synthesis steps of these layouts count 46,582 cells (7,069 um2) for
+``fg_valley``, 21,213 cells (6,290 um2, with the twelve register files) for
+``fg_dma``, 24,988 cells (3,597 um2) for ``fg_csr`` and 24,609 cells
+(3,398 um2) for ``fg_dwell``, whose registers stay paired to the RTL (see
+"Equivalence"). By the estimate they meet the clock with 0, 8, 1 and 5 ps to
+spare, and the netlist timing reads -71.7, -55.4, -171.7 and -88.8 ps. The
+layout of ``fg_dma`` also writes the hints of its split proof, so its
+synthesis step differs a little from ``make synth-dma`` (see "Synthesis").
+
+The die of ``fg_dma`` is still set by its ports at 30% utilization, 150 um on
+a side, and the macro hook places the twelve register files in two rows of
+nine and three. The first iteration of the detailed router left 3,861
+violations, and none were left at the end of routing. Of the 1,130 in the
+router's report after its fifth iteration, 1,123 lay at the pin edges of the
+register files.
+
+The latest setup paths at the slow corner and the closest hold paths are
+listed below. The setup path of ``fg_valley`` is the insertion into the pool
+that the netlist timing of synthesis named, and that of ``fg_dwell`` the late
+check of the queue against the earliest start time that its estimate named.
+The hold paths of ``fg_dma`` are those of the export layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - check
+     - from
+     - to
+     - slack (ps)
+   * - ``fg_valley``
+     - setup WC
+     - ``u_scan.valley_el_q[2]``
+     - ``u_scan.u_pool.key_q[1040]``
+     - +107.1
+   * - ``fg_valley``
+     - hold WC, BC
+     - ``u_scan.diff_cand_q[54]``
+     - ``u_scan.near_cand_q[54]``
+     - +47.7, +20.7
+   * - ``fg_dma``
+     - setup WC
+     - input ``cov_export_ahead_seq_i[0]``
+     - ``u_export.check_q``
+     - +77.0
+   * - ``fg_dma``
+     - hold WC
+     - input ``cfg_ring_tail_i[26]``
+     - ``u_export.tail_q[26]``
+     - +33.6
+   * - ``fg_dma``
+     - hold BC
+     - ``u_export.write_beat_q[4]``
+     - ``u_export.ram_wr_addr_q[4]``
+     - +29.7
+   * - ``fg_csr``
+     - setup WC
+     - a copy of ``u_sets.working_q[331]``
+     - ``u_sets.el_span_q[68]``
+     - +120.9
+   * - ``fg_csr``
+     - hold WC
+     - input ``stat_bus_resp_i[0]``
+     - ``bus_err_resp_q[0]``
+     - +54.9
+   * - ``fg_csr``
+     - hold BC
+     - ``u_sets.full_circle_q[0]``
+     - ``u_sets.pending_q[127]``
+     - +26.7
+   * - ``fg_dwell``
+     - setup WC
+     - ``earliest_q[1]``
+     - ``late_q[1]``
+     - +71.5
+   * - ``fg_dwell``
+     - hold WC
+     - input ``cfg_active_set_i[765]``
+     - ``closing_q[547]``
+     - +55.5
+   * - ``fg_dwell``
+     - hold BC
+     - ``mark_q[5]``
+     - ``mark_q[10]``
+     - +26.4
+
+At the fast corner the latest setup paths run from an input to an output, or
+from an input into a valid register, with 387.7 to 735.3 ps to spare.
+
+Three of the four routed netlists were proved equal to their RTL in every
+step. The proof of the RTL against synthesis took 50 s for ``fg_valley`` and
+213 s for ``fg_csr``, and the split proof of ``fg_dma`` took 25 s, 4 s and
+4 s (see "Equivalence"). The proofs of synthesis against layout took 8 s,
+3 s and 4 s.
+
+The routed netlist of ``fg_dwell`` was proved equal to its synthesized netlist
+in 4 s, but the proof of the RTL against that netlist gave no answer (exit 2).
+Its budget of 900 s ran out at 829 s with no relation found between the
+registers and no run found on which the two designs part. Although every
+register is kept paired to the RTL, synthesis merged bit 3 of ``mark_q`` and
+bit 0 of ``closed_valid_q`` with other registers, held bit 2 of ``resp_q``
+constant and copied bit 8 of ``mark_q``, and the checker suspected that this
+bit holds the complement of ``span_add_q``. A second run that took registers
+left unset by the reset as chosen after reset ended the same way at 837 s.
+The layout of ``fg_dwell`` still meets every target.
+
 Reduced units
 -------------
 

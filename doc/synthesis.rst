@@ -258,11 +258,13 @@ Units changed since the release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The table above is the release run. These units were synthesized again alone
-by ``make synth-<unit>`` after their RTL changed. The valley search at the
-RTL as it stands is given only by the synthesis step of its layout (the
-README's table). The rows of ``fg_cov``, ``fg_csr`` and ``fg_dma`` are from
-their RTL with the covariance export, measured by ``make synth-cov``, ``make
-synth-csr`` and ``make synth-dma`` in 202 s, 60 s and 115 s on four threads.
+by ``make synth-<unit>`` after their RTL changed. The row of ``fg_cov`` is from
+its RTL with the covariance export, measured by ``make synth-cov`` in 202 s on
+four threads. The rows of ``fg_valley``, ``fg_dma``, ``fg_csr`` and
+``fg_dwell`` are from their RTL with track mode, measured by ``make
+synth-valley``, ``make synth-dma``, ``make synth-csr`` and ``make synth-dwell``
+in 87 s, 143 s, 93 s and 106 s on two threads, one after the other, while a
+layout ran beside them.
 
 .. list-table::
    :header-rows: 1
@@ -272,21 +274,31 @@ synth-csr`` and ``make synth-dma`` in 202 s, 60 s and 115 s on four threads.
      - area
      - slack, estimate (ps)
      - slack, netlist (ps)
+   * - ``fg_valley``
+     - 46,582
+     - 7,069
+     - +0
+     - -72
    * - ``fg_dma``
-     - 20,675
-     - 5,671
-     - +23
-     - -11.7
+     - 21,163
+     - 6,292
+     - +13
+     - -9.8
    * - ``fg_cov``
      - 106,158
      - 15,655
      - +8
      - -189
    * - ``fg_csr``
-     - 24,875
-     - 3,589
+     - 24,988
+     - 3,597
      - +1
-     - -75
+     - -172
+   * - ``fg_dwell``
+     - 24,266
+     - 3,363
+     - +0
+     - -113
    * - ``fg_spec``
      - 407,201
      - 62,676
@@ -302,18 +314,31 @@ The latest netlist path of ``fg_polar`` runs from a high-fanout output
 register of the elevation CORDIC into the partial products of the ``sin el``
 multiplier. Its layout meets the clock at both corners.
 
-The latest path of ``fg_csr`` by the estimate runs from the input
-``stat_export_skip_i`` into the top bit of the eighth counter, with 1 ps to
-spare. Its layout meets the clock at both corners, with +94.7 ps of setup
-slack at the slow corner.
+``fg_valley`` has 3,928 cells more than at the release. Its latest path by the estimate runs from the coarse valley's row
+register into a tag of the coarse list. The netlist timing reads short on the
+insertion into the pool, from the valley's elevation register through the
+compare chain of the pool's entries into a key register. Its layout meets the
+clock at both corners, with +107.1 ps of setup slack at the slow corner.
 
-The area of ``fg_dma`` includes its ten register files, two of them the
-export buffer. Its latest netlist path runs from the export's registered copy
-of ``RING_TAIL`` through the subtraction of the export's slot check into the
-check register, and the estimate ends at the same register, from the input
-``cov_export_ahead_seq_i``. Its layout meets the clock at both corners. At
-the slow corner the check register has a setup slack of +102.7 ps, and the
-worst path of the unit +73.0 ps.
+The latest path of ``fg_csr`` by the estimate runs from the working copy of a
+configuration set into the middle window's span register of the grid check,
+with 1 ps to spare. Its netlist timing reads short on the reset term of the armed
+flag of the pending set, whose net of 116 register pins synthesis leaves to
+layout to buffer. Its layout meets the clock at both corners, with +120.9 ps
+of setup slack at the slow corner.
+
+The area of ``fg_dma`` includes its twelve register files: eight for the
+record buffer of 416 words, two for the export buffer and two for the dump
+FIFO. Its latest path by the estimate runs from the input ``cfg_cycle_i`` into
+bit 31 of the record latency register, and its latest netlist path from the
+input ``slot_alloc_i`` into bit 31 of the allocation pointer. Its layout meets
+the clock at both corners. At the slow corner the worst path of the unit runs
+from the input ``cov_export_ahead_seq_i`` into the export's check register,
+with +77.0 ps.
+
+The latest path of ``fg_dwell`` by the estimate runs from the earliest start
+time into the late flags of the queue, and its latest netlist path from the
+queue's head pointer back into the pointer through the removal logic.
 
 Gate-level simulation
 ---------------------
