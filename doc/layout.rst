@@ -570,22 +570,24 @@ The hold paths of ``fg_dma`` are those of the export layout.
 At the fast corner the latest setup paths run from an input to an output, or
 from an input into a valid register, with 387.7 to 735.3 ps to spare.
 
-Three of the four routed netlists were proved equal to their RTL in every
-step. The proof of the RTL against synthesis took 50 s for ``fg_valley`` and
-213 s for ``fg_csr``, and the split proof of ``fg_dma`` took 25 s, 4 s and
-4 s (see "Equivalence"). The proofs of synthesis against layout took 8 s,
-3 s and 4 s.
+All four routed netlists were proved equal to their RTL in every step. The
+proof of the RTL against synthesis took 50 s for ``fg_valley`` and 213 s for
+``fg_csr``, and the split proof of ``fg_dma`` took 25 s, 4 s and 4 s (see
+"Equivalence"). The proofs of synthesis against layout took 8 s, 3 s and 4 s.
 
-The routed netlist of ``fg_dwell`` was proved equal to its synthesized netlist
-in 4 s, but the proof of the RTL against that netlist gave no answer (exit 2).
-Its budget of 900 s ran out at 829 s with no relation found between the
-registers and no run found on which the two designs part. Although every
-register is kept paired to the RTL, synthesis merged bit 3 of ``mark_q`` and
-bit 0 of ``closed_valid_q`` with other registers, held bit 2 of ``resp_q``
-constant and copied bit 8 of ``mark_q``, and the checker suspected that this
-bit holds the complement of ``span_add_q``. A second run that took registers
-left unset by the reset as chosen after reset ended the same way at 837 s.
-The layout of ``fg_dwell`` still meets every target.
+The proof of ``fg_dwell``'s RTL against its synthesized netlist first gave no
+answer (exit 2) in two runs. Its budget of 900 s ran out at 829 s with no
+relation found between the registers and no run found on which the two
+designs part. Although every register is kept paired to the RTL, synthesis
+merged bit 3 of ``mark_q`` and bit 0 of ``closed_valid_q`` with other
+registers, held bit 2 of ``resp_q`` constant and copied bit 8 of ``mark_q``,
+and the checker suspected that this bit holds the complement of
+``span_add_q``. A second run that took registers left unset by the reset as
+chosen after reset ended the same way at 837 s. ``fg_dwell`` is now also
+synthesized with the hints for the proof (``PNR_COPY_HINTS``), and its first
+proof is split at the netlist without register copies like that of
+``fg_dma``. The three proofs then took 16 s, 4 s and 4 s, with the same
+synthesized netlist (24,609 cells) and the same layout figures as above.
 
 Reduced units
 -------------
