@@ -91,34 +91,34 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | paper scenario, small build, 100 trials | 100 of 100 within one fine step of the float64 model | at least 98 | `make test` (`long_paper_accuracy`) |
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
 | polarization state, linear emitters at tilts 0 to 170 degrees, elevations 30 to 85 degrees and the zenith, both builds | every tilt within 1 degree of the emitter and within the specification's bound of the model | within the bound of the model | `make test` (`top_polar_tilts`, `top_polar_zenith` and their large versions) |
-| line and branch coverage of the RTL | 99.5% of lines (857 of 861) and 99.7% of branches (1,013 of 1,016), every unit at least 94.4%, `fg_polar` 98.1% and 97.2%; every cover point of the test plan hit | 90% | `make coverage` |
-| mutants | 33 of 36 caught, one proved equivalent (outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
+| line and branch coverage of the RTL | 99.8% of lines (912 of 914) and 99.7% of branches (1,105 of 1,108), every unit at least 95.5%, `fg_polar` 98.1% and 97.2%, `fg_dma`, `fg_cov` and `fg_valley` 100%; every cover point of the test plan hit (on the code before the last test-parameter change, see below) | 90% | `make coverage` |
+| mutants | 44 of 48 caught, two proved equivalent (outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
 | formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
 | synthesis, whole large build, slow corner | 1,027,051 cells, 156,909 um^2, +3 ps by the estimate, -326 ps by netlist timing, on the RTL of release 1.0 (not run since) | 1,667 ps | `make synth-top` |
 | gate-level, synthesized large build | on the RTL of release 1.0 (not run since): `top_large_target` passes on the netlist; from unknown state, every control output known from the first clock after a reset of one or two clocks | passes | `make gl` |
-| layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +73.0 ps (`fg_dma`, WC) and worst hold +15.5 ps (`fg_steer`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
-| routed netlist equal to the RTL | all 14 layout units proved, the RTL against the synthesized netlist and that against the routed one (`fg_dma` through its netlist without register copies) | every unit | `make pnr` (`make pnr-equiv`) |
+| layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +71.5 ps (`fg_dwell`, WC) and worst hold +15.5 ps (`fg_steer`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
+| routed netlist equal to the RTL | all 14 layout units proved, the RTL against the synthesized netlist and that against the routed one (`fg_dma` and `fg_dwell` through their netlists without register copies) | every unit | `make pnr` (`make pnr-equiv`) |
 
 Cells, area and worst slack of every unit from `make pnr`: after its synthesis
 step (slow corner, area with macros) and after layout (cell area without
 macros, worst slack at each corner in ps). The synthesis of each unit alone
 is in [doc/synthesis.rst](doc/synthesis.rst) (`make synth-<unit>`). The rows
-of `fg_rvt`, `fg_ingest`, `fg_dwell`, `fg_rank`, `fg_steer` and
-`fg_jacobi_n6` come from the release run, as their RTL has not changed since.
-The other rows come from runs of `make pnr UNIT=...` on the RTL of the
-polarization state or, for `fg_cov`, `fg_csr` and `fg_dma`, of the covariance
-export. The export added a bit to the shared descriptor type, which the other
-units carry in their dwell context without reading it; they were not laid out
-again for it.
+of `fg_rvt`, `fg_ingest`, `fg_rank`, `fg_steer` and `fg_jacobi_n6` come from
+the release run, as their RTL has not changed since. The other rows come from
+runs of `make pnr UNIT=...` on the RTL as it stands (`fg_valley`, `fg_dma`,
+`fg_csr` and `fg_dwell`), on that of the covariance export (`fg_cov`) or on
+that of the polarization state. The export and track mode each added a bit to
+the shared descriptor type, which the units that were not laid out again carry
+in their dwell context without reading it.
 
 | unit | synthesis cells | synthesis area (um^2) | layout cells | layout area (um^2) | setup WC | hold WC | setup BC | hold BC |
 |---|---|---|---|---|---|---|---|---|
 | `fg_rvt` | 2,390 | 339 | 3,479 | 412 | +160.1 | +65.1 | +646.8 | +29.6 |
-| `fg_csr` | 24,875 | 3,589 | 30,668 | 4,006 | +94.7 | +57.7 | +430.1 | +30.6 |
-| `fg_dma` | 20,693 | 5,673 | 35,142 | 3,912 | +73.0 | +33.0 | +371.8 | +31.4 |
+| `fg_csr` | 24,988 | 3,597 | 30,782 | 4,014 | +120.9 | +54.9 | +419.3 | +26.7 |
+| `fg_dma` | 21,213 | 6,290 | 36,241 | 4,009 | +77.0 | +33.6 | +387.7 | +29.7 |
 | `fg_ingest` | 30,642 | 4,550 | 35,611 | 4,914 | +81.6 | +45.4 | +649.3 | +20.6 |
-| `fg_dwell` | 23,962 | 3,320 | 29,869 | 3,715 | +74.4 | +53.4 | +394.1 | +24.4 |
-| `fg_valley` | 45,416 | 6,824 | 52,607 | 7,369 | +129.8 | +48.2 | +736.7 | +19.5 |
+| `fg_dwell` | 24,609 | 3,398 | 30,553 | 3,781 | +71.5 | +55.5 | +399.8 | +26.4 |
+| `fg_valley` | 46,582 | 7,069 | 53,708 | 7,619 | +107.1 | +47.7 | +735.3 | +20.7 |
 | `fg_cov` | 106,870 | 15,703 | 123,655 | 16,259 | +109.4 | +48.2 | +529.1 | +18.6 |
 | `fg_rank` | 84,691 | 12,702 | 102,607 | 13,432 | +89.4 | +47.0 | +610.1 | +16.4 |
 | `fg_steer` | 72,048 | 10,942 | 77,091 | 11,308 | +109.8 | +36.0 | +631.7 | +15.5 |
@@ -145,17 +145,17 @@ the descriptor queue lets every descriptor leave exactly once and in push order
 and that a queued head starts or is rejected on time. At the design size the
 queue properties are a bounded check of depth 8.
 
-This is release 1.0 with the polarization state of each source added, and
-with the record writer, the overrun queues, the spectrum code stage and the
-layout wrappers restructured without a change at the ports. The reset merge
-separation is now 24 fine steps. `make ci` passed through `.ci/run` on a clean
-clone of the code of this commit (later commits change documents and the
-layout's proof settings only). It runs lint and elab first, then formal,
-mutants, test and coverage side by side: lint 32 s, elab 2 s, formal 173 s
-(9 of 9), mutants 87 s, coverage 1,478 s and test 1,988 s (225 passed, 0
-failed), 34 minutes in all on eight cores that layout jobs shared for part of
-the run. `make pnr` was run on every unit whose RTL changed,
-and every one of them passes except the proof of `fg_dma` above.
+This is release 1.0 with the polarization state of each source, the
+covariance export and track mode added. `make ci` ran through `.ci/run` on a
+clean clone of the code of this release before its last test-parameter change
+(the large record-hold test of the record writer now draws 40% results, so
+that the coverage build also reaches the outcomes it requires; it fell short
+there at 30% after the record grew a beat) and failed only on that test in
+the coverage build. It runs lint and elab first, then formal, mutants, test
+and coverage side by side: lint 35 s, elab 3 s, formal 353 s (9 of 9),
+mutants 136 s, coverage 2,061 s and test 2,273 s (276 passed, 0 failed), 38
+minutes in all on eight cores that layout jobs shared for part of the run.
+`make pnr` was run on every unit whose RTL changed, and every one passes.
 `make synth-top` and `make gl` were not run on this RTL.
 
 The known issues, including checks not run yet, are listed in
