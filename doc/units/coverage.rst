@@ -101,12 +101,13 @@ Results
 -------
 
 The figures below were measured by ``make coverage``
-(``dv/coverage/run_coverage.py``) inside ``make ci`` on a clean clone, which
-ended with ``21 passed, 0 failed`` after 1,478 s on eight cores shared with
-the other steps of the run and with layout jobs. Every unit and top-level
-test of ``dv/unit/*/tests.txt`` and ``dv/top/tests.txt`` was run, and every
-one passed. The long measurements of ``tests_long.txt`` are not part of the
-coverage run.
+(``dv/coverage/run_coverage.py``) inside ``make ci`` on a clean clone, after
+2,061 s on eight cores shared with the other steps of the run. Every unit and
+top-level test of ``dv/unit/*/tests.txt`` and ``dv/top/tests.txt`` was run.
+One of them, ``dma_large_held_wait``, did not reach an outcome it requires in
+the coverage build and failed there. It now draws more results, which
+changes no RTL and no check. The long measurements of ``tests_long.txt`` are
+not part of the coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -115,20 +116,20 @@ coverage run.
      - lines
      - branches
    * - common
-     - 8/8, 100%
-     - 17/18, 94.4%
+     - 9/9, 100%
+     - 21/22, 95.5%
    * - cov
-     - 40/40, 100%
-     - 44/44, 100%
+     - 43/43, 100%
+     - 46/46, 100%
    * - csr
-     - 111/111, 100%
-     - 126/126, 100%
+     - 115/115, 100%
+     - 132/132, 100%
    * - dma
-     - 94/96, 97.9%
-     - 176/176, 100%
+     - 128/128, 100%
+     - 240/240, 100%
    * - dwell
      - 49/49, 100%
-     - 74/74, 100%
+     - 76/76, 100%
    * - ingest
      - 35/35, 100%
      - 41/41, 100%
@@ -151,30 +152,29 @@ coverage run.
      - 31/31, 100%
      - 4/4, 100%
    * - valley
-     - 99/99, 100%
-     - 163/163, 100%
+     - 112/112, 100%
+     - 177/177, 100%
    * - total
-     - 857/861, 99.5%
-     - 1013/1016, 99.7%
+     - 912/914, 99.8%
+     - 1105/1108, 99.7%
 
 Every cover point of the bound checkers and of the top-level testbench was
-hit: common 4 of 4, cov 2 of 2, dma 6 of 6, jacobi 2 of 2, rank 3 of 3,
-valley 13 of 13 and top 10 of 10. The top-level points include the corner
+hit: common 4 of 4, cov 4 of 4, dma 8 of 8, jacobi 2 of 2, rank 3 of 3,
+valley 17 of 17 and top 19 of 19. The top-level points include the corner
 cases of the test plan: two emitters in one coarse cell
 (``c_one_cell_pair``), a valley on the 0/360-degree seam (``c_seam_valley``),
 a valley on an elevation edge (``c_el_edge_valley``), all-zero input
 (``c_all_zero_input``), a dead channel (``c_dead_channel``), and a ring full
-while dwells arrive (``c_ring_full_commit`` and ``c_ring_full_result``). Every
-unit checker is bound in the top-level testbench of both builds.
+while dwells arrive (``c_ring_full_commit`` and ``c_ring_full_result``), and
+those of the covariance export and of track mode (``c_export_*``,
+``c_track_*``, ``c_seeds_empty``, ``c_truth_near``). Every unit checker is
+bound in the top-level testbench of both builds.
 
 Not covered
 -----------
 
 * ``fakeregfile_model.sv``: the unknown read of a word written in the same
   clock. Every caller avoids that read.
-* ``fg_dma_records.sv``: the body of ``count_flags``, a constant function
-  that sizes the note registers at elaboration, which the coverage build counts
-  as lines that never run.
 * ``fg_polar.sv``: the saturated eigenvalue code (a value of 2 or more) and
   the clamp of a lifted eigenvalue below the fixed-point range. Neither value
   occurs for the pencils of the tests, whose whitened eigenvalues lie near 0
