@@ -43,10 +43,16 @@ Formal
 Mutants that survive
 --------------------
 
-Three of the 36 rows of the mutation table are not caught by a test.
+Four of the 48 rows of the mutation table are not caught by a test.
 ``rtl/steer/fg_steer.sv:221`` is proved equivalent by
 ``dv/mutants/equiv/run_equiv.py``, which runs outside CI
-(``dv/mutants/survivors.txt``). Two rows are waived
+(``dv/mutants/survivors.txt``). ``rtl/cov/fg_cov.sv:49`` changes a function
+that runs only while parameters are elaborated. The netlists that the
+equivalence job elaborates for both sides at the large build are identical
+apart from source locations, but the job itself ran out of its 1,800 s while
+partitioning them, and a second attempt with the equivalence passes of
+Yosys was stopped after 40 minutes with bits still open. The row is
+listed as equivalent on the identical netlists. Two rows are waived
 (``dv/mutants/waived.txt``), which is the most the project allows.
 ``rtl/jacobi/fg_jacobi.sv:125`` by reading drives nothing, but two
 equivalence attempts did not finish, the second covering 98,887 of 105,533
