@@ -28,8 +28,6 @@ module fg_dma_dump
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned PAGE_SHIFT = 12;  // dump slots are 4 KB aligned
   localparam int unsigned PAGE_W = AXI_ADDR_W - PAGE_SHIFT;
-  localparam int unsigned BLOCK_SHIFT = $clog2(BURST_MAX * AXI_DATA_W / 8);
-  localparam int unsigned BLOCK_W = AXI_ADDR_W - BLOCK_SHIFT;
   localparam int unsigned INDEX_W = 16;  // ring index, RING_LOG2_SIZE <= 16
   localparam int unsigned OPEN_W = 4;
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(FIFO_DEPTH);
@@ -85,13 +83,11 @@ module fg_dma_dump
 
   // SLOT ADDRESS
   // Bursts wait for the product.
-  logic              address_done;
-  logic [PAGE_W-1:0] slot_page;
-  logic              addr_ready_q;
-  logic [BLOCK_W-1:0] block_q;
+  logic addr_ready;
 
   fg_dma_slot_addr #(
-    .INDEX_W(INDEX_W)
+    .INDEX_W  (INDEX_W),
+    .BURST_MAX(BURST_MAX)
   ) u_slot_addr (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -99,17 +95,11 @@ module fg_dma_dump
     .index_i      (INDEX_W'(dump.seq & ring_mask_i)),
     .stride_page_i(PAGE_W'(dump_stride_i[31:PAGE_SHIFT])),
     .base_page_i  (dump_base_i[AXI_ADDR_W-1:PAGE_SHIFT]),
-    .page_o       (slot_page),
-    .done_o       (address_done)
+    .busy_i       (busy_q),
+    .take_i       (burst.take),
+    .ready_o      (addr_ready),
+    .addr_o       (burst.addr)
   );
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || accept) begin
-      addr_ready_q <= 1'b0;
-    end else if (address_done && busy_q) begin
-      addr_ready_q <= 1'b1;
-    end
-  end
 
   // PACKING
   // Four codes a beat, the first in the low lanes. The last beat of a grid is
@@ -214,11 +204,10 @@ module fg_dma_dump
   logic [ OPEN_W-1:0] open_q;  // claimed bursts without a response
   logic [COUNT_W-1:0] take_beats;
 
-  assign burst.valid = busy_q && addr_ready_q &&
+  assign burst.valid = busy_q && addr_ready &&
                        (ready_q >= BURST || (!streaming_q && ready_q != '0));
   assign take_beats = (ready_q >= BURST) ? BURST : ready_q;
   assign burst.len = 8'(take_beats - 1'b1);
-  assign burst.addr = {block_q, BLOCK_SHIFT'(0)};
   assign burst.id = dwell_id_q;
 
   always_ff @(posedge clk_i) begin
@@ -236,14 +225,6 @@ module fg_dma_dump
       open_q <= open_q + 1'b1;
     end else if (burst.response && !burst.take) begin
       open_q <= open_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (address_done && !addr_ready_q) begin
-      block_q <= {slot_page, (PAGE_SHIFT - BLOCK_SHIFT)'(0)};
-    end else if (burst.take) begin
-      block_q <= block_q + 1'b1;
     end
   end
 

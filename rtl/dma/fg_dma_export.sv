@@ -33,8 +33,6 @@ module fg_dma_export
   localparam int unsigned OPEN_W = $clog2(OPEN_MAX + 1);
   localparam int unsigned PAGE_SHIFT = 12;  // export slots are 4 KB aligned
   localparam int unsigned PAGE_W = AXI_ADDR_W - PAGE_SHIFT;
-  localparam int unsigned BLOCK_SHIFT = $clog2(BURST_MAX * AXI_DATA_W / 8);
-  localparam int unsigned BLOCK_W = AXI_ADDR_W - BLOCK_SHIFT;
   localparam int unsigned INDEX_W = 16;  // ring index, RING_LOG2_SIZE <= 16
   localparam logic [FLAG_W-1:0] HEADER_FLAGS = FLAG_W'(8'hFC);  // gap to zero
 
@@ -101,13 +99,11 @@ module fg_dma_export
   assign refused = cov_export.take && request_q && !check_q;
 
   // SLOT ADDRESS
-  logic               address_done;
-  logic [ PAGE_W-1:0] slot_page;
-  logic               addr_ready_q;
-  logic [BLOCK_W-1:0] block_q;
+  logic addr_ready;
 
   fg_dma_slot_addr #(
-      .INDEX_W(INDEX_W)
+      .INDEX_W  (INDEX_W),
+      .BURST_MAX(BURST_MAX)
   ) u_slot_addr (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -115,17 +111,11 @@ module fg_dma_export
       .index_i      (INDEX_W'(ahead_seq_q & ring_mask_i)),
       .stride_page_i(PAGE_W'(export_stride_i[31:PAGE_SHIFT])),
       .base_page_i  (export_base_i[AXI_ADDR_W-1:PAGE_SHIFT]),
-      .page_o       (slot_page),
-      .done_o       (address_done)
+      .busy_i       (busy_q),
+      .take_i       (burst.take),
+      .ready_o      (addr_ready),
+      .addr_o       (burst.addr)
   );
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || accept) begin
-      addr_ready_q <= 1'b0;
-    end else if (address_done && busy_q) begin
-      addr_ready_q <= 1'b1;
-    end
-  end
 
   // BUFFER WRITE SCHEDULE
   // One write a clock at most. Beat 0 is written from the header, beat 1 from
@@ -247,9 +237,8 @@ module fg_dma_export
   logic               last_response;
   logic [   ID_W-1:0] dwell_id_q;
 
-  assign burst.valid = busy_q && addr_ready_q && claimed_q != BURST_W'(BURSTS)
+  assign burst.valid = busy_q && addr_ready && claimed_q != BURST_W'(BURSTS)
                     && filled_q >= burst_end_q && open_q != OPEN_W'(OPEN_MAX);
-  assign burst.addr = {block_q, BLOCK_SHIFT'(0)};
   assign burst.len = burst_len_q;
   assign burst.id = dwell_id_q;
 
@@ -266,14 +255,6 @@ module fg_dma_export
       end else begin
         burst_end_q <= burst_end_q + COUNT_W'(BURST_MAX);
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (address_done && !addr_ready_q) begin
-      block_q <= {slot_page, (PAGE_SHIFT - BLOCK_SHIFT)'(0)};
-    end else if (burst.take) begin
-      block_q <= block_q + 1'b1;
     end
   end
 

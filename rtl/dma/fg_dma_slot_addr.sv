@@ -1,19 +1,24 @@
-// Slot address of a bulk source, base + index * stride in 4 KB pages by shift-add.
+// Burst addresses of a bulk source's slot, base + index * stride in 4 KB pages by shift-add.
 module fg_dma_slot_addr
   import fg_pkg::*;
 #(
     parameter int unsigned INDEX_W = 16,  // ring index, RING_LOG2_SIZE <= 16
+    parameter int unsigned BURST_MAX = 16,  // beats, 256 bytes
     localparam int unsigned PAGE_SHIFT = 12,
-    localparam int unsigned PAGE_W = AXI_ADDR_W - PAGE_SHIFT
+    localparam int unsigned PAGE_W = AXI_ADDR_W - PAGE_SHIFT,
+    localparam int unsigned BLOCK_SHIFT = $clog2(BURST_MAX * AXI_DATA_W / 8),
+    localparam int unsigned BLOCK_W = AXI_ADDR_W - BLOCK_SHIFT
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               start_i,
-    input  logic [INDEX_W-1:0] index_i,
-    input  logic [ PAGE_W-1:0] stride_page_i,
-    input  logic [ PAGE_W-1:0] base_page_i,
-    output logic [ PAGE_W-1:0] page_o,
-    output logic               done_o          // page_o holds the product of the last start
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  start_i,
+    input  logic [   INDEX_W-1:0] index_i,
+    input  logic [    PAGE_W-1:0] stride_page_i,
+    input  logic [    PAGE_W-1:0] base_page_i,
+    input  logic                  busy_i,         // the source's transfer since start_i is open
+    input  logic                  take_i,         // a burst is claimed
+    output logic                  ready_o,        // addr_o holds the next burst's address
+    output logic [AXI_ADDR_W-1:0] addr_o
 );
 
   localparam int unsigned STEP_W = $clog2(INDEX_W + 2);
@@ -60,7 +65,31 @@ module fg_dma_slot_addr
     end
   end
 
-  assign page_o = {page_high_q, page_low_q};
-  assign done_o = (step_q == '0);
+  // BURST BLOCKS
+  // Each burst starts on its own 256-byte block, the first at the slot's page.
+  logic               done;
+  logic               ready_q;
+  logic [BLOCK_W-1:0] block_q;
+
+  assign done = (step_q == '0);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || start_i) begin
+      ready_q <= 1'b0;
+    end else if (done && busy_i) begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done && !ready_q) begin
+      block_q <= {page_high_q, page_low_q, (PAGE_SHIFT - BLOCK_SHIFT)'(0)};
+    end else if (take_i) begin
+      block_q <= block_q + 1'b1;
+    end
+  end
+
+  assign ready_o = ready_q;
+  assign addr_o  = {block_q, BLOCK_SHIFT'(0)};
 
 endmodule
