@@ -309,27 +309,26 @@ module fg_csr
   logic push_refused;
   logic [2:0] push_refused_kind;  // full, no slot, range
 
-  // Reserved bits of the merged word are dropped.
+  // DESC_MODE as read, and merged with a write. Reserved bits of the merged
+  // word are dropped.
+  word_t mode_word;
   // verilator lint_off UNUSEDSIGNAL
   word_t mode;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign mode = merge(
-      {
-        13'd0,
-        desc_q.track,
-        desc_q.cov_export,
-        desc_q.dump,
-        4'd0,
-        desc_q.sweeps,
-        1'b0,
-        desc_q.sources,
-        2'd0,
-        desc_q.profile
-      },
-      wr_data_q,
-      wr_strb_q
-  );
+  assign mode_word = {
+    13'd0,
+    desc_q.track,
+    desc_q.cov_export,
+    desc_q.dump,
+    4'd0,
+    desc_q.sweeps,
+    1'b0,
+    desc_q.sources,
+    2'd0,
+    desc_q.profile
+  };
+  assign mode = merge(mode_word, wr_data_q, wr_strb_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -617,20 +616,7 @@ module fg_csr
         REG_DESC_SNAPSHOTS: read_data = word_t'(desc_q.snapshots);
         REG_DESC_DECIM: read_data = word_t'(desc_q.decim);
         REG_DESC_RHO: read_data = word_t'(desc_q.rho);
-        REG_DESC_MODE: begin
-          read_data = {
-            13'd0,
-            desc_q.track,
-            desc_q.cov_export,
-            desc_q.dump,
-            4'd0,
-            desc_q.sweeps,
-            1'b0,
-            desc_q.sources,
-            2'd0,
-            desc_q.profile
-          };
-        end
+        REG_DESC_MODE: read_data = mode_word;
         REG_DESC_ID: read_data = word_t'(desc_q.dwell_id);
         REG_DESC_PUSH: read_data = {23'd0, push_done_q, 5'd0, push_resp_q};
         REG_PUSH_SEQ: read_data = push_seq_q;
