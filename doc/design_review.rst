@@ -361,9 +361,12 @@ the specification as it stood.
      - At most two export bursts are outstanding. The specification states
        the arbitration among dump, export and record bursts and how long a
        ready record can wait.
-     - ``top_export_dump_slow`` and ``_large`` (responses 220 clocks after
-       each burst, an export during the dump ahead of it: the dump is
-       written whole); the testbench's memory model and the export checker
+     - ``top_export_dump_backlog_large`` (responses 220 clocks after each
+       burst, and the address channel held until the dump has a backlog
+       as the export claims its places: the dump is written whole, and on a
+       copy of the RTL that allows four export bursts it is cut);
+       ``top_export_dump_slow`` and ``_large`` (an export during the dump
+       ahead of it); the testbench's memory model and the export checker
        hold every test to two export bursts outstanding
    * - X3
      - The longest path of ``fg_dma`` already ran from the ring-tail port

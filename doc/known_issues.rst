@@ -135,12 +135,13 @@ Weaknesses
 * Below about 10 degrees elevation two emitters at the reference paper's
   conditions are often not both reported at any separation, because the
   valley of one emitter takes both sources or a fine window holds no valley.
-* ``top_export_dump_slow`` does not show that the limit of two export bursts
-  outstanding is needed. On a copy of the RTL that allows four, the dump of
-  that test is still written whole at write responses of 220 clocks, and the
-  test fails only on the testbench's own count of export bursts outstanding.
-  The dump that the review cut needs a backlog in the dump FIFO at the moment
-  the export takes its fourth place, which the test does not arrange.
+* The limit of two export bursts outstanding is shown to be needed only by
+  ``top_export_dump_backlog_large``, which holds the address channel until
+  the dump has a backlog of 12 beats. On a copy of the RTL that allows four,
+  that test sees the dump cut, and it passes on the RTL for backlogs of 0 to
+  18 beats. On an open channel the export bursts become ready about 32
+  clocks apart, and no test placed the four of them close enough to cut the
+  dump without the stall, so ``top_export_dump_slow`` passes on that copy.
 * In the small build an export has two bursts, so the limit of two export
   bursts outstanding never binds there.
 * The spectrum dump's note for a dump that was refused at its start is not

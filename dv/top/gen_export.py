@@ -418,6 +418,86 @@ def dump_slow(work):
     test.save()
 
 
+# AN EXPORT CLAIMING PLACES OVER A DUMP BACKLOG
+DUMP_FIFO_BEATS = 64
+
+# Dump beats queued when the address channel opens. Behind four export bursts the dump
+# overflows from about 6 beats, and from 16 it is ready and goes first, so 12 keeps
+# clear of both.
+BACKLOG_BEATS = 12
+
+
+def dump_backlog(work):
+    """Every write response 220 clocks after its burst. The next dwell hands off as the
+    dump dwell leaves stage A, so stage B refuses it and its export is still written.
+    The address channel is stalled from before that take until the dump FIFO holds part
+    of its first burst. The export then claims the free places ahead of the dump, which
+    is not ready yet, but holds only two of them, so the dump is written whole.
+
+    On an open channel the export bursts become ready one every 32 clocks as stage A
+    reads the bank, and the first is answered too soon for the dump to overflow behind
+    them. The stall lines them up, as four other bursts answered together would."""
+    build = ft.build_of(work)
+    cfg = ft.config(build)
+    test = ft.TopTest(work, build)
+    s = test.script
+    grid = cfg.grids[0]
+    sweeps = 6
+    timing = stage_timing(build, grid, 10)
+    terms = fm.latency_terms(build, grid, sweeps)
+    pipeline = 56 + 4 * (build.spec_ii - 1) + fm.clog2(build.n) + fm.clog2(build.k)
+
+    # clocks from the first dwell's stage B start
+    lead = 25
+    if lead > fm.stage_a_early(build) - 20:
+        raise SystemExit('the second handoff is not clear of stage A')
+    take = -lead - 3
+    # The coarse pass starts a clock after stage B and issues its wrap column first.
+    first_code = 1 + build.spec_ii * grid.el_count + pipeline
+    release = first_code + build.spec_ii * 4 * BACKLOG_BEATS
+    if take + build.n * (build.n + 1) // 2 + 20 >= release:
+        raise SystemExit('the export is not whole in its buffer when the channel opens')
+
+    # dump beats queued when the first export burst is answered
+    behind = BACKLOG_BEATS + (fm.EXPORT_BURST + SLOW_RESPONSE) // (4 * build.spec_ii)
+    if behind <= DUMP_FIFO_BEATS + 4:
+        raise SystemExit('no dump overflow behind four export bursts: %d beats' % behind)
+
+    seed = SEEDS[build.name] + 100
+    first = lines(build, cfg, LENGTH, seed, emitters=EMITTERS)
+    last_first = 1 + 4 * (LENGTH - 1)
+    stage_b_first = last_first + terms['front'] + terms['stage_a']
+    last_second = stage_b_first - lead - terms['front']
+    second = lines(build, cfg, LENGTH, seed + 1, last_second - 4 * (LENGTH - 1) - last_first,
+                   emitters=EMITTERS)
+    beats = first + second
+    descriptors = [dwell(0, 0, sweeps=sweeps, dump=1, export=0),
+                   dwell(1, LENGTH, sweeps=sweeps)]
+    records, details, trace = fm.run_case(build, beats, descriptors, cfg, timing=timing,
+                                          refine=ft.refine_result(build))
+    plan_kinds(records, [fm.CMPL_RESULT, fm.CMPL_OVERRUN])
+    if records[1].stages.get('refused') != 'b' or exported(records) != [1]:
+        raise SystemExit('the second dwell is not a stage B overrun with its export')
+    print('stage B start of seq 0 at %d, take of seq 1 at %+d, channel open at %+d, '
+          '%d dump beats behind four export bursts'
+          % (stage_b_first, take, release, behind))
+
+    setup(test, cfg, 4, stall=0)
+    s.add('blat', SLOW_RESPONSE)
+    for desc in descriptors:
+        test.push(desc)
+    test.stream(beats)
+
+    # address channel stalled from the second dwell's last beat
+    s.add('bp', 100, 0, 0)
+    s.add('wait', release + lead + terms['front'])
+    s.add('bp', 0, 0, 0)
+    finish(test, records, details, trace, cfg)
+    write_dump(test, cfg, details, 0)
+    s.add('blat', 0)
+    test.save()
+
+
 # ERROR RESPONSES ON EXPORT BURSTS
 def bus_error(work):
     """SLVERR on a middle export burst and DECERR on the last one of another dwell. The
@@ -600,6 +680,7 @@ TESTS = {
     'top_export_draining_large': draining,
     'top_export_dump_slow': dump_slow,
     'top_export_dump_slow_large': dump_slow,
+    'top_export_dump_backlog_large': dump_backlog,
     'top_export_bus_error': bus_error,
     'top_export_bus_error_large': bus_error,
     'top_export_refused': refused,
