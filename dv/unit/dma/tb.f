@@ -27,6 +27,7 @@
 ../../../rtl/dma/fg_dma_chk.sv
 ../../../rtl/dma/fg_dma_export_chk.sv
 fg_axi_mem_model.sv
+fg_dma_harness.sv
 tb_fg_dma.sv
 tb_fg_dma_small.sv
 tb_fg_dma_large.sv

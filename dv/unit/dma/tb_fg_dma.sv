@@ -120,21 +120,10 @@ module tb_fg_dma
     void'($value$plusargs("min_ahead=%d", min_ahead));
   end
 
-  // CLOCK AND RESET
+  // INTERFACES
   logic clk;
   logic rst_n;
   logic [31:0] cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-  end
-
-  // INTERFACES AND DUT
   logic stall;  // memory accepts no address or data
   fg_slot_if slot ();
   fg_cmpl_if result ();
@@ -143,56 +132,11 @@ module tb_fg_dma
   fg_cmpl_if overrun_b ();
   fg_dump_if dump ();
   fg_export_if cov_export ();
-  fg_cfg_if cfg ();
   fg_axi_wr_if axi ();
   fg_stat_if stat ();
   logic res_strobe;
   logic [ID_W-1:0] res_dwell_id;
   logic res_error;
-
-  fg_dma #(
-      .N    (N),
-      .M_MAX(M_MAX)
-  ) dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .slot          (slot),
-      .result        (result),
-      .late          (late),
-      .overrun_a     (overrun_a),
-      .overrun_b     (overrun_b),
-      .dump          (dump),
-      .cov_export    (cov_export),
-      .cfg           (cfg),
-      .axi           (axi),
-      .stat          (stat),
-      .res_strobe_o  (res_strobe),
-      .res_dwell_id_o(res_dwell_id),
-      .res_error_o   (res_error)
-  );
-
-  fg_axi_mem_model u_mem (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .awvalid     (axi.awvalid),
-      .awready     (axi.awready),
-      .awaddr      (axi.awaddr),
-      .awlen       (axi.awlen),
-      .wvalid      (axi.wvalid),
-      .wready      (axi.wready),
-      .wdata       (axi.wdata),
-      .wlast       (axi.wlast),
-      .bvalid      (axi.bvalid),
-      .bready      (axi.bready),
-      .bresp       (axi.bresp),
-      .aw_ready_pct(aw_ready_pct),
-      .w_ready_pct (w_ready_pct),
-      .b_delay_max (b_delay_max),
-      .error_pct   (error_pct),
-      .error_at    (1'b0),
-      .error_addr  ('0),
-      .stall       (stall)
-  );
 
   // CONFIGURATION
   logic [AXI_ADDR_W-1:0] ring_base;
@@ -201,26 +145,44 @@ module tb_fg_dma
   localparam logic [AXI_ADDR_W-1:0] DUMP_BASE = 40'h40_0000_3000;
   localparam logic [31:0] DUMP_STRIDE = 32'h0030_3000;  // 771 pages, so the index product carries
 
-  assign cfg.cycle = cycle;
-  assign cfg.ring_enable = ring_enable;
-  assign cfg.ring_base = ring_base;
-  assign cfg.ring_log2_size = 5'(ring_log2);
-  assign cfg.ring_tail = tail;
-  assign cfg.dump_base = DUMP_BASE;
-  assign cfg.dump_stride = DUMP_STRIDE;
-  assign cfg.export_base = '0;
-  assign cfg.export_stride = '0;
-  assign cfg.next_set = '0;
-  assign cfg.active_set = '0;
-  assign cfg.next_profile_ok = '0;
-  assign cfg.apply = 1'b0;
-  assign stat.dwell_active = 1'b0;
-  assign stat.late_event = 1'b0;
-  assign stat.late_count = '0;
-  assign stat.rate_drop = 1'b0;
-  assign stat.stage_a_busy = 1'b0;
-  assign stat.stage_b_busy = 1'b0;
+  // HARNESS
+  fg_dma_harness #(
+      .N    (N),
+      .M_MAX(M_MAX)
+  ) harness (
+      .clk          (clk),
+      .cycle        (cycle),
+      .rst_n        (rst_n),
+      .slot         (slot),
+      .result       (result),
+      .late         (late),
+      .overrun_a    (overrun_a),
+      .overrun_b    (overrun_b),
+      .dump         (dump),
+      .cov_export   (cov_export),
+      .axi          (axi),
+      .stat         (stat),
+      .res_strobe   (res_strobe),
+      .res_dwell_id (res_dwell_id),
+      .res_error    (res_error),
+      .ring_enable  (ring_enable),
+      .ring_base    (ring_base),
+      .ring_log2    (5'(ring_log2)),
+      .tail         (tail),
+      .dump_base    (DUMP_BASE),
+      .dump_stride  (DUMP_STRIDE),
+      .export_base  ('0),
+      .export_stride('0),
+      .aw_ready_pct (aw_ready_pct),
+      .w_ready_pct  (w_ready_pct),
+      .b_delay_max  (b_delay_max),
+      .error_pct    (error_pct),
+      .error_at     (1'b0),
+      .error_addr   ('0),
+      .stall        (stall)
+  );
 
+  // IDLE EXPORT PORT
   // The covariance export has its own directed testbench.
   assign cov_export.ahead = 1'b0;
   assign cov_export.ahead_seq = '0;
@@ -238,6 +200,7 @@ module tb_fg_dma
   assign cov_export.entry = '0;
   assign cov_export.entry_last = 1'b0;
 
+  // RECORD IMAGE
   // Independent record formatter, from the record table of the interface
   // specification: fields are placed by their beat and bit offsets.
   typedef logic [BEATS*AXI_DATA_W-1:0] image_t;
@@ -292,17 +255,6 @@ module tb_fg_dma
     return image;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic record_t random_record(input logic [SEQ_W-1:0] seq);
-    record_t record;
-    logic [$bits(record_t)-1:0] bits;
-    for (int i = 0; i < $bits(record_t); i += 32) begin
-      bits[i+:32] = $urandom();
-    end
-    record = record_t'(bits);
-    record.seq = seq;
-    return record;
-  endfunction
 
   // Sources give a seed number and the seeds-empty flag to track results only,
   // and neither flag to a late, overrun or profile record. The random seed of
@@ -445,18 +397,18 @@ module tb_fg_dma
         if (slot.next_seq != SEQ_W'(alloc_count)) begin
           fail($sformatf("next_seq %0d, expected %0d", slot.next_seq, alloc_count));
         end
-        records_q[alloc_count]       = random_record(SEQ_W'(alloc_count));
-        completed_q[alloc_count]     = 1'b0;
-        dump_started_q[alloc_count]  = 1'b0;
-        dump_request_q[alloc_count]  = 1'b0;
-        dump_free_q[alloc_count]     = 1'b0;
-        dump_streamed_q[alloc_count] = 1'b0;
-        dump_codes_q[alloc_count]    = 0;
-        dump_total_q[alloc_count]    = 0;
-        dump_aw_q[alloc_count]       = 0;
-        dump_beats_q[alloc_count]    = 0;
-        dump_b_q[alloc_count]        = 0;
-        record_issued_q[alloc_count] = 1'b0;
+        records_q[alloc_count]         = harness.random_record(SEQ_W'(alloc_count));
+        completed_q[alloc_count]       = 1'b0;
+        dump_started_q[alloc_count]    = 1'b0;
+        dump_request_q[alloc_count]    = 1'b0;
+        dump_free_q[alloc_count]       = 1'b0;
+        dump_streamed_q[alloc_count]   = 1'b0;
+        dump_codes_q[alloc_count]      = 0;
+        dump_total_q[alloc_count]      = 0;
+        dump_aw_q[alloc_count]         = 0;
+        dump_beats_q[alloc_count]      = 0;
+        dump_b_q[alloc_count]          = 0;
+        record_issued_q[alloc_count]   = 1'b0;
         stalled_through_q[alloc_count] = 1'b0;
         if ($urandom_range(0, 99) < result_pct) begin
           kinds_q[alloc_count] = KIND_RESULT;
@@ -901,14 +853,16 @@ module tb_fg_dma
       expected_beats = (dump_total_q[seq] < 64) ? dump_total_q[seq] : 64;
       exact_checks++;
       if (dump_beats_q[seq] != expected_beats) begin
-        fail($sformatf("dump %0d stalled through its stream wrote %0d beats, expected %0d", seq,
-                       dump_beats_q[seq], expected_beats));
+        fail($sformatf(
+             "dump %0d stalled through its stream wrote %0d beats, expected %0d",
+             seq,
+             dump_beats_q[seq],
+             expected_beats
+             ));
       end
       if (seq < (1 << ring_log2)) begin
         for (int beat = expected_beats; beat < dump_total_q[seq]; beat++) begin
-          longint key;
-          key = longint'({24'd0, dump_slot_addr(seq) >> 4}) + longint'(beat);
-          if (u_mem.mem.exists(key)) begin
+          if (harness.written(dump_slot_addr(seq), beat)) begin
             fail($sformatf("dump %0d beat %0d written beyond the cut", seq, beat));
             break;
           end
@@ -916,10 +870,8 @@ module tb_fg_dma
       end
     end
     for (int beat = 0; beat < dump_beats_q[seq]; beat++) begin
-      longint key;
       logic [AXI_DATA_W-1:0] seen;
-      key  = longint'({24'd0, dump_slot_addr(seq) >> 4}) + longint'(beat);
-      seen = u_mem.mem.exists(key) ? u_mem.mem[key] : 'x;
+      seen = harness.read_word(dump_slot_addr(seq), beat);
       if (seen !== dump_beat(seq, beat)) begin
         fail($sformatf("dump %0d beat %0d is %h, expected %h", seq, beat, seen, dump_beat(seq, beat)
              ));
@@ -1082,14 +1034,7 @@ module tb_fg_dma
         expected = expected_image(record);
         check_dump(checked_count);
         for (int beat = 0; beat < int'(BEATS); beat++) begin
-          longint key;
-          key = longint'({24'd0, (ring_base + AXI_ADDR_W'(index) * RECORD_BYTES) >> 4})
-              + longint'(beat);
-          if (u_mem.mem.exists(key)) begin
-            seen[beat*AXI_DATA_W+:AXI_DATA_W] = u_mem.mem[key];
-          end else begin
-            seen[beat*AXI_DATA_W+:AXI_DATA_W] = 'x;
-          end
+          seen[beat*AXI_DATA_W+:AXI_DATA_W] = harness.ring_word(index, beat);
         end
         if (seen !== expected) begin
           fail($sformatf("record %0d in memory differs from its expected image", checked_count));
@@ -1185,7 +1130,6 @@ module tb_fg_dma
   endtask
 
   initial begin
-    cycle = '0;
     running = 1'b0;
     alloc_first = 1'b0;
     ring_base = 40'h12_3456_7800;

@@ -35,26 +35,10 @@ module tb_fg_dma_export
   int w_ready_pct;
   int b_delay_max;
 
-  // CLOCK AND RESET
+  // INTERFACES
   logic clk;
   logic rst_n;
   logic [31:0] cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-  end
-
-  task automatic fail(input string message);
-    $display("ERROR %0d: %s", cycle, message);
-    failures++;
-  endtask
-
-  // INTERFACES AND DUT
   fg_slot_if slot ();
   fg_cmpl_if result ();
   fg_cmpl_if late ();
@@ -62,85 +46,55 @@ module tb_fg_dma_export
   fg_cmpl_if overrun_b ();
   fg_dump_if dump ();
   fg_export_if cov_export ();
-  fg_cfg_if cfg ();
   fg_axi_wr_if axi ();
   fg_stat_if stat ();
-  logic res_strobe;
-  logic [ID_W-1:0] res_dwell_id;
-  logic res_error;
   logic stall;
   logic error_at;
   logic [AXI_ADDR_W-1:0] error_addr;
-
-  fg_dma #(
-      .N    (N),
-      .M_MAX(M_MAX)
-  ) dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .slot          (slot),
-      .result        (result),
-      .late          (late),
-      .overrun_a     (overrun_a),
-      .overrun_b     (overrun_b),
-      .dump          (dump),
-      .cov_export    (cov_export),
-      .cfg           (cfg),
-      .axi           (axi),
-      .stat          (stat),
-      .res_strobe_o  (res_strobe),
-      .res_dwell_id_o(res_dwell_id),
-      .res_error_o   (res_error)
-  );
-
-  fg_axi_mem_model u_mem (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .awvalid     (axi.awvalid),
-      .awready     (axi.awready),
-      .awaddr      (axi.awaddr),
-      .awlen       (axi.awlen),
-      .wvalid      (axi.wvalid),
-      .wready      (axi.wready),
-      .wdata       (axi.wdata),
-      .wlast       (axi.wlast),
-      .bvalid      (axi.bvalid),
-      .bready      (axi.bready),
-      .bresp       (axi.bresp),
-      .aw_ready_pct(aw_ready_pct),
-      .w_ready_pct (w_ready_pct),
-      .b_delay_max (b_delay_max),
-      .error_pct   (0),
-      .error_at    (error_at),
-      .error_addr  (error_addr),
-      .stall       (stall)
-  );
 
   // CONFIGURATION
   logic ring_enable;
   logic [SEQ_W-1:0] tail;
   int ring_log2;
 
-  assign cfg.cycle = cycle;
-  assign cfg.ring_enable = ring_enable;
-  assign cfg.ring_base = RING_BASE;
-  assign cfg.ring_log2_size = 5'(ring_log2);
-  assign cfg.ring_tail = tail;
-  assign cfg.dump_base = DUMP_BASE;
-  assign cfg.dump_stride = DUMP_STRIDE;
-  assign cfg.export_base = EXPORT_BASE;
-  assign cfg.export_stride = EXPORT_STRIDE;
-  assign cfg.next_set = '0;
-  assign cfg.active_set = '0;
-  assign cfg.next_profile_ok = '0;
-  assign cfg.apply = 1'b0;
-  assign stat.dwell_active = 1'b0;
-  assign stat.late_event = 1'b0;
-  assign stat.late_count = '0;
-  assign stat.rate_drop = 1'b0;
-  assign stat.stage_a_busy = 1'b0;
-  assign stat.stage_b_busy = 1'b0;
+  // HARNESS
+  fg_dma_harness #(
+      .N    (N),
+      .M_MAX(M_MAX)
+  ) harness (
+      .clk          (clk),
+      .cycle        (cycle),
+      .rst_n        (rst_n),
+      .slot         (slot),
+      .result       (result),
+      .late         (late),
+      .overrun_a    (overrun_a),
+      .overrun_b    (overrun_b),
+      .dump         (dump),
+      .cov_export   (cov_export),
+      .axi          (axi),
+      .stat         (stat),
+      .res_strobe   (),
+      .res_dwell_id (),
+      .res_error    (),
+      .ring_enable  (ring_enable),
+      .ring_base    (RING_BASE),
+      .ring_log2    (5'(ring_log2)),
+      .tail         (tail),
+      .dump_base    (DUMP_BASE),
+      .dump_stride  (DUMP_STRIDE),
+      .export_base  (EXPORT_BASE),
+      .export_stride(EXPORT_STRIDE),
+      .aw_ready_pct (aw_ready_pct),
+      .w_ready_pct  (w_ready_pct),
+      .b_delay_max  (b_delay_max),
+      .error_pct    (0),
+      .error_at     (error_at),
+      .error_addr   (error_addr),
+      .stall        (stall)
+  );
 
+  // SLOT ADDRESSES
   function automatic int ring_index(input int seq);
     return seq & ((1 << ring_log2) - 1);
   endfunction
@@ -151,10 +105,6 @@ module tb_fg_dma_export
 
   function automatic logic [AXI_ADDR_W-1:0] dump_slot(input int seq);
     return DUMP_BASE + AXI_ADDR_W'(ring_index(seq)) * AXI_ADDR_W'(DUMP_STRIDE);
-  endfunction
-
-  function automatic longint word_key(input logic [AXI_ADDR_W-1:0] addr);
-    return longint'({24'd0, addr >> 4});
   endfunction
 
   // DWELL STATE
@@ -182,14 +132,14 @@ module tb_fg_dma_export
   int errors_expected;
   int errors_seen;
 
+  task automatic fail(input string message);
+    $display("ERROR %0d: %s", cycle, message);
+    failures++;
+  endtask
+
   function automatic record_t random_record(input int seq);
     record_t record;
-    logic [$bits(record_t)-1:0] bits;
-    for (int i = 0; i < $bits(record_t); i += 32) begin
-      bits[i+:32] = $urandom();
-    end
-    record = record_t'(bits);
-    record.seq = SEQ_W'(seq);
+    record = harness.random_record(SEQ_W'(seq));
     record.flags[FLAG_DUMP_CUT] = 1'b0;
     record.flags[FLAG_EXPORT_SKIP] = 1'b0;
     record.flags[FLAG_EXPORT_ERROR] = 1'b0;
@@ -593,8 +543,7 @@ module tb_fg_dma_export
     logic [AXI_DATA_W-1:0] head;
     logic [FLAG_W-1:0] expected_flags;
     int dump_beats;
-    head = u_mem.mem.exists(word_key(RING_BASE + AXI_ADDR_W'(ring_index(seq)) * RECORD_BYTES)) ?
-        u_mem.mem[word_key(RING_BASE+AXI_ADDR_W'(ring_index(seq))*RECORD_BYTES)] : 'x;
+    head = harness.ring_word(ring_index(seq), 0);
     expected_flags = records_q[seq].flags;
     if (export_asked_q[seq] && export_taken_q[seq]) begin
       expected_flags[FLAG_EXPORT_SKIP]  = !export_expected_q[seq];
@@ -619,9 +568,7 @@ module tb_fg_dma_export
       end
       for (int beat = 0; beat < int'(EXPORT_BEATS); beat++) begin
         logic [AXI_DATA_W-1:0] seen;
-        longint key;
-        key  = word_key(export_slot(seq)) + longint'(beat);
-        seen = u_mem.mem.exists(key) ? u_mem.mem[key] : 'x;
+        seen = harness.read_word(export_slot(seq), beat);
         if (seen !== export_word(seq, beat)) begin
           fail($sformatf(
                "export %0d beat %0d is %h, expected %h", seq, beat, seen, export_word(seq, beat)));
@@ -633,15 +580,13 @@ module tb_fg_dma_export
     end
     for (int beat = 0; beat < (dump_codes_q[seq] + 3) / 4; beat++) begin
       logic [AXI_DATA_W-1:0] expected;
-      longint key;
       expected = '0;
       for (int lane = 0; lane < 4; lane++) begin
         if (4 * beat + lane < dump_codes_q[seq]) begin
           expected[32*lane+:32] = code_of(seq, 4 * beat + lane);
         end
       end
-      key = word_key(dump_slot(seq)) + longint'(beat);
-      if (!u_mem.mem.exists(key) || u_mem.mem[key] !== expected) begin
+      if (harness.read_word(dump_slot(seq), beat) !== expected) begin
         fail($sformatf("dump %0d beat %0d differs", seq, beat));
         break;
       end
@@ -877,7 +822,6 @@ module tb_fg_dma_export
     void'($value$plusargs("aw_ready_pct=%d", aw_ready_pct));
     void'($value$plusargs("w_ready_pct=%d", w_ready_pct));
     void'($value$plusargs("b_delay_max=%d", b_delay_max));
-    cycle = '0;
     rst_n = 1'b0;
     alloc = 1'b0;
     result_valid = 1'b0;
