@@ -3,9 +3,9 @@ Design review
 
 The plan was reviewed three times by reviewers who had only the
 requirements and the plan. Each row gives a failing case they showed, its
-severity, what we changed, and the test or run that covers it. The last column
-says plainly where that test does not pass yet; those tests are also in the
-known-issues list.
+severity, what we changed, and the test or run that covers it. A test named
+here that did not pass would also be listed among the known issues, and none
+is.
 
 First review
 ------------
@@ -302,7 +302,7 @@ requirements, the plan and the specification as it stood.
    * - P2
      - With one real dimension of an elliptical emitter in the subspace, the
        null vector is the dominant component as the array sees it, not the
-       major axis: (45, 45) at elevation 10 degrees reads 35.8 degrees. A
+       major axis: (45, 45) at elevation 10 degrees reads 35.7 degrees. A
        model that forms the same pencil agrees with the block and hides it.
      - medium
      - The specification defines the tilt as that of the dominant component
@@ -414,8 +414,8 @@ review above are labelled C1 to C7, so that T1 to T4 name these.
    * - T1
      - A search dwell, then track dwells of 4,096 snapshots back to back:
        their stage B starts are 16,384 clocks apart, but stage B takes a
-       dwell only ``T_B + 2`` of the search, about 18,850 clocks, after the
-       search dwell's start. The first track dwell is an overrun, the second
+       dwell only ``T_B + 2`` of the search, 18,791 clocks, after the
+       search dwell's stage B start. The first track dwell is an overrun, the second
        is seeded from the search two periods old, and an emitter that moves a
        third of a window per dwell has left its window.
      - high

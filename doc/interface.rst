@@ -6,7 +6,7 @@ and elevation from the snapshots of a centrosymmetric circular array of dipoles.
 It estimates with real-valued polarization MUSIC over a fixed-point Jacobi
 eigendecomposition and writes one record per dwell to a ring in memory. This
 note specifies what is seen at the ports and registers, and the arithmetic that
-a reference model must reproduce. Unit internals are in ``doc/units``.
+a reference model must reproduce. Unit internals are described in the unit notes.
 
 The algorithm follows "FPGA Implementation of DOA Estimation Method Based on
 Polarization Sensitive Array" (sections 2 and 3). Where that paper is ambiguous
@@ -1114,7 +1114,7 @@ no early exit.
 
 The model is held to ``scipy.linalg.eigh`` of ``m``: every eigenvalue field,
 divided by 16, within ``2^-14`` of the largest eigenvalue. Six sweeps meet this
-in both builds; the accuracy run states which smaller counts do.
+in both builds, and five in the small build (see the known issues).
 
 Source count and subspace
 ~~~~~~~~~~~~~~~~~~~~~~~~~

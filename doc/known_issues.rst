@@ -30,8 +30,9 @@ Formal
   without PPS loads and for dwells of at most 66 snapshots with decimation 1
   or 2.
 * The record buffer's cover task runs at six elements and one source, whose
-  record of six beats lets it reach a retired record within depth 24. At the
-  small build's nine beats it did not get there within depth 24.
+  record of seven beats lets it reach a retired record at step 20. At the
+  small build's record of nine beats, as it was before track mode, it did not
+  get there within depth 24.
 * The record writer's proof ties the covariance export's port idle. A hold
   from the export source is left free, so the proof covers a record held by
   an export at any time, but the export's own acceptance, buffer and bursts
@@ -68,7 +69,7 @@ Layout and equivalence
 * The whole block is not laid out. ``fg_jacobi`` and ``fg_spec`` are laid out
   at six elements, a size the specification does not name and the tests do
   not simulate, and their widest paths at the large build's parameters only as
-  one rotation unit and one W column (see ``doc/layout.rst``). The routing
+  one rotation unit and one W column (see the layout note, "Reduced units" and "Partial units"). The routing
   between the eight rotation units and the eight W columns of the full units
   is not laid out.
 * The covariance export and track mode each added a bit to the shared
@@ -95,14 +96,14 @@ Weaknesses
   Software renews such tracks with search dwells.
 * A track result is checked against the model only when the block's record of
   its seed dwell equals the model's seeds exactly. Otherwise only its flags,
-  seed field and latency are checked. ``top_track_follow`` calls 40% of its
+  seed field and latency are checked. ``top_track_follow`` (seed 1) calls 40% of its
   track records and the other directed track tests all of them.
 * Most random search dwells report no source, so most random track dwells see
   an empty table, and a track seeded from a track is reached mainly by the
   directed tests. A random track dwell whose outcome the model cannot call is
   run as a search instead.
 * The polarization unit forms its whitening factor in stage B, not in stage A
-  as the plan of track mode asked. It is ready 46 clocks after the stage B
+ . It is ready 46 clocks after the stage B
   start, 171 clocks (small) and 180 (large) before a track dwell with windows
   of three points needs it, and an assertion checks it on every dwell.
 * In the model, an emitter at azimuth 359.6 degrees and below about 3 degrees

@@ -4,8 +4,9 @@ Layout
 We lay out the units of the large build one by one with the stock OpenROAD
 flow scripts on the ASAP7 platform. A unit is laid out alone, inside its
 synthesis wrapper, from the netlist of synthesis and with the constraints of
-synthesis (see "Synthesis", section "Constraints"). Nine units are laid out
-whole. The Jacobi unit (217,643 cells) and the spectrum unit (407,531 cells)
+synthesis (see "Synthesis", section "Constraints"). Ten units, ``fg_polar``
+among them, are laid out whole. The Jacobi unit (217,643 cells) and the
+spectrum unit (407,201 cells)
 are past 40,000 cells by far and are laid out at a reduced size, with six
 elements in place of 16 (see "Reduced units"). One rotation unit of the
 Jacobi unit and one W column of the spectrum unit are laid out at 16 elements
@@ -300,8 +301,8 @@ side, on the same commit as the release run of ``make ci``.
      - 172
 
 Every unit meets every layout target: every net routed, no router violation,
-and positive setup and hold slack at both corners. Synthesis's netlist timing
-read 31 to 291 ps short in every unit but ``fg_rvt`` (see "Synthesis"), and
+and positive setup and hold slack at both corners. The netlist timing of
+synthesis read short in every unit but ``fg_rvt`` (see "Synthesis"), and
 the repair after global routing closed all of it without an RTL change. In the
 first layouts of the units the latest setup paths at the slow corner were
 those that synthesis named: the first multiplier stage of a MAC behind its
@@ -597,8 +598,8 @@ units, with the control block, the pair schedule and the read port.
 ``spec_n6`` is ``fg_spec`` with ``N = 6`` and two clocks per point. It keeps
 every multiplier bank (W, H, squares, correction, determinant and scale), the
 sums and the tag store, each bank sized for ``K = 3``. Their wrappers are
-``syn/wrap/fg_jacobi_n6_wrap.sv`` and ``fg_spec_n6_wrap.sv``. Synthesis
-counts 66,606 and 74,780 cells. Eight and ten elements gave 92,984 and
+``syn/wrap/fg_jacobi_n6_wrap.sv`` and ``fg_spec_n6_wrap.sv``. At the release
+synthesis counted 66,606 and 74,780 cells. Eight and ten elements gave 92,984 and
 121,311 cells for the Jacobi unit, and the spectrum unit at eight elements or
 at one clock per point was past 98,000.
 
@@ -634,9 +635,10 @@ constraints of the other units. Their wrappers are
 
 Every input of both wrappers goes to a register. Outputs that leave the unit
 from a register go straight to a port, and the direction bits, which pass a
-select on the turn count, have an output register. Synthesis counts 32,244
-cells (4,814 um2) for ``jacobi_rot16`` and 33,010 cells (5,123 um2) for
-``spec_wcol16``.
+select on the turn count, have an output register. At the release synthesis
+counted 32,244 cells (4,814 um2) for ``jacobi_rot16`` and 33,010 cells
+(5,123 um2) for ``spec_wcol16``. The README gives the figures of the later
+runs.
 
 The wrappers leave out the parts around these paths in the full units:
 
@@ -699,6 +701,9 @@ otherwise.
      - equal
      - equal
    * - ``fg_steer``
+     - equal
+     - equal
+   * - ``fg_polar``
      - equal
      - equal
    * - ``fg_jacobi_n6``

@@ -23,9 +23,9 @@ The following settings hold for every run:
 
 * Arrays over 4,096 bits are built by the RAM wrapper from the platform's
   register files, whose Liberty models synthesis reads, so they stay macro
-  instances. In the large build these are the record buffer (six
-  ``fakeregfile_128x64``) and the dump FIFO (two ``fakeregfile_64x64``) of
-  ``fg_dma``, the overrun queue of ``fg_cov`` (six ``fakeregfile_32x46``) and
+  instances. In the large build these are the record buffer (eight
+  ``fakeregfile_128x64``), the export buffer (two ``fakeregfile_128x64``) and
+  the dump FIFO (two ``fakeregfile_64x64``) of ``fg_dma``, the overrun queue of ``fg_cov`` (six ``fakeregfile_32x46``) and
   the overrun queue of ``fg_rank``. A unit's area includes its macros.
 * A register that more than 24 cell pins read is copied, where it has a
   reset. A register without a reset is never copied, because a copy could
@@ -218,9 +218,9 @@ Paths near the limit
 --------------------
 
 These are the latest paths by the estimate after the timing changes of the
-steering, spectrum and Jacobi units. A miss of a few picoseconds lies well
-inside the 3% by which layouts differ from the estimate, but more effort in
-synthesis no longer helps there. The static timing of the netlists reads 100 to
+steering, spectrum and Jacobi units. A miss of a few picoseconds is small
+against the difference between the estimate and the layouts (see "Layout"),
+and more effort in synthesis no longer helps there. The static timing of the netlists reads 100 to
 260 ps short in most units, on wide nets that synthesis leaves to placement to
 buffer. The layouts (see "Layout") closed them without an RTL change in every
 unit laid out whole and in the Jacobi and spectrum units at six elements.

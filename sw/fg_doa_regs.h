@@ -219,6 +219,8 @@
 #define FG_REC_EXPONENT_MASK    0x3F00ull
 #define FG_REC_SNAPSHOTS_SHIFT  16
 #define FG_REC_SNAPSHOTS_MASK   0x1FFFF0000ull
+#define FG_REC_DUMP_BEATS_SHIFT 48
+#define FG_REC_DUMP_BEATS_MASK  0xFFFF000000000000ull
 #define FG_REC_START_TIME       0x10u   /* 64 bits */
 #define FG_REC_END_TIME         0x18u   /* 64 bits */
 #define FG_REC_SOURCE(j)        (0x20u + 8u * (j))

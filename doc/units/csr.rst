@@ -159,11 +159,10 @@ of the bus timing table. ``cfg.cycle`` counts every clock from the end of
 reset, so the cycle numbers of the other units and the latency register share
 one time base.
 
-Synthesis of the large build at the slow ASAP7 corner met the 1.667 ns clock
-before the profile-check products were added, and these and the full range
-terms of the check have not been synthesized yet (see the synthesis note). The latest paths of that run were
-the full-circle products and the 32-bit increments of the event counters
-behind their status inputs.
+Synthesis of the large build at the slow ASAP7 corner (``make synth-csr``,
+with track mode) meets the 1.667 ns clock by the estimate. Its latest path
+runs from the working copy of a configuration set into the middle window's
+span register of the grid check (see the synthesis note).
 
 Verification
 ------------

@@ -24,7 +24,8 @@ The top module ``fg_dma`` only connects its submodules.
      - acceptance check, export buffer and burst planning of the covariance
        export
    * - ``fg_dma_slot_addr``
-     - shift-add multiply of a slot address, one instance in the dump and
+     - shift-add multiply of a slot address, then the address of each
+       256-byte burst block and its ready flag, one instance in the dump and
        one in the export
    * - ``fg_dma_writer``
      - ring mask and issue, burst arbitration, burst queues, response and

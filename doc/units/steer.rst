@@ -142,7 +142,7 @@ Verification
 ------------
 
 The testbench ``dv/unit/spec`` drives ``fg_steer`` and ``fg_spec`` together
-(see ``doc/units/spec.rst``). For this unit it checks every ``c_n`` and ``s_n``
+(see the spectrum unit note). For this unit it checks every ``c_n`` and ``s_n``
 against the float64 value within 0.75 LSB, and checks the latency and the
 passed tag of every point. At an azimuth of 90 or 270 degrees ``x`` is exactly
 0, so elements ``n`` and ``K - n`` must have the same ``c`` and ``s`` bit for
