@@ -106,11 +106,22 @@ Weaknesses
  . It is ready 46 clocks after the stage B
   start, 171 clocks (small) and 180 (large) before a track dwell with windows
   of three points needs it, and an assertion checks it on every dwell.
-* In the model, an emitter at azimuth 359.6 degrees and below about 3 degrees
-  elevation is not found by a search on the small test profile (3-degree
-  azimuth steps), nor in the large target configuration. This was seen while
-  writing the track tests and not investigated; the low-edge track test uses a
-  range that starts at 10 degrees.
+* Below about 6 degrees elevation a single emitter is lost by the specified
+  search in about a third of dwells in both builds, at any azimuth (42 of 113
+  random azimuths on the small build's paper grid and 37 of 113 in the large
+  target configuration, at 30 dB and 2,048 snapshots, by the model). Near the
+  array plane the spectrum is long in elevation, and with the dipoles at 45
+  degrees to the radius its valley is skewed, so the minimum along the coarse
+  column next to the emitter can lie about 5 degrees above it. The fine window
+  on that coarse valley then ends short of the emitter with its lowest point
+  on a window edge, which the search does not take as a valley, and another
+  valley is reported, often a sidelobe at the top of the elevation range. At
+  the paper's conditions (20 dB, 100 snapshots) this reaches up to about 15
+  degrees: in 12 of the 100 dwells of ``long_paper_accuracy`` the float64
+  model and the block both report such a sidelobe, which the accuracy target
+  (agreement with the float64 model) does not catch. A middle pass makes the
+  loss less frequent but does not remove it. The low-edge track test uses a
+  range that starts at 10 degrees for this reason.
 
 * The reset ``MERGE_SEP`` of 24 merges every split valley of one emitter that
   the model's merge study found, but with a margin of one step. The largest
