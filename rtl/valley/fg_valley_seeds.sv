@@ -51,9 +51,17 @@ module fg_valley_seeds
   // Windows beyond the seed count repeat window 0, and an empty table puts
   // every window on the fill point, so the copy alone places the windows.
   always_ff @(posedge clk_i) begin
-    if (copy_i) begin
+    if (!rst_ni) begin
+      seed_valid_o <= '0;
+      seed_seq_o   <= '0;
+    end else if (copy_i) begin
       seed_valid_o <= table_valid_q;
       seed_seq_o   <= table_seq_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (copy_i) begin
       for (int i = 0; i < M_MAX; i++) begin
         if (table_valid_q[i]) begin
           seed_az_o[i] <= table_az_q[i];
