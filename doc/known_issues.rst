@@ -55,7 +55,7 @@ partitioning them, and a second attempt with the equivalence passes of
 Yosys was stopped after 40 minutes with bits still open. The row is
 listed as equivalent on the identical netlists. Two rows are waived
 (``dv/mutants/waived.txt``), which is the most the project allows.
-``rtl/jacobi/fg_jacobi.sv:125`` by reading drives nothing, but two
+``rtl/jacobi/fg_jacobi.sv:127`` by reading drives nothing, but two
 equivalence attempts did not finish, the second covering 98,887 of 105,533
 signal pairs of the small build in one hour. ``rtl/polar/fg_polar.sv:631``
 by reading gives the same state for every input (a rounded tilt of 0 becomes

@@ -92,39 +92,36 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
 | polarization state, linear emitters at tilts 0 to 170 degrees, elevations 30 to 85 degrees and the zenith, both builds | every tilt within 1 degree of the emitter and within the specification's bound of the model | within the bound of the model | `make test` (`top_polar_tilts`, `top_polar_zenith` and their large versions) |
 | line and branch coverage of the RTL | 99.8% of lines (912 of 914) and 99.7% of branches (1,105 of 1,108), every unit at least 95.5%, `fg_polar` 98.1% and 97.2%, `fg_dma`, `fg_cov` and `fg_valley` 100%; every cover point of the test plan hit | 90% | `make coverage` |
-| mutants | 44 of 48 caught, two proved equivalent (outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
+| mutants | 44 of 48 caught, one proved equivalent and one shown equivalent by identical elaborated netlists (both outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
 | formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
 | synthesis, whole large build, slow corner | 1,027,051 cells, 156,909 um^2, +3 ps by the estimate, -326 ps by netlist timing, on the RTL of release 1.0 (not run since) | 1,667 ps | `make synth-top` |
 | gate-level, synthesized large build | on the RTL of release 1.0 (not run since): `top_large_target` passes on the netlist; from unknown state, every control output known from the first clock after a reset of one or two clocks | passes | `make gl` |
-| layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +71.5 ps (`fg_dwell`, WC) and worst hold +15.5 ps (`fg_steer`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
+| layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +71.5 ps (`fg_dwell`, WC) and worst hold +12.1 ps (`fg_cov`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
 | routed netlist equal to the RTL | all 14 layout units proved, the RTL against the synthesized netlist and that against the routed one (`fg_dma` and `fg_dwell` through their netlists without register copies) | every unit | `make pnr` (`make pnr-equiv`) |
 
 Cells, area and worst slack of every unit from `make pnr`: after its synthesis
 step (slow corner, area with macros) and after layout (cell area without
 macros, worst slack at each corner in ps). The synthesis of each unit alone
 is in [doc/synthesis.rst](doc/synthesis.rst) (`make synth-<unit>`). The rows
-of `fg_rvt`, `fg_ingest`, `fg_rank`, `fg_steer` and `fg_jacobi_n6` come from
-the release run, as their RTL has not changed since. The other rows come from
-runs of `make pnr UNIT=...` on the RTL as it stands (`fg_valley`, `fg_dma`,
-`fg_csr` and `fg_dwell`), on that of the covariance export (`fg_cov`) or on
-that of the polarization state. The export and track mode each added a bit to
-the shared descriptor type, which the units that were not laid out again carry
-in their dwell context without reading it.
+of `fg_rvt`, `fg_ingest`, `fg_jacobi_rot16` and `fg_spec_wcol16` come from
+earlier runs on RTL that has not changed since, and that of `fg_dwell` from
+its run on the RTL of track mode, unchanged since. The other rows come from
+runs of `make pnr UNIT=...` on the RTL as it stands.
 
 | unit | synthesis cells | synthesis area (um^2) | layout cells | layout area (um^2) | setup WC | hold WC | setup BC | hold BC |
 |---|---|---|---|---|---|---|---|---|
 | `fg_rvt` | 2,390 | 339 | 3,479 | 412 | +160.1 | +65.1 | +646.8 | +29.6 |
 | `fg_csr` | 24,988 | 3,597 | 30,782 | 4,014 | +120.9 | +54.9 | +419.3 | +26.7 |
-| `fg_dma` | 21,213 | 6,290 | 36,241 | 4,009 | +77.0 | +33.6 | +387.7 | +29.7 |
+| `fg_dma` | 21,213 | 6,290 | 36,360 | 4,025 | +74.9 | +29.0 | +367.0 | +30.9 |
 | `fg_ingest` | 30,642 | 4,550 | 35,611 | 4,914 | +81.6 | +45.4 | +649.3 | +20.6 |
 | `fg_dwell` | 24,609 | 3,398 | 30,553 | 3,781 | +71.5 | +55.5 | +399.8 | +26.4 |
-| `fg_valley` | 46,582 | 7,069 | 53,708 | 7,619 | +107.1 | +47.7 | +735.3 | +20.7 |
-| `fg_cov` | 106,870 | 15,703 | 123,655 | 16,259 | +109.4 | +48.2 | +529.1 | +18.6 |
-| `fg_rank` | 84,691 | 12,702 | 102,607 | 13,432 | +89.4 | +47.0 | +610.1 | +16.4 |
-| `fg_steer` | 72,048 | 10,942 | 77,091 | 11,308 | +109.8 | +36.0 | +631.7 | +15.5 |
-| `fg_polar` | 108,784 | 16,916 | 116,855 | 17,511 | +95.2 | +32.8 | +626.4 | +16.3 |
-| `fg_jacobi_n6` | 66,606 | 9,786 | 73,053 | 10,249 | +108.8 | +54.4 | +747.4 | +23.1 |
-| `fg_spec_n6` | 73,450 | 11,198 | 79,503 | 11,622 | +93.4 | +29.1 | +619.5 | +18.9 |
+| `fg_valley` | 46,999 | 7,071 | 54,823 | 7,640 | +194.3 | +49.4 | +732.9 | +22.4 |
+| `fg_cov` | 106,497 | 15,689 | 122,213 | 16,232 | +116.3 | +50.6 | +545.7 | +12.1 |
+| `fg_rank` | 85,912 | 12,803 | 106,323 | 13,676 | +146.7 | +40.8 | +640.7 | +25.4 |
+| `fg_steer` | 72,277 | 10,953 | 78,038 | 11,327 | +91.0 | +40.0 | +635.3 | +18.9 |
+| `fg_polar` | 108,363 | 16,909 | 117,017 | 17,520 | +95.3 | +31.4 | +630.2 | +17.3 |
+| `fg_jacobi_n6` | 66,421 | 9,760 | 73,106 | 10,235 | +87.3 | +49.3 | +730.3 | +21.7 |
+| `fg_spec_n6` | 74,705 | 11,338 | 81,103 | 11,796 | +94.1 | +30.0 | +632.3 | +17.5 |
 | `fg_jacobi_rot16` | 31,951 | 4,785 | 39,275 | 5,326 | +92.9 | +30.2 | +866.3 | +22.1 |
 | `fg_spec_wcol16` | 33,010 | 5,123 | 36,687 | 5,372 | +105.1 | +27.9 | +876.4 | +19.3 |
 
