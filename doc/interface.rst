@@ -182,7 +182,7 @@ only the changed fields and a push.
    * - track
      - 0 or 1
      - a track dwell, whose fine windows are placed on the seeds of earlier
-       results (see "Track dwells"); not together with the dump
+       results (see "Track dwells"), never with the dump bit
    * - dwell ID
      - 16 bits
      - software's tag, returned on ``res_dwell_id_o`` and in the record
@@ -330,7 +330,7 @@ not yet seen. The second term keeps a tail written beyond ``RING_ISSUE`` from
 letting a dump overwrite the slot of a held record. Otherwise nothing is written and the record gets the dump-cut flag. A
 dump therefore never overwrites a slot whose record software has not freed.
 
-The spectrum pipeline never waits for the bus. The codes are queued in a FIFO
+The spectrum pipeline does not wait for the bus. The codes are queued in a FIFO
 of 64 beats, and a beat that finds it full ends the dump. The beats queued
 before it are still written, so the slot holds the first whole beats of the
 grid and keeps its old contents beyond them, and the record gets the dump-cut
@@ -424,8 +424,8 @@ beats in the large build, two of 16 and 14 in the small).
 
 The export is decided in the clock in which stage A takes the dwell's
 covariance bank, the take, which comes ``T_front - 3`` clocks after the
-dwell's last beat on ``s_axis`` (26 clocks in both builds; the handoff of
-"Latency" follows three clocks later). A dwell that stage A refuses has no
+dwell's last beat on ``s_axis`` (26 clocks in both builds). The handoff of
+"Latency" follows three clocks later. A dwell that stage A refuses has no
 export. For a dwell that stage A takes and whose descriptor asked for an
 export, the export is written only when all of the following hold for the
 register values held two clocks before the take:
@@ -445,7 +445,7 @@ record gets the export-skipped flag and ``CNT_EXPORT_SKIP`` increments. So an
 export never overwrites a slot whose record software has not freed, and a tail
 written beyond ``RING_ISSUE`` holds every export back like every record.
 
-The covariance stream never waits for the bus. The export buffer holds a whole
+The covariance stream does not wait for the bus. The export buffer holds a whole
 export, so once an export is accepted it is always written whole. It is
 written while stage A runs and drains long before the next handoff on a bus
 that is not stalled. An export that is still draining at the next take
@@ -506,7 +506,7 @@ takes a copy of the table at its stage B start, which by the stage rules of
 "Latency" comes at least two clocks after the completion of the dwell ahead
 of it, so it always sees that dwell's write.
 
-A track dwell runs exactly ``M_MAX`` fine windows of its own profile's
+A track dwell runs ``M_MAX`` fine windows of its own profile's
 ``FINE_SIZE`` at ``FINE_STEP``. Window ``i < C`` is centred on seed ``i``: its
 columns lie at the seed's azimuth plus multiples of ``FINE_STEP``, wrapped
 modulo 36000, and its rows follow the rule of "Search" with the seed's
@@ -1125,7 +1125,7 @@ the sum of the ``NN`` smallest eigenvalue fields and
 ``S' = max(S, NN * NOISE_FLOOR)``. Then ``q`` is the number of eigenvalue
 fields ``lambda`` with ``256 NN lambda > AUTO_THRESH * S'``. With
 ``COUNT_RULE = 1``, ``q_c`` is computed in the same way over the ``N - M_MAX``
-smallest; otherwise ``q_c = q``.
+smallest. Otherwise ``q_c = q``.
 
 The noise mean is taken over ``N - 2 M_MAX`` eigenvalues because every
 elliptically polarized emitter spans two real dimensions after the transform. A
@@ -1237,7 +1237,7 @@ catches emitters whose valley is skewed so far that a fine window centred on
 the coarse valley would not contain it (low elevation, linear polarization at
 45 degrees to the bearing).
 
-The fine pass runs exactly ``M_MAX`` windows of ``FINE_SIZE x FINE_SIZE`` points
+The fine pass runs ``M_MAX`` windows of ``FINE_SIZE x FINE_SIZE`` points
 at ``FINE_STEP``, one per list entry, whether or not the entry holds a valley,
 so the duration never depends on the data. A window of size ``S`` and step
 ``s`` around a centre at elevation ``c`` has its lowest row at

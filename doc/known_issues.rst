@@ -140,7 +140,7 @@ Weaknesses
   block's own columns) is more than half of the spread floor ``F_pol`` (about
   3e-5), so the spread mark of any source with a spread below about 2e-4 is
   open. The tests of circular and strongly elliptical emitters therefore hold
-  the mark only through its agreement with the block's own ``mu`` codes.
+  the mark only through its agreement with the block's ``mu`` codes.
 * The tilt of a near-linear emitter is held to its truth only at the
   emitter's own grid point. One fine step away, (30, 6) at 30 dB and 8,192
   snapshots reads 46 degrees, inside the specification's bound there.
@@ -164,10 +164,10 @@ Weaknesses
   gives the block more valleys than the model is not covered, a coarse group
   with several of the model's valleys must give all of them, coarse clusters
   and the middle pass use the model's own centre, and a group counts as
-  present when it holds one of the model's own valleys. In
+  present when it holds one of the model's valleys. In
   ``long_large_latency`` 15 of the 200 random dwells are not callable and are
   not checked for counts and sources.
-* The widening of the spectrum bound for the block's own folded columns (half
+* The widening of the spectrum bound for the block's folded columns (half
   an LSB per folded value) is the smallest that covered the cases seen, not a
   derived bound. The block's eigensolver moved a deep valley's code by up to
   2^-8 relative at 45 dB.
