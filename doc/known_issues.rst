@@ -72,18 +72,15 @@ Layout and equivalence
   one rotation unit and one W column (see the layout note, "Reduced units" and "Partial units"). The routing
   between the eight rotation units and the eight W columns of the full units
   is not laid out.
-* The covariance export and track mode each added a bit to the shared
-  descriptor type. The units that take the dwell context through an
-  interface without reading these bits (``fg_jacobi``, ``fg_rank``,
-  ``fg_steer``, ``fg_spec`` and ``fg_polar``, and ``fg_cov`` for the track
-  bit) were not laid out or proved again for them.
 * DRC and LVS of the merged GDS, IR drop and several placement seeds are not
   run.
 * The register-file macros have a typical-corner Liberty only, so paths
   through them are timed at typical conditions at both corners.
-* Synthesis's netlist timing of the whole large build reads -326 ps (``make
-  synth-top``). The units' layouts close their own such paths, but the block
-  as a whole is not timed after layout.
+* Synthesis's netlist timing of the whole large build reads -445 ps (``make
+  synth-top``), on the operand select of a multiplier in the polarization
+  unit's setup stage, whose select lines drive 36 to 38 pins unbuffered. The
+  units' layouts close their own such paths (``fg_polar`` +95.3 ps), but the
+  block as a whole is not timed after layout.
 
 Weaknesses
 ----------

@@ -590,6 +590,149 @@ proof is split at the netlist without register copies like that of
 ``fg_dma``. The three proofs then took 16 s, 4 s and 4 s, with the same
 synthesized netlist (24,609 cells) and the same layout figures as above.
 
+Latest RTL
+~~~~~~~~~~
+
+The export and track mode each added a bit to the shared descriptor type,
+which ``fg_cov``, ``fg_rank``, ``fg_steer``, ``fg_polar`` and the Jacobi and
+spectrum units carry in their dwell context without reading it. Since the
+track-mode layouts, the dump and the export of ``fg_dma`` also share their
+burst addresses through the slot-address module, ``fg_csr`` forms the
+``DESC_MODE`` word once, and the seed copy of ``fg_valley`` is reset. We laid
+every layout unit out again on the RTL as it now stands with ``make pnr
+UNIT=...``, two at a time on two threads each (``PNR_CORES=2``, three for
+``fg_dma``), with the settings above unchanged. All 14 meet every layout
+target, and every routed netlist was proved equal to its RTL in every step.
+``fg_rvt``, ``fg_dwell``, ``jacobi_rot16`` and ``spec_wcol16`` gave the same
+figures as their earlier runs. The table gives the other ten, and replaces
+their earlier rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - unrouted nets
+     - router violations
+     - run time (s)
+   * - ``fg_dma``
+     - 36,360
+     - 4,025
+     - +74.9
+     - +29.0
+     - +367.0
+     - +30.9
+     - 0 of 38,703
+     - 0
+     - 175
+   * - ``fg_csr``
+     - 30,782
+     - 4,014
+     - +120.9
+     - +54.9
+     - +419.3
+     - +26.7
+     - 0 of 30,945
+     - 0
+     - 93
+   * - ``fg_ingest``
+     - 35,747
+     - 4,934
+     - +104.0
+     - +43.5
+     - +650.8
+     - +19.5
+     - 0 of 39,453
+     - 0
+     - 187
+   * - ``fg_valley``
+     - 54,823
+     - 7,640
+     - +194.3
+     - +49.4
+     - +732.9
+     - +22.4
+     - 0 of 54,617
+     - 0
+     - 271
+   * - ``fg_cov``
+     - 122,213
+     - 16,232
+     - +116.3
+     - +50.6
+     - +545.7
+     - +12.1
+     - 0 of 125,224
+     - 0
+     - 289
+   * - ``fg_rank``
+     - 106,323
+     - 13,676
+     - +146.7
+     - +40.8
+     - +640.7
+     - +25.4
+     - 0 of 108,278
+     - 0
+     - 247
+   * - ``fg_steer``
+     - 78,038
+     - 11,327
+     - +91.0
+     - +40.0
+     - +635.3
+     - +18.9
+     - 0 of 87,438
+     - 0
+     - 206
+   * - ``fg_polar``
+     - 117,017
+     - 17,520
+     - +95.3
+     - +31.4
+     - +630.2
+     - +17.3
+     - 0 of 130,178
+     - 0
+     - 282
+   * - ``fg_jacobi_n6``
+     - 73,106
+     - 10,235
+     - +87.3
+     - +49.3
+     - +730.3
+     - +21.7
+     - 0 of 79,120
+     - 0
+     - 264
+   * - ``fg_spec_n6``
+     - 81,103
+     - 11,796
+     - +94.1
+     - +30.0
+     - +632.3
+     - +17.5
+     - 0 of 90,550
+     - 0
+     - 328
+
+The synthesis steps of these layouts count 21,213 cells (6,290 um2, with the
+twelve register files) for ``fg_dma``, 24,988 (3,597 um2) for ``fg_csr``,
+30,823 (4,571 um2) for ``fg_ingest``,
+46,999 (7,071 um2) for ``fg_valley``, 106,497 (15,689 um2) for ``fg_cov``,
+85,912 (12,803 um2) for ``fg_rank``, 72,277 (10,953 um2) for ``fg_steer``,
+108,363 (16,909 um2) for ``fg_polar``, 66,421 (9,760 um2) for
+``fg_jacobi_n6`` and 74,705 (11,338 um2) for ``fg_spec_n6``. By the estimate
+each meets the clock, with 0 to 33 ps to spare. The synthesis steps of
+``fg_dma`` and ``fg_csr`` count the same cells as on their track-mode RTL,
+and the layout of ``fg_csr`` gives the same figures. The closest hold path is now that of ``fg_cov`` at the
+fast corner (+12.1 ps).
+
 Reduced units
 -------------
 

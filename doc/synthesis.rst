@@ -207,12 +207,16 @@ machine.
      - -198
      - 62
 
-The whole large build (``make synth-top``) has 1,027,051 cells, 199,501 of
-them registers, and 156,909 square micrometres of cell area, macros included.
-It meets the clock with 3 ps by the estimate, and the netlist timing reads
--326 ps. The latest path by the estimate runs from a product register of the
-spectrum unit's unit-circle correction bank into a correction adder tree. The
-run took 79 minutes on two threads, with other jobs sharing the machine.
+The whole large build (``make synth-top``) on the RTL as it stands has
+1,163,716 cells, 227,681 of them registers, and 178,698 square micrometres of
+cell area, macros included. It meets the clock with 7 ps by the estimate,
+and the netlist timing reads -445 ps. The latest path by the estimate runs
+from a column register of the spectrum unit's W bank into the partial
+products of a W multiplier. The latest netlist path runs from the step
+counter of the polarization unit's setup stage through the operand select of
+its split multiplier, whose select lines drive 36 to 38 pins before layout
+buffers them. The run took 41 minutes on three threads, with other jobs
+sharing the machine. At the release the whole build had 1,027,051 cells.
 
 Paths near the limit
 --------------------
@@ -353,9 +357,10 @@ clocks per second on a shared machine.
 generator, testbench and model checks of the RTL run and the port checker
 bound to ``fg_doa_large``. The unit checkers are left out, because they read
 signals that synthesis removes. The dwell of 1,024 snapshots, four sources and
-six sweeps on the target grid is checked in full in 34,131 clocks. On the
-netlist of the release it passed in 558 s (61 clocks per second), and both
-reset runs of ``make gl-reset`` passed in 12 s.
+six sweeps on the target grid is checked in full in 34,296 clocks. On the
+netlist of the RTL as it stands (1,163,694 standard cells and 22 register
+files) it passed in 405 s (84 clocks per second), and both reset runs of
+``make gl-reset`` passed in 11 s.
 
 ``make gl-reset`` starts the netlist with every register and register-file
 word unknown, holds ``rst_ni`` low for one clock, and in a second run for two,

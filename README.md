@@ -94,26 +94,23 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | line and branch coverage of the RTL | 99.8% of lines (912 of 914) and 99.7% of branches (1,105 of 1,108), every unit at least 95.5%, `fg_polar` 98.1% and 97.2%, `fg_dma`, `fg_cov` and `fg_valley` 100%; every cover point of the test plan hit | 90% | `make coverage` |
 | mutants | 44 of 48 caught, one proved equivalent and one shown equivalent by identical elaborated netlists (both outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
 | formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
-| synthesis, whole large build, slow corner | 1,027,051 cells, 156,909 um^2, +3 ps by the estimate, -326 ps by netlist timing, on the RTL of release 1.0 (not run since) | 1,667 ps | `make synth-top` |
-| gate-level, synthesized large build | on the RTL of release 1.0 (not run since): `top_large_target` passes on the netlist; from unknown state, every control output known from the first clock after a reset of one or two clocks | passes | `make gl` |
+| synthesis, whole large build, slow corner | 1,163,716 cells, 178,698 um^2, +7 ps by the estimate, -445 ps by netlist timing | 1,667 ps | `make synth-top` |
+| gate-level, synthesized large build | `top_large_target` passes on the netlist, and from unknown state every control output is known from the first clock after a reset of one or two clocks | passes | `make gl` |
 | layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +71.5 ps (`fg_dwell`, WC) and worst hold +12.1 ps (`fg_cov`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
 | routed netlist equal to the RTL | all 14 layout units proved, the RTL against the synthesized netlist and that against the routed one (`fg_dma` and `fg_dwell` through their netlists without register copies) | every unit | `make pnr` (`make pnr-equiv`) |
 
 Cells, area and worst slack of every unit from `make pnr`: after its synthesis
 step (slow corner, area with macros) and after layout (cell area without
 macros, worst slack at each corner in ps). The synthesis of each unit alone
-is in [doc/synthesis.rst](doc/synthesis.rst) (`make synth-<unit>`). The rows
-of `fg_rvt`, `fg_ingest`, `fg_jacobi_rot16` and `fg_spec_wcol16` come from
-earlier runs on RTL that has not changed since, and that of `fg_dwell` from
-its run on the RTL of track mode, unchanged since. The other rows come from
-runs of `make pnr UNIT=...` on the RTL as it stands.
+is in [doc/synthesis.rst](doc/synthesis.rst) (`make synth-<unit>`). Every
+row comes from a run of `make pnr UNIT=...` on the RTL as it stands.
 
 | unit | synthesis cells | synthesis area (um^2) | layout cells | layout area (um^2) | setup WC | hold WC | setup BC | hold BC |
 |---|---|---|---|---|---|---|---|---|
 | `fg_rvt` | 2,390 | 339 | 3,479 | 412 | +160.1 | +65.1 | +646.8 | +29.6 |
 | `fg_csr` | 24,988 | 3,597 | 30,782 | 4,014 | +120.9 | +54.9 | +419.3 | +26.7 |
 | `fg_dma` | 21,213 | 6,290 | 36,360 | 4,025 | +74.9 | +29.0 | +367.0 | +30.9 |
-| `fg_ingest` | 30,642 | 4,550 | 35,611 | 4,914 | +81.6 | +45.4 | +649.3 | +20.6 |
+| `fg_ingest` | 30,823 | 4,571 | 35,747 | 4,934 | +104.0 | +43.5 | +650.8 | +19.5 |
 | `fg_dwell` | 24,609 | 3,398 | 30,553 | 3,781 | +71.5 | +55.5 | +399.8 | +26.4 |
 | `fg_valley` | 46,999 | 7,071 | 54,823 | 7,640 | +194.3 | +49.4 | +732.9 | +22.4 |
 | `fg_cov` | 106,497 | 15,689 | 122,213 | 16,232 | +116.3 | +50.6 | +545.7 | +12.1 |
@@ -149,7 +146,7 @@ only). It runs lint and elab first, then formal, mutants, test and coverage
 side by side: lint 24 s, elab 3 s, formal 239 s (9 of 9), mutants 136 s,
 coverage 1,746 s and test 1,837 s (276 passed, 0 failed), 31 minutes in all
 on eight cores. `make pnr` was run on every unit whose RTL changed, and every
-one passes. `make synth-top` and `make gl` were not run on this RTL.
+one passes. `make synth-top` and `make gl` were run on the RTL as it stands.
 
 The known issues, including checks not run yet, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
