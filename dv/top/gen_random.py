@@ -12,6 +12,8 @@ import fg_top as ft  # noqa: E402
 from fg_top import fm, gc, REG  # noqa: E402
 
 SEEDS = {'top_random_traffic': 7101, 'top_random_traffic_large': 7202}
+if os.environ.get('FG_RANDOM_SEED'):  # seed of a run outside the table
+    SEEDS = dict.fromkeys(SEEDS, int(os.environ['FG_RANDOM_SEED']))
 DWELLS = {'small': 60, 'large': 80}
 MARGIN = 2500  # clocks between a stage handoff and the end of the busy stage
 ACCESS_CLOCKS = 12  # rough length of one register access, for the pauses
