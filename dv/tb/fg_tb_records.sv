@@ -692,6 +692,11 @@ module fg_tb_records
 
   // A seed sequence number with no record read since reset stands for the
   // table that reset leaves, which is empty.
+  function automatic int unsigned seed_sources(input logic [31:0] seed_seq);
+    if (!block_records.exists(seed_seq)) return 0;
+    return int'(block_records[seed_seq].sources);
+  endfunction
+
   function automatic bit seeds_match(input expected_t want);
     block_record_t seed;
     seed.sources = 0;
@@ -759,6 +764,7 @@ module fg_tb_records
     int unsigned                  count;
     bit                           cut;
     bit                           callable;
+    logic [15:0]                  want_flags;
     errors_before = errors;
     misses_before = misses;
     if (next_record >= expected.size()) begin
@@ -799,10 +805,14 @@ module fg_tb_records
     end
 
     // header
+    // On other seeds than the model assumed, the table was empty exactly when
+    // the block's record of the seed dwell has no source.
+    want_flags = want.flags;
+    if (!callable) want_flags[FLAG_SEEDS_EMPTY] = seed_sources(want.seed_seq) == 0;
     same(where, "seq", 64'(beat[0][31:0]), 64'(want.seq));
     same(where, "seed seq", 64'(beat[SEED_BEAT][31:0]), 64'(want.seed_seq));
     if (want.checks[CHECK_HEADER])
-      same(where, "flags", 64'(beat[0][63:48] & want.flag_mask), 64'(want.flags & want.flag_mask));
+      same(where, "flags", 64'(beat[0][63:48] & want.flag_mask), 64'(want_flags & want.flag_mask));
 
     // On other seeds than the model assumed, only the flags, the seed field
     // and the latency can be held to the model.
