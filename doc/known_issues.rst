@@ -120,6 +120,33 @@ Weaknesses
   loss less frequent but does not remove it. The low-edge track test uses a
   range that starts at 10 degrees for this reason.
 
+* The random top-level traffic was also run on seeds 11 to 48 of each build
+  (``FG_RANDOM_SEED``, outside ``make test``). Two small and ten large runs
+  failed. In each failure the record is one that the specification allows as
+  far as the model's code ranges show, and the checks, not the block, are
+  short in these ways:
+
+  - The model takes a fine window that holds one of its possible valleys to
+    give a valley. Where a point on the window's edge can be lower than every
+    such valley, the window can give none, and the block then reports fewer
+    sources (large seeds 11, 37 and 43).
+  - The model counts a group of possible valleys as one valley. Two members
+    that are not neighbours and lie beyond ``MERGE_SEP`` can both be valleys
+    (large seed 17, ``MERGE_SEP = 1``).
+  - Below six sweeps the testbench takes the record's own outcome from the
+    model's Jacobi solver but its alternatives from ``scipy.linalg.eigh``
+    (large seeds 32 and 40). With the Jacobi solver's alternatives in their
+    place, those seeds pass, but a record of the large build's own seed
+    (sequence 32, four sweeps), unchecked today, matches none of them. This
+    was not investigated further.
+  - The polarization references are formed from the converged columns only,
+    while at six sweeps the block's state equals that of the model's Jacobi
+    solver (large seeds 27 and 38, one mu code and one tilt just outside).
+  - Two search results one fine step from the model's leave the track dwells
+    after them not callable, below the test's 90% (small seed 24, large
+    seed 25). Small seed 31 stops in its generator, which finds only two
+    dwells of decimation above 16.
+
 * The reset ``MERGE_SEP`` of 24 merges every split valley of one emitter that
   the model's merge study found, but with a margin of one step. The largest
   split was 22 fine steps in elevation, in the large build below 8 degrees
