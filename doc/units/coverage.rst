@@ -102,7 +102,7 @@ Results
 
 The figures below were measured by ``make coverage``
 (``dv/coverage/run_coverage.py``) inside ``make ci`` on a clean clone, which
-ended with ``21 passed, 0 failed`` after 1,746 s on eight cores shared with
+ended with ``21 passed, 0 failed`` after 1,368 s on eight cores shared with
 the other steps of the run. Every unit and top-level test of
 ``dv/unit/*/tests.txt`` and ``dv/top/tests.txt`` was run, and every one
 passed. The long measurements of ``tests_long.txt`` are not part of the
@@ -124,8 +124,8 @@ coverage run.
      - 115/115, 100%
      - 132/132, 100%
    * - dma
-     - 128/128, 100%
-     - 240/240, 100%
+     - 124/124, 100%
+     - 236/236, 100%
    * - dwell
      - 49/49, 100%
      - 76/76, 100%
@@ -151,11 +151,11 @@ coverage run.
      - 31/31, 100%
      - 4/4, 100%
    * - valley
-     - 112/112, 100%
-     - 177/177, 100%
+     - 114/114, 100%
+     - 179/179, 100%
    * - total
-     - 912/914, 99.8%
-     - 1105/1108, 99.7%
+     - 910/912, 99.8%
+     - 1103/1106, 99.7%
 
 Every cover point of the bound checkers and of the top-level testbench was
 hit: common 4 of 4, cov 4 of 4, dma 8 of 8, jacobi 2 of 2, rank 3 of 3,

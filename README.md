@@ -91,7 +91,7 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | paper scenario, small build, 100 trials | 100 of 100 within one fine step of the float64 model (in 12 of them the model, and so the block, reports a sidelobe in place of an emitter below 16 degrees elevation, see the known issues) | at least 98 | `make test` (`long_paper_accuracy`) |
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
 | polarization state, linear emitters at tilts 0 to 170 degrees, elevations 30 to 85 degrees and the zenith, both builds | every tilt within 1 degree of the emitter and within the specification's bound of the model | within the bound of the model | `make test` (`top_polar_tilts`, `top_polar_zenith` and their large versions) |
-| line and branch coverage of the RTL | 99.8% of lines (912 of 914) and 99.7% of branches (1,105 of 1,108), every unit at least 95.5%, `fg_polar` 98.1% and 97.2%, `fg_dma`, `fg_cov` and `fg_valley` 100%; every cover point of the test plan hit | 90% | `make coverage` |
+| line and branch coverage of the RTL | 99.8% of lines (910 of 912) and 99.7% of branches (1,103 of 1,106), every unit at least 95.5%, `fg_polar` 98.1% and 97.2%, `fg_dma`, `fg_cov` and `fg_valley` 100%; all cover points of the test plan hit | 90% | `make coverage` |
 | mutants | 44 of 48 caught, one proved equivalent and one shown equivalent by identical elaborated netlists (both outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
 | formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
 | synthesis, whole large build, slow corner | 1,163,716 cells, 178,698 um^2, +7 ps by the estimate, -445 ps by netlist timing | 1,667 ps | `make synth-top` |
@@ -143,10 +143,11 @@ This is release 1.0 with the polarization state of each source, the
 covariance export and track mode added. `make ci` passed through `.ci/run` on
 a clean clone of the code of this release (later commits change documents
 only). It runs lint and elab first, then formal, mutants, test and coverage
-side by side: lint 24 s, elab 3 s, formal 239 s (9 of 9), mutants 136 s,
-coverage 1,746 s and test 1,837 s (276 passed, 0 failed), 31 minutes in all
-on eight cores. `make pnr` was run on every unit whose RTL changed, and every
-one passes. `make synth-top` and `make gl` were run on the RTL as it stands.
+side by side: lint 18 s, elab 1 s, formal 166 s (9 of 9), mutants 68 s,
+coverage 1,368 s and test 1,437 s (277 passed, 0 failed), 24 minutes in all
+on eight cores. `make pnr` was run on every layout unit and passes for each,
+and `make synth-top` and `make gl` were run on the whole large build, all on
+the RTL as it stands.
 
 The known issues, including checks not run yet, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
