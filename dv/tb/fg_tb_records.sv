@@ -699,9 +699,9 @@ module fg_tb_records
 
   function automatic bit seeds_match(input expected_t want);
     block_record_t seed;
-    seed.sources = 0;
-    if (block_records.exists(want.seed_seq)) seed = block_records[want.seed_seq];
-    if (seed.sources != want.seed_count) return 1'b0;
+    if (seed_sources(want.seed_seq) != want.seed_count) return 1'b0;
+    if (want.seed_count == 0) return 1'b1;
+    seed = block_records[want.seed_seq];
     for (int unsigned j = 0; j < want.seed_count; j++)
       if (seed.az[j] !== want.seed_az[j] || seed.el[j] !== want.seed_el[j]) return 1'b0;
     return 1'b1;
