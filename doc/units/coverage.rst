@@ -102,7 +102,7 @@ Results
 
 The figures below were measured by ``make coverage``
 (``dv/coverage/run_coverage.py``) inside ``make ci`` on a clean clone, which
-ended with ``21 passed, 0 failed`` after 1,368 s on eight cores shared with
+ended with ``21 passed, 0 failed`` after 1,397 s on eight cores shared with
 the other steps of the run. Every unit and top-level test of
 ``dv/unit/*/tests.txt`` and ``dv/top/tests.txt`` was run, and every one
 passed. The long measurements of ``tests_long.txt`` are not part of the

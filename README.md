@@ -143,8 +143,8 @@ This is release 1.0 with the polarization state of each source, the
 covariance export and track mode added. `make ci` passed through `.ci/run` on
 a clean clone of the code of this release (later commits change documents
 only). It runs lint and elab first, then formal, mutants, test and coverage
-side by side: lint 18 s, elab 1 s, formal 166 s (9 of 9), mutants 68 s,
-coverage 1,368 s and test 1,437 s (277 passed, 0 failed), 24 minutes in all
+side by side: lint 19 s, elab 2 s, formal 174 s (9 of 9), mutants 102 s,
+coverage 1,397 s and test 1,607 s (277 passed, 0 failed), 27 minutes in all
 on eight cores. `make pnr` was run on every layout unit and passes for each,
 and `make synth-top` and `make gl` were run on the whole large build, all on
 the RTL as it stands.
