@@ -39,6 +39,9 @@ wrappers ``fg_doa_small`` and ``fg_doa_large`` fix them.
    * - record beats ``B``
      - 10
      - 13
+   * - re-centre window at reset, ``RECENTRE_ALONG x RECENTRE_ACROSS``
+     - 21 x 11
+     - 45 x 21
 
 There is one clock, ``clk_i`` (600 MHz in the reference flow), and one
 synchronous active-low reset, ``rst_ni``. Every port is in this domain.
@@ -198,6 +201,11 @@ exact.
   the elevation range: ``(FINE_SIZE - 1) FINE_STEP <= (EL_COUNT - 1) EL_STEP``.
 * ``MID_SIZE`` is 0, or odd from 3 to 63 with ``MID_STEP >= 1`` and
   ``(MID_SIZE - 1) MID_STEP <= (EL_COUNT - 1) EL_STEP``.
+* ``RECENTRE_ALONG`` is 0, or ``RECENTRE_ALONG`` and ``RECENTRE_ACROSS`` are
+  both odd from 3 to 63 and the re-centre window fits the elevation range in
+  either orientation: ``(max(RECENTRE_ALONG, RECENTRE_ACROSS) - 1) FINE_STEP
+  <= (EL_COUNT - 1) EL_STEP``. With ``RECENTRE_ALONG = 0`` the value of
+  ``RECENTRE_ACROSS`` does not matter.
 
 A push is refused, and enters nothing, when the queue already holds 16
 descriptors (response full), when all 32 record slots are reserved (no slot), or
@@ -473,8 +481,8 @@ Track dwells
 A track dwell follows the emitters that earlier dwells found, at a higher rate
 than a search gives. It runs no coarse and no middle pass. Its fine windows
 are placed on the seeds, the sources of the last result that found any, and
-everything else (merge, source count, polarization pass, record) is as for a
-search dwell.
+everything else (re-centre pass, merge, source count, polarization pass,
+record) is as for a search dwell.
 
 The block keeps one seed table: up to ``M_MAX`` points (azimuth, elevation),
 their count ``C`` (0 to ``M_MAX``) and the sequence number of the dwell they
@@ -866,6 +874,11 @@ register is ignored with OKAY. Fields not listed read as zero.
      - RW, set
      - 0
      - ``[15:0]`` middle step, ``[22:16]`` middle window size (0 skips the middle pass)
+   * - 0x180 + 4p
+     - ``RECENTRE[p]``
+     - RW, set
+     - build
+     - ``[6:0]`` ``RECENTRE_ALONG`` (0 skips the re-centre pass), ``[22:16]`` ``RECENTRE_ACROSS``; reset values in "Builds"
    * - 0x200 + 4k
      - ``ALPHA[k]``
      - RW, set
@@ -1245,11 +1258,89 @@ so the duration never depends on the data. A window of size ``S`` and step
 so it is shifted to stay inside the elevation range. It wraps in azimuth modulo
 36000. Within a window the
 valley rule applies, and a point on a window edge is never a valley unless that
-edge is the elevation range's own edge. The fine valleys of the windows of real
-entries are merged in two steps, so two emitters inside one coarse cell can
-both be reported and one emitter is reported once:
+edge is the elevation range's own edge. The first and last column of a
+window, and its lowest and highest row unless that row is the elevation
+range's own edge, are its inner edges.
 
-* A candidate pool keeps the lowest ``4 M_MAX`` fine valleys of all windows by
+Re-centre pass
+^^^^^^^^^^^^^^
+
+Near the array plane the valley of an emitter is long in elevation and
+skewed, so the fine window of a coarse valley can end short of the emitter.
+Its lowest point then lies on an inner edge and the window gives no valley
+there. When ``RECENTRE_ALONG > 0`` a re-centre pass follows the fine pass,
+with exactly ``M_MAX`` windows on the fine lattice at ``FINE_STEP``, so that
+the search follows the valley out of the window.
+
+Fine window ``i`` triggers its re-centre window when all of the following
+hold. Let ``E`` be the lowest point of the window's inner edges by
+(code, az, el).
+
+* The window belongs to a real entry: a coarse list entry that holds a valley
+  in a search, ``i < C`` in a track dwell.
+* The code of ``E`` is strictly below the code of every point of the window
+  that is not on an inner edge. ``E`` is then the window's lowest point.
+* ``E`` is not at elevation 9000. The zenith row is a plateau whose lowest
+  key lies on an edge.
+
+A triggered window is placed beyond the edge that holds ``E``, with ``E`` one
+row or column inside it. It is ``RECENTRE_ALONG`` points long away from the
+fine window and ``RECENTRE_ACROSS`` points wide, centred across on ``E``.
+When ``E`` is on a corner, the elevation edge decides. With
+``A = RECENTRE_ALONG``, ``W = RECENTRE_ACROSS`` and ``s = FINE_STEP``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - edge of ``E``
+     - columns
+     - first column
+     - rows
+     - lowest row before the shift
+   * - lowest row
+     - ``W``
+     - ``az_E - (W - 1)/2 s``
+     - ``A``
+     - ``el_E - (A - 2) s``
+   * - highest row
+     - ``W``
+     - ``az_E - (W - 1)/2 s``
+     - ``A``
+     - ``el_E - s``
+   * - first column
+     - ``A``
+     - ``az_E - (A - 2) s``
+     - ``W``
+     - ``el_E - (W - 1)/2 s``
+   * - last column
+     - ``A``
+     - ``az_E - s``
+     - ``W``
+     - ``el_E - (W - 1)/2 s``
+
+Columns wrap modulo 36000. The lowest row is shifted into the elevation range
+by the rule of the fine pass for a window of that many rows, so a window near
+a range edge may hold ``E`` further inside. The valley rule within a
+re-centre window is that of a fine window, inner edges and the zenith rule
+included, with the window's own columns and rows. Windows that are not
+triggered are placed as for an ``E`` on the lowest row at the first point
+of fine window ``i`` (its first column and lowest row), and their valleys are
+discarded, so the pass always takes the same time. Only the valleys of
+triggered windows join the candidate pool. A re-centre window that gives no
+valley adds nothing.
+
+The reset sizes (see "Builds") are the smallest that hold the largest offset
+of the emitter from its fine window that the reference model measured at the
+conditions below, within the latency target of the large build.
+
+Merge
+^^^^^
+
+The fine valleys of the windows of real entries, and the valleys of the
+triggered re-centre windows, are merged in two steps, so two emitters inside
+one coarse cell can both be reported and one emitter is reported once:
+
+* A candidate pool keeps the lowest ``4 M_MAX`` of these valleys by
   (code, az, el), with duplicate coordinates removed.
 * The pool is read in that order. A candidate is accepted unless an accepted
   valley lies within the separation, and at most ``M_MAX`` are accepted. With
@@ -1510,11 +1601,13 @@ count ``S`` and its grid profile:
      - 1
 
 With ``PL = 56 + 4 (SPEC_II - 1) + ceil(log2 N) + ceil(log2 K)`` (63 in the large
-build, 67 in the small), ``f = 1`` for a full-circle grid and ``m = 1`` when the
-middle pass runs,
+build, 67 in the small), ``f = 1`` for a full-circle grid, ``m = 1`` when the
+middle pass runs and ``c = 1`` when the re-centre pass runs
+(``RECENTRE_ALONG > 0``), and with the re-centre term
+``T_R = PL + M_MAX + 12 + SPEC_II M_MAX RECENTRE_ALONG RECENTRE_ACROSS``,
 
 ``T_B = 2 PL + 5 M_MAX + 33 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2)
-+ (1 - f) EL_COUNT + m (PL + M_MAX + 10 + SPEC_II M_MAX MID_SIZE^2) + T_P``.
++ (1 - f) EL_COUNT + m (PL + M_MAX + 10 + SPEC_II M_MAX MID_SIZE^2) + c T_R + T_P``.
 
 ``T_P`` is the polarization pass (see "Polarization state"). Its ``M_MAX``
 points follow the merge one every ``SPEC_II`` clocks, and each point's
@@ -1528,13 +1621,15 @@ which is 143 clocks in the small build and 142 in the large.
 A track dwell runs no coarse and no middle pass and has no pipeline fill ahead
 of its fine windows, so for a track dwell
 
-``T_B = PL + 5 M_MAX + 26 + SPEC_II M_MAX FINE_SIZE^2 + T_P``.
+``T_B = PL + 5 M_MAX + 26 + SPEC_II M_MAX FINE_SIZE^2 + c T_R + T_P``.
 
 In the large build's target configuration (six sweeps, azimuth 0 to 358 degrees
 and elevation 0 to 90 degrees at 2 degrees, six 41x41 fine windows, no middle
-pass) this gives ``T_front = 29``, ``T_A = 11,051`` and ``T_B = 18,789``, so
-``T = 29,870`` clocks. A track dwell of the same configuration has
-``T_B = 10,347`` and ``T = 21,428``. ``LATENCY`` reads ``T`` for the most recent result. No
+pass, the re-centre pass at its reset size of 45 x 21) this gives
+``T_front = 29``, ``T_A = 11,051``, ``T_R = 5,751`` and ``T_B = 24,540``, so
+``T = 35,621`` clocks. A track dwell of the same configuration has
+``T_B = 16,098`` and ``T = 27,179``. With the re-centre pass off the same
+configuration gives ``T = 29,870``, and a track dwell ``T = 21,428``. ``LATENCY`` reads ``T`` for the most recent result. No
 stage ever waits: a handoff that finds the next stage busy ends the dwell with
 an overrun record. Late, overrun and profile records are not at a fixed
 latency from their dwell's beats. Their commit clocks are given under "Error
@@ -1558,12 +1653,12 @@ record.
 
 A track dwell that follows a search dwell is bounded by the search dwell's
 longer ``T_B``. In the target configuration its stage B start must come at
-least 18,791 clocks after that of the search dwell, and with the same sweep
+least 24,542 clocks after that of the search dwell, and with the same sweep
 count so must its last beat after the search dwell's last beat. A track dwell
 of 4,096 snapshots at decimation 1 therefore needs its first beat at least
-2,411 clocks after the search dwell's last beat, and one that follows with no
-gap needs at least 4,698 snapshots. Track dwells that follow track dwells are
-bounded by stage A (``T_A - D_A = 11,002`` clocks) and stage B (10,349
+8,162 clocks after the search dwell's last beat, and one that follows with no
+gap needs at least 6,136 snapshots. Track dwells that follow track dwells are
+bounded by stage A (``T_A - D_A = 11,002`` clocks) and stage B (16,100
 clocks), so track dwells of 4,096 snapshots (16,384 clocks) run back to back. A dwell that stage A refuses never reaches stage B, and the next dwell
 is measured against the last dwell each stage took.
 

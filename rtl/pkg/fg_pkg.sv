@@ -112,6 +112,8 @@ package fg_pkg;
   // GRID PROFILE
   typedef struct packed {
     logic                  full_circle;  // az_step * az_count == 36000
+    logic [WIN_W-1:0]      recentre_along;  // 0 skips the re-centre pass
+    logic [WIN_W-1:0]      recentre_across;
     logic [WIN_W-1:0]      fine_size;
     logic [ANGLE_W-1:0]    fine_step;
     logic [WIN_W-1:0]      mid_size;  // 0 skips the middle pass
