@@ -82,6 +82,8 @@ class Build:
     m_max: int
     cov_macs: int
     spec_ii: int
+    recentre_along: int  # reset RECENTRE[p]
+    recentre_across: int
 
     @property
     def k(self):
@@ -93,8 +95,8 @@ class Build:
 
 
 BUILDS = {
-    'small': Build('small', 10, 3, 14, 2),
-    'large': Build('large', 16, 6, 34, 1),
+    'small': Build('small', 10, 3, 14, 2, 21, 11),
+    'large': Build('large', 16, 6, 34, 1, 45, 21),
 }
 
 
@@ -111,6 +113,8 @@ class Grid:
     mid_size: int = 0
     fine_step: int = 20
     fine_size: int = 21
+    recentre_along: Optional[int] = None  # None keeps the build's reset value
+    recentre_across: Optional[int] = None
 
     @property
     def full_circle(self):
@@ -194,9 +198,23 @@ class StageTiming:
     margin: int = 0  # closer decisions are reported as margins
 
 
-def profile_valid(grid):
-    """The profile check of a push and of a dwell start."""
+def recentre_sizes(build, grid):
+    """RECENTRE_ALONG and RECENTRE_ACROSS of a profile, the build's reset value where the
+    grid leaves a field at None."""
+    if build is None:
+        if grid.recentre_along is None or grid.recentre_across is None:
+            raise ValueError('the reset re-centre sizes need the build')
+        return grid.recentre_along, grid.recentre_across
+    along = build.recentre_along if grid.recentre_along is None else grid.recentre_along
+    across = build.recentre_across if grid.recentre_across is None else grid.recentre_across
+    return along, across
+
+
+def profile_valid(grid, build=None):
+    """The profile check of a push and of a dwell start. The build is needed unless the grid
+    sets both re-centre sizes."""
     span = (grid.el_count - 1) * grid.el_step
+    along, across = recentre_sizes(build, grid)
 
     def window(size, step):
         return size % 2 == 1 and 3 <= size <= 63 and step >= 1 and (size - 1) * step <= span
@@ -205,7 +223,9 @@ def profile_valid(grid):
             and 1 <= grid.el_count <= 64 and (grid.el_step >= 1 or grid.el_count == 1)
             and grid.el_start + span <= 9000
             and window(grid.fine_size, grid.fine_step)
-            and (grid.mid_size == 0 or window(grid.mid_size, grid.mid_step)))
+            and (grid.mid_size == 0 or window(grid.mid_size, grid.mid_step))
+            and (along == 0 or (window(along, grid.fine_step)
+                                and window(across, grid.fine_step))))
 
 
 def dump_beats(grid):
@@ -239,7 +259,7 @@ def latency_terms(build, grid, sweeps, track=False):
                + (1 - full) * grid.el_count
                + middle * (pipeline + build.m_max + 10
                            + build.spec_ii * build.m_max * grid.mid_size ** 2)
-               + polar_pass(build))
+               + recentre_pass(build, grid) + polar_pass(build))
     return dict(front=front, stage_a=stage_a, stage_b=stage_b, commit=1,
                 total=front + stage_a + stage_b + 1)
 
@@ -248,7 +268,16 @@ def track_stage_b(build, grid):
     """T_B of a track dwell: fine windows on the seeds, with no coarse or middle pass."""
     pipeline = 56 + 4 * (build.spec_ii - 1) + clog2(build.n) + clog2(build.k)
     return (pipeline + 5 * build.m_max + 26 + build.spec_ii * build.m_max * grid.fine_size ** 2
-            + polar_pass(build))
+            + recentre_pass(build, grid) + polar_pass(build))
+
+
+def recentre_pass(build, grid):
+    """c T_R, the re-centre pass after the fine pass."""
+    along, across = recentre_sizes(build, grid)
+    if along == 0:
+        return 0
+    pipeline = 56 + 4 * (build.spec_ii - 1) + clog2(build.n) + clog2(build.k)
+    return pipeline + build.m_max + 12 + build.spec_ii * build.m_max * along * across
 
 
 def polar_pass(build):
@@ -293,7 +322,7 @@ def dwell_timing(build, cfg, margin=0):
 def check_descriptor(build, desc, grid=None):
     ok = (64 <= desc.snapshots <= 65536 and 1 <= desc.decim <= 256
           and 2 <= desc.sweeps <= 8 and 0 <= desc.sources <= build.m_max
-          and 0 <= desc.profile < 4 and (grid is None or profile_valid(grid))
+          and 0 <= desc.profile < 4 and (grid is None or profile_valid(grid, build))
           and not (desc.dump and desc.track))
     if not ok:
         raise ValueError('descriptor %d out of range' % desc.dwell_id)
@@ -569,7 +598,7 @@ def run_dwells(build, trace, descriptors, cfg, first_seq=0):
         if active is None and queue and queue[0].desc.start_time == beat.stamp:
             head = queue.pop(0)
             grid = config_of(cfg, head).grids[head.desc.profile]
-            if not profile_valid(grid):
+            if not profile_valid(grid, build):
                 # The head completes as a profile record and the beat goes to no dwell.
                 head.refused = True
                 head.end_clock = beat.clock
@@ -2517,6 +2546,7 @@ REG_THRESH = {'auto_thresh': 0x070, 'noise_floor': 0x074, 'signal_floor': 0x078,
 REG_CFG_COMMIT = 0x088
 REG_GRID = 0x100
 REG_GRID_PITCH = 0x20
+REG_RECENTRE = 0x180
 REG_ALPHA = 0x200
 REG_CAL = 0x300
 REG_CAL_PITCH = 8
@@ -2563,6 +2593,10 @@ def register_writes(build, cfg):
                   grid.el_count, grid.fine_step | (grid.fine_size << 16),
                   grid.mid_step | (grid.mid_size << 16)]
         writes += [(base + 4 * i, v) for i, v in enumerate(values)]
+        # RECENTRE[p] is written only where the grid leaves the reset value.
+        if grid.recentre_along is not None or grid.recentre_across is not None:
+            along, across = recentre_sizes(build, grid)
+            writes.append((REG_RECENTRE + 4 * profile, along | (across << 16)))
     for channel, (real, imaginary) in enumerate(cfg.cal or []):
         writes.append((REG_CAL + REG_CAL_PITCH * channel, real & ((1 << COEF_W) - 1)))
         writes.append((REG_CAL + REG_CAL_PITCH * channel + 4, imaginary & ((1 << COEF_W) - 1)))
@@ -2620,6 +2654,10 @@ def write_case(path_base, build, beats, descriptors, cfg, records, events=(), de
             for name in GRID_FIELDS:
                 handle.write('grid%d.%s %x\n' % (profile, name, getattr(grid, name)))
             handle.write('grid%d.full_circle %x\n' % (profile, int(grid.full_circle)))
+            if grid.recentre_along is not None or grid.recentre_across is not None:
+                along, across = recentre_sizes(build, grid)
+                handle.write('grid%d.recentre_along %x\ngrid%d.recentre_across %x\n'
+                             % (profile, along, profile, across))
         for channel, (real, imaginary) in enumerate(cfg.cal or []):
             handle.write('cal%d %s %s\n' % (channel, to_hex(real, COEF_W),
                                              to_hex(imaginary, COEF_W)))

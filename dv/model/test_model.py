@@ -1,3 +1,4 @@
+import dataclasses
 import math
 import os
 import sys
@@ -434,8 +435,12 @@ def test_thresholds_follow_the_reset_values():
 def test_latency_of_the_target_configuration():
     grid = gen_cases.large_grids()[0]
     terms = fm.latency_terms(LARGE, grid, 6)
-    assert (terms['front'], terms['stage_a'], terms['stage_b']) == (29, 11051, 18789)
-    assert fm.latency(LARGE, grid, 6) == 29870
+    assert (terms['front'], terms['stage_a'], terms['stage_b']) == (29, 11051, 24540)
+    assert fm.recentre_pass(LARGE, grid) == 5751
+    assert fm.latency(LARGE, grid, 6) == 35621
+    off = dataclasses.replace(grid, recentre_along=0, recentre_across=63)
+    assert fm.latency(LARGE, off, 6) == 29870
+    assert fm.latency(LARGE, off, 6, track=True) == 21428
 
 
 # SEARCH
@@ -845,7 +850,8 @@ def handoff_records(build, sweeps, profiles, ends):
     Profile 1 is a small grid, so that its search is short."""
     cfg = gen_cases.config(build)
     cfg.grids[1] = fm.Grid(az_start=24000, az_step=200, az_count=12, el_start=400,
-                           el_step=400, el_count=5, fine_step=40, fine_size=3)
+                           el_step=400, el_count=5, fine_step=40, fine_size=3,
+                           recentre_along=0)
     clocks = []
     for end in ends:
         clocks += [end - 4 * (63 - i) for i in range(64)]
@@ -1203,12 +1209,12 @@ def test_track_window_across_the_seam():
 def test_track_stage_b_of_the_target_configuration():
     grid = gen_cases.large_grids()[0]
     terms = fm.latency_terms(LARGE, grid, 6, track=True)
-    assert (terms['stage_a'], terms['stage_b'], terms['total']) == (11051, 10347, 21428)
-    assert fm.latency(LARGE, grid, 6) == 29870
+    assert (terms['stage_a'], terms['stage_b'], terms['total']) == (11051, 16098, 27179)
+    assert fm.latency(LARGE, grid, 6) == 35621
     search_b = fm.latency_terms(LARGE, grid, 6)['stage_b']
-    assert search_b + fm.STAGE_B_GAP == 18791
+    assert search_b + fm.STAGE_B_GAP == 24542
     assert terms['stage_a'] - fm.stage_a_early(LARGE) == 11002
-    assert terms['stage_b'] + fm.STAGE_B_GAP == 10349
+    assert terms['stage_b'] + fm.STAGE_B_GAP == 16100
 
 
 def test_track_with_dump_is_out_of_range():
