@@ -27,6 +27,7 @@ GRID_BASE = 0x100
 GRID_PITCH = 0x20
 GRID_REGS = ['AZ_START', 'AZ_STEP', 'AZ_COUNT', 'EL_START', 'EL_STEP', 'EL_COUNT', 'FINE',
              'MID']
+RECENTRE_BASE = 0x180
 ALPHA_BASE = 0x200
 CAL_BASE = 0x300
 
@@ -120,6 +121,15 @@ def grid_words(grid):
             grid.mid_step | (grid.mid_size << 16)]
 
 
+def recentre_word(build, grid):
+    along, across = fm.recentre_sizes(build, grid)
+    return along | (across << 16)
+
+
+def recentre_reset_word(build):
+    return recentre_word(build, fm.Grid())
+
+
 def mode_word(desc):
     return desc.profile | (desc.sources << 4) | (desc.sweeps << 8) | (desc.dump << 16) | \
         (desc.export << 17) | (desc.track << 18)
@@ -178,6 +188,7 @@ class TopTest:
         self.dump_modes = {}  # seq -> dump check, where it differs from dump_mode
         self.tags = {}  # seq -> corner-case tags
         self.working = dict(SPARSE_RESET)  # working values of the sparse thresholds
+        self.recentre_working = [recentre_reset_word(self.build)] * 4
         self.profile_checks = False  # read the profile counter even when it is 0
         self.unchecked = 0  # results whose counts and sources the model cannot call
         self.on_margins = 0  # results checked against several outcomes of the model
@@ -199,6 +210,7 @@ class TopTest:
         self.line_of = {}
         self.tags = {}
         self.working = dict(SPARSE_RESET)
+        self.recentre_working = [recentre_reset_word(self.build)] * 4
         self.pushed = 0
         self.drops = 0
         self.export_modes = {}
@@ -213,6 +225,7 @@ class TopTest:
         for profile, grid in enumerate(cfg.grids):
             for index, value in enumerate(grid_words(grid)):
                 s.wr(GRID_BASE + GRID_PITCH * profile + 4 * index, value)
+            self.write_recentre(profile, grid)
         for k, value in enumerate(cfg.alpha):
             s.wr(ALPHA_BASE + 4 * k, value)
         for n, (real, imaginary) in enumerate(cfg.cal or []):
@@ -234,6 +247,14 @@ class TopTest:
             s.wr(REG[name.upper()], getattr(t, name))
         if commit:
             s.wr(REG['CFG_COMMIT'], 1)
+
+    def write_recentre(self, profile, grid):
+        """RECENTRE[p] is written only when it changes, so that a test on the reset sizes
+        never accesses it."""
+        word = recentre_word(self.build, grid)
+        if word != self.recentre_working[profile]:
+            self.script.wr(RECENTRE_BASE + 4 * profile, word)
+            self.recentre_working[profile] = word
 
     def ring(self, log2, base=RING_BASE, tail=0, enable=True):
         self.script.add('ring', '%x' % base, log2, '%x' % tail)
@@ -327,7 +348,10 @@ class TopTest:
 
     # EXPECTED RECORDS
     def group_of(self, desc, cfg=None):
-        grid = tuple(grid_words(cfg.grids[desc.profile])) if cfg is not None else ()
+        grid = ()
+        if cfg is not None:
+            profile = cfg.grids[desc.profile]
+            grid = tuple(grid_words(profile)) + fm.recentre_sizes(self.build, profile)
         # a track dwell has its own stage B duration, so it never shares a group with a search
         key = (desc.sweeps, desc.profile, grid) + ((1,) if desc.track else ())
         return self.groups.setdefault(key, len(self.groups))
