@@ -222,13 +222,13 @@ class ClockTest(ft.TopTest):
         self.save()
 
 
-def broken(cfg, profile):
+def broken(build, cfg, profile):
     """The set with the fine window of a profile one step past the elevation range."""
     other = copy.deepcopy(cfg)
     other.grids = [copy.copy(g) for g in other.grids]
     grid = other.grids[profile]
     grid.fine_step = (grid.el_count - 1) * grid.el_step // (grid.fine_size - 1) + 1
-    if fm.profile_valid(grid):
+    if fm.profile_valid(grid, build):
         raise SystemExit('the broken profile is valid')
     return other
 
@@ -240,7 +240,7 @@ def error_clocks(work):
     search and the eigen stage."""
     build = ft.build_of(work)
     good = ft.config(build)
-    bad = broken(good, 1)
+    bad = broken(build, good, 1)
     test = ClockTest(work)
     test.program(good)
     test.ring(5)
@@ -478,7 +478,7 @@ def overrun_pause(work):
         delay = 1000
 
     # profile records, last because they leave the broken set active
-    bad = broken(cfg, 1)
+    bad = broken(build, cfg, 1)
     for index, before in enumerate([0, 2, beats]):
         kinds += profile_before(test, cfg, bad, before, 0x7E0 + 4 * index, 370 + index, delay)
 

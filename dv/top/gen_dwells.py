@@ -188,11 +188,19 @@ def pps_late_three(work):
     build = ft.build_of(work)
     cfg = ft.config(build)
     test = ft.TopTest(work, build)
-    # With eight sweeps the first dwell is searched from clock 8,552 to 17,347 and the
-    # second, ending at clock 11,161, is in the eigen stage until 19,460. The load at
-    # clock 14,001 falls inside both, and the third dwell accumulates across it.
-    first, second, third = 64, 2727, 4056
-    beats = lines(build, cfg, first + second + third, 9)
+    # Each dwell's search starts about 2,100 clocks after the search ahead of it ends.
+    # The second dwell is then in the eigen stage when the load at line 3,500 comes during
+    # the first's search, and the third accumulates across the load. The lines past the
+    # first 6,847 come from a stream of their own, so the earlier snapshots do not change
+    # with the stage durations.
+    eight = fm.stage_timing(build, cfg.grids[0], 8)
+    four = fm.stage_timing(build, cfg.grids[0], 4)
+    clear = eight.stage_b + fm.STAGE_B_GAP + 2100
+    first = 64
+    second = -(-clear // 4)
+    third = -(-(clear + eight.stage_a - four.stage_a) // 4)
+    beats = lines(build, cfg, 6847, 9)
+    beats += lines(build, cfg, first + second + third - len(beats), 10, fm.BEAT_SPACING)
     descriptors = [
         fm.Descriptor(dwell_id=0x210, start_time=0, snapshots=first, sources=1, sweeps=8),
         fm.Descriptor(dwell_id=0x211, start_time=first, snapshots=second, sources=1, sweeps=8),
@@ -615,10 +623,12 @@ def window_grids(build):
     """Profiles whose fine (1) and middle (2) windows span the elevation range exactly."""
     base = fm.Grid(az_start=0, az_step=600, az_count=60, el_start=600, el_step=300, el_count=8,
                    fine_step=20, fine_size=9)
+    # The smallest re-centre window, because the reset sizes do not fit these fine steps.
     fine = fm.Grid(az_start=0, az_step=600, az_count=60, el_start=600, el_step=300, el_count=8,
-                   fine_step=350, fine_size=7)
+                   fine_step=350, fine_size=7, recentre_along=3, recentre_across=3)
     middle = fm.Grid(az_start=0, az_step=600, az_count=60, el_start=600, el_step=300,
-                     el_count=8, mid_step=525, mid_size=5, fine_step=50, fine_size=9)
+                     el_count=8, mid_step=525, mid_size=5, fine_step=50, fine_size=9,
+                     recentre_along=3, recentre_across=3)
     return [base, fine, middle, base]
 
 
@@ -638,7 +648,7 @@ def profile_check(work):
     inside.grids = window_grids(build)
     # every set writes its whole calibration, because the sets below differ in it
     inside.cal = [(1 << 16, 0)] * build.n
-    if not all(fm.profile_valid(g) for g in inside.grids):
+    if not all(fm.profile_valid(g, build) for g in inside.grids):
         raise SystemExit('a window grid is not valid')
     fine_step_out = variant(inside, 1, fine_step=351)
     fine_size_out = variant(inside, 1, fine_size=9)
@@ -646,7 +656,7 @@ def profile_check(work):
     mid_size_out = variant(inside, 2, mid_size=7)
     for cfg, profile in ((fine_step_out, 1), (fine_size_out, 1), (mid_step_out, 2),
                          (mid_size_out, 2)):
-        if fm.profile_valid(cfg.grids[profile]):
+        if fm.profile_valid(cfg.grids[profile], build):
             raise SystemExit('an outside variant is valid')
     # The later sets carry other coefficients, so a dwell shows by its eigenvalues
     # which set it used.

@@ -382,6 +382,9 @@ def dump_slow(work):
     cfg = ft.config(build)
     test = ft.TopTest(work, build)
     s = test.script
+    # A 9 x 9 re-centre window, because the reset size makes stage B too long for the
+    # next handoff to clear it inside the coarse pass.
+    cfg.grids[0] = dataclasses.replace(cfg.grids[0], recentre_along=9, recentre_across=9)
     grid = cfg.grids[0]
     sweeps = 6 if build.name == 'small' else 8
     timing = stage_timing(build, grid, 200)
@@ -568,7 +571,7 @@ def refused(work):
     cfg = ft.config(build)
     bad = copy.deepcopy(cfg)
     bad.grids[3] = dataclasses.replace(cfg.grids[3], fine_size=cfg.grids[3].fine_size + 1)
-    if fm.profile_valid(bad.grids[3]):
+    if fm.profile_valid(bad.grids[3], build):
         raise SystemExit('the broken profile is valid')
     test = ft.TopTest(work, build)
     s = test.script

@@ -37,10 +37,12 @@ def grids(build):
         long_search = fm.Grid(az_start=0, az_step=200, az_count=180, el_start=0, el_step=200,
                               el_count=46, fine_step=10, fine_size=41)
         other = dataclasses.replace(long_search, fine_size=31)
+    # The short searches take the smallest re-centre window, which keeps their stage B
+    # shorter than stage A and fits their elevation spans.
     near = fm.Grid(az_start=24000, az_step=200, az_count=12, el_start=400, el_step=400,
-                   el_count=5, fine_step=40, fine_size=3)
+                   el_count=5, fine_step=40, fine_size=3, recentre_along=3, recentre_across=3)
     wide = fm.Grid(az_start=22000, az_step=300, az_count=14, el_start=0, el_step=300,
-                   el_count=6, fine_step=30, fine_size=5)
+                   el_count=6, fine_step=30, fine_size=5, recentre_along=3, recentre_across=3)
     return [long_search, near, wide, other]
 
 

@@ -504,7 +504,7 @@ def profile_ranges(work):
         desc = fm.Descriptor(dwell_id=0x400 + len(descriptors) + refused, start_time=3,
                              snapshots=64, sources=1, sweeps=6, profile=1,
                              push_at=len(test.beats))
-        if fm.profile_valid(grid):
+        if fm.profile_valid(grid, build):
             test.push(desc)
             descriptors.append(desc)
             dwell_sets.append(set_now)

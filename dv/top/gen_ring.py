@@ -367,7 +367,7 @@ def error_dump(work):
     # of its own before it is broken.
     bad = copy.deepcopy(cfg)
     bad.grids[3] = dataclasses.replace(cfg.grids[3], fine_size=cfg.grids[3].fine_size + 1)
-    if fm.profile_valid(bad.grids[3]):
+    if fm.profile_valid(bad.grids[3], build):
         raise SystemExit('the broken profile is valid')
     test = ft.TopTest(work, build)
     s = test.script
