@@ -87,8 +87,7 @@ class ReviewTest(ft.TopTest):
     def program_set(self, cfg, commit=True, alpha=True):
         s = self.script
         for profile, grid in enumerate(cfg.grids):
-            for index, value in enumerate(ft.grid_words(grid)):
-                s.wr(ft.GRID_BASE + ft.GRID_PITCH * profile + 4 * index, value)
+            self.write_grid(profile, grid)
         if alpha:
             for k, value in enumerate(cfg.alpha):
                 s.wr(ft.ALPHA_BASE + 4 * k, value)
@@ -106,6 +105,7 @@ class ReviewTest(ft.TopTest):
     def write_grid(self, profile, grid):
         for index, value in enumerate(ft.grid_words(grid)):
             self.script.wr(ft.GRID_BASE + ft.GRID_PITCH * profile + 4 * index, value)
+        self.write_recentre(profile, grid)
 
     def expect_sets(self, records, details, sets):
         for record in records:
@@ -415,8 +415,9 @@ def alpha_reset(work):
 
 # PROFILE RANGES
 def baseline_grid():
+    """The smallest re-centre window, so that the reset sizes decide none of the cases."""
     return fm.Grid(az_start=0, az_step=200, az_count=180, el_start=0, el_step=200, el_count=16,
-                   fine_step=20, fine_size=21)
+                   fine_step=20, fine_size=21, recentre_along=3, recentre_across=3)
 
 
 def edit(**fields):
