@@ -1286,7 +1286,10 @@ hold. Let ``E`` be the lowest point of the window's inner edges by
 A triggered window is placed beyond the edge that holds ``E``, with ``E`` one
 row or column inside it. It is ``RECENTRE_ALONG`` points long away from the
 fine window and ``RECENTRE_ACROSS`` points wide, centred across on ``E``.
-When ``E`` is on a corner, the elevation edge decides. With
+When ``E`` lies on two inner edges (a corner), the elevation edge decides. A
+corner whose row is the elevation range's own edge lies on one inner edge,
+its column. ``E`` is chosen with the azimuth as issued, wrapped modulo 36000,
+so in a window across the seam azimuth 10 ranks below azimuth 35990. With
 ``A = RECENTRE_ALONG``, ``W = RECENTRE_ACROSS`` and ``s = FINE_STEP``:
 
 .. list-table::
@@ -1320,9 +1323,12 @@ When ``E`` is on a corner, the elevation edge decides. With
 
 Columns wrap modulo 36000. The lowest row is shifted into the elevation range
 by the rule of the fine pass for a window of that many rows, so a window near
-a range edge may hold ``E`` further inside. The valley rule within a
-re-centre window is that of a fine window, inner edges and the zenith rule
-included, with the window's own columns and rows. Windows that are not
+a range edge may hold ``E`` further inside. The pass issues the ``M_MAX``
+windows in entry order, each column by column from its first column with
+elevation fast, as the fine pass does. The valley rule within a re-centre
+window is that of a fine window, inner edges and the zenith rule included,
+with the window's own columns and rows as the key. Both sizes are odd, and
+the zenith rule takes the middle one of the window's columns. Windows that are not
 triggered are placed as for an ``E`` on the lowest row at the first point
 of fine window ``i`` (its first column and lowest row), and their valleys are
 discarded, so the pass always takes the same time. Only the valleys of
