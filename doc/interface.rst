@@ -1409,6 +1409,12 @@ the model's valleys in it, and each lies in the points of the group nearer to
 its model valley than to the others of the group that the merge accepts. Two
 valleys are in open order (coarse list, pool, merge, count) when their code
 ranges overlap, and a depth is open when the range holds ``DEPTH_THRESH``. A
+re-centre trigger is open when the code range of the minimum over a fine
+window's inner edges overlaps that of the minimum over its other points.
+Where the window may trigger, ``E`` may be any inner-edge point that can lie
+below every point off the edges and whose range overlaps that of the edge
+minimum, and every such placement is searched. The valleys of a re-centre
+window whose trigger or ``E`` is open may be absent. A
 record with more outcomes than the model lists is not callable, and its count
 and sources are not checked. A test of random dwells fails when fewer than 90%
 of its results are callable.

@@ -37,6 +37,15 @@ def trial_samples(build, cfg, trial):
 
 def float_estimate(build, cfg, desc, re, im):
     """Float64 model: exact covariance, eigh, unrounded folding and spectrum."""
+    sub, ranked = float_subspace(build, cfg, desc, re, im)
+    grid = cfg.grids[desc.profile]
+    search = fm.run_search(build, grid,
+                           lambda az, el: fm.spectrum(build, sub, desc.rho, az, el, 'float'),
+                           cfg.thresh.merge_sep)
+    return search.fine, ranked
+
+
+def float_subspace(build, cfg, desc, re, im):
     y = fm.real_transform(build, re, im)
     r = fm.covariance(build, y)
     norm = fm.normalize(build, r, cfg.thresh.signal_floor, desc.snapshots)
@@ -45,12 +54,7 @@ def float_estimate(build, cfg, desc, re, im):
     fields = [int(math.floor(v * 16 + 0.5)) for v in values]
     eig = fm.Eigen(values, vectors, fields)
     ranked = fm.rank(build, eig, desc, cfg.thresh, norm.zero, False)
-    sub = fm.fold(build, eig, ranked, cfg.alpha, exact=True)
-    grid = cfg.grids[desc.profile]
-    search = fm.run_search(build, grid,
-                           lambda az, el: fm.spectrum(build, sub, desc.rho, az, el, 'float'),
-                           cfg.thresh.merge_sep)
-    return search.fine, ranked
+    return fm.fold(build, eig, ranked, cfg.alpha, exact=True), ranked
 
 
 def fixed_estimate(build, cfg, desc, re, im, mode='fixed'):

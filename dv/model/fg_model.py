@@ -1645,6 +1645,8 @@ class Search:
     coarse_all: List[Valley] = field(default_factory=list)
     coarse_possible: List[Valley] = field(default_factory=list)  # with range_fn only
     fine_possible: List[Valley] = field(default_factory=list)
+    # valleys of the model's re-centre windows whose trigger or E the ranges leave open
+    open_points: set = field(default_factory=set)
 
 
 def evaluate(value_fn, az, el):
@@ -1693,37 +1695,149 @@ def run_search(build, grid, value_fn, merge_sep=4, entries=None, range_fn=None, 
             centres.append(entry)
     found = {}
     found_possible = {}
+    settled, unsettled = set(), set()
+    along, across = recentre_sizes(build, grid)
     for centre in centres:
         wa, we, wv = window(grid, value_fn, centre, grid.fine_size, grid.fine_step)
-        size = grid.fine_size
-        wkeys = np.arange(size)[:, None] * size + np.arange(size)[None, :]
-        low_edge = we[0, 0] == grid.el_min
-        high_edge = we[0, -1] == grid.el_max
-        mask = grid_valleys(wv, wkeys, False, True, low_edge, high_edge)
-        zenith = we[0, -1] == ZENITH
-        if zenith:
-            zenith_row(mask, wv, wkeys)
-        for i, j in zip(*np.nonzero(mask)):
-            found[(int(wa[i, j]), int(we[i, j]))] = wv[i, j]
+        low = high = None
         if range_fn is not None:
             low, high = (r.reshape(wa.shape) for r in range_fn(wa.ravel(), we.ravel()))
-            possible, sure = possible_valleys(low, high, False, True, low_edge, high_edge)
-            if zenith:
-                zenith_row(possible, low, None, high)
-                zenith_row(sure, high, None, low, strict=True)
-            for i, j in zip(*np.nonzero(possible)):
-                point = (int(wa[i, j]), int(we[i, j]))
-                known = found_possible.get(point)
-                found_possible[point] = Valley(point[0], point[1], wv[i, j], 0, int(low[i, j]),
-                                               int(high[i, j]),
-                                               bool(sure[i, j]) or bool(known and known.sure))
+        settled |= scan_window(grid, wa, we, wv, low, high, found, found_possible)
+        if along == 0:
+            continue
+
+        # RE-CENTRE WINDOW
+        choices, sure = [], True
+        if range_fn is not None:
+            choices, sure = recentre_choices(grid, wa, we, low, high)
+        point = recentre_trigger(grid, wa, we, wv)
+        if point is not None:
+            ra, rl, rv = recentre_window(grid, value_fn, point, along, across)
+            points = scan_window(grid, ra, rl, rv, None, None, found, None)
+            if sure and len(choices) <= 1:
+                settled |= points
+            else:
+                unsettled |= points
+        for choice in choices:
+            ra, rl, rv = recentre_window(grid, value_fn, choice, along, across)
+            r_low, r_high = (r.reshape(ra.shape) for r in range_fn(ra.ravel(), rl.ravel()))
+            scan_window(grid, ra, rl, rv, r_low, r_high, {}, found_possible,
+                        sure and len(choices) == 1)
     candidates = sorted([Valley(a, e, v) for (a, e), v in found.items()],
                         key=lambda v: (v.value, v.az, v.el))
     pool = candidates[:POOL_DEPTH * build.m_max]
     fine = merge(pool, merge_sep * grid.fine_step, build.m_max)
     fine_possible = sorted(found_possible.values(), key=lambda v: (v.value, v.az, v.el))
     return Search(coarse, centres, fine, values, pool, candidates, coarse_all, coarse_possible,
-                  fine_possible)
+                  fine_possible, unsettled - settled)
+
+
+def scan_window(grid, wa, we, wv, low, high, found, found_possible, sure_ok=True):
+    """Valleys of a fine or re-centre window into found, and with code ranges its possible
+    valleys into found_possible. Returns the points of the valleys found."""
+    columns, rows = wv.shape
+    wkeys = np.arange(columns)[:, None] * rows + np.arange(rows)[None, :]
+    low_edge = we[0, 0] == grid.el_min
+    high_edge = we[0, -1] == grid.el_max
+    zenith = we[0, -1] == ZENITH
+    mask = grid_valleys(wv, wkeys, False, True, low_edge, high_edge)
+    if zenith:
+        zenith_row(mask, wv, wkeys)
+    points = set()
+    for i, j in zip(*np.nonzero(mask)):
+        point = (int(wa[i, j]), int(we[i, j]))
+        found[point] = wv[i, j]
+        points.add(point)
+    if low is None or found_possible is None:
+        return points
+    possible, sure = possible_valleys(low, high, False, True, low_edge, high_edge)
+    if zenith:
+        zenith_row(possible, low, None, high)
+        zenith_row(sure, high, None, low, strict=True)
+    for i, j in zip(*np.nonzero(possible)):
+        point = (int(wa[i, j]), int(we[i, j]))
+        known = found_possible.get(point)
+        found_possible[point] = Valley(point[0], point[1], wv[i, j], 0, int(low[i, j]),
+                                       int(high[i, j]),
+                                       (bool(sure[i, j]) and sure_ok) or bool(known and known.sure))
+    return points
+
+
+def inner_edges(grid, we):
+    """Inner edges of a window: its first and last column, and its lowest and highest row
+    unless that row is the elevation range's own edge."""
+    edges = np.zeros(we.shape, dtype=bool)
+    edges[0, :] = edges[-1, :] = True
+    if we[0, 0] != grid.el_min:
+        edges[:, 0] = True
+    if we[0, -1] != grid.el_max:
+        edges[:, -1] = True
+    return edges
+
+
+def edge_of(grid, we, i, j):
+    """Edge of a window that holds point (i, j) for the placement of a re-centre window. On a
+    corner the elevation edge decides."""
+    if j == 0 and we[0, 0] != grid.el_min:
+        return 'low'
+    if j == we.shape[1] - 1 and we[0, -1] != grid.el_max:
+        return 'high'
+    return 'first' if i == 0 else 'last'
+
+
+def recentre_trigger(grid, wa, we, wv):
+    """(az, el, edge) of E when a fine window of a real entry triggers its re-centre window,
+    or None."""
+    edges = inner_edges(grid, we)
+    i, j = min(zip(*np.nonzero(edges)), key=lambda p: (wv[p], wa[p], we[p]))
+    if not wv[i, j] < wv[~edges].min() or we[i, j] == ZENITH:
+        return None
+    return int(wa[i, j]), int(we[i, j]), edge_of(grid, we, i, j)
+
+
+def recentre_choices(grid, wa, we, low, high):
+    """Placements of E that the code ranges allow, and whether the window triggers for every
+    code within them. A trigger is open when the ranges of the edge minimum and of the lowest
+    point off the edges overlap, and E may be any edge point whose range reaches the lowest
+    edge point's."""
+    edges = inner_edges(grid, we)
+    inside_low, inside_high = low[~edges].min(), high[~edges].min()
+    edge_low, edge_high = low[edges].min(), high[edges].min()
+    if not edge_low < inside_high:
+        return [], True
+    choices = []
+    sure = edge_high < inside_low
+    for i, j in zip(*np.nonzero(edges)):
+        if low[i, j] <= edge_high and low[i, j] < inside_high:
+            if we[i, j] == ZENITH:
+                sure = False
+            else:
+                choices.append((int(wa[i, j]), int(we[i, j]), edge_of(grid, we, i, j)))
+    return choices, sure
+
+
+def recentre_lattice(grid, point, along, across):
+    """Columns and rows of the re-centre window beyond the edge that holds E, with E one row
+    or column inside and the rows shifted into the elevation range."""
+    az_e, el_e, edge = point
+    step = grid.fine_step
+    if edge in ('low', 'high'):
+        columns, rows = across, along
+        first = az_e - (across - 1) // 2 * step
+        lowest = el_e - (along - 2) * step if edge == 'low' else el_e - step
+    else:
+        columns, rows = along, across
+        first = az_e - (along - 2) * step if edge == 'first' else az_e - step
+        lowest = el_e - (across - 1) // 2 * step
+    lowest = max(grid.el_min, min(lowest, grid.el_max - (rows - 1) * step))
+    return (first + np.arange(columns) * step) % FULL_CIRCLE, lowest + np.arange(rows) * step
+
+
+def recentre_window(grid, value_fn, point, along, across):
+    az, el = recentre_lattice(grid, point, along, across)
+    wa, we = np.meshgrid(az, el, indexing='ij')
+    wv = evaluate(value_fn, wa.ravel(), we.ravel()).reshape(wa.shape)
+    return wa, we, wv
 
 
 def zenith_row(mask, values, keys, others=None, strict=False):
@@ -2117,10 +2231,11 @@ def nearest(point, anchors):
                                            abs(point[1] - o.el)), o.value))
 
 
-def cluster_parts(members, model_points):
+def cluster_parts(members, model_points, unsettled=frozenset()):
     """A group split among the model's valleys in it. The block's valley can lie anywhere in a
     part, whose code range runs from its lowest low to its lowest high. A part that holds a
-    valley of the model's own codes is taken as present."""
+    valley of the model's own codes is taken as present, unless the valley is unsettled (a
+    re-centre window that the ranges may not trigger)."""
     own = [v for v in members if (v.az, v.el) in model_points]
     parts = {}
     for v in members:
@@ -2130,7 +2245,8 @@ def cluster_parts(members, model_points):
     for part in parts.values():
         part.sort(key=lambda v: ((v.az, v.el) not in model_points, v.value, v.az, v.el))
         first = part[0]
-        sure = any(v.sure or (v.az, v.el) in model_points for v in part)
+        sure = any(v.sure or ((v.az, v.el) in model_points and (v.az, v.el) not in unsettled)
+                   for v in part)
         result.append(Valley(first.az, first.el, first.value, first.key,
                              min(v.low for v in part), min(v.high for v in part), sure,
                              [(v.az, v.el) for v in part]))
@@ -2141,14 +2257,14 @@ def by_value(valleys):
     return sorted(valleys, key=lambda v: (v.value, v.az, v.el))
 
 
-def clusters(valleys, step, model_points, el_step=None, optional=False):
+def clusters(valleys, step, model_points, el_step=None, optional=False, unsettled=frozenset()):
     """Possible valleys joined into groups of neighbouring points, each split among the model's
     valleys in it. With optional, a group that holds several of the model's valleys, such as a
     valley stretched along a ridge, is taken to give at least its lowest part's valley, and its
     parts note the group so that the points of an absent part can go to the parts present."""
     result = []
     for members in cluster_groups(valleys, step, el_step):
-        parts = by_value(cluster_parts(members, model_points))
+        parts = by_value(cluster_parts(members, model_points, unsettled))
         if optional and len(parts) > 1 and all(p.members[0] in model_points for p in parts):
             points = tuple((v.az, v.el) for v in members)
             certain = {(v.az, v.el) for v in members if v.sure}
@@ -2183,15 +2299,22 @@ def report_bound(build, desc, ranked, thresh, candidates, separation):
 
 
 def window_low(build, grid, centre, range_fn):
-    """Lowest code that the fine window of a coarse entry can hold."""
+    """Lowest code that the fine window of a coarse entry, or a re-centre window that it may
+    trigger, can hold."""
     half = grid.fine_size // 2
     offsets = (np.arange(grid.fine_size) - half) * grid.fine_step
     az = (centre.az + offsets) % FULL_CIRCLE
     el = window_el_start(grid, centre.el, grid.fine_size, grid.fine_step) \
         + np.arange(grid.fine_size) * grid.fine_step
     wa, we = np.meshgrid(az, el, indexing='ij')
-    low, _ = range_fn(wa.ravel(), we.ravel())
-    return int(low.min())
+    low, high = (r.reshape(wa.shape) for r in range_fn(wa.ravel(), we.ravel()))
+    lowest = int(low.min())
+    along, across = recentre_sizes(build, grid)
+    if along:
+        for choice in recentre_choices(grid, wa, we, low, high)[0]:
+            ra, rl = np.meshgrid(*recentre_lattice(grid, choice, along, across), indexing='ij')
+            lowest = min(lowest, int(range_fn(ra.ravel(), rl.ravel())[0].min()))
+    return lowest
 
 
 def coarse_lists(build, grid, coarse, bound, range_fn):
@@ -2244,7 +2367,7 @@ def search_outcomes(build, desc, cfg, ranked, sub, jsub, seeds=None):
 
     base = run_search(build, grid, value_fn, thresh.merge_sep, range_fn=range_fn, seeds=seeds)
     fine = clusters(base.fine_possible, grid.fine_step, {(v.az, v.el) for v in base.candidates},
-                    optional=True)
+                    optional=True, unsettled=base.open_points)
     bound = report_bound(build, desc, ranked, thresh, fine, separation)
     if seeds is None:
         coarse = clusters(base.coarse_possible, grid.az_step,
@@ -2257,7 +2380,7 @@ def search_outcomes(build, desc, cfg, ranked, sub, jsub, seeds=None):
     for search in searches:
         candidates = [v for v in clusters(search.fine_possible, grid.fine_step,
                                           {(v.az, v.el) for v in search.candidates},
-                                          optional=True)
+                                          optional=True, unsettled=search.open_points)
                       if v.low < bound]
         low = [v.low for v in candidates]
         high = [v.high for v in candidates]

@@ -602,6 +602,153 @@ def test_zenith_row_of_a_fine_window():
     assert [(v.az, v.el) for v in search.fine] == [(0, 9000)]
 
 
+# RE-CENTRE PASS
+def recentre_search(centre, bowl_at, along=21, across=11, **changes):
+    grid = small_grid(recentre_along=along, recentre_across=across, **changes)
+    entry = fm.Valley(centre[0], centre[1], 0)
+    return grid, fm.run_search(SMALL, grid, bowl([bowl_at]), entries=[entry])
+
+
+def fine_window(grid, value, centre):
+    return fm.window(grid, value, fm.Valley(centre[0], centre[1], 0), grid.fine_size,
+                     grid.fine_step)
+
+
+@pytest.mark.parametrize('edge, bowl_at, columns, rows', [
+    ('low', (10000, 1100), range(9900, 10101, 20), range(1020, 1421, 20)),
+    ('high', (10000, 1300), range(9900, 10101, 20), range(1180, 1581, 20)),
+    ('first', (9500, 1500), range(9420, 9821, 20), range(1400, 1601, 20)),
+    ('last', (10500, 1500), range(10180, 10581, 20), range(1400, 1601, 20))])
+def test_recentre_window_follows_the_valley_out_of_each_edge(edge, bowl_at, columns, rows):
+    centre = {'low': (10000, 1600), 'high': (10000, 1000)}.get(edge, (10000, 1500))
+    grid, search = recentre_search(centre, bowl_at)
+    wa, we, wv = fine_window(grid, bowl([bowl_at]), centre)
+    point = fm.recentre_trigger(grid, wa, we, wv)
+    assert point[2] == edge
+    az, el = fm.recentre_lattice(grid, point, 21, 11)
+    assert (list(az), list(el)) == (list(columns), list(rows))
+    assert [(v.az, v.el) for v in search.fine] == [bowl_at]
+    _, off = recentre_search(centre, bowl_at, along=0)
+    assert off.fine == []
+
+
+def test_recentre_corner_goes_to_the_elevation_edge():
+    grid = small_grid()
+    value = bowl([(9000, 1000)])
+    wa, we, wv = fine_window(grid, value, (10000, 1600))
+    assert fm.recentre_trigger(grid, wa, we, wv) == (9800, 1400, 'low')
+    az, el = fm.recentre_lattice(grid, (9800, 1400, 'low'), 21, 11)
+    assert (az[0], az[-1], el[0], el[-1]) == (9700, 9900, 1020, 1420)
+
+
+def test_recentre_rows_are_shifted_into_the_elevation_range():
+    grid = small_grid()
+    az, el = fm.recentre_lattice(grid, (10000, 200, 'low'), 21, 11)
+    assert (el[0], el[-1]) == (0, 400)
+    az, el = fm.recentre_lattice(grid, (35980, 2900, 'high'), 21, 11)
+    assert (el[0], el[-1]) == (2600, 3000)
+    assert (az[0], az[-1]) == (35880, 80)
+    # The valley on the range's own lowest row is kept.
+    _, search = recentre_search((10000, 600), (10000, -300), along=33)
+    assert [(v.az, v.el) for v in search.fine] == [(10000, 0)]
+
+
+def test_recentre_pass_skips_the_zenith():
+    grid = small_grid(el_count=46)
+
+    def value(az, el):
+        return fm.pcode(0.5 * (1 - el / 9000) + 0.001 * (az - 9800) / 400 + 0.01)
+    wa, we, wv = fine_window(grid, value, (10000, 9000))
+    assert (wa[0, -1], we[0, -1]) == (9800, 9000)
+    assert fm.recentre_trigger(grid, wa, we, wv) is None
+
+
+def test_recentre_pass_on_a_flat_spectrum():
+    grid = small_grid()
+    for level in (0, 7):
+        wa, we, wv = fine_window(grid, lambda az, el: np.full(az.shape, level), (10000, 1500))
+        assert fm.recentre_trigger(grid, wa, we, wv) is None
+    search = fm.run_search(SMALL, grid, lambda az, el: np.zeros(az.shape))
+    assert search.fine == []
+
+
+def test_untriggered_windows_add_nothing():
+    grid = small_grid(recentre_along=21, recentre_across=11)
+    value = bowl([(10000, 1100), (20000, 1500)])
+    entries = [fm.Valley(20000, 1500, 0), fm.Valley(10000, 1600, 0)]
+    search = fm.run_search(SMALL, grid, value, entries=entries)
+    assert sorted((v.az, v.el) for v in search.candidates) == [(10000, 1100), (20000, 1500)]
+
+
+def test_track_dwell_runs_the_recentre_pass():
+    grid = small_grid(recentre_along=21, recentre_across=11)
+    search = fm.run_search(SMALL, grid, bowl([(10000, 1100)]), seeds=[(10000, 1600)])
+    assert [(v.az, v.el) for v in search.fine] == [(10000, 1100)]
+
+
+def test_recentre_sizes_and_profile_validity():
+    grid = small_grid()
+    assert fm.recentre_sizes(SMALL, grid) == (SMALL.recentre_along, SMALL.recentre_across)
+    assert fm.recentre_sizes(LARGE, grid) == (LARGE.recentre_along, LARGE.recentre_across)
+    with pytest.raises(ValueError):
+        fm.profile_valid(grid)
+    assert fm.profile_valid(small_grid(recentre_along=0, recentre_across=0))
+    assert fm.profile_valid(small_grid(recentre_along=63, recentre_across=3))
+    for along, across in ((2, 11), (21, 1), (65, 11), (21, 64)):
+        assert not fm.profile_valid(small_grid(recentre_along=along, recentre_across=across))
+    short = small_grid(el_step=100, el_count=5, fine_size=3, recentre_along=21,
+                       recentre_across=21)
+    assert fm.profile_valid(short)
+    assert not fm.profile_valid(dataclasses.replace(short, recentre_along=23))
+    assert not fm.profile_valid(dataclasses.replace(short, recentre_across=23))
+    assert fm.recentre_pass(SMALL, small_grid(recentre_along=0, recentre_across=63)) == 0
+
+
+def test_recentre_register_is_written_only_when_set():
+    cfg = gen_cases.config(SMALL)
+    assert not any(address == fm.REG_RECENTRE + 4 * p for address, _ in
+                   fm.register_writes(SMALL, cfg) for p in range(4))
+    cfg.grids[2] = dataclasses.replace(cfg.grids[2], recentre_along=0)
+    writes = dict(fm.register_writes(SMALL, cfg))
+    assert writes[fm.REG_RECENTRE + 8] == SMALL.recentre_across << 16
+    cfg.grids[2] = dataclasses.replace(cfg.grids[2], recentre_along=9, recentre_across=7)
+    assert dict(fm.register_writes(SMALL, cfg))[fm.REG_RECENTRE + 8] == 9 | (7 << 16)
+
+
+def test_recentre_trigger_and_edge_point_open_within_ranges():
+    grid = small_grid(fine_size=5)
+    wa, we = np.meshgrid(10000 + 20 * np.arange(5), 1000 + 20 * np.arange(5), indexing='ij')
+    low = np.full(wa.shape, 100)
+    high = np.full(wa.shape, 110)
+    low[2, 2], high[2, 2] = 50, 60
+    assert fm.recentre_choices(grid, wa, we, low, high) == ([], True)
+    low[2, 0], high[2, 0] = 20, 30
+    assert fm.recentre_choices(grid, wa, we, low, high) == ([(10040, 1000, 'low')], True)
+    low[2, 0], high[2, 0] = 55, 65
+    assert fm.recentre_choices(grid, wa, we, low, high) == ([(10040, 1000, 'low')], False)
+    low[4, 3], high[4, 3] = 58, 70
+    choices, sure = fm.recentre_choices(grid, wa, we, low, high)
+    assert sorted(choices) == [(10040, 1000, 'low'), (10080, 1060, 'last')] and not sure
+
+
+def test_open_recentre_valley_may_be_absent():
+    grid = small_grid(recentre_along=21, recentre_across=11)
+    value = bowl([(10000, 1100)])
+
+    def range_fn(az, el):
+        codes = value(az, el).astype(np.int64)
+        inside = (np.abs(az - 10000) < 200) & (np.abs(el - 1600) < 200)
+        return np.where(inside, codes >> 4, codes), np.where(inside, codes, codes)
+    entry = fm.Valley(10000, 1600, 0)
+    sure = fm.run_search(SMALL, grid, value, entries=[entry], range_fn=lambda a, e: (
+        value(a, e).astype(np.int64), value(a, e).astype(np.int64)))
+    assert sure.open_points == set()
+    assert any((v.az, v.el) == (10000, 1100) and v.sure for v in sure.fine_possible)
+    search = fm.run_search(SMALL, grid, value, entries=[entry], range_fn=range_fn)
+    assert search.open_points == {(10000, 1100)}
+    assert all(not v.sure for v in search.fine_possible if v.el < 1400)
+
+
 def test_det_g_low_gives_no_sources():
     case = gen_cases.build_case('paper_small')
     case.cfg.alpha = [0] * SMALL.k
