@@ -40,8 +40,8 @@ wrappers ``fg_doa_small`` and ``fg_doa_large`` fix them.
      - 10
      - 13
    * - re-centre window at reset, ``RECENTRE_ALONG x RECENTRE_ACROSS``
-     - 21 x 11
-     - 45 x 21
+     - 33 x 5
+     - 63 x 7
 
 There is one clock, ``clk_i`` (600 MHz in the reference flow), and one
 synchronous active-low reset, ``rst_ni``. Every port is in this domain.
@@ -1333,6 +1333,23 @@ The reset sizes (see "Builds") are the smallest that hold the largest offset
 of the emitter from its fine window that the reference model measured at the
 conditions below, within the latency target of the large build.
 
+We measured single emitters of the reference paper's polarization at 113
+random azimuths below 6 degrees elevation, at 30 dB and 2,048 snapshots, on
+the small build's paper grid and in the large build's target configuration.
+An emitter counts as lost when the reported source is more than 3 degrees
+from it. Without the pass 49 of 113 are lost in each build, and none at the
+reset sizes. In the 100 dwells of the paper-accuracy test the float64 model
+reports a sidelobe in place of the emitter in 12 dwells without the pass and
+in none with it, and the fixed-point model stays within one fine step of the
+float64 model in all 100. The emitter's valley lay up to 30 fine steps beyond
+the edge of its fine window in the small build and up to 60 in the large
+build, in both cases from a lowest row near 6 degrees down to the horizon, and
+at most 1 and 2 fine steps across. This gives 33 x 5 and 63 x 7. The latency
+target of the large build's target configuration is 36,000 clocks, 13 of
+which are kept for a later front-end unit, and this leaves
+``RECENTRE_ALONG x RECENTRE_ACROSS <= 1,006``. At the reset sizes the pass adds
+``T_R = 2,727`` clocks, and ``T = 32,597``.
+
 Merge
 ^^^^^
 
@@ -1631,10 +1648,10 @@ of its fine windows, so for a track dwell
 
 In the large build's target configuration (six sweeps, azimuth 0 to 358 degrees
 and elevation 0 to 90 degrees at 2 degrees, six 41x41 fine windows, no middle
-pass, the re-centre pass at its reset size of 45 x 21) this gives
-``T_front = 29``, ``T_A = 11,051``, ``T_R = 5,751`` and ``T_B = 24,540``, so
-``T = 35,621`` clocks. A track dwell of the same configuration has
-``T_B = 16,098`` and ``T = 27,179``. With the re-centre pass off the same
+pass, the re-centre pass at its reset size of 63 x 7) this gives
+``T_front = 29``, ``T_A = 11,051``, ``T_R = 2,727`` and ``T_B = 21,516``, so
+``T = 32,597`` clocks. A track dwell of the same configuration has
+``T_B = 13,074`` and ``T = 24,155``. With the re-centre pass off the same
 configuration gives ``T = 29,870``, and a track dwell ``T = 21,428``. ``LATENCY`` reads ``T`` for the most recent result. No
 stage ever waits: a handoff that finds the next stage busy ends the dwell with
 an overrun record. Late, overrun and profile records are not at a fixed
@@ -1659,12 +1676,12 @@ record.
 
 A track dwell that follows a search dwell is bounded by the search dwell's
 longer ``T_B``. In the target configuration its stage B start must come at
-least 24,542 clocks after that of the search dwell, and with the same sweep
+least 21,518 clocks after that of the search dwell, and with the same sweep
 count so must its last beat after the search dwell's last beat. A track dwell
 of 4,096 snapshots at decimation 1 therefore needs its first beat at least
-8,162 clocks after the search dwell's last beat, and one that follows with no
-gap needs at least 6,136 snapshots. Track dwells that follow track dwells are
-bounded by stage A (``T_A - D_A = 11,002`` clocks) and stage B (16,100
+5,138 clocks after the search dwell's last beat, and one that follows with no
+gap needs at least 5,380 snapshots. Track dwells that follow track dwells are
+bounded by stage A (``T_A - D_A = 11,002`` clocks) and stage B (13,076
 clocks), so track dwells of 4,096 snapshots (16,384 clocks) run back to back. A dwell that stage A refuses never reaches stage B, and the next dwell
 is measured against the last dwell each stage took.
 

@@ -95,8 +95,8 @@ class Build:
 
 
 BUILDS = {
-    'small': Build('small', 10, 3, 14, 2, 21, 11),
-    'large': Build('large', 16, 6, 34, 1, 45, 21),
+    'small': Build('small', 10, 3, 14, 2, 33, 5),
+    'large': Build('large', 16, 6, 34, 1, 63, 7),
 }
 
 

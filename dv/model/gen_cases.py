@@ -374,11 +374,13 @@ CASES = {
 TEST_TIME = {'large_back_to_back'}
 
 # Stage timing of the small build with grid profile 0 and five sweeps: stage B from the
-# search unit's duration formula and the polarization pass, stage A the rest of the measured
-# latency. A margin of 1,000 clocks keeps every overrun decision of a case clear of these
-# estimates.
-SMALL_PROFILE0 = fm.StageTiming(handoff=30, stage_a=5300,
-                                stage_b=8650 + fm.polar_pass(fm.BUILDS['small']), margin=1000)
+# search unit's duration formula, the re-centre pass at reset and the polarization pass, stage A
+# the rest of the measured latency. A margin of 1,000 clocks keeps every overrun decision of a
+# case clear of these estimates.
+SMALL_PROFILE0 = fm.StageTiming(
+    handoff=30, stage_a=5300,
+    stage_b=8650 + fm.recentre_pass(fm.BUILDS['small'], small_grids()[0])
+    + fm.polar_pass(fm.BUILDS['small']), margin=1000)
 TIMING = {'overrun': SMALL_PROFILE0, 'sequencing': SMALL_PROFILE0}
 
 

@@ -435,9 +435,15 @@ def test_thresholds_follow_the_reset_values():
 def test_latency_of_the_target_configuration():
     grid = gen_cases.large_grids()[0]
     terms = fm.latency_terms(LARGE, grid, 6)
-    assert (terms['front'], terms['stage_a'], terms['stage_b']) == (29, 11051, 24540)
-    assert fm.recentre_pass(LARGE, grid) == 5751
-    assert fm.latency(LARGE, grid, 6) == 35621
+    assert (terms['front'], terms['stage_a'], terms['stage_b']) == (29, 11051, 21516)
+    assert fm.recentre_pass(LARGE, grid) == 2727
+    assert fm.latency(LARGE, grid, 6) == 32597
+    wide = dataclasses.replace(grid, recentre_along=45, recentre_across=21)
+    assert fm.recentre_pass(LARGE, wide) == 5751
+    assert fm.latency_terms(LARGE, wide, 6)['stage_b'] == 24540
+    assert fm.latency(LARGE, wide, 6) == 35621
+    assert fm.latency_terms(LARGE, wide, 6, track=True)['stage_b'] == 16098
+    assert fm.latency(LARGE, wide, 6, track=True) == 27179
     off = dataclasses.replace(grid, recentre_along=0, recentre_across=63)
     assert fm.latency(LARGE, off, 6) == 29870
     assert fm.latency(LARGE, off, 6, track=True) == 21428
@@ -1356,12 +1362,15 @@ def test_track_window_across_the_seam():
 def test_track_stage_b_of_the_target_configuration():
     grid = gen_cases.large_grids()[0]
     terms = fm.latency_terms(LARGE, grid, 6, track=True)
-    assert (terms['stage_a'], terms['stage_b'], terms['total']) == (11051, 16098, 27179)
-    assert fm.latency(LARGE, grid, 6) == 35621
+    assert (terms['stage_a'], terms['stage_b'], terms['total']) == (11051, 13074, 24155)
+    assert fm.latency(LARGE, grid, 6) == 32597
     search_b = fm.latency_terms(LARGE, grid, 6)['stage_b']
-    assert search_b + fm.STAGE_B_GAP == 24542
+    assert search_b + fm.STAGE_B_GAP == 21518
     assert terms['stage_a'] - fm.stage_a_early(LARGE) == 11002
-    assert terms['stage_b'] + fm.STAGE_B_GAP == 16100
+    assert terms['stage_b'] + fm.STAGE_B_GAP == 13076
+    # A track dwell of 4,096 snapshots after a search dwell of the same sweeps
+    assert search_b + fm.STAGE_B_GAP - 4 * (4096 - 1) == 5138
+    assert -(-(search_b + fm.STAGE_B_GAP) // 4) == 5380
 
 
 def test_track_with_dump_is_out_of_range():
