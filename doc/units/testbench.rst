@@ -20,7 +20,7 @@ the test's work folder together with the snapshot stimulus and the expected
 records. The testbench reads the folder from ``+work=``. The generators call
 the reference model in ``dv/model`` for every expected record, so no expected
 value comes from the design. ``gen_registers.py``, ``gen_dwells.py``,
-``gen_emitters.py``, ``gen_ring.py``, ``gen_handoff.py``, ``gen_commits.py``, ``gen_polar.py``, ``gen_track.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
+``gen_emitters.py``, ``gen_ring.py``, ``gen_handoff.py``, ``gen_commits.py``, ``gen_polar.py``, ``gen_track.py``, ``gen_recentre.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
 the name of the work folder, which the test runner sets to the test name.
 
 Components
@@ -659,6 +659,48 @@ degrees one fine step from its direction) is held to the model only.
      - (45, 45) at elevation 10 degrees with ``NOISE_FLOOR`` set so that ``r = 1``: the tilt of the dominant component (35.7 degrees) within 6 degrees, not the major axis
    * - ``top_polar_marks``, ``top_polar_marks_large``
      - a circular and a strongly elliptical emitter at 40 dB and 8,192 snapshots, whose marks the bounds leave open and which are held to their own codes, and a linear emitter at elevation 2 degrees with the elevation mark
+
+The re-centre tests (``gen_recentre.py``) find the fine window that triggers
+from the model's own codes, with the model's trigger rule, and print the edge
+that holds ``E`` and the re-centre window it gives for every window of every
+result. Where a test aims at an edge, the generator takes the first emitter of
+a short list near a coarse point whose own window triggers on that edge, whose
+re-centre window holds it and whose lowest merged valley is its own, so the
+cases follow the reset sizes. Most of them run on a copy of the target profile
+with a fine window of seven points at 0.2 degree, which ends 0.6 degree from
+its coarse valley, so an emitter about 0.9 degree away lies beyond it.
+
+A source counts as near its emitter within three fine steps in azimuth and the
+merge separation (24 fine steps) in elevation. Noise splits one valley into
+fine valleys up to two fine steps apart in azimuth, and the lattice adds one.
+Near the array plane the valley is long in elevation, and the merge takes
+valleys within the separation for one emitter. A lost emitter is reported
+from a sidelobe tens of degrees away, or from the next coarse cell, so the
+azimuth bound alone tells a found emitter from a lost one. Every result also
+reads ``LATENCY`` at the specification's figure, which the generator holds to
+the model's latency with the pass off plus ``T_R``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - ``top_recentre_elevations``, ``top_recentre_elevations_large``
+     - one emitter per dwell at elevations 1, 3 and 5 degrees and eight azimuths on the target profile at the reset sizes, 25 dB, every source within one fine step of the float64 model and near its emitter; a float64 source that misses its emitter is printed and its truth line kept, so the simulation fails on it too
+   * - ``top_recentre_edges``, ``top_recentre_edges_large``
+     - emitters beyond the seven-point window's lowest row, highest row, first column and last column, and beyond two corners, each found by the re-centre window of the window that misses it
+   * - ``top_recentre_seam``, ``top_recentre_seam_large``
+     - re-centre windows across the 0/360 degree seam placed beyond a row and beyond a column, and re-centre windows shifted into the elevation range at its top (0 to 30 degrees) and at its bottom (a low emitter on the target profile)
+   * - ``top_recentre_two_windows``, ``top_recentre_two_windows_large``
+     - a low emitter whose valley lies in one window and in a re-centre window, reported once in automatic mode
+   * - ``top_recentre_zenith``, ``top_recentre_zenith_large``
+     - a search on a zenith emitter, a track dwell on its zenith seed whose window triggers nothing and reports the source at its centre column, and an all-zero dwell at the same latency
+   * - ``top_recentre_sizes``, ``top_recentre_sizes_large``
+     - re-centre sizes at and past every bound at the push (even, 1, 65, 127, 0 across with the pass on, past the elevation range in either orientation), any ``RECENTRE_ACROSS`` taken with the pass off, then two commits between push and start that make a queued profile invalid, each giving a profile record with a valid dwell on the next beat
+   * - ``top_recentre_off``, ``top_recentre_off_large``
+     - ``RECENTRE_ALONG = 0`` with a nonzero ``RECENTRE_ACROSS`` beside the same stimulus with the pass on, on the target and the seven-point profile: the latency of the release without the pass, and at least one result that the pass changes
+   * - ``top_recentre_track``, ``top_recentre_track_large``
+     - track dwells behind a search on two emitters while one moves one and a half window reaches in azimuth between dwells, each time followed by its re-centre window
 
 Random traffic
 ~~~~~~~~~~~~~~
