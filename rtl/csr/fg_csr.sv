@@ -3,8 +3,10 @@ module fg_csr
   import fg_pkg::*;
   import fg_csr_pkg::*;
 #(
-  parameter int unsigned N     = 16,
-  parameter int unsigned M_MAX = 6
+  parameter int unsigned N                     = 16,
+  parameter int unsigned M_MAX                 = 6,
+  parameter int unsigned RECENTRE_ALONG_RESET  = 0,  // both set by the build wrappers
+  parameter int unsigned RECENTRE_ACROSS_RESET = 0
 ) (
   input  logic            clk_i,
   input  logic            rst_ni,
@@ -55,6 +57,8 @@ module fg_csr
   function automatic logic reg_mapped(input logic [AXIL_ADDR_W-1:2] word);
     logic mapped;
     if (word[11:7] == GRID_PAGE) begin
+      mapped = 1'b1;
+    end else if (word[11:4] == RECENTRE_PAGE) begin
       mapped = 1'b1;
     end else if (word[11:8] == ALPHA_PAGE) begin
       mapped = (word[7:2] < 6'(K));
@@ -434,7 +438,9 @@ module fg_csr
   logic [PROFILES-1:0] next_profile_ok;
 
   fg_csr_sets #(
-    .N(N)
+    .N                    (N),
+    .RECENTRE_ALONG_RESET (RECENTRE_ALONG_RESET),
+    .RECENTRE_ACROSS_RESET(RECENTRE_ACROSS_RESET)
   ) u_sets (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -592,6 +598,13 @@ module fg_csr
         GRID_FINE: read_data = {9'd0, read_grid.fine_size, read_grid.fine_step};
         GRID_MID: read_data = {9'd0, read_grid.mid_size, read_grid.mid_step};
       endcase
+    end else if (rd_addr_q[11:4] == RECENTRE_PAGE) begin
+      read_data = {
+        9'd0,
+        working.grid[rd_addr_q[3:2]].recentre_across,
+        9'd0,
+        working.grid[rd_addr_q[3:2]].recentre_along
+      };
     end else if (rd_addr_q[11:8] == ALPHA_PAGE) begin
       read_data = word_t'(working.alpha[rd_addr_q[4:2]]);
     end else if (rd_addr_q[11:8] == CAL_PAGE) begin

@@ -102,11 +102,15 @@ module fg_csr_chk
     longint rows;
     longint fine;
     longint mid;
+    longint along;
+    longint across;
     longint el_step;
     for (int p = 0; p < PROFILES; p++) begin
       rows = longint'(set.grid[p].el_count);
       fine = longint'(set.grid[p].fine_size);
       mid = longint'(set.grid[p].mid_size);
+      along = longint'(set.grid[p].recentre_along);
+      across = longint'(set.grid[p].recentre_across);
       el_step = longint'(set.grid[p].el_step);
       valid[p] = set.grid[p].az_count != '0 && rows >= 1 && rows <= longint'(EL_ROWS_MAX)
           && set.grid[p].az_step != '0 && longint'(set.grid[p].az_start) <= 35999
@@ -120,7 +124,12 @@ module fg_csr_chk
           && (fine - 1) * longint'(set.grid[p].fine_step)
              <= (rows - 1) * longint'(set.grid[p].el_step)
           && (mid == 0 || (mid - 1) * longint'(set.grid[p].mid_step)
-                          <= (rows - 1) * longint'(set.grid[p].el_step));
+                          <= (rows - 1) * longint'(set.grid[p].el_step))
+          && (along == 0
+              || (along % 2 == 1 && along >= 3 && along < longint'(EL_ROWS_MAX)
+                  && across % 2 == 1 && across >= 3 && across < longint'(EL_ROWS_MAX)
+                  && ((along > across ? along : across) - 1) * longint'(set.grid[p].fine_step)
+                     <= (rows - 1) * longint'(set.grid[p].el_step)));
     end
     return valid;
   endfunction

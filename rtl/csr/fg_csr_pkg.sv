@@ -56,8 +56,10 @@ package fg_csr_pkg;
   localparam addr_t REG_POL_RATIO = 12'h0F0;
   localparam addr_t REG_POL_EL_MIN = 12'h0F4;
 
-  // Arrays: grid profiles at 0x100 + 0x20p, ALPHA at 0x200 + 4k, CAL at 0x300 + 8n
+  // Arrays: grid profiles at 0x100 + 0x20p, RECENTRE at 0x180 + 4p, ALPHA at 0x200 + 4k,
+  // CAL at 0x300 + 8n
   localparam logic [4:0] GRID_PAGE = 5'b00010;
+  localparam logic [7:0] RECENTRE_PAGE = 8'h18;
   localparam logic [3:0] ALPHA_PAGE = 4'h2;
   localparam logic [3:0] CAL_PAGE = 4'h3;
   localparam logic [2:0] GRID_AZ_START = 3'd0;

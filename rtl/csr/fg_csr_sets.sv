@@ -3,7 +3,9 @@ module fg_csr_sets
   import fg_pkg::*;
   import fg_csr_pkg::*;
 #(
-  parameter int unsigned N = 16
+  parameter int unsigned N = 16,
+  parameter int unsigned RECENTRE_ALONG_RESET,
+  parameter int unsigned RECENTRE_ACROSS_RESET
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
@@ -62,6 +64,10 @@ module fg_csr_sets
     for (int n = 0; n < N; n++) begin
       set.cal[n][0] = CAL_UNITY;
     end
+    for (int p = 0; p < PROFILES; p++) begin
+      set.grid[p].recentre_along  = WIN_W'(RECENTRE_ALONG_RESET);
+      set.grid[p].recentre_across = WIN_W'(RECENTRE_ACROSS_RESET);
+    end
     return set;
   endfunction
 
@@ -79,6 +85,8 @@ module fg_csr_sets
   logic [2:0] grid_field;
   logic alpha_write;
   logic cal_write;
+  logic recentre_write;
+  logic [PROFILE_W-1:0] recentre_profile;
   logic [$clog2(K_MAX)-1:0] alpha_index;
   logic [$clog2(N_MAX)-1:0] cal_index;
   logic cal_imag;
@@ -88,6 +96,7 @@ module fg_csr_sets
   // verilator lint_off UNUSEDSIGNAL
   word_t fine_word;
   word_t mid_word;
+  word_t recentre_word;
   // verilator lint_on UNUSEDSIGNAL
 
   assign grid_profile = write_addr_i[6:5];
@@ -95,9 +104,11 @@ module fg_csr_sets
   assign alpha_index = write_addr_i[4:2];
   assign cal_index = write_addr_i[6:3];
   assign cal_imag = write_addr_i[2];
+  assign recentre_profile = write_addr_i[3:2];
   assign grid_write = write_i && (write_addr_i[11:7] == GRID_PAGE);
   assign alpha_write = write_i && write_hit_i && (write_addr_i[11:8] == ALPHA_PAGE);
   assign cal_write = write_i && write_hit_i && (write_addr_i[11:8] == CAL_PAGE);
+  assign recentre_write = write_i && (write_addr_i[11:4] == RECENTRE_PAGE);
 
   assign fine_word = merge(
       {
@@ -109,6 +120,16 @@ module fg_csr_sets
   assign mid_word = merge(
       {
         9'd0, working_q.grid[grid_profile].mid_size, working_q.grid[grid_profile].mid_step
+      },
+      write_data_i,
+      write_strb_i
+  );
+  assign recentre_word = merge(
+      {
+        9'd0,
+        working_q.grid[recentre_profile].recentre_across,
+        9'd0,
+        working_q.grid[recentre_profile].recentre_along
       },
       write_data_i,
       write_strb_i
@@ -189,6 +210,10 @@ module fg_csr_sets
       endcase
       working_d.grid[grid_profile] = grid;
     end
+    if (recentre_write) begin
+      working_d.grid[recentre_profile].recentre_along  = recentre_word[6:0];
+      working_d.grid[recentre_profile].recentre_across = recentre_word[22:16];
+    end
 
     // Pointing angles and calibration
     if (alpha_write) begin
@@ -235,13 +260,15 @@ module fg_csr_sets
   // PROFILE CHECK
   // A profile is valid when its starts, steps, counts and window sizes are in
   // range, the coarse grid neither overlaps itself in azimuth nor passes the
-  // zenith, and both window passes fit the elevation range. The products are
+  // zenith, and the window passes fit the elevation range. The products are
   // formed here, in two stages behind the working set like the full-circle
   // flag, so that the dwell start only selects a settled bit. For an odd
   // size, size - 1 is the size with bit 0 cleared. The elevation top is
   // checked as the span against the room left above EL_START, which keeps an
   // adder out of the second stage. EL_STEP >= 1 needs no term of its own,
   // because a fine window with FINE_STEP >= 1 only fits a span of 2 or more.
+  // The re-centre window must fit in either orientation, so both of its sizes
+  // get a product of their own and no max() sits in front of a multiplier.
   localparam int unsigned SPAN_W = WIN_W + ANGLE_W;
   localparam int unsigned MIN_WINDOW = 3;
   localparam logic [ANGLE_W-1:0] AZ_START_MAX = ANGLE_W'(FULL_CIRCLE - 1);
@@ -249,8 +276,11 @@ module fg_csr_sets
 
   logic [PROFILES-1:0]             shape_ok_q;
   logic [PROFILES-1:0]             mid_used_q;
+  logic [PROFILES-1:0]             recentre_used_q;
   logic [PROFILES-1:0][SPAN_W-1:0] fine_span_q;
   logic [PROFILES-1:0][SPAN_W-1:0] mid_span_q;
+  logic [PROFILES-1:0][SPAN_W-1:0] along_span_q;
+  logic [PROFILES-1:0][SPAN_W-1:0] across_span_q;
   logic [PROFILES-1:0][SPAN_W-1:0] el_span_q;
   logic [PROFILES-1:0][ANGLE_W-1:0] el_room_q;  // 9000 - EL_START
   logic [PROFILES-1:0]             working_ok_q;
@@ -264,13 +294,16 @@ module fg_csr_sets
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      shape_ok_q   <= '0;
-      mid_used_q   <= '0;
-      fine_span_q  <= '0;
-      mid_span_q   <= '0;
-      el_span_q    <= '0;
-      el_room_q    <= '0;
-      working_ok_q <= '0;
+      shape_ok_q      <= '0;
+      mid_used_q      <= '0;
+      recentre_used_q <= '0;
+      fine_span_q     <= '0;
+      mid_span_q      <= '0;
+      along_span_q    <= '0;
+      across_span_q   <= '0;
+      el_span_q       <= '0;
+      el_room_q       <= '0;
+      working_ok_q    <= '0;
     end else begin
       for (int p = 0; p < PROFILES; p++) begin
         shape_ok_q[p] <= working_q.grid[p].az_count != '0 && working_q.grid[p].el_count != '0
@@ -278,6 +311,9 @@ module fg_csr_sets
                          && window_ok(working_q.grid[p].fine_size)
                          && (working_q.grid[p].mid_size == '0
                              || window_ok(working_q.grid[p].mid_size))
+                         && (working_q.grid[p].recentre_along == '0
+                             || (window_ok(working_q.grid[p].recentre_along)
+                                 && window_ok(working_q.grid[p].recentre_across)))
                          && working_q.grid[p].az_step != '0
                          && working_q.grid[p].az_start <= AZ_START_MAX
                          && working_q.grid[p].el_start <= ZENITH
@@ -285,15 +321,22 @@ module fg_csr_sets
                          && (working_q.grid[p].mid_size == '0
                              || working_q.grid[p].mid_step != '0);
         mid_used_q[p] <= working_q.grid[p].mid_size != '0;
+        recentre_used_q[p] <= working_q.grid[p].recentre_along != '0;
         fine_span_q[p] <= SPAN_W'({working_q.grid[p].fine_size[WIN_W-1:1], 1'b0})
                           * SPAN_W'(working_q.grid[p].fine_step);
         mid_span_q[p] <= SPAN_W'({working_q.grid[p].mid_size[WIN_W-1:1], 1'b0})
                          * SPAN_W'(working_q.grid[p].mid_step);
+        along_span_q[p] <= SPAN_W'({working_q.grid[p].recentre_along[WIN_W-1:1], 1'b0})
+                           * SPAN_W'(working_q.grid[p].fine_step);
+        across_span_q[p] <= SPAN_W'({working_q.grid[p].recentre_across[WIN_W-1:1], 1'b0})
+                            * SPAN_W'(working_q.grid[p].fine_step);
         el_span_q[p] <= SPAN_W'(working_q.grid[p].el_count - 1'b1)
                         * SPAN_W'(working_q.grid[p].el_step);
         el_room_q[p] <= ZENITH - working_q.grid[p].el_start;
         working_ok_q[p] <= shape_ok_q[p] && fine_span_q[p] <= el_span_q[p]
                            && (!mid_used_q[p] || mid_span_q[p] <= el_span_q[p])
+                           && (!recentre_used_q[p] || (along_span_q[p] <= el_span_q[p]
+                                                       && across_span_q[p] <= el_span_q[p]))
                            && el_span_q[p] <= SPAN_W'(el_room_q[p])
                            && circle_span[p] <= (AZ_COUNT_W + ANGLE_W)'(FULL_CIRCLE);
       end

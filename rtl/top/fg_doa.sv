@@ -5,7 +5,9 @@ module fg_doa
   parameter int unsigned N        = 16,
   parameter int unsigned M_MAX    = 6,
   parameter int unsigned COV_MACS = 34,
-  parameter int unsigned SPEC_II  = 1
+  parameter int unsigned SPEC_II  = 1,
+  parameter int unsigned RECENTRE_ALONG_RESET,
+  parameter int unsigned RECENTRE_ACROSS_RESET
 ) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
@@ -276,8 +278,10 @@ module fg_doa
   );
 
   fg_csr #(
-    .N    (N),
-    .M_MAX(M_MAX)
+    .N                    (N),
+    .M_MAX                (M_MAX),
+    .RECENTRE_ALONG_RESET (RECENTRE_ALONG_RESET),
+    .RECENTRE_ACROSS_RESET(RECENTRE_ACROSS_RESET)
   ) u_csr (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),

@@ -52,10 +52,12 @@ module fg_doa_large
 );
 
   fg_doa #(
-    .N       (16),
-    .M_MAX   (6),
-    .COV_MACS(34),
-    .SPEC_II (1)
+    .N                    (16),
+    .M_MAX                (6),
+    .COV_MACS             (34),
+    .SPEC_II              (1),
+    .RECENTRE_ALONG_RESET (45),
+    .RECENTRE_ACROSS_RESET(21)
   ) u_doa (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),

@@ -52,10 +52,12 @@ module fg_doa_small
 );
 
   fg_doa #(
-    .N       (10),
-    .M_MAX   (3),
-    .COV_MACS(14),
-    .SPEC_II (2)
+    .N                    (10),
+    .M_MAX                (3),
+    .COV_MACS             (14),
+    .SPEC_II              (2),
+    .RECENTRE_ALONG_RESET (21),
+    .RECENTRE_ACROSS_RESET(11)
   ) u_doa (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
