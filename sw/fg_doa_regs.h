@@ -69,6 +69,7 @@
 #define FG_EL_COUNT(p)          (FG_GRID_BASE(p) + 0x14u)
 #define FG_FINE(p)              (FG_GRID_BASE(p) + 0x18u)
 #define FG_MID(p)               (FG_GRID_BASE(p) + 0x1Cu)
+#define FG_RECENTRE(p)          (0x180u + 4u * (p))
 
 /* Pointing angles k < N/2, calibration n < N */
 #define FG_ALPHA(k)             (0x200u + 4u * (k))
@@ -179,6 +180,10 @@
 #define FG_WINDOW_STEP_MASK     0x0000FFFFu
 #define FG_WINDOW_SIZE_SHIFT    16
 #define FG_WINDOW_SIZE_MASK     0x007F0000u
+#define FG_RECENTRE_ALONG_SHIFT  0
+#define FG_RECENTRE_ALONG_MASK   0x0000007Fu   /* 0 skips the re-centre pass */
+#define FG_RECENTRE_ACROSS_SHIFT 16
+#define FG_RECENTRE_ACROSS_MASK  0x007F0000u
 #define FG_CAL_MASK             0x0003FFFFu
 #define FG_CAL_FRAC             16
 #define FG_FULL_CIRCLE          36000u
