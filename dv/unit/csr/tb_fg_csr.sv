@@ -7,8 +7,10 @@
 module tb_fg_csr
   import fg_pkg::*;
 #(
-  parameter int unsigned N     = 16,
-  parameter int unsigned M_MAX = 6
+  parameter int unsigned N                     = 16,
+  parameter int unsigned M_MAX                 = 6,
+  parameter int unsigned RECENTRE_ALONG_RESET  = 45,
+  parameter int unsigned RECENTRE_ACROSS_RESET = 21
 );
 
   localparam int unsigned K = N / 2;
@@ -75,8 +77,10 @@ module tb_fg_csr
   logic irq;
 
   fg_csr #(
-      .N    (N),
-      .M_MAX(M_MAX)
+      .N                    (N),
+      .M_MAX                (M_MAX),
+      .RECENTRE_ALONG_RESET (RECENTRE_ALONG_RESET),
+      .RECENTRE_ACROSS_RESET(RECENTRE_ACROSS_RESET)
   ) dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
@@ -210,6 +214,10 @@ module tb_fg_csr
     regs.push_back(entry);
   endfunction
 
+  localparam logic [31:0] RECENTRE_RESET_WORD = {
+    9'd0, 7'(RECENTRE_ACROSS_RESET), 9'd0, 7'(RECENTRE_ALONG_RESET)
+  };
+
   function automatic void build_table();
     regs.delete();
     add(12'h000, ACCESS_RO, {16'h4647, 4'd0, 4'(M_MAX), 8'(N)}, 0, "BUILD");
@@ -278,6 +286,10 @@ module tb_fg_csr
       add(base + 12'h14, ACCESS_RW, 0, 32'h7F, $sformatf("EL_COUNT[%0d]", p));
       add(base + 12'h18, ACCESS_RW, 0, 32'h7F_FFFF, $sformatf("FINE[%0d]", p));
       add(base + 12'h1C, ACCESS_RW, 0, 32'h7F_FFFF, $sformatf("MID[%0d]", p));
+    end
+    for (int p = 0; p < 4; p++) begin
+      add(12'h180 + 12'(4 * p), ACCESS_RW, RECENTRE_RESET_WORD, 32'h7F_007F,
+          $sformatf("RECENTRE[%0d]", p));
     end
     for (int k = 0; k < int'(K); k++) begin
       add(12'h200 + 12'(4 * k), ACCESS_RW, 0, 32'hFFFF, $sformatf("ALPHA[%0d]", k));
@@ -438,6 +450,7 @@ module tb_fg_csr
       if (!mapped(
               addr
           ) && (word % 3 == 0 || addr < 12'h100 || addr[7:0] < 8'h10 ||
+                (addr >= 12'h190 && addr < 12'h1A0) ||
                 (addr >= 12'h200 + 12'(4 * K) && addr < 12'h220) ||
                 (addr >= 12'h300 + 12'(8 * N) && addr < 12'h380))) begin
         bfm.read(addr, data, resp);
@@ -453,7 +466,7 @@ module tb_fg_csr
 
   task automatic test_strobes();
     logic [11:0] addrs[$];
-    addrs = '{12'h020, 12'h0A0, 12'h074, 12'h058, 12'h090, 12'h118, 12'h300};
+    addrs = '{12'h020, 12'h0A0, 12'h074, 12'h058, 12'h090, 12'h118, 12'h184, 12'h300};
     foreach (addrs[i]) begin
       logic [31:0] mask;
       logic [31:0] value;
@@ -857,6 +870,10 @@ module tb_fg_csr
     for (int n = 0; n < int'(N); n++) begin
       set.cal[n][0] = 18'h1_0000;
     end
+    for (int p = 0; p < PROFILES; p++) begin
+      set.grid[p].recentre_along  = 7'(RECENTRE_ALONG_RESET);
+      set.grid[p].recentre_across = 7'(RECENTRE_ACROSS_RESET);
+    end
     return set;
   endfunction
 
@@ -865,9 +882,15 @@ module tb_fg_csr
     longint fine;
     longint mid;
     longint rows;
-    fine = longint'(grid.fine_size);
-    mid  = longint'(grid.mid_size);
-    rows = longint'(grid.el_count);
+    longint along;
+    longint across;
+    longint widest;
+    fine   = longint'(grid.fine_size);
+    mid    = longint'(grid.mid_size);
+    rows   = longint'(grid.el_count);
+    along  = longint'(grid.recentre_along);
+    across = longint'(grid.recentre_across);
+    widest = (along > across) ? along : across;
     if (grid.az_count == 0 || rows < 1 || rows > 64) return 1'b0;
     if (grid.az_step == 0 || grid.az_start > 35999) return 1'b0;
     if (longint'(grid.az_count) * longint'(grid.az_step) > 36000) return 1'b0;
@@ -878,6 +901,13 @@ module tb_fg_csr
     if ((fine - 1) * longint'(grid.fine_step) > (rows - 1) * longint'(grid.el_step)) return 1'b0;
     if (mid != 0 && (mid - 1) * longint'(grid.mid_step) > (rows - 1) * longint'(grid.el_step)) begin
       return 1'b0;
+    end
+    if (along != 0) begin
+      if (along % 2 != 1 || along < 3 || along > 63) return 1'b0;
+      if (across % 2 != 1 || across < 3 || across > 63) return 1'b0;
+      if ((widest - 1) * longint'(grid.fine_step) > (rows - 1) * longint'(grid.el_step)) begin
+        return 1'b0;
+      end
     end
     return 1'b1;
   endfunction
@@ -940,6 +970,44 @@ module tb_fg_csr
     endcase
   endfunction
 
+  // Re-centre sizes that fit the elevation range of the grid, or smaller,
+  // then at most one moved to its edge, one past it, or to an even size.
+  function automatic void edge_recentre(inout grid_t grid);
+    longint span;
+    int fit;  // largest odd size that fits
+    span = longint'(grid.el_count) > 0 ? longint'(grid.el_count - 1) * longint'(grid.el_step) : 0;
+    fit = 63;
+    if (grid.fine_step != 0 && span / longint'(grid.fine_step) + 1 < 63) begin
+      fit = int'(span / longint'(grid.fine_step)) + 1;
+    end
+    if (fit % 2 == 0) fit--;
+    if (fit < 3) fit = 3;
+    grid.recentre_along  = 7'(2 * $urandom_range(1, (fit - 1) / 2) + 1);
+    grid.recentre_across = 7'(2 * $urandom_range(1, (fit - 1) / 2) + 1);
+    case ($urandom_range(0, 17))
+      0: begin
+        grid.recentre_along  = 7'd0;
+        grid.recentre_across = 7'($urandom());
+      end
+      1: grid.recentre_along = 7'(fit);
+      2: grid.recentre_across = 7'(fit);
+      3: grid.recentre_along = 7'(fit + 2);
+      4: grid.recentre_across = 7'(fit + 2);
+      5: grid.recentre_along = 7'(2 * $urandom_range(1, 63));
+      6: grid.recentre_across = 7'(2 * $urandom_range(0, 63));
+      7: grid.recentre_along = ($urandom_range(0, 1) != 0) ? 7'd1 : 7'($urandom_range(65, 127));
+      8: grid.recentre_across = ($urandom_range(0, 1) != 0) ? 7'd1 : 7'($urandom_range(65, 127));
+      default: ;
+    endcase
+  endfunction
+
+  // Reserved bits are written with random values and must read as zero.
+  task automatic write_recentre(input int p, input grid_t grid);
+    write_check(12'h180 + 12'(4 * p), {
+                9'($urandom()), grid.recentre_across, 9'($urandom()), grid.recentre_along
+                });
+  endtask
+
   task automatic write_random_set();
     for (int p = 0; p < 4; p++) begin
       logic [11:0] base;
@@ -955,8 +1023,11 @@ module tb_fg_csr
       grid.fine_size = 7'($urandom());
       grid.mid_step = 16'($urandom());
       grid.mid_size = 7'($urandom());
+      grid.recentre_along = ($urandom_range(0, 3) != 0) ? 7'($urandom()) : 7'd0;
+      grid.recentre_across = 7'($urandom());
       if ($urandom_range(0, 2) != 0) begin
         edge_grid(grid);
+        edge_recentre(grid);
       end
       grid.full_circle = (32'(grid.az_step) * 32'(grid.az_count) == 36000);
       write_check(base + 12'h00, 32'(grid.az_start));
@@ -967,6 +1038,7 @@ module tb_fg_csr
       write_check(base + 12'h14, 32'(grid.el_count));
       write_check(base + 12'h18, {9'd0, grid.fine_size, grid.fine_step});
       write_check(base + 12'h1C, {9'd0, grid.mid_size, grid.mid_step});
+      write_recentre(p, grid);
       model_working.grid[p] = grid;
     end
     for (int k = 0; k < int'(K); k++) begin
@@ -1092,6 +1164,11 @@ module tb_fg_csr
     check_sets("after the last apply");
 
     // Readback of the working set
+    for (int p = 0; p < PROFILES; p++) begin
+      read_check(12'h180 + 12'(4 * p), {
+                 9'd0, model_working.grid[p].recentre_across, 9'd0, model_working.grid[p].recentre_along
+                 }, $sformatf("RECENTRE[%0d] working", p));
+    end
     foreach (regs[i]) begin
       if (regs[i].addr >= 12'h300 && regs[i].addr < 12'h300 + 12'(8 * N)) begin
         int n;
@@ -1110,6 +1187,7 @@ module tb_fg_csr
         base = 12'h100 + 12'(32 * p);
         grid = model_working.grid[p];
         edge_grid(grid);
+        edge_recentre(grid);
         grid.full_circle = (32'(grid.az_step) * 32'(grid.az_count) == 36000);
         write_check(base + 12'h00, 32'(grid.az_start));
         write_check(base + 12'h04, 32'(grid.az_step));
@@ -1119,6 +1197,7 @@ module tb_fg_csr
         write_check(base + 12'h14, 32'(grid.el_count));
         write_check(base + 12'h18, {9'd0, grid.fine_size, grid.fine_step});
         write_check(base + 12'h1C, {9'd0, grid.mid_size, grid.mid_step});
+        write_recentre(p, grid);
         model_working.grid[p] = grid;
       end
       write_check(12'h088, 32'h1);
@@ -1147,6 +1226,7 @@ module tb_fg_csr
     write_check(base + 12'h14, 32'(grid.el_count));
     write_check(base + 12'h18, {9'd0, grid.fine_size, grid.fine_step});
     write_check(base + 12'h1C, {9'd0, grid.mid_size, grid.mid_step});
+    write_recentre(p, grid);
     model_working.grid[p] = grid;
   endtask
 
@@ -1155,6 +1235,9 @@ module tb_fg_csr
     grid_t grid;
     grid_t cases[$];
     logic expect_valid[$];
+    logic [6:0] across_any[] = '{7'd0, 7'd1, 7'd2, 7'd64, 7'd65, 7'd127};
+    logic [6:0] sizes[] = '{7'd1, 7'd2, 7'd3, 7'd20, 7'd62, 7'd63, 7'd64, 7'd65, 7'd127};
+    logic sizes_valid[] = '{1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0};
     base = '0;
     base.az_start  = 16'd0;
     base.az_step   = 16'd200;
@@ -1285,6 +1368,89 @@ module tb_fg_csr
     cases.push_back(grid);
     expect_valid.push_back(1'b1);
     grid.mid_step = 16'd146;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+
+    // re-centre pass off with any RECENTRE_ACROSS
+    grid = base;
+    foreach (across_any[i]) begin
+      grid.recentre_across = across_any[i];
+      cases.push_back(grid);
+      expect_valid.push_back(1'b1);
+    end
+
+    // re-centre sizes 3 and 63 taken, 1, 65 and even sizes refused, in each field
+    foreach (sizes[i]) begin
+      grid = base;
+      grid.recentre_along  = sizes[i];
+      grid.recentre_across = 7'd3;
+      cases.push_back(grid);
+      expect_valid.push_back(sizes_valid[i]);
+      grid.recentre_along  = 7'd3;
+      grid.recentre_across = sizes[i];
+      cases.push_back(grid);
+      expect_valid.push_back(sizes_valid[i]);
+    end
+    grid = base;
+    grid.recentre_along  = 7'd63;
+    grid.recentre_across = 7'd63;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.recentre_across = 7'd0;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+
+    // re-centre window at its fit in each orientation and one over, by the
+    // fine step (60 x 150 = 9000) and by the elevation span (62 x 1 = 62)
+    grid = base;
+    grid.fine_step = 16'd150;
+    grid.recentre_along  = 7'd61;
+    grid.recentre_across = 7'd3;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.recentre_along  = 7'd3;
+    grid.recentre_across = 7'd61;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.recentre_along  = 7'd61;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.fine_step = 16'd151;
+    grid.recentre_along  = 7'd61;
+    grid.recentre_across = 7'd3;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+    grid.recentre_along  = 7'd3;
+    grid.recentre_across = 7'd61;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+    grid.fine_step = 16'd150;
+    grid.recentre_along  = 7'd63;
+    grid.recentre_across = 7'd3;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+    grid.recentre_along  = 7'd3;
+    grid.recentre_across = 7'd63;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+    grid = base;
+    grid.el_count = 7'd2;
+    grid.el_step = 16'd62;
+    grid.fine_size = 7'd3;
+    grid.fine_step = 16'd1;
+    grid.recentre_along  = 7'd63;
+    grid.recentre_across = 7'd3;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.el_step = 16'd61;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b0);
+    grid.el_step = 16'd62;
+    grid.recentre_along  = 7'd3;
+    grid.recentre_across = 7'd63;
+    cases.push_back(grid);
+    expect_valid.push_back(1'b1);
+    grid.el_step = 16'd61;
     cases.push_back(grid);
     expect_valid.push_back(1'b0);
 

@@ -1,7 +1,9 @@
 // Register block testbench at the small build's size.
 module tb_fg_csr_small;
   tb_fg_csr #(
-      .N    (10),
-      .M_MAX(3)
+      .N                    (10),
+      .M_MAX                (3),
+      .RECENTRE_ALONG_RESET (21),
+      .RECENTRE_ACROSS_RESET(11)
   ) tb ();
 endmodule
