@@ -90,6 +90,13 @@ following details are not fixed by the register map and are decided here.
    * - ``TIME_LO``
      - both halves of ``time_port.now`` are sampled in ``h + 1``. The upper
        half is kept for ``TIME_HI``.
+   * - ``RECENTRE[p]``
+     - a register of the configuration set like the other profile registers.
+       Only ``[6:0]`` and ``[22:16]`` are stored. The reset value is given by
+       the parameters ``RECENTRE_ALONG_RESET`` and ``RECENTRE_ACROSS_RESET``
+       of ``fg_csr``, which ``fg_doa`` takes from the build wrappers
+       ``fg_doa_small`` and ``fg_doa_large``. The unit's own default of 0 is
+       used only by the synthesis wrapper of the unit.
 
 ``ERROR`` and ``IRQ_STATUS`` are write-one-to-clear with the hardware set
 taking priority in the same clock. The events that set them are the push
@@ -133,10 +140,16 @@ clocks after a grid write. Writes are at least three clocks apart, so a
 
 The profile check of the interface specification is formed the same way, one
 bit per profile. The first stage registers the range checks of the counts,
-steps, starts and window sizes, the room ``9000 - EL_START`` and the three
-7 x 16 products ``(FINE_SIZE - 1) FINE_STEP``, ``(MID_SIZE - 1) MID_STEP`` and
+steps, starts and window sizes, the room ``9000 - EL_START`` and five 7 x 16
+products: ``(FINE_SIZE - 1) FINE_STEP``, ``(MID_SIZE - 1) MID_STEP``,
+``(RECENTRE_ALONG - 1) FINE_STEP``, ``(RECENTRE_ACROSS - 1) FINE_STEP`` and
 ``(EL_COUNT - 1) EL_STEP``. For an odd size ``size - 1`` is the size with bit 0
-cleared, and an even size fails the range check anyway. The second stage
+cleared, and an even size fails the range check anyway. The re-centre window
+must fit in either orientation, so we compare both of its spans with the
+elevation span rather than form the larger size first, which keeps a compare
+and a multiplexer out of the first stage. Both spans pass exactly when the
+span of the larger size does. With ``RECENTRE_ALONG = 0`` the re-centre terms
+are ignored. The second stage
 compares the window spans and the elevation span against the room, compares
 the azimuth product of the full-circle flag with 36000, and registers the bit.
 The azimuth add and compare has the depth of the full-circle compare beside
@@ -208,6 +221,15 @@ register table written from the register map of the interface specification.
   columns), ``AZ_STEP`` 1 and 0, ``AZ_START`` 35999 and 36000, an elevation
   top of 9000 and 9001, ``EL_STEP`` 2, 1 and 0 on two rows, ``FINE_STEP`` and
   ``MID_STEP`` 1 and 0, and the middle window at its fit and one step over.
+* The re-centre rule at each of its bounds: ``RECENTRE_ALONG = 0`` with any
+  ``RECENTRE_ACROSS``, sizes 1, 65, 127 and even sizes refused in each field,
+  3 and 63 taken, ``RECENTRE_ACROSS = 0`` refused when the pass is on, and
+  the window at its fit in each orientation and one over, once by the fine
+  step and once by the elevation span. The random profile rounds also draw
+  re-centre sizes that fit, sit at the fit, or are one past it.
+* Reset value of ``RECENTRE[p]`` in each build, read back of the working value
+  with the reserved bits written at random, byte strobes, and the two fields
+  in the pending and active sets through commit and apply.
 * A read and a write of one register taken in the same clock, and the response
   delays of the table above.
 * An access in the first clock after reset ends.

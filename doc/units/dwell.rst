@@ -38,7 +38,7 @@ that clock. The checks, in order of priority:
      - snapshots outside 64 to 65,536, decimation outside 1 to 256, sweeps
        outside 2 to 8, sources above ``M_MAX``, the track and dump bits both
        set, or the selected profile fails the profile check in
-       ``cfg.next_set`` (``cfg.next_profile_ok``)
+       ``cfg.next_set`` (``cfg.next_profile_ok``), the re-centre rule included
    * - ``PUSH_OK``
      - otherwise; ``resp_seq`` is the sequence number that ``slot.alloc`` takes
 
@@ -174,6 +174,11 @@ because the next dwell can start four clocks later, before the last take has
 left the calibration. ``closed.ctx`` is loaded from it in the clock the last
 take leaves, with the saturation of the dwell's beats added, and
 ``closed.valid`` pulses with ``take.last``.
+
+The context takes the whole grid profile of ``cfg.active_set`` into
+``closed.ctx.grid``, the re-centre sizes ``recentre_along`` and
+``recentre_across`` included, and the later stages pass it on unchanged to
+stage B. The unit reads none of the grid fields itself.
 
 A track dwell is sequenced and taken like any other. Its track bit only
 travels in ``closed.ctx.desc`` to stage B, and the unit sets neither the track
