@@ -26,13 +26,15 @@ The model follows the data path of the block, one function per stage:
   ``q``, the source limit, ``r``, the form, the folded 18-bit columns, the
   pointing-angle terms and the reciprocal of ``det G0``.
 * ``spectrum``, ``pcode``, ``run_search`` and ``process_result`` evaluate the
-  spectrum and its code, run the coarse, middle and fine passes and the merge,
-  and build the expected record.
+  spectrum and its code, run the coarse, middle, fine and re-centre passes and
+  the merge, and build the expected record.
 * ``record_outcomes`` lists the other outcomes that the bounds allow (see
   "Acceptance").
 * ``pencil``, ``polar_refs`` and ``polar_table`` give the polarization state of
   a source at any point, and what the bounds allow there (see "Polarization
   state").
+* ``recentre_sizes`` gives a profile's re-centre sizes (see "Re-centre
+  pass").
 * ``latency_terms`` gives the terms of the specification's latency, and
   ``stage_timing`` the stage durations that ``run_case`` uses to predict
   overruns. A track dwell's stage B duration is in one function
@@ -274,6 +276,13 @@ range. The model takes a decision as open in these cases:
   the coarse list, in the candidate pool, in the merge and at the count.
 * A depth: a cluster whose code range holds ``DEPTH_THRESH`` may be counted or
   not.
+* A re-centre trigger: the code range of the minimum over a fine window's inner
+  edges (from the lowest low to the lowest high of its points) overlaps that of
+  the minimum over the other points. Any inner-edge point whose low end is
+  below both the edge minimum's high end and the other points' lowest high
+  may then be ``E`` (``recentre_choices``), and each such window is searched.
+  Its valleys are optional in the outcomes, and so is a valley that the
+  model's own re-centre window gives (``Search.open_points``).
 
 Clusters that cannot be reported are left out first. In automatic mode that is
 every cluster at or above ``DEPTH_THRESH``. With a count of ``m`` it is every
@@ -294,7 +303,10 @@ The rule is approximate in a few places. A cluster stands for one valley, so
 a ridge longer than the separation that gives the block two valleys is not
 covered. A coarse cluster is searched with the window of its lowest point
 only, and the middle pass takes the model's centre. A cluster is taken as
-present whenever it holds a valley of the model's codes.
+present whenever it holds a valley of the model's codes. The windows of the
+open placements of ``E`` are optional one by one, so an outcome in which none
+of them gives a valley is accepted even where the ranges leave the trigger
+itself sure.
 
 The case generator fails on a case with a record that is not callable, and
 lists the others that have margins (``three_emitters`` has one, an order of
@@ -416,7 +428,8 @@ Dwells of one case that are not back to back are separated by idle clocks
 and back-to-back dwells of ``sequencing`` last 3,000 snapshots. ``run_case``
 predicts overrun records when it is given the stage durations
 (``StageTiming``). For the small build with grid profile 0 and five sweeps we
-take stage B from the search unit's duration formula (8,650 clocks) and stage A
+take stage B from the search unit's duration formula (8,650 clocks, plus the
+re-centre pass at its reset size) and stage A
 as the rest of the latency (5,300 clocks), and every overrun decision of the
 ``overrun`` case is at least 1,000 clocks clear of them (``gen_cases.TIMING``).
 
@@ -575,6 +588,106 @@ moves the counts by a few trials at most. At 40 dB the reset value merges the
 few pairs closer than 4.8 degrees that the array resolves, nearly all of them
 below 10 degrees elevation.
 
+Re-centre pass
+--------------
+
+``Grid.recentre_along`` and ``Grid.recentre_across`` are ``None`` unless a
+case sets them, and ``None`` stands for the build's reset value
+(``Build.recentre_along``, ``Build.recentre_across``). ``recentre_sizes``
+resolves them, and ``profile_valid`` and ``check_descriptor`` need the build
+for it. ``register_writes`` and the case's ``cfg.txt`` hold ``RECENTRE[p]``
+only for a profile that sets either field, so a case at the reset sizes
+programs nothing. Note that a grid whose elevation span is shorter than the
+reset window is not a valid profile, and such a case sets
+``recentre_along = 0``. ``recentre_pass`` gives ``c T_R``, and
+``latency_terms`` and ``track_stage_b`` add it.
+
+``run_search`` runs the pass after each fine window, in the search of
+expected records, in the float64 model and in the searches of the acceptance
+rule alike. ``recentre_trigger`` finds ``E`` by (code, az, el) over
+``inner_edges`` and applies the three conditions, ``recentre_lattice`` places
+the window and shifts its rows, and ``scan_window`` applies the valley rule of
+a fine window to it. The valleys of a triggered window go into the same
+candidates as the fine valleys, once per point. Windows that do not trigger
+are not evaluated, because their valleys are discarded and their placement is
+not seen at the ports.
+
+``recentre_study.py`` set the reset sizes. It synthesizes single emitters of
+the paper's polarization (45, 15) at random azimuths and elevations below 6
+degrees, at 30 dB and 2,048 snapshots, on the small build's paper grid and in
+the large build's target configuration, and runs stage A and the search with
+the pass off and at the given sizes. An emitter is lost when the first merged
+valley lies more than 3 degrees from it. For every fine window that triggers
+with the pass off, the script opens a probe window of 127 x 63 points placed
+by the same rule, takes the lowest valley within 3 degrees of the emitter,
+and finds the smallest sizes whose window holds it off its inner edges. It
+also runs the 100 dwells of ``long_paper_accuracy`` through the float64
+model, and with ``--fixed`` through the fixed-point stand-in. The default run
+takes under a minute on three processes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - trials
+     - build
+     - lost without the pass
+     - lost at reset
+     - largest offset along, across
+     - sizes needed
+   * - 113, seed 8191
+     - small
+     - 49
+     - 0
+     - 30, 1
+     - 33 x 5
+   * - 113, seed 8191
+     - large
+     - 49
+     - 0
+     - 60, 2
+     - 63 x 7
+   * - 339, seed 9001
+     - small
+     - 155
+     - 0
+     - 30, 1
+     - 33 x 5
+   * - 339, seed 9001
+     - large
+     - 125
+     - 0
+     - 60, 2
+     - 63 x 7
+   * - 339, seed 8191, random polarization
+     - small
+     - 114
+     - 2
+     - 30, 1
+     - 33 x 5
+   * - 339, seed 8191, random polarization
+     - large
+     - 111
+     - 1
+     - 60, 2
+     - 63 x 7
+   * - 100 paper dwells, float64 model
+     - small
+     - 12
+     - 0
+     - 15, 1
+     - 19 x 5
+
+The largest along offsets come from a fine window whose lowest row is near 6
+degrees and a valley on the horizon row, so the along sizes follow from the
+6-degree bound of the loss and the fine step (30 steps of 0.2 degree, 60 of
+0.1 degree). The large build's 63 is also the largest size the field allows.
+Emitters of random polarization take a gamma between 0 and 90 degrees and an
+eta of 0, 15, 45 or 90 degrees. The three that stay lost there are reported
+at the right azimuth but more than 3 degrees off in elevation, all with a
+gamma above 79 degrees, and the probe finds no valley within 3 degrees of
+them either. At the reset sizes the fixed-point stand-in is
+within one fine step of the float64 model in all 100 paper dwells.
+
 Self-tests
 ----------
 
@@ -604,6 +717,11 @@ Self-tests
   configuration;
 * the seam, the elevation edges, plateaus, sectors, window edges, duplicate
   removal, the middle pass and two valleys in one coarse cell;
+* the re-centre pass: a trigger on each of the four edges with its lattice and
+  the valley beyond, the pass off, a corner, the shift into the elevation
+  range, a zenith ``E``, flat and all-zero spectra, untriggered windows, a
+  track dwell, the sizes and their profile check, ``RECENTRE[p]`` written only
+  when set, and open triggers and placements within code ranges;
 * the merge on hand pools: the strict separation in azimuth and elevation, the
   pool read in order, the seam, ``MERGE_SEP = 0`` and a pool filled by one
   cluster of valleys, which keeps a valley of another emitter out;
@@ -623,7 +741,7 @@ Self-tests
   polarization pass and the record beats of both builds;
 * that the committed stimulus is what the generator writes.
 
-The whole suite takes about three minutes.
+The whole suite takes about a minute.
 
 Limits
 ------
