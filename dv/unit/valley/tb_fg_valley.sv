@@ -186,7 +186,7 @@ module tb_fg_valley
 
   // DUMP MONITOR
   // Codes must arrive in grid order: azimuth index major, elevation fast.
-  int               grid_field        [11];
+  int               grid_field        [13];
   int               dump_starts;
   bit               dump_request_seen;
   logic [SEQ_W-1:0] dump_seq_seen;
@@ -271,7 +271,7 @@ module tb_fg_valley
     reset_at = int'(value);
     got += read_value(value);
     gap = int'(value);
-    for (int i = 0; i < 11; i++) begin
+    for (int i = 0; i < 13; i++) begin
       got += read_value(value);
       grid_field[i] = int'(value);
     end
@@ -314,7 +314,7 @@ module tb_fg_valley
         got += read_value(expect_source[i][k]);
       end
     end
-    if (got != 2 + 11 + 15 + int'(N) + 4 + 5 * spec_emitters + 11 + 3 * int'(M_MAX)) begin
+    if (got != 2 + 13 + 15 + int'(N) + 4 + 5 * spec_emitters + 11 + 3 * int'(M_MAX)) begin
       $error("case file ends early");
       errors++;
     end
@@ -335,6 +335,8 @@ module tb_fg_valley
     ctx.grid.fine_size      = WIN_W'(grid_field[8]);
     ctx.grid.mid_step       = ANGLE_W'(grid_field[9]);
     ctx.grid.mid_size       = WIN_W'(grid_field[10]);
+    ctx.grid.recentre_along = WIN_W'(grid_field[11]);
+    ctx.grid.recentre_across = WIN_W'(grid_field[12]);
     ctx.desc.sources        = SRC_W'(dwell_field[0]);
     ctx.thresh.depth_thresh = FLOOR_W'(dwell_field[2]);
     ctx.thresh.merge_sep    = SEP_W'(dwell_field[13]);

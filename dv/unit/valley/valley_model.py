@@ -48,7 +48,8 @@ def spectrum(az, el, spec):
 
 class Grid:
     def __init__(self, az_start, az_step, az_count, el_start, el_step, el_count,
-                 fine_step, fine_size, mid_step=0, mid_size=0):
+                 fine_step, fine_size, mid_step=0, mid_size=0, recentre_along=0,
+                 recentre_across=0):
         self.az_start = az_start
         self.az_step = az_step
         self.az_count = az_count
@@ -59,13 +60,15 @@ class Grid:
         self.fine_size = fine_size
         self.mid_step = mid_step
         self.mid_size = mid_size
+        self.recentre_along = recentre_along
+        self.recentre_across = recentre_across
         self.full_circle = int(az_step * az_count == CIRCLE)
         self.el_end = el_start + (el_count - 1) * el_step
 
     def fields(self):
         return [self.az_start, self.az_step, self.az_count, self.el_start, self.el_step,
                 self.el_count, self.full_circle, self.fine_step, self.fine_size,
-                self.mid_step, self.mid_size]
+                self.mid_step, self.mid_size, self.recentre_along, self.recentre_across]
 
     def az(self, i):
         return (self.az_start + i * self.az_step) % CIRCLE
