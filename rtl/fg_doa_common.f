@@ -67,8 +67,12 @@ polar/fg_polar_recip.sv
 polar/fg_polar_setup.sv
 polar/fg_polar.sv
 valley/fg_valley_list.sv
+valley/fg_valley_min.sv
 valley/fg_valley_scan.sv
+valley/fg_valley_merge.sv
 valley/fg_valley_seeds.sv
+valley/fg_valley_plan.sv
+valley/fg_valley_record.sv
 valley/fg_valley.sv
 dma/fg_dma_records.sv
 dma/fg_dma_dump.sv

@@ -22,22 +22,19 @@ module fg_valley
   localparam int unsigned SETUP_STEPS = WIN_W;  // serial multiply, one bit a clock
   localparam int unsigned SETUP_CLOCKS = SETUP_STEPS + 2;
   localparam int unsigned PLAN_CLOCKS = M_MAX + 3;
+  localparam int unsigned RECENTRE_PLAN_CLOCKS = M_MAX + 5;  // trigger read and select
   localparam int unsigned MERGE_CLOCKS = 4 * M_MAX + 3;  // pool read and comparator bank
   localparam int unsigned FINISH_CLOCKS = 3;
   localparam int unsigned DRAIN_CLOCKS = PIPE_LATENCY + 7;  // last point to settled lists
   localparam int unsigned POL_PLAN_CLOCKS = 2;
   localparam int unsigned POL_DRAIN_CLOCKS = POL_LATENCY + 2 - SPEC_II;  // last state taken
   localparam int unsigned COUNT_W = 16;
-  localparam int unsigned EL_W = ANGLE_W + WIN_W + 3;  // signed elevation arithmetic
   localparam int unsigned AZ_W = ANGLE_W + 2;  // signed azimuth arithmetic
-  localparam int unsigned PRODUCTS = 4;
-  localparam int unsigned PRODUCT_W = ANGLE_W + WIN_W;  // step times a window count
   localparam int unsigned WINDOW_W = (M_MAX > 1) ? $clog2(M_MAX) : 1;
   localparam int unsigned WINDOWS = 1 << WINDOW_W;  // window index range, padded
   localparam int unsigned II_W = (SPEC_II > 1) ? $clog2(SPEC_II) : 1;
   localparam int unsigned DIFF_W = ANGLE_W + 2;  // signed angle differences of the merge
   localparam logic [AZ_W-1:0] CIRCLE = AZ_W'(FULL_CIRCLE);
-  localparam logic [PRODUCT_W-1:0] SEP_LIMIT = PRODUCT_W'(1 << ANGLE_W);  // beyond any difference
 
   // PASSES AND STATES
   typedef enum logic [1:0] {
@@ -65,29 +62,20 @@ module fg_valley
     logic                  win_first;
     logic                  col_first;
     logic                  pass_last;
-    logic                  spare;
+    logic                  recentre;  // fine pass field, point of a re-centre window
     logic [EL_COUNT_W-1:0] row;
   } tag_t;
 
   state_e                          state_q;
   pass_e                           pass_q;
   logic   [COUNT_W-1:0]            count_q;  // clocks left in SETUP, PLAN, DRAIN and FINISH
+  logic                            recentre_q;  // the fine pass is the re-centre pass
 
   // DWELL CAPTURE
   grid_t                           grid_q;
-  logic                            automatic_q;
-  logic   [FLOOR_W-1:0]            depth_thresh_q;
-  logic   [  DIM_W-1:0]            sources_max_q;
+  logic                            recentre_on_q;
   logic   [  SEQ_W-1:0]            seq_q;
   logic   [   ID_W-1:0]            dwell_id_q;
-  logic   [ FLAG_W-1:0]            flags_q;
-  logic   [  DIM_W-1:0]            dim_q;
-  logic   [  EXP_W-1:0]            exponent_q;
-  logic   [  LEN_W-1:0]            snapshots_q;
-  logic   [ TIME_W-1:0]            start_time_q;
-  logic   [ TIME_W-1:0]            end_time_q;
-  logic   [       31:0]            end_cycle_q;
-  logic   [      N-1:0][EIG_W-1:0] eig_q;
   logic                            dump_request_q;
   logic                            track_q;
   logic                            launch;
@@ -97,19 +85,9 @@ module fg_valley
   always_ff @(posedge clk_i) begin
     if (launch) begin
       grid_q         <= sub.ctx.grid;
-      automatic_q    <= (sub.ctx.desc.sources == '0);
-      depth_thresh_q <= sub.ctx.thresh.depth_thresh;
-      sources_max_q  <= sub.sources_max;
+      recentre_on_q  <= (sub.ctx.grid.recentre_along != '0);
       seq_q          <= sub.ctx.seq;
       dwell_id_q     <= sub.ctx.desc.dwell_id;
-      flags_q        <= sub.ctx.flags | (FLAG_W'(sub.noise_form) << FLAG_NOISE_FORM);
-      dim_q          <= sub.dim;
-      exponent_q     <= sub.exponent;
-      snapshots_q    <= sub.ctx.desc.snapshots;
-      start_time_q   <= sub.ctx.desc.start_time;
-      end_time_q     <= sub.ctx.end_time;
-      end_cycle_q    <= sub.ctx.end_cycle;
-      eig_q          <= sub.eig;
       dump_request_q <= sub.ctx.desc.dump;
       track_q        <= sub.ctx.desc.track;
     end
@@ -123,19 +101,19 @@ module fg_valley
   logic    [M_MAX-1:0][ANGLE_W-1:0] seed_el;
   logic    [M_MAX-1:0][ANGLE_W-1:0] result_az;
   logic    [M_MAX-1:0][ANGLE_W-1:0] result_el;
-  record_t                          record_q;
+  record_t                          record;
 
   // A result with sources replaces the seeds. A search that finds none
   // empties them, unless it has the dead, zero or det G low flag, because
   // such a dwell could not have seen the emitters.
-  assign seed_write = result.valid && ((record_q.sources != '0) ||
-                      !(record_q.flags[FLAG_TRACK] || record_q.flags[FLAG_DEAD] ||
-                        record_q.flags[FLAG_ZERO] || record_q.flags[FLAG_DETG_LOW]));
+  assign seed_write = result.valid && ((record.sources != '0) ||
+                      !(record.flags[FLAG_TRACK] || record.flags[FLAG_DEAD] ||
+                        record.flags[FLAG_ZERO] || record.flags[FLAG_DETG_LOW]));
 
   always_comb begin
     for (int i = 0; i < M_MAX; i++) begin
-      result_az[i] = record_q.az[i];
-      result_el[i] = record_q.el[i];
+      result_az[i] = record.az[i];
+      result_el[i] = record.el[i];
     end
   end
 
@@ -145,8 +123,8 @@ module fg_valley
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .write_i      (seed_write),
-    .write_count_i(record_q.sources),
-    .write_seq_i  (record_q.seq),
+    .write_count_i(record.sources),
+    .write_seq_i  (record.seq),
     .write_az_i   (result_az),
     .write_el_i   (result_el),
     .copy_i       (launch && sub.ctx.desc.track),
@@ -158,192 +136,108 @@ module fg_valley
     .seed_el_o    (seed_el)
   );
 
-  // SETUP
-  // Window spans and the top of the elevation range come from a shift-add
-  // multiply over SETUP_STEPS clocks.
-  logic [PRODUCTS-1:0][PRODUCT_W-1:0] mul_sum_q;
-  logic [PRODUCTS-1:0][PRODUCT_W-1:0] mul_part_q;
-  logic [PRODUCTS-1:0][    WIN_W-1:0] mul_bits_q;
-  logic [    EL_W-1:0]                el_first_q;  // lowest row of the range
-  logic [    EL_W-1:0]                el_last_q;  // highest row of the range
-  logic [    EL_W-1:0]                fine_half_q;
-  logic [    EL_W-1:0]                fine_top_q;  // lowest row of a window ending on el_last
-  logic [    EL_W-1:0]                mid_half_q;
-  logic [    EL_W-1:0]                mid_top_q;
-  logic [ ANGLE_W-1:0]                coarse_az_q;  // first issued coarse column
-  logic [  DIFF_W-1:0]                merge_sep_q;
-  logic [AZ_COUNT_W:0]                coarse_cols_q;
-  logic [    AZ_W-1:0]                az_back;
+  // FIRST COARSE COLUMN
+  // A full circle issues the last grid column first, formed during setup from
+  // the captured grid.
+  logic [ANGLE_W-1:0] coarse_az_q;
+  logic [   AZ_W-1:0] az_back;
+  logic [AZ_COUNT_W:0] coarse_cols_q;
 
   assign az_back = AZ_W'(grid_q.az_start) - AZ_W'(grid_q.az_step);
 
   always_ff @(posedge clk_i) begin
     if (launch) begin
-      mul_sum_q     <= '0;
-      mul_part_q[0] <= PRODUCT_W'(sub.ctx.grid.el_step);
-      mul_part_q[1] <= PRODUCT_W'(sub.ctx.grid.fine_step);
-      mul_part_q[2] <= PRODUCT_W'(sub.ctx.grid.mid_step);
-      mul_part_q[3] <= PRODUCT_W'(sub.ctx.grid.fine_step);
-      mul_bits_q[0] <= WIN_W'(sub.ctx.grid.el_count - 1'b1);
-      mul_bits_q[1] <= sub.ctx.grid.fine_size >> 1;
-      mul_bits_q[2] <= sub.ctx.grid.mid_size >> 1;
-      mul_bits_q[3] <= WIN_W'(sub.ctx.thresh.merge_sep);
-      el_first_q    <= EL_W'(sub.ctx.grid.el_start);
       if (sub.ctx.grid.full_circle) begin
         coarse_cols_q <= {1'b0, sub.ctx.grid.az_count} + (AZ_COUNT_W + 1)'(2);
       end else begin
         coarse_cols_q <= {1'b0, sub.ctx.grid.az_count};
       end
     end else if (state_q == ST_SETUP) begin
-      // first coarse column, from the captured grid
       if (grid_q.full_circle) begin
         coarse_az_q <= ANGLE_W'(az_back[AZ_W-1] ? az_back + CIRCLE : az_back);
       end else begin
         coarse_az_q <= grid_q.az_start;
       end
-
-      for (int i = 0; i < PRODUCTS; i++) begin
-        if (mul_bits_q[i][0]) begin
-          mul_sum_q[i] <= mul_sum_q[i] + mul_part_q[i];
-        end
-        mul_part_q[i] <= mul_part_q[i] << 1;
-        mul_bits_q[i] <= mul_bits_q[i] >> 1;
-      end
-      if (count_q == 2) begin
-        el_last_q   <= el_first_q + EL_W'(mul_sum_q[0]);
-        fine_half_q <= EL_W'(mul_sum_q[1]);
-        mid_half_q  <= EL_W'(mul_sum_q[2]);
-        merge_sep_q <= DIFF_W'((mul_sum_q[3] > SEP_LIMIT) ? SEP_LIMIT : mul_sum_q[3]);
-      end
-      if (count_q == 1) begin
-        fine_top_q <= el_last_q - (fine_half_q << 1);
-        mid_top_q  <= el_last_q - (mid_half_q << 1);
-      end
     end
   end
 
-  // COARSE AND MIDDLE RESULTS
-  logic [   M_MAX-1:0]              coarse_valid;
-  logic [   M_MAX-1:0][ANGLE_W-1:0] coarse_az;
-  logic [   M_MAX-1:0][ANGLE_W-1:0] coarse_el;
-  logic [   M_MAX-1:0][ANGLE_W-1:0] mid_az;
-  logic [   M_MAX-1:0][ANGLE_W-1:0] mid_el;
-  logic [   M_MAX-1:0]              fine_valid;
-  logic [   M_MAX-1:0][PCODE_W-1:0] fine_pcode;
-  logic [   M_MAX-1:0][ANGLE_W-1:0] fine_az;
-  logic [   M_MAX-1:0][ANGLE_W-1:0] fine_el;
+  // LISTS
+  logic [M_MAX-1:0]              coarse_valid;
+  logic [M_MAX-1:0][ANGLE_W-1:0] coarse_az;
+  logic [M_MAX-1:0][ANGLE_W-1:0] coarse_el;
+  logic [M_MAX-1:0][ANGLE_W-1:0] mid_az;
+  logic [M_MAX-1:0][ANGLE_W-1:0] mid_el;
+  logic [M_MAX-1:0]              edge_hit;
+  logic [M_MAX-1:0][ANGLE_W-1:0] edge_az;
+  logic [M_MAX-1:0][ANGLE_W-1:0] edge_el;
+  logic [M_MAX-1:0][        3:0] edge_side;
+  logic [M_MAX-1:0]              fine_valid;
+  logic [M_MAX-1:0][PCODE_W-1:0] fine_pcode;
+  logic [M_MAX-1:0][ANGLE_W-1:0] fine_az;
+  logic [M_MAX-1:0][ANGLE_W-1:0] fine_el;
 
   // WINDOW PLAN
-  // One window enters the plan pipeline per clock. An empty coarse entry is
-  // centred on the first grid point, and its windows run for timing only.
-  logic [   M_MAX-1:0][ANGLE_W-1:0] plan_az_q;
-  logic [   M_MAX-1:0][   EL_W-1:0] plan_el_q;
-  logic [   M_MAX-1:0]              bottom_edge_q;
-  logic [   M_MAX-1:0]              top_edge_q;
+  logic [ DIFF_W-1:0]              merge_sep;
+  logic [  M_MAX-1:0]              window_real;
+  logic [  M_MAX-1:0]              trigger;
+  logic [  M_MAX-1:0]              upright;
+  logic [  M_MAX-1:0]              bottom_edge;
+  logic [  M_MAX-1:0]              top_edge;
+  logic [  M_MAX-1:0][ANGLE_W-1:0] plan_az;
+  logic [  M_MAX-1:0][ANGLE_W-1:0] plan_el;
+  logic [WINDOWS-1:0][ANGLE_W-1:0] plan_az_all;
+  logic [WINDOWS-1:0][ANGLE_W-1:0] plan_el_all;
+  logic [WINDOWS-1:0]              upright_all;
+  logic                            pol_plan;
 
-  logic [         2:0]              plan_valid_q;
-  logic [         2:0][        2:0] plan_window_q;
-  logic [         2:0]              plan_next;
-  logic [WINDOW_W-1:0]              plan_index;
-  logic                             pol_plan;
-  logic [ ANGLE_W-1:0]              centre_az_q;
-  logic [ ANGLE_W-1:0]              centre_el_q;
-  logic [    AZ_W-1:0]              low_az_q;
-  logic [    EL_W-1:0]              low_el_q;
-  logic [ ANGLE_W-1:0]              wrap_az_q;
-  logic [    EL_W-1:0]              clamp_el_q;
-  logic [    EL_W-1:0]              half_q;
-  logic [    EL_W-1:0]              top_q;
+  assign pol_plan = (state_q == ST_PLAN) && (pass_q == PASS_POL) &&
+                    (count_q == COUNT_W'(POL_PLAN_CLOCKS));
+
+  fg_valley_plan #(
+    .M_MAX (M_MAX),
+    .DIFF_W(DIFF_W)
+  ) u_plan (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .launch_i      (launch),
+    .start_grid_i  (sub.ctx.grid),
+    .start_sep_i   (sub.ctx.thresh.merge_sep),
+    .setup_i       (state_q == ST_SETUP),
+    .grid_i        (grid_q),
+    .track_i       (track_q),
+    .plan_i        ((state_q == ST_PLAN) && (pass_q != PASS_POL)),
+    .mid_i         (pass_q == PASS_MID),
+    .recentre_i    (recentre_q),
+    .copy_merged_i (pol_plan),
+    .coarse_valid_i(coarse_valid),
+    .coarse_az_i   (coarse_az),
+    .coarse_el_i   (coarse_el),
+    .mid_az_i      (mid_az),
+    .mid_el_i      (mid_el),
+    .seed_valid_i  (seed_valid),
+    .seed_az_i     (seed_az),
+    .seed_el_i     (seed_el),
+    .edge_hit_i    (edge_hit),
+    .edge_az_i     (edge_az),
+    .edge_el_i     (edge_el),
+    .edge_side_i   (edge_side),
+    .merged_valid_i(fine_valid),
+    .merged_az_i   (fine_az),
+    .merged_el_i   (fine_el),
+    .merge_sep_o   (merge_sep),
+    .window_real_o (window_real),
+    .trigger_o     (trigger),
+    .upright_o     (upright),
+    .bottom_edge_o (bottom_edge),
+    .top_edge_o    (top_edge),
+    .corner_az_o   (plan_az),
+    .corner_el_o   (plan_el)
+  );
 
   // Window arrays are read through copies padded to the index range.
-  logic [ WINDOWS-1:0]              coarse_valid_all;
-  logic [ WINDOWS-1:0][ANGLE_W-1:0] coarse_az_all;
-  logic [ WINDOWS-1:0][ANGLE_W-1:0] coarse_el_all;
-  logic [ WINDOWS-1:0][ANGLE_W-1:0] mid_az_all;
-  logic [ WINDOWS-1:0][ANGLE_W-1:0] mid_el_all;
-  logic [ WINDOWS-1:0][ANGLE_W-1:0] plan_az_all;
-  logic [ WINDOWS-1:0][   EL_W-1:0] plan_el_all;
-  logic [ WINDOWS-1:0][ANGLE_W-1:0] seed_az_all;
-  logic [ WINDOWS-1:0][ANGLE_W-1:0] seed_el_all;
-
-  assign coarse_valid_all = WINDOWS'(coarse_valid);
-  assign coarse_az_all    = (WINDOWS * ANGLE_W)'(coarse_az);
-  assign coarse_el_all    = (WINDOWS * ANGLE_W)'(coarse_el);
-  assign mid_az_all       = (WINDOWS * ANGLE_W)'(mid_az);
-  assign mid_el_all       = (WINDOWS * ANGLE_W)'(mid_el);
-  assign plan_az_all      = (WINDOWS * ANGLE_W)'(plan_az_q);
-  assign plan_el_all      = (WINDOWS * EL_W)'(plan_el_q);
-  assign seed_az_all      = (WINDOWS * ANGLE_W)'(seed_az);
-  assign seed_el_all      = (WINDOWS * ANGLE_W)'(seed_el);
-
-  assign plan_next        = 3'(PLAN_CLOCKS - count_q);
-  assign plan_index       = (32'(plan_next) < M_MAX) ? WINDOW_W'(plan_next) : '0;
-  assign pol_plan         = (state_q == ST_PLAN) && (pass_q == PASS_POL) &&
-                            (count_q == COUNT_W'(POL_PLAN_CLOCKS));
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      plan_valid_q <= '0;
-    end else begin
-      plan_valid_q <= {
-        plan_valid_q[1:0], (state_q == ST_PLAN) && (pass_q != PASS_POL) && (32'(plan_next) < M_MAX)
-      };
-    end
-  end
-
-  // The span of the pass is registered off the pass select, which is set a
-  // clock before the first window needs it.
-  always_ff @(posedge clk_i) begin
-    half_q <= (pass_q == PASS_MID) ? mid_half_q : fine_half_q;
-    top_q  <= (pass_q == PASS_MID) ? mid_top_q : fine_top_q;
-  end
-
-  always_ff @(posedge clk_i) begin
-    plan_window_q <= {plan_window_q[1:0], plan_next};
-
-    // centre
-    if (track_q) begin
-      centre_az_q <= seed_az_all[plan_index];
-      centre_el_q <= seed_el_all[plan_index];
-    end else if (pass_q == PASS_FINE && grid_q.mid_size != '0) begin
-      centre_az_q <= mid_az_all[plan_index];
-      centre_el_q <= mid_el_all[plan_index];
-    end else if (coarse_valid_all[plan_index]) begin
-      centre_az_q <= coarse_az_all[plan_index];
-      centre_el_q <= coarse_el_all[plan_index];
-    end else begin
-      centre_az_q <= grid_q.az_start;
-      centre_el_q <= grid_q.el_start;
-    end
-
-    // lower corner
-    low_az_q   <= AZ_W'(centre_az_q) - AZ_W'(half_q);
-    low_el_q   <= EL_W'(centre_el_q) - half_q;
-
-    // azimuth wrap, elevation shift
-    wrap_az_q  <= ANGLE_W'(low_az_q[AZ_W-1] ? low_az_q + CIRCLE : low_az_q);
-    clamp_el_q <= ($signed(low_el_q) < $signed(top_q)) ? low_el_q : top_q;
-
-    // The polarization pass takes the merged list as single points. Empty
-    // entries are issued at the first grid point, and their states are dropped.
-    if (pol_plan) begin
-      for (int i = 0; i < M_MAX; i++) begin
-        plan_az_q[i] <= fine_valid[i] ? fine_az[i] : grid_q.az_start;
-        plan_el_q[i] <= EL_W'(fine_valid[i] ? fine_el[i] : grid_q.el_start);
-      end
-    end else if (plan_valid_q[2]) begin
-      plan_az_q[WINDOW_W'(plan_window_q[2])] <= wrap_az_q;
-      if ($signed(clamp_el_q) < $signed(el_first_q)) begin
-        plan_el_q[WINDOW_W'(plan_window_q[2])]     <= el_first_q;
-        bottom_edge_q[WINDOW_W'(plan_window_q[2])] <= 1'b1;
-        top_edge_q[WINDOW_W'(plan_window_q[2])]    <= (top_q == el_first_q);
-      end else begin
-        plan_el_q[WINDOW_W'(plan_window_q[2])]     <= clamp_el_q;
-        bottom_edge_q[WINDOW_W'(plan_window_q[2])] <= (clamp_el_q == el_first_q);
-        top_edge_q[WINDOW_W'(plan_window_q[2])]    <= (clamp_el_q == top_q);
-      end
-    end
-  end
+  assign plan_az_all = (WINDOWS * ANGLE_W)'(plan_az);
+  assign plan_el_all = (WINDOWS * ANGLE_W)'(plan_el);
+  assign upright_all = WINDOWS'(upright);
 
   // POINT GENERATOR
   logic [      II_W-1:0] phase_q;
@@ -367,11 +261,37 @@ module fg_valley
   logic [   ANGLE_W-1:0] az_next;
   logic [           2:0] window_next;
   logic                  pass_done;  // ISSUE lasts exactly SPEC_II clocks a point
+  logic                  window_step;
+  logic [  WINDOW_W-1:0] shape_window;
+  logic [     WIN_W-1:0] along_last_q;
+  logic [     WIN_W-1:0] across_last_q;
+
+  always_ff @(posedge clk_i) begin
+    along_last_q  <= grid_q.recentre_along - 1'b1;
+    across_last_q <= grid_q.recentre_across - 1'b1;
+  end
 
   // The shape of the pass is registered off the pass select, which is set at
-  // least four clocks before the first point of the pass.
+  // least four clocks before the first point of the pass. A re-centre window
+  // takes the shape of its orientation, loaded with the window.
+  assign window_step  = issue && last_row && last_column && !last_window;
+  assign shape_window = (state_q == ST_ISSUE) ? WINDOW_W'(window_next) : '0;
+
   always_ff @(posedge clk_i) begin
-    case (pass_q)
+    if (recentre_q) begin
+      if (state_q != ST_ISSUE || window_step) begin
+        if (upright_all[shape_window]) begin
+          column_last_q <= (AZ_COUNT_W + 1)'(across_last_q);
+          row_last_q    <= along_last_q;
+        end else begin
+          column_last_q <= (AZ_COUNT_W + 1)'(along_last_q);
+          row_last_q    <= across_last_q;
+        end
+      end
+      az_step_q <= grid_q.fine_step;
+      el_step_q <= grid_q.fine_step;
+    end else begin
+      case (pass_q)
       PASS_COARSE: begin
         column_last_q <= coarse_cols_q - 1'b1;
         row_last_q    <= grid_q.el_count - 1'b1;
@@ -396,7 +316,8 @@ module fg_valley
         az_step_q     <= grid_q.fine_step;
         el_step_q     <= grid_q.fine_step;
       end
-    endcase
+      endcase
+    end
   end
 
   assign issue = (state_q == ST_ISSUE) && (phase_q == '0) && !issued_q;
@@ -434,9 +355,9 @@ module fg_valley
         el_q      <= grid_q.el_start;
         el_base_q <= grid_q.el_start;
       end else begin
-        az_q      <= plan_az_q[0];
-        el_q      <= ANGLE_W'(plan_el_q[0]);
-        el_base_q <= ANGLE_W'(plan_el_q[0]);
+        az_q      <= plan_az[0];
+        el_q      <= plan_el[0];
+        el_base_q <= plan_el[0];
       end
     end else if (issue) begin
       if (!last_row) begin
@@ -452,8 +373,8 @@ module fg_valley
         column_q  <= '0;
         window_q  <= window_next;
         az_q      <= plan_az_all[WINDOW_W'(window_next)];
-        el_q      <= ANGLE_W'(plan_el_all[WINDOW_W'(window_next)]);
-        el_base_q <= ANGLE_W'(plan_el_all[WINDOW_W'(window_next)]);
+        el_q      <= plan_el_all[WINDOW_W'(window_next)];
+        el_base_q <= plan_el_all[WINDOW_W'(window_next)];
       end
     end
   end
@@ -467,7 +388,7 @@ module fg_valley
       win_first: (row_q == '0) && (column_q == '0),
       col_first: (row_q == '0),
       pass_last: last_row && last_column && last_window,
-      spare: 1'b0,
+      recentre: recentre_q,
       row: row_q
     };
 
@@ -488,33 +409,28 @@ module fg_valley
   end
 
   // MERGE START
-  // The pool has settled after the last drain clock of the fine pass, so the
-  // merge reads it from the next clock.
+  // The pool has settled after the last drain clock of the fine pass, or of
+  // the re-centre pass when it runs, so the merge reads it from the next clock.
   logic merge_start;
 
-  assign merge_start = (state_q == ST_DRAIN) && (pass_q == PASS_FINE) && (count_q == 1);
+  assign merge_start = (state_q == ST_DRAIN) && (pass_q == PASS_FINE) && (count_q == 1) &&
+                       (recentre_q || !recentre_on_q);
 
   // SPECTRUM STREAM
-  // The spare tag bit returns unread. The codes of the polarization pass
-  // only feed the checker, so the scan never sees them.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // The codes of the polarization pass only feed the checker, so the scan
+  // never sees them.
   tag_t pval_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic scan_point;
-  logic [M_MAX-1:0] window_real_q;  // window whose valleys enter the pool
-
-  // The coarse list settles in the coarse drain, long before the first fine
-  // valley, so its valid bits are registered here.
-  always_ff @(posedge clk_i) begin
-    window_real_q <= track_q ? seed_valid : coarse_valid;
-  end
 
   assign pval_tag   = tag_t'(pval.meta);
   assign scan_point = pval.valid && (state_q != ST_IDLE) && (pval_tag.pass != PASS_POL);
 
+  logic [4*M_MAX-1:0]                        pool_valid;
+  logic [4*M_MAX-1:0][PCODE_W+2*ANGLE_W-1:0] pool_key;
+  logic [4*M_MAX-1:0][                  3:0] pool_tag;
+
   fg_valley_scan #(
-    .M_MAX (M_MAX),
-    .DIFF_W(DIFF_W)
+    .M_MAX(M_MAX)
   ) u_scan (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -525,9 +441,13 @@ module fg_valley
     .el_start_i       (grid_q.el_start),
     .el_step_i        (grid_q.el_step),
     .fine_size_i      (grid_q.fine_size),
-    .window_real_i    (window_real_q),
-    .bottom_edge_i    (bottom_edge_q),
-    .top_edge_i       (top_edge_q),
+    .recentre_along_i (grid_q.recentre_along),
+    .recentre_across_i(grid_q.recentre_across),
+    .bottom_edge_i    (bottom_edge),
+    .top_edge_i       (top_edge),
+    .upright_i        (upright),
+    .window_real_i    (window_real),
+    .trigger_i        (trigger),
     .point_valid_i    (scan_point),
     .point_pcode_i    (pval.pcode),
     .point_az_i       (pval.az),
@@ -535,22 +455,43 @@ module fg_valley
     .point_coarse_i   (pval_tag.pass == PASS_COARSE),
     .point_mid_i      (pval_tag.pass == PASS_MID),
     .point_fine_i     (pval_tag.pass == PASS_FINE),
+    .point_recentre_i (pval_tag.recentre),
     .point_window_i   (pval_tag.window),
     .point_win_first_i(pval_tag.win_first),
     .point_col_first_i(pval_tag.col_first),
     .point_pass_last_i(pval_tag.pass_last),
     .point_row_i      (pval_tag.row),
-    .merge_start_i    (merge_start),
-    .merge_sep_i      (merge_sep_q),
     .coarse_valid_o   (coarse_valid),
     .coarse_az_o      (coarse_az),
     .coarse_el_o      (coarse_el),
     .mid_az_o         (mid_az),
     .mid_el_o         (mid_el),
-    .fine_valid_o     (fine_valid),
-    .fine_pcode_o     (fine_pcode),
-    .fine_az_o        (fine_az),
-    .fine_el_o        (fine_el)
+    .edge_hit_o       (edge_hit),
+    .edge_az_o        (edge_az),
+    .edge_el_o        (edge_el),
+    .edge_side_o      (edge_side),
+    .pool_valid_o     (pool_valid),
+    .pool_key_o       (pool_key),
+    .pool_tag_o       (pool_tag)
+  );
+
+  fg_valley_merge #(
+    .M_MAX (M_MAX),
+    .TAG_W (4),
+    .DIFF_W(DIFF_W)
+  ) u_merge (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .clear_i      (launch),
+    .pool_valid_i (pool_valid),
+    .pool_key_i   (pool_key),
+    .pool_tag_i   (pool_tag),
+    .merge_start_i(merge_start),
+    .merge_sep_i  (merge_sep),
+    .fine_valid_o (fine_valid),
+    .fine_pcode_o (fine_pcode),
+    .fine_az_o    (fine_az),
+    .fine_el_o    (fine_el)
   );
 
   // SPECTRUM DUMP
@@ -604,9 +545,10 @@ module fg_valley
   // SEQUENCER
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q <= ST_IDLE;
-      pass_q  <= PASS_COARSE;
-      count_q <= '0;
+      state_q    <= ST_IDLE;
+      pass_q     <= PASS_COARSE;
+      count_q    <= '0;
+      recentre_q <= 1'b0;
     end else begin
       if (count_q != '0) begin
         count_q <= count_q - 1'b1;
@@ -614,9 +556,10 @@ module fg_valley
       case (state_q)
         ST_IDLE: begin
           if (sub.start) begin
-            state_q <= ST_SETUP;
-            pass_q  <= sub.ctx.desc.track ? PASS_FINE : PASS_COARSE;
-            count_q <= COUNT_W'(SETUP_CLOCKS);
+            state_q    <= ST_SETUP;
+            pass_q     <= sub.ctx.desc.track ? PASS_FINE : PASS_COARSE;
+            count_q    <= COUNT_W'(SETUP_CLOCKS);
+            recentre_q <= 1'b0;
           end
         end
         ST_SETUP: begin
@@ -653,9 +596,14 @@ module fg_valley
             if (pass_q == PASS_POL) begin
               state_q <= ST_FINISH;
               count_q <= COUNT_W'(FINISH_CLOCKS);
+            end else if (pass_q == PASS_FINE && recentre_on_q && !recentre_q) begin
+              state_q    <= ST_PLAN;
+              recentre_q <= 1'b1;
+              count_q    <= COUNT_W'(RECENTRE_PLAN_CLOCKS);
             end else if (pass_q == PASS_FINE) begin
-              state_q <= ST_MERGE;
-              count_q <= COUNT_W'(MERGE_CLOCKS);
+              state_q    <= ST_MERGE;
+              recentre_q <= 1'b0;
+              count_q    <= COUNT_W'(MERGE_CLOCKS);
             end else begin
               state_q <= ST_PLAN;
               count_q <= COUNT_W'(PLAN_CLOCKS);
@@ -686,79 +634,46 @@ module fg_valley
     end
   end
 
-  // POLARIZATION STATES
-  // The states arrive in list order, one for each entry.
-  logic [   WINDOW_W-1:0]           pol_index_q;
-  logic [      M_MAX-1:0][POL_W-1:0] pol_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || launch) begin
-      pol_index_q <= '0;
-    end else if (pol.valid) begin
-      pol_index_q <= pol_index_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pol.valid) begin
-      pol_q[pol_index_q] <= pol.state;
-    end
-  end
-
-  // SOURCE COUNT AND RECORD
-  logic [ M_MAX-1:0] deep;
-  logic [ DIM_W-1:0] found_q;
-  logic [ DIM_W-1:0] reported_q;
-  logic [FLAG_W-1:0] track_flags;
-
-  assign track_flags = (FLAG_W'(track_q) << FLAG_TRACK) |
-                       (FLAG_W'(track_q && !seed_valid[0]) << FLAG_SEEDS_EMPTY);
-
-  always_comb begin
-    for (int i = 0; i < M_MAX; i++) begin
-      deep[i] = fine_valid[i] && (!automatic_q || fine_pcode[i] < depth_thresh_q);
-    end
-  end
-
-  // The accepted list is sorted, so the deep entries form a prefix.
-  always_ff @(posedge clk_i) begin
-    found_q    <= DIM_W'($countones(deep));
-    reported_q <= (found_q < sources_max_q) ? found_q : sources_max_q;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == ST_FINISH) begin
-      record_q            <= '0;
-      record_q.seq        <= seq_q;
-      record_q.dwell_id   <= dwell_id_q;
-      record_q.flags      <= flags_q | track_flags;
-      record_q.seed_seq   <= track_q ? seed_seq : '0;
-      record_q.sources    <= reported_q;
-      record_q.dim        <= dim_q;
-      record_q.exponent   <= exponent_q;
-      record_q.snapshots  <= snapshots_q;
-      record_q.start_time <= start_time_q;
-      record_q.end_time   <= end_time_q;
-      record_q.end_cycle  <= end_cycle_q;
-      for (int i = 0; i < N; i++) begin
-        record_q.eig[i] <= eig_q[i];
-      end
-      for (int i = 0; i < M_MAX; i++) begin
-        if (32'(i) < 32'(reported_q)) begin
-          record_q.az[i]    <= fine_az[i];
-          record_q.el[i]    <= fine_el[i];
-          record_q.depth[i] <= fine_pcode[i];
-          record_q.pol[i]   <= pol_q[i];
-        end
-      end
-    end
-  end
+  // RECORD
+  fg_valley_record #(
+    .N    (N),
+    .M_MAX(M_MAX)
+  ) u_record (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .launch_i      (launch),
+    .sources_i     (sub.ctx.desc.sources),
+    .depth_thresh_i(sub.ctx.thresh.depth_thresh),
+    .flags_i       (sub.ctx.flags),
+    .snapshots_i   (sub.ctx.desc.snapshots),
+    .start_time_i  (sub.ctx.desc.start_time),
+    .end_time_i    (sub.ctx.end_time),
+    .end_cycle_i   (sub.ctx.end_cycle),
+    .sources_max_i (sub.sources_max),
+    .dim_i         (sub.dim),
+    .exponent_i    (sub.exponent),
+    .eig_i         (sub.eig),
+    .noise_form_i  (sub.noise_form),
+    .seq_i         (seq_q),
+    .dwell_id_i    (dwell_id_q),
+    .track_i       (track_q),
+    .seeds_empty_i (!seed_valid[0]),
+    .seed_seq_i    (seed_seq),
+    .merged_valid_i(fine_valid),
+    .merged_pcode_i(fine_pcode),
+    .merged_az_i   (fine_az),
+    .merged_el_i   (fine_el),
+    .pol_valid_i   (pol.valid),
+    .pol_state_i   (pol.state),
+    .finish_i      (state_q == ST_FINISH),
+    .record_o      (record)
+  );
 
   // OUTPUTS
   assign sub.busy          = (state_q != ST_IDLE);
   assign stat.stage_b_busy = (state_q != ST_IDLE);
   assign result.valid      = (state_q == ST_DONE);
   assign result.kind       = CMPL_RESULT;
-  assign result.record     = record_q;
+  assign result.record     = record;
 
 endmodule

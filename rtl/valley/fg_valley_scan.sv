@@ -2,8 +2,7 @@
 module fg_valley_scan
   import fg_pkg::*;
 #(
-  parameter int unsigned M_MAX  = 6,
-  parameter int unsigned DIFF_W = ANGLE_W + 2  // signed angle differences
+  parameter int unsigned M_MAX = 6
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -15,9 +14,13 @@ module fg_valley_scan
   input logic [ANGLE_W-1:0] el_start_i,
   input logic [ANGLE_W-1:0] el_step_i,
   input logic [WIN_W-1:0] fine_size_i,
+  input logic [WIN_W-1:0] recentre_along_i,
+  input logic [WIN_W-1:0] recentre_across_i,
   input logic [M_MAX-1:0] bottom_edge_i,  // window starts on the lowest row
   input logic [M_MAX-1:0] top_edge_i,  // window ends on the highest row
+  input logic [M_MAX-1:0] upright_i,  // re-centre window is along rows long
   input logic [M_MAX-1:0] window_real_i,  // fine window whose valleys enter the pool
+  input logic [M_MAX-1:0] trigger_i,  // re-centre window whose valleys enter the pool
   // returned points, tag decoded
   input logic point_valid_i,
   input logic [PCODE_W-1:0] point_pcode_i,
@@ -26,14 +29,12 @@ module fg_valley_scan
   input logic point_coarse_i,
   input logic point_mid_i,
   input logic point_fine_i,
+  input logic point_recentre_i,
   input logic [2:0] point_window_i,
   input logic point_win_first_i,
   input logic point_col_first_i,
   input logic point_pass_last_i,
   input logic [EL_COUNT_W-1:0] point_row_i,
-  // merge of the fine valleys
-  input logic merge_start_i,  // pool is settled from the next clock
-  input logic [DIFF_W-1:0] merge_sep_i,  // 0.01 degree, at most 65536
   // coarse valleys, sorted
   output logic [M_MAX-1:0] coarse_valid_o,
   output logic [M_MAX-1:0][ANGLE_W-1:0] coarse_az_o,
@@ -41,11 +42,15 @@ module fg_valley_scan
   // lowest point of each middle window
   output logic [M_MAX-1:0][ANGLE_W-1:0] mid_az_o,
   output logic [M_MAX-1:0][ANGLE_W-1:0] mid_el_o,
-  // accepted fine valleys, sorted
-  output logic [M_MAX-1:0] fine_valid_o,
-  output logic [M_MAX-1:0][PCODE_W-1:0] fine_pcode_o,
-  output logic [M_MAX-1:0][ANGLE_W-1:0] fine_az_o,
-  output logic [M_MAX-1:0][ANGLE_W-1:0] fine_el_o
+  // lowest inner-edge point of each fine window
+  output logic [M_MAX-1:0] edge_hit_o,  // below every other point and not at the zenith
+  output logic [M_MAX-1:0][ANGLE_W-1:0] edge_az_o,
+  output logic [M_MAX-1:0][ANGLE_W-1:0] edge_el_o,
+  output logic [M_MAX-1:0][3:0] edge_side_o,  // last, first column, highest, lowest row
+  // candidate pool, sorted by (code, az, el)
+  output logic [4*M_MAX-1:0] pool_valid_o,
+  output logic [4*M_MAX-1:0][PCODE_W+2*ANGLE_W-1:0] pool_key_o,
+  output logic [4*M_MAX-1:0][3:0] pool_tag_o  // re-centre bit over window
 );
 
   localparam int unsigned ROW_W = $clog2(EL_ROWS_MAX);
@@ -56,18 +61,8 @@ module fg_valley_scan
   localparam int unsigned WINDOW_W = (M_MAX > 1) ? $clog2(M_MAX) : 1;
   localparam int unsigned WINDOWS = 1 << WINDOW_W;  // window index range, padded
   localparam logic [ANGLE_W-1:0] ZENITH = ANGLE_W'(9000);
-  localparam logic [DIFF_W-1:0] CIRCLE = DIFF_W'(FULL_CIRCLE);
   localparam int unsigned POOL = 4 * M_MAX;  // merge candidates
-  localparam int unsigned READ_W = $clog2(POOL);
-  localparam int unsigned READS = 1 << READ_W;  // read index range, padded
-  localparam int unsigned REFS = M_MAX + 2;  // accepted entries and two in flight
-  localparam int unsigned COUNT_W = $clog2(M_MAX + 1);
-
-  // Pool entry, ordered by (code, az, el).
-  typedef struct packed {
-    logic [FINE_KEY_W-1:0] key;
-    logic [2:0]            window;
-  } entry_t;
+  localparam int unsigned EDGE_KEY_W = FINE_KEY_W + 4;  // sides below the key
 
   // Column triple of one row: the two buffered columns and the new point.
   typedef struct packed {
@@ -77,6 +72,7 @@ module fg_valley_scan
     logic [EL_COUNT_W-1:0] row;
     logic                  coarse;
     logic                  fine;
+    logic                  recentre;
     logic [2:0]            window;
     logic                  centre_ok;  // middle point may be a valley
     logic                  left_ok;
@@ -99,11 +95,15 @@ module fg_valley_scan
   logic                  event_coarse_q;
   logic                  event_mid_q;
   logic                  event_fine_q;
+  logic                  event_recentre_q;
   logic [           2:0] event_window_q;
   logic                  event_win_first_q;
   logic                  event_col_first_q;
   logic                  event_pass_last_q;
   logic [EL_COUNT_W-1:0] event_row_q;
+  logic [     WIN_W-1:0] event_col_last_q;  // last column and row of the point's window
+  logic [     WIN_W-1:0] event_row_last_q;
+  logic [     WIN_W-1:0] event_centre_q;  // column right of the window's centre column
 
   logic [  EL_COUNT_W:0] flush_left_q;
   logic [EL_COUNT_W-1:0] flush_row_q;
@@ -144,6 +144,7 @@ module fg_valley_scan
       event_coarse_q    <= point_coarse_i;
       event_mid_q       <= point_mid_i;
       event_fine_q      <= point_fine_i;
+      event_recentre_q  <= point_recentre_i;
       event_window_q    <= point_window_i;
       event_win_first_q <= point_win_first_i;
       event_col_first_q <= point_col_first_i;
@@ -164,6 +165,37 @@ module fg_valley_scan
     end else if (!point_valid_i && flush_left_q != '0) begin
       flush_row_q <= flush_row_q + 1'b1;
       flush_el_q  <= flush_el_q + el_step_i;
+    end
+  end
+
+  // WINDOW SHAPE
+  // A re-centre window is upright, along rows by across columns, beyond a
+  // row edge of its fine window and lies on its side beyond a column edge.
+  logic [WINDOWS-1:0] upright;
+  logic [  WIN_W-1:0] fine_last;
+  logic [  WIN_W-1:0] along_last;
+  logic [  WIN_W-1:0] across_last;
+
+  assign upright     = WINDOWS'(upright_i);
+  assign fine_last   = fine_size_i - 1'b1;
+  assign along_last  = recentre_along_i - 1'b1;
+  assign across_last = recentre_across_i - 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (point_valid_i) begin
+      if (!point_recentre_i) begin
+        event_col_last_q <= fine_last;
+        event_row_last_q <= fine_last;
+        event_centre_q   <= (fine_size_i >> 1) + 1'b1;
+      end else if (upright[WINDOW_W'(point_window_i)]) begin
+        event_col_last_q <= across_last;
+        event_row_last_q <= along_last;
+        event_centre_q   <= (recentre_across_i >> 1) + 1'b1;
+      end else begin
+        event_col_last_q <= along_last;
+        event_row_last_q <= across_last;
+        event_centre_q   <= (recentre_along_i >> 1) + 1'b1;
+      end
     end
   end
 
@@ -238,23 +270,20 @@ module fg_valley_scan
   logic                  centre_ok;
   logic                  fine_ok;
   logic                  zenith;
-  logic    [  WIN_W-1:0] fine_last;
-  logic    [  POS_W-1:0] fine_centre;  // position of the point right of the centre column
 
   logic    [WINDOWS-1:0] bottom_edge;
   logic    [WINDOWS-1:0] top_edge;
 
-  assign fine_last   = fine_size_i - 1'b1;
-  assign fine_centre = POS_W'(fine_size_i >> 1) + 1'b1;
   assign zenith      = event_fine_q && (event_el_q == ZENITH);
   assign bottom_edge = WINDOWS'(bottom_edge_i);
   assign top_edge    = WINDOWS'(top_edge_i);
 
   always_comb begin
-    fine_ok = (position >= 2) && (position <= POS_W'(fine_last)) &&
+    fine_ok = (position >= 2) && (position <= POS_W'(event_col_last_q)) &&
               (event_row_q != '0 || bottom_edge[WINDOW_W'(event_window_q)]) &&
-              (event_row_q != EL_COUNT_W'(fine_last) || top_edge[WINDOW_W'(event_window_q)]) &&
-              (!zenith || position == fine_centre);
+              (event_row_q != EL_COUNT_W'(event_row_last_q) ||
+               top_edge[WINDOW_W'(event_window_q)]) &&
+              (!zenith || position == POS_W'(event_centre_q));
     if (event_final_q) begin
       centre_ok = 1'b0;
     end else if (event_coarse_q) begin
@@ -282,6 +311,7 @@ module fg_valley_scan
       triple_q.row       <= event_row_q;
       triple_q.coarse    <= event_coarse_q;
       triple_q.fine      <= event_fine_q;
+      triple_q.recentre  <= event_recentre_q;
       triple_q.window    <= event_window_q;
       triple_q.centre_ok <= centre_ok;
       triple_q.left_ok   <= (position >= 2);
@@ -381,6 +411,7 @@ module fg_valley_scan
   logic [   PCODE_W-1:0] valley_pcode_q;
   logic                  valley_coarse_q;
   logic                  valley_fine_q;
+  logic                  valley_recentre_q;
   logic [           2:0] valley_window_q;
   logic [   ANGLE_W-1:0] valley_az_q;
   logic [   ANGLE_W-1:0] valley_el_q;
@@ -406,7 +437,8 @@ module fg_valley_scan
     if (hood_valid_q) begin
       valley_pcode_q  <= hood_centre_q.middle;
       valley_coarse_q <= hood_centre_q.coarse;
-      valley_fine_q   <= hood_centre_q.fine;
+      valley_fine_q     <= hood_centre_q.fine;
+      valley_recentre_q <= hood_centre_q.recentre;
       valley_window_q <= hood_centre_q.window;
       valley_az_q     <= hood_centre_q.az;
       valley_el_q     <= hood_centre_q.el;
@@ -445,24 +477,25 @@ module fg_valley_scan
     assign coarse_el_o[i] = coarse_tag[i][ANGLE_W-1:0];
   end
 
-  // FINE POOL
-  // Windows beyond the coarse valley or seed count run for timing only. The
-  // pool tag names the window of each valley and is only read by the checker.
-  logic [   POOL-1:0]                 pool_valid;
-  logic [   POOL-1:0][FINE_KEY_W-1:0] pool_key;
-  logic [   POOL-1:0][           2:0] pool_window;
-  logic                               fine_insert;
-  logic [WINDOWS-1:0]                 window_real;
+  // CANDIDATE POOL
+  // Windows beyond the coarse valley or seed count, and re-centre windows
+  // that were not triggered, run for timing only. The pool tag names the
+  // window of each valley and is only read by the checker.
+  logic                  fine_insert;
+  logic    [WINDOWS-1:0] window_real;
+  logic    [WINDOWS-1:0] trigger;
+  logic    [WINDOW_W-1:0] valley_slot;
 
   assign window_real = WINDOWS'(window_real_i);
-  assign fine_insert = valley_q && valley_fine_q &&
-                       (32'(valley_window_q) < M_MAX) &&
-                       window_real[WINDOW_W'(valley_window_q)];
+  assign trigger     = WINDOWS'(trigger_i);
+  assign valley_slot = WINDOW_W'(valley_window_q);
+  assign fine_insert = valley_q && valley_fine_q && (32'(valley_window_q) < M_MAX) &&
+                       (valley_recentre_q ? trigger[valley_slot] : window_real[valley_slot]);
 
   fg_valley_list #(
     .DEPTH  (POOL),
     .KEY_W  (FINE_KEY_W),
-    .TAG_W  (3),
+    .TAG_W  (4),
     .MATCH_W(2 * ANGLE_W)
   ) u_pool (
     .clk_i   (clk_i),
@@ -471,172 +504,11 @@ module fg_valley_scan
     .insert_i(fine_insert),
     .dedup_i (1'b1),
     .key_i   ({valley_pcode_q, valley_az_q, valley_el_q}),
-    .tag_i   (valley_window_q),
-    .valid_o (pool_valid),
-    .key_o   (pool_key),
-    .tag_o   (pool_window)
+    .tag_i   ({valley_recentre_q, valley_window_q}),
+    .valid_o (pool_valid_o),
+    .key_o   (pool_key_o),
+    .tag_o   (pool_tag_o)
   );
-
-  // MERGE READ
-  // The pool is read in order, one entry a clock. Reads past the valid
-  // entries carry no candidate.
-  entry_t    [READS-1:0] pool_all;
-  logic      [READS-1:0] pool_valid_all;
-  logic      [ READ_W:0] read_left_q;
-  logic      [READ_W-1:0] read_index_q;
-  logic                  cand_valid_q;
-  entry_t                cand_q;
-
-  for (genvar i = 0; i < READS; i++) begin : g_read
-    if (i < POOL) begin : g_entry
-      assign pool_all[i]       = '{key: pool_key[i], window: pool_window[i]};
-      assign pool_valid_all[i] = pool_valid[i];
-    end else begin : g_pad
-      assign pool_all[i]       = '0;
-      assign pool_valid_all[i] = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear_i) begin
-      read_left_q  <= '0;
-      cand_valid_q <= 1'b0;
-    end else begin
-      if (merge_start_i) begin
-        read_left_q <= (READ_W + 1)'(POOL);
-      end else if (read_left_q != '0) begin
-        read_left_q <= read_left_q - 1'b1;
-      end
-      cand_valid_q <= (read_left_q != '0) && pool_valid_all[read_index_q];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (merge_start_i) begin
-      read_index_q <= '0;
-    end else if (read_left_q != '0) begin
-      read_index_q <= read_index_q + 1'b1;
-    end
-    cand_q <= pool_all[read_index_q];
-  end
-
-  // SEPARATION LIMITS
-  // Azimuth differences lie within the separation below sep or above
-  // 36000 - sep in magnitude, so the bank compares the raw difference with
-  // four limits formed at the merge start.
-  logic [DIFF_W-1:0] sep_q;
-  logic [DIFF_W-1:0] sep_neg_q;
-  logic [DIFF_W-1:0] far_q;
-  logic [DIFF_W-1:0] far_neg_q;
-
-  always_ff @(posedge clk_i) begin
-    if (merge_start_i) begin
-      sep_q     <= merge_sep_i;
-      sep_neg_q <= '0 - merge_sep_i;
-      far_q     <= CIRCLE - merge_sep_i;
-      far_neg_q <= merge_sep_i - CIRCLE;
-    end
-  end
-
-  // COMPARATOR BANK
-  // A candidate meets the accepted entries as they stand when it leaves the
-  // read register. The two candidates ahead of it decide later, so it is also
-  // compared with them, and their decisions are applied in the last stage.
-  entry_t    [M_MAX-1:0]              kept_q;
-  logic      [COUNT_W-1:0]            kept_count_q;
-  entry_t    [ REFS-1:0]              ref_entry;
-  logic      [ REFS-1:0]              ref_valid;
-  logic      [ REFS-1:0][DIFF_W-1:0]  az_diff_q;
-  logic      [ REFS-1:0][DIFF_W-1:0]  el_diff_q;
-  logic      [ REFS-1:0]              ref_valid_q;
-  logic      [ REFS-1:0]              zenith_pair_q;  // both at elevation 9000
-  logic      [ REFS-1:0]              near_q;
-  logic                               near_valid_q;
-  entry_t                             near_cand_q;
-  logic                               diff_valid_q;
-  entry_t                             diff_cand_q;
-  logic                               accepted_q;  // candidate one ahead
-  logic                               accepted_late_q;  // candidate two ahead
-  logic                               conflict;
-  logic                               accept;
-
-  for (genvar k = 0; k < M_MAX; k++) begin : g_kept_ref
-    assign ref_entry[k] = kept_q[k];
-    assign ref_valid[k] = (COUNT_W'(k) < kept_count_q);
-  end
-
-  assign ref_entry[M_MAX]     = diff_cand_q;
-  assign ref_valid[M_MAX]     = 1'b1;
-  assign ref_entry[M_MAX + 1] = near_cand_q;
-  assign ref_valid[M_MAX + 1] = 1'b1;
-
-  // differences
-  always_ff @(posedge clk_i) begin
-    for (int k = 0; k < REFS; k++) begin
-      az_diff_q[k] <= DIFF_W'(cand_q.key[2*ANGLE_W-1:ANGLE_W]) -
-                      DIFF_W'(ref_entry[k].key[2*ANGLE_W-1:ANGLE_W]);
-      el_diff_q[k] <= DIFF_W'(cand_q.key[ANGLE_W-1:0]) - DIFF_W'(ref_entry[k].key[ANGLE_W-1:0]);
-      zenith_pair_q[k] <= cand_q.key[ANGLE_W-1:0] == ZENITH
-                          && ref_entry[k].key[ANGLE_W-1:0] == ZENITH;
-    end
-    ref_valid_q <= ref_valid;
-    diff_cand_q <= cand_q;
-  end
-
-  // limits
-  // Two zenith valleys are one direction, so they are near whatever the
-  // separation, including 0.
-  always_ff @(posedge clk_i) begin
-    for (int k = 0; k < REFS; k++) begin
-      near_q[k] <= ref_valid_q[k] &&
-                   (($signed(az_diff_q[k]) < $signed(sep_q) &&
-                     $signed(az_diff_q[k]) > $signed(sep_neg_q)) ||
-                    $signed(az_diff_q[k]) > $signed(far_q) ||
-                    $signed(az_diff_q[k]) < $signed(far_neg_q)) &&
-                   $signed(el_diff_q[k]) < $signed(sep_q) &&
-                   $signed(el_diff_q[k]) > $signed(sep_neg_q) ||
-                   ref_valid_q[k] && zenith_pair_q[k];
-    end
-    near_cand_q <= diff_cand_q;
-  end
-
-  // decision
-  assign conflict = (|near_q[M_MAX-1:0]) || (near_q[M_MAX] && accepted_q) ||
-                    (near_q[M_MAX + 1] && accepted_late_q);
-  assign accept   = near_valid_q && !conflict && (kept_count_q < COUNT_W'(M_MAX));
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear_i) begin
-      diff_valid_q    <= 1'b0;
-      near_valid_q    <= 1'b0;
-      accepted_q      <= 1'b0;
-      accepted_late_q <= 1'b0;
-      kept_count_q    <= '0;
-    end else begin
-      diff_valid_q    <= cand_valid_q;
-      near_valid_q    <= diff_valid_q;
-      accepted_q      <= accept;
-      accepted_late_q <= accepted_q;
-      if (accept) begin
-        kept_count_q <= kept_count_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int k = 0; k < M_MAX; k++) begin
-      if (accept && kept_count_q == COUNT_W'(k)) begin
-        kept_q[k] <= near_cand_q;
-      end
-    end
-  end
-
-  for (genvar i = 0; i < M_MAX; i++) begin : g_fine
-    assign fine_valid_o[i] = (COUNT_W'(i) < kept_count_q);
-    assign fine_pcode_o[i] = kept_q[i].key[FINE_KEY_W-1:2*ANGLE_W];
-    assign fine_az_o[i]    = kept_q[i].key[2*ANGLE_W-1:ANGLE_W];
-    assign fine_el_o[i]    = kept_q[i].key[ANGLE_W-1:0];
-  end
 
   // MIDDLE WINDOW MINIMUM
   logic [FINE_KEY_W-1:0] mid_best_q;
@@ -653,6 +525,82 @@ module fg_valley_scan
       mid_best_q                          <= mid_best;
       mid_az_o[WINDOW_W'(event_window_q)] <= mid_best[2*ANGLE_W-1:ANGLE_W];
       mid_el_o[WINDOW_W'(event_window_q)] <= mid_best[ANGLE_W-1:0];
+    end
+  end
+
+  // INNER-EDGE MINIMA
+  // Every fine window keeps the lowest of its inner-edge points, with the
+  // edges that point lies on, and the lowest code of its other points. Its
+  // first point opens both, and the window's last write holds the result.
+  logic                  track_step;
+  logic    [        3:0] side;  // last, first column, highest, lowest row
+  logic    [        2:0] track_valid_q;
+  logic    [2:0][   2:0] track_window_q;
+  logic [EDGE_KEY_W-1:0] track_key_q;
+  logic                  track_edge_q;
+  logic                  track_first_q;
+  logic [EDGE_KEY_W-1:0] edge_best;
+  logic    [PCODE_W-1:0] inner_best;
+  logic   [WINDOW_W-1:0] track_slot;
+
+  assign track_step = event_valid_q && !event_virtual_q && event_fine_q && !event_recentre_q;
+  assign side = {
+    position == POS_W'(event_col_last_q),
+    position == '0,
+    (event_row_q == EL_COUNT_W'(event_row_last_q)) && !top_edge[WINDOW_W'(event_window_q)],
+    (event_row_q == '0) && !bottom_edge[WINDOW_W'(event_window_q)]
+  };
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      track_valid_q <= '0;
+    end else begin
+      track_valid_q <= {track_valid_q[1:0], track_step};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    track_window_q <= {track_window_q[1:0], event_window_q};
+    if (track_step) begin
+      track_key_q   <= {event_pcode_q, event_az_q, event_el_q, side};
+      track_edge_q  <= (side != '0);
+      track_first_q <= event_win_first_q;
+    end
+  end
+
+  fg_valley_min #(
+    .KEY_W(EDGE_KEY_W)
+  ) u_edge_min (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .step_i   (track_valid_q[0]),
+    .take_i   (track_edge_q),
+    .restart_i(track_first_q),
+    .key_i    (track_key_q),
+    .best_o   (edge_best)
+  );
+
+  fg_valley_min #(
+    .KEY_W(PCODE_W)
+  ) u_inner_min (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .step_i   (track_valid_q[0]),
+    .take_i   (!track_edge_q),
+    .restart_i(track_first_q),
+    .key_i    (track_key_q[EDGE_KEY_W-1-:PCODE_W]),
+    .best_o   (inner_best)
+  );
+
+  assign track_slot = WINDOW_W'(track_window_q[2]);
+
+  always_ff @(posedge clk_i) begin
+    if (track_valid_q[2]) begin
+      edge_hit_o[track_slot]  <= (edge_best[EDGE_KEY_W-1-:PCODE_W] < inner_best) &&
+                                 (edge_best[4+:ANGLE_W] != ZENITH);
+      edge_az_o[track_slot]   <= edge_best[4+ANGLE_W+:ANGLE_W];
+      edge_el_o[track_slot]   <= edge_best[4+:ANGLE_W];
+      edge_side_o[track_slot] <= edge_best[3:0];
     end
   end
 
