@@ -73,8 +73,8 @@ class Dwell:
                                     build['pol_latency'], self.track)
         if self.track:
             assert self.duration == vm.track_duration(
-                m_max, build['spec_ii'], build['pipe_latency'], build['pol_latency'],
-                grid.fine_size), self.duration
+                grid, m_max, build['spec_ii'], build['pipe_latency'],
+                build['pol_latency']), self.duration
         self.points = len(issued)
         self.checksum = vm.issue_checksum(issued)
         self.count = vm.report_count(merged, automatic, self.sources_max, depth_thresh)

@@ -119,16 +119,16 @@ def window_points(az_low, el_low, size, step):
 
 
 def window_valleys(points, code, bottom, top):
-    """Valleys inside one fine window as (code, az, el)."""
-    size = len(points)
+    """Valleys inside one window as (code, az, el), columns first."""
+    columns, rows = len(points), len(points[0])
     found = []
-    for i in range(1, size - 1):
-        for j in range(size):
-            if (j == 0 and not bottom) or (j == size - 1 and not top):
+    for i in range(1, columns - 1):
+        for j in range(rows):
+            if (j == 0 and not bottom) or (j == rows - 1 and not top):
                 continue
             # the zenith row is one direction: centre column only, row below only
             zenith = points[i][j][1] == ZENITH
-            if zenith and i != size // 2:
+            if zenith and i != columns // 2:
                 continue
             centre = (code[i][j], i, j)
             valley = True
@@ -137,13 +137,71 @@ def window_valleys(points, code, bottom, top):
                     if di == 0 and dj == 0:
                         continue
                     ii, jj = i + di, j + dj
-                    if jj < 0 or jj >= size:
+                    if jj < 0 or jj >= rows:
                         continue
                     if not centre < (code[ii][jj], ii, jj):
                         valley = False
             if valley:
                 found.append((code[i][j],) + points[i][j])
     return found
+
+
+def inner_edge(i, j, columns, rows, bottom, top):
+    """Edge of a window point, elevation first: low, high, first, last or None."""
+    if j == 0 and not bottom:
+        return 'low'
+    if j == rows - 1 and not top:
+        return 'high'
+    if i == 0:
+        return 'first'
+    if i == columns - 1:
+        return 'last'
+    return None
+
+
+def recentre_trigger(points, code, bottom, top):
+    """Edge point E of a fine window and its edge, or None when it does not trigger."""
+    columns, rows = len(points), len(points[0])
+    edge_best = None
+    inside_best = None
+    for i in range(columns):
+        for j in range(rows):
+            edge = inner_edge(i, j, columns, rows, bottom, top)
+            if edge is None:
+                if inside_best is None or code[i][j] < inside_best:
+                    inside_best = code[i][j]
+                continue
+            key = (code[i][j],) + points[i][j]
+            if edge_best is None or key < edge_best[0]:
+                edge_best = (key, edge)
+    key, edge = edge_best
+    if inside_best is not None and not key[0] < inside_best:
+        return None
+    return key[1], key[2], edge
+
+
+def shift_rows(grid, el_low, rows, step):
+    """Lowest row shifted into the elevation range, and the range edges it touches."""
+    top = grid.el_end - (rows - 1) * step
+    el_low = max(min(el_low, top), grid.el_start)
+    return el_low, el_low == grid.el_start, el_low == top
+
+
+def place_recentre(grid, az_e, el_e, edge):
+    """Re-centre window beyond the edge of E: first column, lowest row, size, edges."""
+    along, across, step = grid.recentre_along, grid.recentre_across, grid.fine_step
+    if edge in ('low', 'high'):
+        columns, rows = across, along
+        az_low = az_e - (across - 1) // 2 * step
+        el_low = el_e - (along - 2) * step if edge == 'low' else el_e - step
+    else:
+        columns, rows = along, across
+        az_low = az_e - (along - 2) * step if edge == 'first' else az_e - step
+        el_low = el_e - (across - 1) // 2 * step
+    el_low, bottom, top = shift_rows(grid, el_low, rows, step)
+    points = [[((az_low + i * step) % CIRCLE, el_low + j * step) for j in range(rows)]
+              for i in range(columns)]
+    return points, bottom, top
 
 
 def within(first, second, sep):
@@ -213,7 +271,7 @@ def search(grid, spec, m_max, merge_sep=0):
 
 
 def fine_pass(grid, spec, m_max, merge_sep, centres, real, issued):
-    """Fine windows on the centres, merge and polarization pass.
+    """Fine windows on the centres, re-centre pass, merge and polarization pass.
 
     Only the first `real` windows give valleys. The points are appended to
     `issued`.
@@ -221,12 +279,17 @@ def fine_pass(grid, spec, m_max, merge_sep, centres, real, issued):
     merged = []
     origin = {}
     windows_with_valleys = 0
+    placed = []
+    triggers = []
+    zenith_edges = 0
     for w, centre in enumerate(centres):
         az_low, el_low, bottom, top = place_window(grid, centre, grid.fine_size, grid.fine_step)
         points = window_points(az_low, el_low, grid.fine_size, grid.fine_step)
         for column in points:
             issued.extend(column)
+        placed.append((az_low, el_low))
         if w >= real:
+            triggers.append(None)
             continue
         fcode = [[spectrum(az, el, spec) for az, el in column] for column in points]
         found = window_valleys(points, fcode, bottom, top)
@@ -234,6 +297,38 @@ def fine_pass(grid, spec, m_max, merge_sep, centres, real, issued):
         merged.extend(found)
         for valley in found:
             origin.setdefault(valley, w)
+        trigger = recentre_trigger(points, fcode, bottom, top)
+        # the zenith row is a plateau whose lowest key lies on an edge
+        if trigger and trigger[1] == ZENITH:
+            zenith_edges += 1
+            trigger = None
+        triggers.append(trigger)
+    fine_count = len(merged)
+    fine_points = set(merged)
+
+    # re-centre pass, untriggered windows on the first point of their fine window
+    recentred = []
+    if grid.recentre_along:
+        for w, trigger in enumerate(triggers):
+            if trigger is None:
+                points, _, _ = place_recentre(grid, placed[w][0], placed[w][1], 'low')
+            else:
+                points, bottom, top = place_recentre(grid, *trigger)
+            for column in points:
+                issued.extend(column)
+            if trigger is None:
+                recentred.append(None)
+                continue
+            rcode = [[spectrum(az, el, spec) for az, el in column] for column in points]
+            found = window_valleys(points, rcode, bottom, top)
+            recentred.append(dict(edge=trigger[2], e=trigger[:2], first=points[0][0],
+                                  size=(len(points), len(points[0])), bottom=bottom,
+                                  top=top, valleys=found))
+            merged.extend(found)
+            for valley in found:
+                origin.setdefault(valley, m_max + w)
+    else:
+        recentred = [None] * len(centres)
 
     unique = sorted(set(merged))
     kept, pool, dropped = merge(merged, m_max, merge_sep * grid.fine_step)
@@ -243,11 +338,15 @@ def fine_pass(grid, spec, m_max, merge_sep, centres, real, issued):
         issued.append(kept[index][1:] if index < len(kept) else (grid.az_start, grid.el_start))
 
     windows = [origin[v] for v in kept]
-    stats = dict(fine=len(merged), duplicates=len(merged) - len(unique),
+    stats = dict(fine=fine_count, duplicates=len(merged) - len(unique),
                  listed_duplicates=sorted(merged)[:4 * m_max] != pool,
                  windows_with_valleys=windows_with_valleys, distinct=len(unique),
                  pool=len(pool), dropped=dropped,
-                 shared_window=len(set(windows)) < len(windows))
+                 shared_window=len(set(windows)) < len(windows),
+                 triggers=triggers, recentred=recentred,
+                 recentre_valleys=len(merged) - fine_count,
+                 kept_windows=windows, zenith_edges=zenith_edges,
+                 repeats=sum(1 for v in merged[fine_count:] if v in fine_points))
     return kept, stats
 
 
@@ -314,14 +413,24 @@ def duration(grid, m_max, spec_ii, pipe_latency, pol_latency, is_track=False):
         if grid.mid_size:
             total += plan + m_max * grid.mid_size ** 2 * spec_ii + drain
     total += plan + m_max * grid.fine_size ** 2 * spec_ii + drain
+    total += recentre_clocks(grid, m_max, spec_ii, pipe_latency)
     total += 4 * m_max + MERGE_EXTRA + pol_clocks(m_max, spec_ii, pol_latency) + FINISH_CLOCKS
     return total
 
 
-def track_duration(m_max, spec_ii, pipe_latency, pol_latency, fine_size):
+def recentre_clocks(grid, m_max, spec_ii, pipe_latency):
+    """The specification's re-centre term T_R, zero with the pass off."""
+    if not grid.recentre_along:
+        return 0
+    return (pipe_latency + m_max + 12
+            + spec_ii * m_max * grid.recentre_along * grid.recentre_across)
+
+
+def track_duration(grid, m_max, spec_ii, pipe_latency, pol_latency):
     """The specification's track T_B, written out as it states it."""
     t_p = spec_ii * (m_max - 1) + pol_latency + 4
-    return pipe_latency + 5 * m_max + 26 + spec_ii * m_max * fine_size ** 2 + t_p
+    return (pipe_latency + 5 * m_max + 26 + spec_ii * m_max * grid.fine_size ** 2
+            + recentre_clocks(grid, m_max, spec_ii, pipe_latency) + t_p)
 
 
 def issue_checksum(issued):
