@@ -541,8 +541,180 @@ def track_cases(name, build, rng):
     return chain.dwells
 
 
+RESET_RECENTRE = {3: (21, 11), 6: (45, 21)}
+
+
+def recentred(d):
+    """Triggered re-centre windows of a dwell, in window order."""
+    return [r for r in d.stats['recentred'] if r]
+
+
+def recentre_cases(name, build, rng):
+    m_max = build['m_max']
+    large = m_max == 6
+    along, across = RESET_RECENTRE[m_max]
+    rows = 46 if large else 16
+
+    # fine windows of 9 x 9 at 0.1 degree inside coarse cells of 2 degrees
+    def grid(el_start=0, el_count=rows, along=along, across=across, **extra):
+        return vm.Grid(0, 200, 180, el_start, 200, el_count, 10, 9, recentre_along=along,
+                       recentre_across=across, **extra)
+
+    chain = Chain(build, rng)
+
+    # one emitter beyond each edge of its fine window, and one beyond a
+    # corner, where the elevation edge decides
+    placed = [((10000, 1320), 'low'), ((20000, 1480), 'high'), ((25920, 1400), 'first'),
+              ((30080, 2000), 'last'), ((5080, 2080), 'high')]
+    for (az, el), edge in placed:
+        d = chain.search(grid(), spec([bowl(az, el)]))
+        assert [r['edge'] for r in recentred(d)] == [edge], d.stats['recentred']
+        assert d.stats['fine'] == 0 and d.count == 1 and d.sources[0][1:] == (az, el), d.sources
+
+    # all five at once, with the pass off and with it on
+    emitters = [bowl(az, el, 0x100 + 0x40 * i) for i, ((az, el), _) in enumerate(placed)]
+    for length in (0, along):
+        d = chain.search(grid(along=length), spec(emitters[:m_max]), automatic=False)
+        expect = min(len(emitters), m_max) if length else 0
+        assert d.count == expect, (length, d.sources)
+
+    # the pass off, whatever RECENTRE_ACROSS holds, gives the search without it
+    for width in (across, 63):
+        d = chain.search(grid(along=0, across=width), spec([bowl(10000, 1480),
+                                                            bowl(20000, 1320, 0x180)]),
+                         automatic=False, sources_max=2)
+        assert d.stats['coarse'] == 2 and d.count == 0, (d.stats, d.sources)
+        assert d.duration == Dwell(build, grid(along=0, across=0), d.spec, rng).duration
+
+    # windows across the 0/360 seam, centred on it and running over it
+    d = chain.search(grid(), spec([bowl(0, 1480), bowl(35880, 2400, 0x180)]))
+    firsts = sorted((r['edge'], r['first'][0]) for r in recentred(d))
+    assert firsts == [('high', vm.CIRCLE - (across - 1) // 2 * 10), ('last', 35830)], firsts
+    assert d.count == 2 and {v[1] for v in d.sources[:2]} == {0, 35880}, d.sources
+
+    # windows shifted at the range edges: below the lowest row, beside a
+    # window on the lowest row, and above the highest row
+    top = grid(el_count=16 if large else 11, el_start=1000 if large else 0)
+    emitters = [bowl(10000, 120), bowl(20080, 0, 0x180)]
+    d = chain.search(grid(), spec(emitters))
+    shifted = recentred(d)
+    assert all(r['bottom'] and r['first'][1] == 0 for r in shifted), shifted
+    assert sorted(r['edge'] for r in shifted) == ['last', 'low'] and d.count == 2, d.sources
+    d = chain.search(top, spec([bowl(12000, top.el_end - 120)]))
+    shifted = recentred(d)
+    assert len(shifted) == 1 and shifted[0]['top'] and shifted[0]['edge'] == 'high', shifted
+    assert d.count == 1 and d.sources[0][2] == top.el_end - 120, d.sources
+
+    # edge minimum equal in code to the interior minimum: no trigger; one
+    # code lower, it triggers and the re-centre window finds it
+    for lower, triggered in ((0, False), (1, True)):
+        d = chain.search(grid(), spec([bowl(16000, 2000, 0x200, 8, 8),
+                                       bowl(16000, 2040, 0x200 - lower, 8, 8)]))
+        assert bool(recentred(d)) == triggered, d.stats['triggers']
+        assert d.count == 1 + lower and d.sources[0][1:] == (16000, 2040 if lower else 2000)
+
+    # zenith plateau: every point of the zenith row has one code
+    zenith = vm.Grid(0, 200, 180, 6000, 200, 16, 10, 9, recentre_along=along,
+                     recentre_across=across)
+    d = chain.search(zenith, spec([bowl(4000, 9000)]))
+    assert not recentred(d) and d.count == 1 and d.sources[0][2] == 9000, d.sources
+
+    # an emitter just below the zenith, whose re-centre window is shifted
+    # down to end on the zenith row, where the bowl is nearly flat in azimuth
+    d = chain.search(zenith, spec([bowl(4000, 8880)]))
+    shifted = [r for r in recentred(d) if r['top'] and r['edge'] == 'high']
+    assert len(shifted) == 1 and shifted[0]['valleys'][0][2] == 8880, d.stats['recentred']
+    assert shifted[0]['valleys'][0] in d.sources, d.sources
+
+    # zenith row with ripple, where the lowest point of the window lies on
+    # its first or last column at the zenith: still no trigger
+    seed = 1
+    while True:
+        probe = Dwell(build, zenith, spec([bowl(4000, 9000)], mask=0xFFFF, seed=seed), rng)
+        if probe.stats['zenith_edges']:
+            break
+        seed += 1
+    d = chain.search(zenith, probe.spec)
+    assert d.stats['zenith_edges'] and not recentred(d), d.stats
+
+    # all-zero spectrum: the plateau valley is a real entry that never triggers
+    d = chain.search(grid(), spec(base=0), automatic=False, sources_max=1)
+    assert d.stats['coarse'] == 1 and not recentred(d) and d.count == 0, d.stats
+
+    # track dwells: two seeds, and an emitter beyond the second window's
+    # lowest row. The first window finds it, the re-centre window of the
+    # second finds it again at the same point, and it is reported once.
+    emitter = (14000, 2500)
+    d = chain.search(vm.Grid(0, 200, 180, 0, 200, rows, 10, 41),
+                     spec([bowl(*emitter, 0x100, 8, 8), bowl(14000, 2560, 0x100 + 10000, 8, 8)]),
+                     merge_sep=4)
+    assert chain.table.seeds == (emitter, (14000, 2560)), chain.table
+    d = chain.track(grid(), spec([bowl(*emitter, 0x100, 8, 8)]))
+    assert [r['edge'] for r in recentred(d)] == ['low'] and d.stats['duplicates'] == 1
+    assert d.count == 1 and d.sources[0][1:] == emitter, d.sources
+
+    # a track dwell whose seed lies off the emitter by more than its window
+    d = chain.track(grid(), spec([bowl(14000, 2420, 0x100, 8, 8)]))
+    assert [r['edge'] for r in recentred(d)] == ['low'] and d.count == 1, d.stats
+    assert d.sources[0][1:] == (14000, 2420), d.sources
+
+    if large:
+
+        # a rippled bowl in a search, where a re-centre window finds a valley
+        # that a fine window of another entry found too
+        seed = 7
+        while True:
+            probe = Dwell(build, grid(), spec([bowl(10040, 1500, 0x1000, 1, 1)], mask=0x3FFFF,
+                                              seed=seed), rng, automatic=False)
+            if probe.stats['repeats']:
+                break
+            seed += 1
+        d = chain.search(grid(), probe.spec, automatic=False)
+        assert d.stats['repeats'] and d.stats['duplicates'], d.stats
+
+        # the target configuration at the reset sizes, with the latency of the
+        # specification less the two clocks of each of the three drains
+        d = chain.search(target_grid(recentre_along=45, recentre_across=21),
+                         random_spectrum(rng, target_grid(), 4, 0x3FF))
+        assert d.duration == 24540 - 6, d.duration
+    return chain.dwells
+
+
+def recentre_random_cases(name, build, rng):
+    m_max = build['m_max']
+    chain = Chain(build, rng)
+
+    def sizes(grid):
+        """Random odd re-centre sizes that fit the elevation range."""
+        limit = min(63, (grid.el_end - grid.el_start) // grid.fine_step + 1)
+        limit -= 1 - limit % 2
+        return [rng.randrange(3, limit + 1, 2) for _ in range(2)]
+
+    triggered = 0
+    for trial in range(10):
+        if trial % 2:
+            grid = vm.Grid(rng.randrange(0, 36000), 100, 360, 200, 100, 12, 20,
+                           rng.choice([3, 5, 7]))
+        else:
+            grid = vm.Grid(rng.randrange(0, 20000), 200, rng.randrange(20, 60), 1000, 150, 20,
+                           10, rng.choice([5, 7, 9, 15]),
+                           *rng.choice([(0, 0), (50, 3)]))
+        grid.recentre_along, grid.recentre_across = sizes(grid)
+        track = trial % 3 == 2 and chain.table.seeds
+        make = chain.track if track else chain.search
+        d = make(grid, random_spectrum(rng, grid, rng.randrange(0, m_max + 2),
+                                       rng.choice([0, 0, 0xFF, 0xFFFF])),
+                 automatic=bool(rng.randrange(2)), sources_max=rng.randrange(0, m_max + 1),
+                 depth_thresh=rng.choice([0x8000, 0x20000, 0x01000000]),
+                 gap=rng.choice([0, 1, 5]))
+        triggered += len(recentred(d))
+    assert triggered >= 5, triggered
+    return chain.dwells
+
+
 CASES = {'corners': corner_cases, 'random': random_cases, 'reset': reset_cases,
-         'merge': merge_cases, 'track': track_cases}
+         'merge': merge_cases, 'track': track_cases, 'recentre': recentre_cases,
+         'recentre_random': recentre_random_cases}
 
 
 def main():
