@@ -11,17 +11,32 @@ module fg_valley_min #(
   output logic [KEY_W-1:0] best_o
 );
 
+  localparam int unsigned LOW_W = KEY_W / 2;
+
   logic             event_q;
   logic             take_q;
   logic             restart_q;
   logic [KEY_W-1:0] key_q;  // all ones for an event that does not compete
-  logic             below_best_q;
-  logic             below_prev_q;
+  logic [      2:0] order_best_q;  // high part below, high part equal, low part below
+  logic [      2:0] order_prev_q;
   logic             adjacent_q;  // the event before folds in this event's capture clock
   logic             chose_q;  // the event before became the minimum
   logic [KEY_W-1:0] best_q;
   logic             below;
   logic             choose;
+
+  // Each compare is split in two halves, which the fold joins.
+  function automatic logic [2:0] order(logic [KEY_W-1:0] key, logic [KEY_W-1:0] other);
+    return {
+      key[KEY_W-1:LOW_W] < other[KEY_W-1:LOW_W],
+      key[KEY_W-1:LOW_W] == other[KEY_W-1:LOW_W],
+      key[LOW_W-1:0] < other[LOW_W-1:0]
+    };
+  endfunction
+
+  function automatic logic joined(logic [2:0] parts);
+    return parts[2] || (parts[1] && parts[0]);
+  endfunction
 
   // CAPTURE
   // A key is compared with the minimum and with the event before it. When
@@ -40,14 +55,14 @@ module fg_valley_min #(
       take_q       <= take_i;
       restart_q    <= restart_i;
       key_q        <= take_i ? key_i : '1;
-      below_best_q <= (key_i < best_q);
-      below_prev_q <= (key_i < key_q);
+      order_best_q <= order(key_i, best_q);
+      order_prev_q <= order(key_i, key_q);
       adjacent_q   <= event_q;
     end
   end
 
   // FOLD
-  assign below  = (adjacent_q && chose_q) ? below_prev_q : below_best_q;
+  assign below  = (adjacent_q && chose_q) ? joined(order_prev_q) : joined(order_best_q);
   assign choose = restart_q || (take_q && below);
 
   always_ff @(posedge clk_i) begin
