@@ -41,12 +41,12 @@ module fg_valley_merge
   // MERGE READ
   // The pool is read in order, one entry a clock. Reads past the valid
   // entries carry no candidate.
-  entry_t    [READS-1:0] pool_all;
-  logic      [READS-1:0] pool_valid_all;
-  logic      [ READ_W:0] read_left_q;
-  logic      [READ_W-1:0] read_index_q;
-  logic                  cand_valid_q;
-  entry_t                cand_q;
+  entry_t [ READS-1:0] pool_all;
+  logic   [ READS-1:0] pool_valid_all;
+  logic   [  READ_W:0] read_left_q;
+  logic   [READ_W-1:0] read_index_q;
+  logic                cand_valid_q;
+  entry_t              cand_q;
 
   for (genvar i = 0; i < READS; i++) begin : g_read
     if (i < POOL) begin : g_entry
@@ -103,33 +103,33 @@ module fg_valley_merge
   // A candidate meets the accepted entries as they stand when it leaves the
   // read register. The two candidates ahead of it decide later, so it is also
   // compared with them, and their decisions are applied in the last stage.
-  entry_t    [M_MAX-1:0]              kept_q;
-  logic      [COUNT_W-1:0]            kept_count_q;
-  entry_t    [ REFS-1:0]              ref_entry;
-  logic      [ REFS-1:0]              ref_valid;
-  logic      [ REFS-1:0][DIFF_W-1:0]  az_diff_q;
-  logic      [ REFS-1:0][DIFF_W-1:0]  el_diff_q;
-  logic      [ REFS-1:0]              ref_valid_q;
-  logic      [ REFS-1:0]              zenith_pair_q;  // both at elevation 9000
-  logic      [ REFS-1:0]              near_q;
-  logic                               near_valid_q;
-  entry_t                             near_cand_q;
-  logic                               diff_valid_q;
-  entry_t                             diff_cand_q;
-  logic                               accepted_q;  // candidate one ahead
-  logic                               accepted_late_q;  // candidate two ahead
-  logic                               conflict;
-  logic                               accept;
+  entry_t [  M_MAX-1:0]             kept_q;
+  logic   [COUNT_W-1:0]             kept_count_q;
+  entry_t [   REFS-1:0]             ref_entry;
+  logic   [   REFS-1:0]             ref_valid;
+  logic   [   REFS-1:0][DIFF_W-1:0] az_diff_q;
+  logic   [   REFS-1:0][DIFF_W-1:0] el_diff_q;
+  logic   [   REFS-1:0]             ref_valid_q;
+  logic   [   REFS-1:0]             zenith_pair_q;  // both at elevation 9000
+  logic   [   REFS-1:0]             near_q;
+  logic                             near_valid_q;
+  entry_t                           near_cand_q;
+  logic                             diff_valid_q;
+  entry_t                           diff_cand_q;
+  logic                             accepted_q;  // candidate one ahead
+  logic                             accepted_late_q;  // candidate two ahead
+  logic                             conflict;
+  logic                             accept;
 
   for (genvar k = 0; k < M_MAX; k++) begin : g_kept_ref
     assign ref_entry[k] = kept_q[k];
     assign ref_valid[k] = (COUNT_W'(k) < kept_count_q);
   end
 
-  assign ref_entry[M_MAX]     = diff_cand_q;
-  assign ref_valid[M_MAX]     = 1'b1;
-  assign ref_entry[M_MAX + 1] = near_cand_q;
-  assign ref_valid[M_MAX + 1] = 1'b1;
+  assign ref_entry[M_MAX]   = diff_cand_q;
+  assign ref_valid[M_MAX]   = 1'b1;
+  assign ref_entry[M_MAX+1] = near_cand_q;
+  assign ref_valid[M_MAX+1] = 1'b1;
 
   // differences
   always_ff @(posedge clk_i) begin
@@ -150,13 +150,10 @@ module fg_valley_merge
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < REFS; k++) begin
       near_q[k] <= ref_valid_q[k] &&
-                   (($signed(az_diff_q[k]) < $signed(sep_q) &&
-                     $signed(az_diff_q[k]) > $signed(sep_neg_q)) ||
-                    $signed(az_diff_q[k]) > $signed(far_q) ||
-                    $signed(az_diff_q[k]) < $signed(far_neg_q)) &&
-                   $signed(el_diff_q[k]) < $signed(sep_q) &&
-                   $signed(el_diff_q[k]) > $signed(sep_neg_q) ||
-                   ref_valid_q[k] && zenith_pair_q[k];
+        (($signed(az_diff_q[k]) < $signed(sep_q) && $signed(az_diff_q[k]) > $signed(sep_neg_q)) ||
+         $signed(az_diff_q[k]) > $signed(far_q) || $signed(az_diff_q[k]) < $signed(far_neg_q)) &&
+        $signed(el_diff_q[k]) < $signed(sep_q) && $signed(el_diff_q[k]) > $signed(sep_neg_q) ||
+        ref_valid_q[k] && zenith_pair_q[k];
     end
     near_cand_q <= diff_cand_q;
   end
@@ -164,7 +161,7 @@ module fg_valley_merge
   // decision
   assign conflict = (|near_q[M_MAX-1:0]) || (near_q[M_MAX] && accepted_q) ||
                     (near_q[M_MAX + 1] && accepted_late_q);
-  assign accept   = near_valid_q && !conflict && (kept_count_q < COUNT_W'(M_MAX));
+  assign accept = near_valid_q && !conflict && (kept_count_q < COUNT_W'(M_MAX));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin

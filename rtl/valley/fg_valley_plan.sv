@@ -5,48 +5,48 @@ module fg_valley_plan
   parameter int unsigned M_MAX  = 6,
   parameter int unsigned DIFF_W = ANGLE_W + 2  // signed angle differences of the merge
 ) (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
   // setup
   // The plan reads only part of the profile.
   /* verilator lint_off UNUSEDSIGNAL */
-  input  logic                             launch_i,
-  input  grid_t                            start_grid_i,  // profile of the starting dwell
-  input  logic  [               SEP_W-1:0] start_sep_i,
-  input  logic                             setup_i,
+  input logic launch_i,
+  input grid_t start_grid_i,  // profile of the starting dwell
+  input logic [SEP_W-1:0] start_sep_i,
+  input logic setup_i,
   // dwell
-  input  grid_t                            grid_i,  // captured profile
+  input grid_t grid_i,  // captured profile
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                             track_i,
-  input  logic                             plan_i,  // window placement of the coarse-to-fine passes
-  input  logic                             mid_i,  // the placement is of the middle pass
-  input  logic                             recentre_i,  // the placement is of the re-centre pass
-  input  logic                             copy_merged_i,  // corners of the polarization pass
+  input logic track_i,
+  input logic plan_i,  // window placement of the coarse-to-fine passes
+  input logic mid_i,  // the placement is of the middle pass
+  input logic recentre_i,  // the placement is of the re-centre pass
+  input logic copy_merged_i,  // corners of the polarization pass
   // centres
-  input  logic  [               M_MAX-1:0] coarse_valid_i,
-  input  logic  [M_MAX-1:0][ANGLE_W-1:0] coarse_az_i,
-  input  logic  [M_MAX-1:0][ANGLE_W-1:0] coarse_el_i,
-  input  logic  [M_MAX-1:0][ANGLE_W-1:0] mid_az_i,
-  input  logic  [M_MAX-1:0][ANGLE_W-1:0] mid_el_i,
-  input  logic  [               M_MAX-1:0] seed_valid_i,
-  input  logic  [M_MAX-1:0][ANGLE_W-1:0] seed_az_i,
-  input  logic  [M_MAX-1:0][ANGLE_W-1:0] seed_el_i,
-  input  logic  [               M_MAX-1:0] edge_hit_i,
-  input  logic  [M_MAX-1:0][ANGLE_W-1:0] edge_az_i,
-  input  logic  [M_MAX-1:0][ANGLE_W-1:0] edge_el_i,
-  input  logic  [M_MAX-1:0][        3:0] edge_side_i,  // last, first column, highest, lowest row
-  input  logic  [               M_MAX-1:0] merged_valid_i,
-  input  logic  [M_MAX-1:0][ANGLE_W-1:0] merged_az_i,
-  input  logic  [M_MAX-1:0][ANGLE_W-1:0] merged_el_i,
+  input logic [M_MAX-1:0] coarse_valid_i,
+  input logic [M_MAX-1:0][ANGLE_W-1:0] coarse_az_i,
+  input logic [M_MAX-1:0][ANGLE_W-1:0] coarse_el_i,
+  input logic [M_MAX-1:0][ANGLE_W-1:0] mid_az_i,
+  input logic [M_MAX-1:0][ANGLE_W-1:0] mid_el_i,
+  input logic [M_MAX-1:0] seed_valid_i,
+  input logic [M_MAX-1:0][ANGLE_W-1:0] seed_az_i,
+  input logic [M_MAX-1:0][ANGLE_W-1:0] seed_el_i,
+  input logic [M_MAX-1:0] edge_hit_i,
+  input logic [M_MAX-1:0][ANGLE_W-1:0] edge_az_i,
+  input logic [M_MAX-1:0][ANGLE_W-1:0] edge_el_i,
+  input logic [M_MAX-1:0][3:0] edge_side_i,  // last, first column, highest, lowest row
+  input logic [M_MAX-1:0] merged_valid_i,
+  input logic [M_MAX-1:0][ANGLE_W-1:0] merged_az_i,
+  input logic [M_MAX-1:0][ANGLE_W-1:0] merged_el_i,
   // placed windows
-  output logic  [              DIFF_W-1:0] merge_sep_o,
-  output logic  [               M_MAX-1:0] window_real_o,  // fine window of a real entry
-  output logic  [               M_MAX-1:0] trigger_o,  // re-centre window of a triggered fine window
-  output logic  [               M_MAX-1:0] upright_o,
-  output logic  [               M_MAX-1:0] bottom_edge_o,
-  output logic  [               M_MAX-1:0] top_edge_o,
-  output logic  [M_MAX-1:0][ANGLE_W-1:0] corner_az_o,  // first column
-  output logic  [M_MAX-1:0][ANGLE_W-1:0] corner_el_o  // lowest row
+  output logic [DIFF_W-1:0] merge_sep_o,
+  output logic [M_MAX-1:0] window_real_o,  // fine window of a real entry
+  output logic [M_MAX-1:0] trigger_o,  // re-centre window of a triggered fine window
+  output logic [M_MAX-1:0] upright_o,
+  output logic [M_MAX-1:0] bottom_edge_o,
+  output logic [M_MAX-1:0] top_edge_o,
+  output logic [M_MAX-1:0][ANGLE_W-1:0] corner_az_o,  // first column
+  output logic [M_MAX-1:0][ANGLE_W-1:0] corner_el_o  // lowest row
 );
 
   localparam int unsigned EL_W = ANGLE_W + WIN_W + 3;  // signed elevation arithmetic
@@ -136,13 +136,13 @@ module fg_valley_plan
   // One window enters the pipeline per clock. The fine and middle passes
   // start at the centre stage, and the re-centre pass two stages earlier,
   // where it reads the trigger and the lowest edge point.
-  logic [ STEP_W-1:0]                 plan_step_q;
-  logic                               enter;
-  logic [WINDOW_W-1:0]                index;
-  logic [ STAGES-1:0]                 stage_valid_q;
-  logic [ STAGES-1:0][WINDOW_W-1:0]   stage_window_q;
-  logic                               write;
-  logic [WINDOW_W-1:0]                write_window;
+  logic [  STEP_W-1:0]               plan_step_q;
+  logic                              enter;
+  logic [WINDOW_W-1:0]               index;
+  logic [  STAGES-1:0]               stage_valid_q;
+  logic [  STAGES-1:0][WINDOW_W-1:0] stage_window_q;
+  logic                              write;
+  logic [WINDOW_W-1:0]               write_window;
 
   assign enter = plan_i && (32'(plan_step_q) < M_MAX);
   assign index = WINDOW_W'(plan_step_q);
@@ -243,9 +243,9 @@ module fg_valley_plan
 
   // RE-CENTRE SELECT
   // At a corner the elevation edge decides.
-  logic [ANGLE_W-1:0] pick_az_q;
-  logic [ANGLE_W-1:0] pick_el_q;
-  side_e              pick_side_q;
+  logic  [ANGLE_W-1:0] pick_az_q;
+  logic  [ANGLE_W-1:0] pick_el_q;
+  side_e               pick_side_q;
 
   always_ff @(posedge clk_i) begin
     if (read_hit_q) begin

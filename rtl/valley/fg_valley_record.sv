@@ -5,52 +5,52 @@ module fg_valley_record
   parameter int unsigned N     = 16,
   parameter int unsigned M_MAX = 6
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
   // dwell capture
-  input  logic                              launch_i,
-  input  logic    [SRC_W-1:0]               sources_i,  // 0 is automatic
-  input  logic    [FLOOR_W-1:0]             depth_thresh_i,
-  input  logic    [FLAG_W-1:0]              flags_i,
-  input  logic    [LEN_W-1:0]               snapshots_i,
-  input  logic    [TIME_W-1:0]              start_time_i,
-  input  logic    [TIME_W-1:0]              end_time_i,
-  input  logic    [31:0]                    end_cycle_i,
-  input  logic    [DIM_W-1:0]               sources_max_i,
-  input  logic    [DIM_W-1:0]               dim_i,
-  input  logic    [EXP_W-1:0]               exponent_i,
-  input  logic    [N-1:0][EIG_W-1:0]        eig_i,
-  input  logic                              noise_form_i,
-  input  logic    [SEQ_W-1:0]               seq_i,  // captured by the sequencer
-  input  logic    [ ID_W-1:0]               dwell_id_i,
-  input  logic                              track_i,
-  input  logic                              seeds_empty_i,
-  input  logic    [SEQ_W-1:0]               seed_seq_i,
+  input  logic                               launch_i,
+  input  logic    [  SRC_W-1:0]              sources_i,       // 0 is automatic
+  input  logic    [FLOOR_W-1:0]              depth_thresh_i,
+  input  logic    [ FLAG_W-1:0]              flags_i,
+  input  logic    [  LEN_W-1:0]              snapshots_i,
+  input  logic    [ TIME_W-1:0]              start_time_i,
+  input  logic    [ TIME_W-1:0]              end_time_i,
+  input  logic    [       31:0]              end_cycle_i,
+  input  logic    [  DIM_W-1:0]              sources_max_i,
+  input  logic    [  DIM_W-1:0]              dim_i,
+  input  logic    [  EXP_W-1:0]              exponent_i,
+  input  logic    [      N-1:0][  EIG_W-1:0] eig_i,
+  input  logic                               noise_form_i,
+  input  logic    [  SEQ_W-1:0]              seq_i,           // captured by the sequencer
+  input  logic    [   ID_W-1:0]              dwell_id_i,
+  input  logic                               track_i,
+  input  logic                               seeds_empty_i,
+  input  logic    [  SEQ_W-1:0]              seed_seq_i,
   // merged list and its states
-  input  logic    [M_MAX-1:0]               merged_valid_i,
-  input  logic    [M_MAX-1:0][PCODE_W-1:0]  merged_pcode_i,
-  input  logic    [M_MAX-1:0][ANGLE_W-1:0]  merged_az_i,
-  input  logic    [M_MAX-1:0][ANGLE_W-1:0]  merged_el_i,
-  input  logic                              pol_valid_i,
-  input  logic    [POL_W-1:0]               pol_state_i,
+  input  logic    [  M_MAX-1:0]              merged_valid_i,
+  input  logic    [  M_MAX-1:0][PCODE_W-1:0] merged_pcode_i,
+  input  logic    [  M_MAX-1:0][ANGLE_W-1:0] merged_az_i,
+  input  logic    [  M_MAX-1:0][ANGLE_W-1:0] merged_el_i,
+  input  logic                               pol_valid_i,
+  input  logic    [  POL_W-1:0]              pol_state_i,
   // record
-  input  logic                              finish_i,
-  output record_t                           record_o
+  input  logic                               finish_i,
+  output record_t                            record_o
 );
 
   localparam int unsigned WINDOW_W = (M_MAX > 1) ? $clog2(M_MAX) : 1;
 
   // DWELL CAPTURE
-  logic                        automatic_q;
-  logic [FLOOR_W-1:0]          depth_thresh_q;
-  logic [  DIM_W-1:0]          sources_max_q;
-  logic [ FLAG_W-1:0]          flags_q;
-  logic [  DIM_W-1:0]          dim_q;
-  logic [  EXP_W-1:0]          exponent_q;
-  logic [  LEN_W-1:0]          snapshots_q;
-  logic [ TIME_W-1:0]          start_time_q;
-  logic [ TIME_W-1:0]          end_time_q;
-  logic [       31:0]          end_cycle_q;
+  logic                          automatic_q;
+  logic [FLOOR_W-1:0]            depth_thresh_q;
+  logic [  DIM_W-1:0]            sources_max_q;
+  logic [ FLAG_W-1:0]            flags_q;
+  logic [  DIM_W-1:0]            dim_q;
+  logic [  EXP_W-1:0]            exponent_q;
+  logic [  LEN_W-1:0]            snapshots_q;
+  logic [ TIME_W-1:0]            start_time_q;
+  logic [ TIME_W-1:0]            end_time_q;
+  logic [       31:0]            end_cycle_q;
   logic [      N-1:0][EIG_W-1:0] eig_q;
 
   always_ff @(posedge clk_i) begin
@@ -71,7 +71,7 @@ module fg_valley_record
 
   // POLARIZATION STATES
   // The states arrive in list order, one for each entry.
-  logic [WINDOW_W-1:0]           pol_index_q;
+  logic [WINDOW_W-1:0]            pol_index_q;
   logic [   M_MAX-1:0][POL_W-1:0] pol_q;
 
   always_ff @(posedge clk_i) begin
