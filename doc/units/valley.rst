@@ -8,18 +8,27 @@ The unit runs stage B of a dwell. It issues grid points to the steering and
 spectrum pipeline, finds the valleys of the returned spectrum codes, issues
 the merged valleys once more for their polarization states, and completes the
 result record. A search dwell places its fine windows from a coarse pass, and
-a track dwell places them on the seed table. The unit is split in four
-modules:
+a track dwell places them on the seed table. When the profile asks for it, a
+re-centre pass follows the fine pass and searches beyond the edge of each
+fine window whose lowest point lies on an inner edge. The unit is split in
+eight modules, connected by name:
 
-* ``fg_valley`` captures the dwell, runs the schedule, places the windows,
-  issues the points, collects the polarization states and assembles the
-  record;
+* ``fg_valley`` captures the dwell, runs the schedule, issues the points and
+  feeds the spectrum dump;
+* ``fg_valley_plan`` forms the setup products and places the windows of every
+  pass, including the re-centre trigger mask;
 * ``fg_valley_scan`` holds the line buffers, the 3x3 valley test, the middle
-  window minimum, the coarse list, the fine candidate pool and the merge;
+  window minimum, the inner-edge minima of the fine windows, the coarse list
+  and the candidate pool;
+* ``fg_valley_min`` is a running minimum whose compares are registered ahead
+  of its select;
+* ``fg_valley_merge`` reads the pool into the accepted list;
 * ``fg_valley_list`` is a sorted list of keys with shift insertion and
   optional removal of duplicate coordinates;
 * ``fg_valley_seeds`` holds the seed table and the copy of it that a running
-  track dwell uses.
+  track dwell uses;
+* ``fg_valley_record`` collects the polarization states, counts the sources
+  and assembles the record.
 
 On ``sub.start`` the unit captures the grid profile, the automatic-count mode,
 ``DEPTH_THRESH``, ``MERGE_SEP``, ``sources_max``, the track bit and every
@@ -47,7 +56,7 @@ returns unchanged. The tag is private to the unit:
    * - ``[8]``
      - last point of the pass
    * - ``[7]``
-     - zero
+     - point of a re-centre window (pass field 2)
    * - ``[6:0]``
      - row within the column
 
@@ -74,11 +83,70 @@ with ``h = floor(S/2) * s``:
 * the window touches the lower range edge when its lowest row is
   ``EL_START``, and the upper edge when it is ``el_end - 2h``.
 
-The products ``(EL_COUNT - 1) EL_STEP`` and ``h`` for both window sizes come
-from a shift-add multiply in the setup clocks. Points are issued one every
+The setup multiply is a shift-add over the seven bits of a window count, one
+bit a setup clock, in six lanes. It forms ``(EL_COUNT - 1) EL_STEP``, ``h``
+for the middle and fine sizes, ``MERGE_SEP * FINE_STEP``, ``(A - 2) s`` and
+``(W - 1)/2 s`` for the re-centre window, where ``A = RECENTRE_ALONG``,
+``W = RECENTRE_ACROSS`` and ``s = FINE_STEP``. The clocks after the last bit
+add ``s`` to give ``(A - 1) s`` and form the lowest row of a window ending
+on ``el_end`` for each window height. Points are issued one every
 ``SPEC_II`` clocks, and the windows of a pass run back to back. The middle
 pass (``MID_SIZE > 0``) keeps the lowest point of each window by
 (code, az, el), and the fine windows are then centred on those points.
+
+Re-centre pass
+--------------
+
+While the fine pass runs, the scan keeps two running minima for the window
+of each returned point. One takes the inner-edge points by (code, az, el),
+with four bits naming the edges the point lies on, and the other the codes
+of all other points. The first and last column are inner edges, and the
+lowest and highest row are inner edges unless the plan marked them as the
+range edge. The window's first point opens both minima. Each point is
+registered once more before the minima, so every compare starts at a
+register, and three clocks later the window's slot takes the edge point, its
+edge bits and a hit bit (edge code strictly below the other code, and the
+edge point not at elevation 9000). The last point of a window leaves its
+result in the slot well inside the fine drain.
+
+A running minimum in ``fg_valley_min`` compares each new key with the
+minimum and with the key before it, and registers both results. The fold in
+the next clock picks the compare with the key before when that key folded in
+the previous clock and became the minimum, so the loop through the select is
+a few gates and no compare sits in it. A key that does not compete enters as
+all ones, and a restart without a competing key leaves the minimum at all
+ones.
+
+When ``RECENTRE_ALONG > 0`` the fine drain is followed by a plan of
+``M_MAX + 5`` clocks. A window enters two stages ahead of the centre stage of
+the fine plan:
+
+* read: the window's hit bit, anded with its real bit (coarse entry valid or
+  seed below ``C``), which is also written to the trigger mask, with the slot's
+  edge point and the first column and lowest row of the fine window;
+* select: the edge point and its edge for a triggered window (the lowest row
+  before the highest row before the first column, so at a corner the
+  elevation edge decides), or the fine window's first point on the lowest
+  row for any other;
+* centre: the offsets and the height of the orientation, ``(W - 1)/2 s`` back
+  in azimuth and ``(A - 2) s`` or ``s`` down for a row edge, ``(A - 2) s`` or
+  ``s`` back and ``(W - 1)/2 s`` down for a column edge;
+* the lower corner, azimuth wrap and elevation shift, and the write, as for
+  the other passes.
+
+A window beyond a row edge is upright (``W`` columns of ``A`` rows) and one
+beyond a column edge lies on its side (``A`` columns of ``W`` rows). The plan
+stores the orientation of each window. The point generator loads the last
+column and row of the next window with its corner, and the scan registers the
+last column and row and the centre column of each returned point's window
+from its tag bit and the orientation, so its inner-edge and zenith rules
+follow the window. The pool takes a re-centre valley only when the trigger
+bit of its window is set, and its tag holds the re-centre bit over the
+window, for the checker. The merge starts in the last drain clock of the
+re-centre pass.
+
+Polarization pass
+-----------------
 
 After the merge the unit runs the polarization pass. In the first of two
 plan clocks it copies the merged list into the window corners, with an empty
@@ -159,7 +227,8 @@ one clock:
 
 A fine-window centre on the first or last column is never tested. A centre on
 the lowest or highest row is tested only when that window edge is the range
-edge.
+edge. A re-centre window is tested as a fine window, with its own last column
+and row and its own centre column.
 
 Every azimuth of the zenith row (elevation 9000) is the same direction, so the
 row is a plateau. In the coarse pass the grid-index tie rule leaves one valley
@@ -169,21 +238,23 @@ column, so a zenith emitter gives exactly one fine valley. The scan marks such
 a triple when the row's elevation equals 9000 and masks the side and upper
 neighbours.
 
-After the last point of the coarse and fine passes the scan inserts virtual
-points. An open grid gets one column with no right neighbours, so that its
-last column is tested, and every pass gets one more point to test the top
-row of its last column.
+After the last point of the coarse, fine and re-centre passes the scan
+inserts virtual points. An open grid gets one column with no right
+neighbours, so that its last column is tested, and every pass gets one more
+point to test the top row of its last column.
 
 Coarse valleys enter a list of ``M_MAX`` entries sorted by (code, grid
-index). Fine valleys of the windows whose coarse entry is valid enter a pool
-of ``4 M_MAX`` entries sorted by (code, az, el) that drops a point whose
-coordinates are already listed. Each pool entry also carries its window
-number, which only the checker reads, so synthesis removes it.
+index). Fine valleys of the windows whose coarse entry is valid, and valleys
+of triggered re-centre windows, enter a pool of ``4 M_MAX`` entries sorted by
+(code, az, el) that drops a point whose coordinates are already listed. Each
+pool entry also carries its window number and re-centre bit, which only the
+checker reads, so synthesis removes them.
 
 Merge
 -----
 
-The merge starts in the last drain clock of the fine pass and reads the pool
+The merge starts in the last drain clock of the fine pass, or of the
+re-centre pass when it runs, and reads the pool
 in order, one entry a clock, whether or not the entry is valid. A candidate
 passes three registered stages:
 
@@ -259,6 +330,10 @@ clocks to the coarse drain for its virtual column.
      - ``SPEC_II M_MAX MID_SIZE^2 + PIPE_LATENCY + 7``
    * - fine pass and drain
      - ``SPEC_II M_MAX FINE_SIZE^2 + PIPE_LATENCY + 7``
+   * - re-centre plan, if any
+     - ``M_MAX + 5``
+   * - re-centre pass and drain, if any
+     - ``SPEC_II M_MAX A W + PIPE_LATENCY + 7``
    * - merge
      - ``4 M_MAX + 3``
    * - polarization plan
@@ -271,29 +346,32 @@ clocks to the coarse drain for its virtual column.
      - 3
 
 Here ``f`` is 1 for a full-circle grid and 0 otherwise. With ``m`` 1 when the
-middle pass runs, ``result.valid`` is high exactly
+middle pass runs and ``c`` 1 when the re-centre pass runs, ``result.valid`` is
+high exactly
 
-``T_B = 2 PIPE_LATENCY + 5 M_MAX + 33 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2) + (1 - f) EL_COUNT + m (PIPE_LATENCY + M_MAX + 10 + SPEC_II M_MAX MID_SIZE^2) + T_P``
+``T_B = 2 PIPE_LATENCY + 5 M_MAX + 33 + SPEC_II ((AZ_COUNT + 2f) EL_COUNT + M_MAX FINE_SIZE^2) + (1 - f) EL_COUNT + m (PIPE_LATENCY + M_MAX + 10 + SPEC_II M_MAX MID_SIZE^2) + c T_R + T_P``
 
 clocks after the clock of ``sub.start``, with
+``T_R = PIPE_LATENCY + M_MAX + 12 + SPEC_II M_MAX A W`` and
 ``T_P = SPEC_II (M_MAX - 1) + POL_LATENCY + 4``. The result is therefore
 complete four clocks after the last state. ``PIPE_LATENCY`` is the number of
 clocks from ``point.valid`` to ``pval.valid`` (63 in the large build and 67 in
 the small build), and ``POL_LATENCY`` the number from ``point.valid`` to
 ``pol.valid`` (133 and 135). The top sets both from the package functions. The
 large-build target profile (180 columns and 46 rows at 2 degrees, six 41 x 41
-fine windows at 0.1 degree, no middle pass) takes 18,789 clocks, within the
-18,800 of the budget.
+fine windows at 0.1 degree, no middle pass) takes 18,789 clocks without the
+re-centre pass and 24,540 with it at the reset size of 45 x 21.
 
 A track dwell skips the coarse pass, its drain and the middle pass, and goes
 from the setup to the window placement. Its ``result.valid`` is high exactly
 
-``T_B = PIPE_LATENCY + 5 M_MAX + 26 + SPEC_II M_MAX FINE_SIZE^2 + T_P``
+``T_B = PIPE_LATENCY + 5 M_MAX + 26 + SPEC_II M_MAX FINE_SIZE^2 + c T_R + T_P``
 
 clocks after ``sub.start``, whatever the seed table holds. That is 10,347
-clocks for six 41 x 41 windows in the large build. The first polarization
-point is issued ``PIPE_LATENCY + 5 M_MAX + 26 + SPEC_II M_MAX FINE_SIZE^2``
-clocks after ``sub.start`` and reaches ``fg_polar`` ``POL_LATENCY - 80``
+clocks for six 41 x 41 windows in the large build, and 16,098 with the
+re-centre pass at 45 x 21. The first polarization point is issued
+``PIPE_LATENCY + 5 M_MAX + 26 + SPEC_II M_MAX FINE_SIZE^2 + c T_R`` clocks
+after ``sub.start`` and reaches ``fg_polar`` ``POL_LATENCY - 80``
 clocks later. With the smallest window (3 x 3) it arrives at clock 226 in the
 large build and 217 in the small, so the per-dwell terms of
 ``fg_polar_setup``, which hold from clock 46, are ready 180 and 171 clocks
@@ -305,23 +383,28 @@ Limits
 * Window sizes are odd and at most 63, the depth of the line buffers.
 * A window fits the elevation range, ``(S - 1) s <= (EL_COUNT - 1) EL_STEP``.
 * ``h`` is below 36000.
+* A re-centre window is odd in both sizes, from 3 to 63, and fits the
+  elevation range in either orientation, so ``(A - 2) s`` and ``(W - 1)/2 s``
+  are below 9000 and one wrap brings any first column into range.
 
 A full circle of one or two columns is searched as well. Its wrap neighbours
 are then its own columns, so with one column a point meets itself and is
 never a valley.
 
-Synthesis of the unit alone at the slow ASAP7 corner meets 1.667 ns with 0 ps
-of slack in its estimate of the layout (46,582 cells, 7,069 square
-micrometres, with the seed table). Static timing of the netlist reads -72 ps,
-on the middle minimum, the coarse list and the pool, where the select of a
-64-bit compare drives the enables of about 100 to 1,600 registers before
-placement buffers it. The window span, the top row of the window, the step
-sizes and the last column and row of the running pass are registered off the
-pass select, and the first coarse column is formed during setup from the
-captured grid, so no path starts at the pass select or at the bank. The
-comparisons of the valley test, the list and pool insertion and the middle
-minimum take one clock each, and the merge takes one stage each for
-differences, limits and decision. The line buffers are 4,096 register bits.
+Synthesis of the unit alone at the slow ASAP7 corner, with the re-centre
+pass, meets 1.667 ns with 1 ps to spare in its estimate of the layout (50,539
+cells, 7,629 square micrometres, with the seed table). Static timing of the
+netlist reads -102 ps, on the pool insertion, where a 64-bit compare against every pool entry drives the
+shift enables of 1,600 registers before placement buffers it. No path of the
+inner-edge minima, the re-centre plan or the point generator is among the 200
+worst endpoints. The window span, the top row of the window, the step sizes
+and the last column and row of the running pass are registered off the pass
+select, and the first coarse column is formed during setup from the captured
+grid, so no path starts at the pass select or at the bank. The comparisons of
+the valley test, the list and pool insertion and the middle minimum take one
+clock each, and the merge takes one stage each for differences, limits and
+decision. The running minima compare each half of a key in its own register
+and join the halves in the fold. The line buffers are 4,096 register bits.
 
 Verification
 ------------
@@ -380,6 +463,24 @@ after reset. Cover points mark a track dwell on an empty table
 one that keeps its seeds with ``M = 0`` (``c_track_coast``) and a search that
 leaves the table unchanged (``c_table_kept``).
 
+For the re-centre pass the checker keeps its own lowest inner-edge key and
+lowest other code of every fine window from the returned points, by the rule
+of the specification, and asserts at the first point of each re-centre window
+that the window's trigger bit is exactly the rule (``a_trigger_rule``), that a
+triggered window belongs to a real entry (``a_trigger_real``), that its edge
+point is not at elevation 9000 (``a_trigger_zenith``) and is the point the
+checker found (``a_trigger_point``). It asserts that the pool never holds a
+valley of a re-centre window whose trigger bit is clear (``a_pool_triggered``)
+and that a dwell issues ``M_MAX`` re-centre windows when the pass runs and
+none otherwise (``a_recentre_windows``). Its duration formula has the term
+``c T_R``. Cover points mark a trigger on the lowest row
+(``c_recentre_low``), the highest row (``c_recentre_high``), the first column
+(``c_recentre_first``) and the last column (``c_recentre_last``), an edge
+point on a corner (``c_recentre_corner``), a triggered window whose columns
+cross the 0/360 seam (``c_recentre_seam``), a triggered window shifted at a
+range edge (``c_recentre_shift``) and a re-centre valley taken by the pool
+(``c_recentre_valley``).
+
 Cover points of the checker mark a coarse valley in the first or last
 column of a full circle (``c_seam``), on the lowest and the highest row
 (``c_el_low``, ``c_el_high``), two accepted entries from one fine window
@@ -434,3 +535,18 @@ entries (``c_merge_full``) and several entries accepted with ``MERGE_SEP =
        seed; 3 x 3 windows; a search with sources and the det G low flag;
        reset in a track dwell; random emitters drifting between a search and
        three track dwells
+   * - ``valley_small_recentre``, ``valley_large_recentre``
+     - an emitter beyond each of the four edges of its fine window and beyond
+       a corner; all of them at once, with the pass on and off; the pass off
+       with any ``RECENTRE_ACROSS``; windows across the 0/360 seam; windows
+       shifted at the lowest row, beside a fine window on the lowest row and
+       at the highest row; an edge minimum equal in code to the interior
+       minimum and one code below it; the zenith plateau, an emitter just
+       below the zenith and a rippled zenith row whose lowest point lies on a
+       column edge; an all-zero spectrum; track dwells whose re-centre window
+       finds the emitter again, and one whose seed is off the emitter by more
+       than its window; a re-centre valley also found by another entry's fine
+       window, and the target profile at the reset sizes (large build)
+   * - ``valley_small_recentre_random``, ``valley_large_recentre_random``
+     - random grids, spectra, counts and re-centre sizes, searches and track
+       dwells
