@@ -7,8 +7,12 @@
 ../../../rtl/if/fg_dump_if.sv
 ../../../rtl/if/fg_stat_if.sv
 ../../../rtl/valley/fg_valley_list.sv
+../../../rtl/valley/fg_valley_min.sv
 ../../../rtl/valley/fg_valley_scan.sv
+../../../rtl/valley/fg_valley_merge.sv
 ../../../rtl/valley/fg_valley_seeds.sv
+../../../rtl/valley/fg_valley_plan.sv
+../../../rtl/valley/fg_valley_record.sv
 ../../../rtl/valley/fg_valley.sv
 ../../../rtl/valley/fg_valley_chk.sv
 tb_fg_valley.sv
