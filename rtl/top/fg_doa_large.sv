@@ -56,8 +56,8 @@ module fg_doa_large
     .M_MAX                (6),
     .COV_MACS             (34),
     .SPEC_II              (1),
-    .RECENTRE_ALONG_RESET (45),
-    .RECENTRE_ACROSS_RESET(21)
+    .RECENTRE_ALONG_RESET (63),
+    .RECENTRE_ACROSS_RESET(7)
   ) u_doa (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),

@@ -56,8 +56,8 @@ module fg_doa_small
     .M_MAX                (3),
     .COV_MACS             (14),
     .SPEC_II              (2),
-    .RECENTRE_ALONG_RESET (21),
-    .RECENTRE_ACROSS_RESET(11)
+    .RECENTRE_ALONG_RESET (33),
+    .RECENTRE_ACROSS_RESET(5)
   ) u_doa (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),

@@ -3,7 +3,9 @@ module fg_csr_wrap
   import fg_pkg::*;
 #(
   parameter int unsigned N = 16,
-  parameter int unsigned M_MAX = 6
+  parameter int unsigned M_MAX = 6,
+  parameter int unsigned RECENTRE_ALONG_RESET = 63,  // the large build's reset sizes
+  parameter int unsigned RECENTRE_ACROSS_RESET = 7
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -151,7 +153,9 @@ module fg_csr_wrap
   // UNIT
   fg_csr #(
     .N(N),
-    .M_MAX(M_MAX)
+    .M_MAX(M_MAX),
+    .RECENTRE_ALONG_RESET(RECENTRE_ALONG_RESET),
+    .RECENTRE_ACROSS_RESET(RECENTRE_ACROSS_RESET)
   ) u_csr (
     .clk_i(clk_i),
     .rst_ni(rst_ni),

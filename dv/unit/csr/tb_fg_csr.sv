@@ -9,8 +9,8 @@ module tb_fg_csr
 #(
   parameter int unsigned N                     = 16,
   parameter int unsigned M_MAX                 = 6,
-  parameter int unsigned RECENTRE_ALONG_RESET  = 45,
-  parameter int unsigned RECENTRE_ACROSS_RESET = 21
+  parameter int unsigned RECENTRE_ALONG_RESET  = 63,
+  parameter int unsigned RECENTRE_ACROSS_RESET = 7
 );
 
   localparam int unsigned K = N / 2;

@@ -3,7 +3,7 @@ module tb_fg_csr_large;
   tb_fg_csr #(
       .N                    (16),
       .M_MAX                (6),
-      .RECENTRE_ALONG_RESET (45),
-      .RECENTRE_ACROSS_RESET(21)
+      .RECENTRE_ALONG_RESET (63),
+      .RECENTRE_ACROSS_RESET(7)
   ) tb ();
 endmodule

@@ -3,7 +3,7 @@ module tb_fg_csr_small;
   tb_fg_csr #(
       .N                    (10),
       .M_MAX                (3),
-      .RECENTRE_ALONG_RESET (21),
-      .RECENTRE_ACROSS_RESET(11)
+      .RECENTRE_ALONG_RESET (33),
+      .RECENTRE_ACROSS_RESET(5)
   ) tb ();
 endmodule
