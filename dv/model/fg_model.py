@@ -82,6 +82,8 @@ class Build:
     m_max: int
     cov_macs: int
     spec_ii: int
+    recentre_along: int  # reset RECENTRE[p]
+    recentre_across: int
 
     @property
     def k(self):
@@ -93,8 +95,8 @@ class Build:
 
 
 BUILDS = {
-    'small': Build('small', 10, 3, 14, 2),
-    'large': Build('large', 16, 6, 34, 1),
+    'small': Build('small', 10, 3, 14, 2, 33, 5),
+    'large': Build('large', 16, 6, 34, 1, 63, 7),
 }
 
 
@@ -111,6 +113,8 @@ class Grid:
     mid_size: int = 0
     fine_step: int = 20
     fine_size: int = 21
+    recentre_along: Optional[int] = None  # None keeps the build's reset value
+    recentre_across: Optional[int] = None
 
     @property
     def full_circle(self):
@@ -194,9 +198,23 @@ class StageTiming:
     margin: int = 0  # closer decisions are reported as margins
 
 
-def profile_valid(grid):
-    """The profile check of a push and of a dwell start."""
+def recentre_sizes(build, grid):
+    """RECENTRE_ALONG and RECENTRE_ACROSS of a profile, the build's reset value where the
+    grid leaves a field at None."""
+    if build is None:
+        if grid.recentre_along is None or grid.recentre_across is None:
+            raise ValueError('the reset re-centre sizes need the build')
+        return grid.recentre_along, grid.recentre_across
+    along = build.recentre_along if grid.recentre_along is None else grid.recentre_along
+    across = build.recentre_across if grid.recentre_across is None else grid.recentre_across
+    return along, across
+
+
+def profile_valid(grid, build=None):
+    """The profile check of a push and of a dwell start. The build is needed unless the grid
+    sets both re-centre sizes."""
     span = (grid.el_count - 1) * grid.el_step
+    along, across = recentre_sizes(build, grid)
 
     def window(size, step):
         return size % 2 == 1 and 3 <= size <= 63 and step >= 1 and (size - 1) * step <= span
@@ -205,7 +223,9 @@ def profile_valid(grid):
             and 1 <= grid.el_count <= 64 and (grid.el_step >= 1 or grid.el_count == 1)
             and grid.el_start + span <= 9000
             and window(grid.fine_size, grid.fine_step)
-            and (grid.mid_size == 0 or window(grid.mid_size, grid.mid_step)))
+            and (grid.mid_size == 0 or window(grid.mid_size, grid.mid_step))
+            and (along == 0 or (window(along, grid.fine_step)
+                                and window(across, grid.fine_step))))
 
 
 def dump_beats(grid):
@@ -239,7 +259,7 @@ def latency_terms(build, grid, sweeps, track=False):
                + (1 - full) * grid.el_count
                + middle * (pipeline + build.m_max + 10
                            + build.spec_ii * build.m_max * grid.mid_size ** 2)
-               + polar_pass(build))
+               + recentre_pass(build, grid) + polar_pass(build))
     return dict(front=front, stage_a=stage_a, stage_b=stage_b, commit=1,
                 total=front + stage_a + stage_b + 1)
 
@@ -248,7 +268,16 @@ def track_stage_b(build, grid):
     """T_B of a track dwell: fine windows on the seeds, with no coarse or middle pass."""
     pipeline = 56 + 4 * (build.spec_ii - 1) + clog2(build.n) + clog2(build.k)
     return (pipeline + 5 * build.m_max + 26 + build.spec_ii * build.m_max * grid.fine_size ** 2
-            + polar_pass(build))
+            + recentre_pass(build, grid) + polar_pass(build))
+
+
+def recentre_pass(build, grid):
+    """c T_R, the re-centre pass after the fine pass."""
+    along, across = recentre_sizes(build, grid)
+    if along == 0:
+        return 0
+    pipeline = 56 + 4 * (build.spec_ii - 1) + clog2(build.n) + clog2(build.k)
+    return pipeline + build.m_max + 12 + build.spec_ii * build.m_max * along * across
 
 
 def polar_pass(build):
@@ -293,7 +322,7 @@ def dwell_timing(build, cfg, margin=0):
 def check_descriptor(build, desc, grid=None):
     ok = (64 <= desc.snapshots <= 65536 and 1 <= desc.decim <= 256
           and 2 <= desc.sweeps <= 8 and 0 <= desc.sources <= build.m_max
-          and 0 <= desc.profile < 4 and (grid is None or profile_valid(grid))
+          and 0 <= desc.profile < 4 and (grid is None or profile_valid(grid, build))
           and not (desc.dump and desc.track))
     if not ok:
         raise ValueError('descriptor %d out of range' % desc.dwell_id)
@@ -569,7 +598,7 @@ def run_dwells(build, trace, descriptors, cfg, first_seq=0):
         if active is None and queue and queue[0].desc.start_time == beat.stamp:
             head = queue.pop(0)
             grid = config_of(cfg, head).grids[head.desc.profile]
-            if not profile_valid(grid):
+            if not profile_valid(grid, build):
                 # The head completes as a profile record and the beat goes to no dwell.
                 head.refused = True
                 head.end_clock = beat.clock
@@ -1616,6 +1645,8 @@ class Search:
     coarse_all: List[Valley] = field(default_factory=list)
     coarse_possible: List[Valley] = field(default_factory=list)  # with range_fn only
     fine_possible: List[Valley] = field(default_factory=list)
+    # valleys of the model's re-centre windows whose trigger or E the ranges leave open
+    open_points: set = field(default_factory=set)
 
 
 def evaluate(value_fn, az, el):
@@ -1664,37 +1695,149 @@ def run_search(build, grid, value_fn, merge_sep=4, entries=None, range_fn=None, 
             centres.append(entry)
     found = {}
     found_possible = {}
+    settled, unsettled = set(), set()
+    along, across = recentre_sizes(build, grid)
     for centre in centres:
         wa, we, wv = window(grid, value_fn, centre, grid.fine_size, grid.fine_step)
-        size = grid.fine_size
-        wkeys = np.arange(size)[:, None] * size + np.arange(size)[None, :]
-        low_edge = we[0, 0] == grid.el_min
-        high_edge = we[0, -1] == grid.el_max
-        mask = grid_valleys(wv, wkeys, False, True, low_edge, high_edge)
-        zenith = we[0, -1] == ZENITH
-        if zenith:
-            zenith_row(mask, wv, wkeys)
-        for i, j in zip(*np.nonzero(mask)):
-            found[(int(wa[i, j]), int(we[i, j]))] = wv[i, j]
+        low = high = None
         if range_fn is not None:
             low, high = (r.reshape(wa.shape) for r in range_fn(wa.ravel(), we.ravel()))
-            possible, sure = possible_valleys(low, high, False, True, low_edge, high_edge)
-            if zenith:
-                zenith_row(possible, low, None, high)
-                zenith_row(sure, high, None, low, strict=True)
-            for i, j in zip(*np.nonzero(possible)):
-                point = (int(wa[i, j]), int(we[i, j]))
-                known = found_possible.get(point)
-                found_possible[point] = Valley(point[0], point[1], wv[i, j], 0, int(low[i, j]),
-                                               int(high[i, j]),
-                                               bool(sure[i, j]) or bool(known and known.sure))
+        settled |= scan_window(grid, wa, we, wv, low, high, found, found_possible)
+        if along == 0:
+            continue
+
+        # RE-CENTRE WINDOW
+        choices, sure = [], True
+        if range_fn is not None:
+            choices, sure = recentre_choices(grid, wa, we, low, high)
+        point = recentre_trigger(grid, wa, we, wv)
+        if point is not None:
+            ra, rl, rv = recentre_window(grid, value_fn, point, along, across)
+            points = scan_window(grid, ra, rl, rv, None, None, found, None)
+            if sure and len(choices) <= 1:
+                settled |= points
+            else:
+                unsettled |= points
+        for choice in choices:
+            ra, rl, rv = recentre_window(grid, value_fn, choice, along, across)
+            r_low, r_high = (r.reshape(ra.shape) for r in range_fn(ra.ravel(), rl.ravel()))
+            scan_window(grid, ra, rl, rv, r_low, r_high, {}, found_possible,
+                        sure and len(choices) == 1)
     candidates = sorted([Valley(a, e, v) for (a, e), v in found.items()],
                         key=lambda v: (v.value, v.az, v.el))
     pool = candidates[:POOL_DEPTH * build.m_max]
     fine = merge(pool, merge_sep * grid.fine_step, build.m_max)
     fine_possible = sorted(found_possible.values(), key=lambda v: (v.value, v.az, v.el))
     return Search(coarse, centres, fine, values, pool, candidates, coarse_all, coarse_possible,
-                  fine_possible)
+                  fine_possible, unsettled - settled)
+
+
+def scan_window(grid, wa, we, wv, low, high, found, found_possible, sure_ok=True):
+    """Valleys of a fine or re-centre window into found, and with code ranges its possible
+    valleys into found_possible. Returns the points of the valleys found."""
+    columns, rows = wv.shape
+    wkeys = np.arange(columns)[:, None] * rows + np.arange(rows)[None, :]
+    low_edge = we[0, 0] == grid.el_min
+    high_edge = we[0, -1] == grid.el_max
+    zenith = we[0, -1] == ZENITH
+    mask = grid_valleys(wv, wkeys, False, True, low_edge, high_edge)
+    if zenith:
+        zenith_row(mask, wv, wkeys)
+    points = set()
+    for i, j in zip(*np.nonzero(mask)):
+        point = (int(wa[i, j]), int(we[i, j]))
+        found[point] = wv[i, j]
+        points.add(point)
+    if low is None or found_possible is None:
+        return points
+    possible, sure = possible_valleys(low, high, False, True, low_edge, high_edge)
+    if zenith:
+        zenith_row(possible, low, None, high)
+        zenith_row(sure, high, None, low, strict=True)
+    for i, j in zip(*np.nonzero(possible)):
+        point = (int(wa[i, j]), int(we[i, j]))
+        known = found_possible.get(point)
+        found_possible[point] = Valley(point[0], point[1], wv[i, j], 0, int(low[i, j]),
+                                       int(high[i, j]),
+                                       (bool(sure[i, j]) and sure_ok) or bool(known and known.sure))
+    return points
+
+
+def inner_edges(grid, we):
+    """Inner edges of a window: its first and last column, and its lowest and highest row
+    unless that row is the elevation range's own edge."""
+    edges = np.zeros(we.shape, dtype=bool)
+    edges[0, :] = edges[-1, :] = True
+    if we[0, 0] != grid.el_min:
+        edges[:, 0] = True
+    if we[0, -1] != grid.el_max:
+        edges[:, -1] = True
+    return edges
+
+
+def edge_of(grid, we, i, j):
+    """Edge of a window that holds point (i, j) for the placement of a re-centre window. On a
+    corner the elevation edge decides."""
+    if j == 0 and we[0, 0] != grid.el_min:
+        return 'low'
+    if j == we.shape[1] - 1 and we[0, -1] != grid.el_max:
+        return 'high'
+    return 'first' if i == 0 else 'last'
+
+
+def recentre_trigger(grid, wa, we, wv):
+    """(az, el, edge) of E when a fine window of a real entry triggers its re-centre window,
+    or None."""
+    edges = inner_edges(grid, we)
+    i, j = min(zip(*np.nonzero(edges)), key=lambda p: (wv[p], wa[p], we[p]))
+    if not wv[i, j] < wv[~edges].min() or we[i, j] == ZENITH:
+        return None
+    return int(wa[i, j]), int(we[i, j]), edge_of(grid, we, i, j)
+
+
+def recentre_choices(grid, wa, we, low, high):
+    """Placements of E that the code ranges allow, and whether the window triggers for every
+    code within them. A trigger is open when the ranges of the edge minimum and of the lowest
+    point off the edges overlap, and E may be any edge point whose range reaches the lowest
+    edge point's."""
+    edges = inner_edges(grid, we)
+    inside_low, inside_high = low[~edges].min(), high[~edges].min()
+    edge_low, edge_high = low[edges].min(), high[edges].min()
+    if not edge_low < inside_high:
+        return [], True
+    choices = []
+    sure = edge_high < inside_low
+    for i, j in zip(*np.nonzero(edges)):
+        if low[i, j] <= edge_high and low[i, j] < inside_high:
+            if we[i, j] == ZENITH:
+                sure = False
+            else:
+                choices.append((int(wa[i, j]), int(we[i, j]), edge_of(grid, we, i, j)))
+    return choices, sure
+
+
+def recentre_lattice(grid, point, along, across):
+    """Columns and rows of the re-centre window beyond the edge that holds E, with E one row
+    or column inside and the rows shifted into the elevation range."""
+    az_e, el_e, edge = point
+    step = grid.fine_step
+    if edge in ('low', 'high'):
+        columns, rows = across, along
+        first = az_e - (across - 1) // 2 * step
+        lowest = el_e - (along - 2) * step if edge == 'low' else el_e - step
+    else:
+        columns, rows = along, across
+        first = az_e - (along - 2) * step if edge == 'first' else az_e - step
+        lowest = el_e - (across - 1) // 2 * step
+    lowest = max(grid.el_min, min(lowest, grid.el_max - (rows - 1) * step))
+    return (first + np.arange(columns) * step) % FULL_CIRCLE, lowest + np.arange(rows) * step
+
+
+def recentre_window(grid, value_fn, point, along, across):
+    az, el = recentre_lattice(grid, point, along, across)
+    wa, we = np.meshgrid(az, el, indexing='ij')
+    wv = evaluate(value_fn, wa.ravel(), we.ravel()).reshape(wa.shape)
+    return wa, we, wv
 
 
 def zenith_row(mask, values, keys, others=None, strict=False):
@@ -2088,10 +2231,11 @@ def nearest(point, anchors):
                                            abs(point[1] - o.el)), o.value))
 
 
-def cluster_parts(members, model_points):
+def cluster_parts(members, model_points, unsettled=frozenset()):
     """A group split among the model's valleys in it. The block's valley can lie anywhere in a
     part, whose code range runs from its lowest low to its lowest high. A part that holds a
-    valley of the model's own codes is taken as present."""
+    valley of the model's own codes is taken as present, unless the valley is unsettled (a
+    re-centre window that the ranges may not trigger)."""
     own = [v for v in members if (v.az, v.el) in model_points]
     parts = {}
     for v in members:
@@ -2101,7 +2245,8 @@ def cluster_parts(members, model_points):
     for part in parts.values():
         part.sort(key=lambda v: ((v.az, v.el) not in model_points, v.value, v.az, v.el))
         first = part[0]
-        sure = any(v.sure or (v.az, v.el) in model_points for v in part)
+        sure = any(v.sure or ((v.az, v.el) in model_points and (v.az, v.el) not in unsettled)
+                   for v in part)
         result.append(Valley(first.az, first.el, first.value, first.key,
                              min(v.low for v in part), min(v.high for v in part), sure,
                              [(v.az, v.el) for v in part]))
@@ -2112,14 +2257,14 @@ def by_value(valleys):
     return sorted(valleys, key=lambda v: (v.value, v.az, v.el))
 
 
-def clusters(valleys, step, model_points, el_step=None, optional=False):
+def clusters(valleys, step, model_points, el_step=None, optional=False, unsettled=frozenset()):
     """Possible valleys joined into groups of neighbouring points, each split among the model's
     valleys in it. With optional, a group that holds several of the model's valleys, such as a
     valley stretched along a ridge, is taken to give at least its lowest part's valley, and its
     parts note the group so that the points of an absent part can go to the parts present."""
     result = []
     for members in cluster_groups(valleys, step, el_step):
-        parts = by_value(cluster_parts(members, model_points))
+        parts = by_value(cluster_parts(members, model_points, unsettled))
         if optional and len(parts) > 1 and all(p.members[0] in model_points for p in parts):
             points = tuple((v.az, v.el) for v in members)
             certain = {(v.az, v.el) for v in members if v.sure}
@@ -2154,15 +2299,22 @@ def report_bound(build, desc, ranked, thresh, candidates, separation):
 
 
 def window_low(build, grid, centre, range_fn):
-    """Lowest code that the fine window of a coarse entry can hold."""
+    """Lowest code that the fine window of a coarse entry, or a re-centre window that it may
+    trigger, can hold."""
     half = grid.fine_size // 2
     offsets = (np.arange(grid.fine_size) - half) * grid.fine_step
     az = (centre.az + offsets) % FULL_CIRCLE
     el = window_el_start(grid, centre.el, grid.fine_size, grid.fine_step) \
         + np.arange(grid.fine_size) * grid.fine_step
     wa, we = np.meshgrid(az, el, indexing='ij')
-    low, _ = range_fn(wa.ravel(), we.ravel())
-    return int(low.min())
+    low, high = (r.reshape(wa.shape) for r in range_fn(wa.ravel(), we.ravel()))
+    lowest = int(low.min())
+    along, across = recentre_sizes(build, grid)
+    if along:
+        for choice in recentre_choices(grid, wa, we, low, high)[0]:
+            ra, rl = np.meshgrid(*recentre_lattice(grid, choice, along, across), indexing='ij')
+            lowest = min(lowest, int(range_fn(ra.ravel(), rl.ravel())[0].min()))
+    return lowest
 
 
 def coarse_lists(build, grid, coarse, bound, range_fn):
@@ -2215,7 +2367,7 @@ def search_outcomes(build, desc, cfg, ranked, sub, jsub, seeds=None):
 
     base = run_search(build, grid, value_fn, thresh.merge_sep, range_fn=range_fn, seeds=seeds)
     fine = clusters(base.fine_possible, grid.fine_step, {(v.az, v.el) for v in base.candidates},
-                    optional=True)
+                    optional=True, unsettled=base.open_points)
     bound = report_bound(build, desc, ranked, thresh, fine, separation)
     if seeds is None:
         coarse = clusters(base.coarse_possible, grid.az_step,
@@ -2228,7 +2380,7 @@ def search_outcomes(build, desc, cfg, ranked, sub, jsub, seeds=None):
     for search in searches:
         candidates = [v for v in clusters(search.fine_possible, grid.fine_step,
                                           {(v.az, v.el) for v in search.candidates},
-                                          optional=True)
+                                          optional=True, unsettled=search.open_points)
                       if v.low < bound]
         low = [v.low for v in candidates]
         high = [v.high for v in candidates]
@@ -2517,6 +2669,7 @@ REG_THRESH = {'auto_thresh': 0x070, 'noise_floor': 0x074, 'signal_floor': 0x078,
 REG_CFG_COMMIT = 0x088
 REG_GRID = 0x100
 REG_GRID_PITCH = 0x20
+REG_RECENTRE = 0x180
 REG_ALPHA = 0x200
 REG_CAL = 0x300
 REG_CAL_PITCH = 8
@@ -2563,6 +2716,10 @@ def register_writes(build, cfg):
                   grid.el_count, grid.fine_step | (grid.fine_size << 16),
                   grid.mid_step | (grid.mid_size << 16)]
         writes += [(base + 4 * i, v) for i, v in enumerate(values)]
+        # RECENTRE[p] is written only where the grid leaves the reset value.
+        if grid.recentre_along is not None or grid.recentre_across is not None:
+            along, across = recentre_sizes(build, grid)
+            writes.append((REG_RECENTRE + 4 * profile, along | (across << 16)))
     for channel, (real, imaginary) in enumerate(cfg.cal or []):
         writes.append((REG_CAL + REG_CAL_PITCH * channel, real & ((1 << COEF_W) - 1)))
         writes.append((REG_CAL + REG_CAL_PITCH * channel + 4, imaginary & ((1 << COEF_W) - 1)))
@@ -2620,6 +2777,10 @@ def write_case(path_base, build, beats, descriptors, cfg, records, events=(), de
             for name in GRID_FIELDS:
                 handle.write('grid%d.%s %x\n' % (profile, name, getattr(grid, name)))
             handle.write('grid%d.full_circle %x\n' % (profile, int(grid.full_circle)))
+            if grid.recentre_along is not None or grid.recentre_across is not None:
+                along, across = recentre_sizes(build, grid)
+                handle.write('grid%d.recentre_along %x\ngrid%d.recentre_across %x\n'
+                             % (profile, along, profile, across))
         for channel, (real, imaginary) in enumerate(cfg.cal or []):
             handle.write('cal%d %s %s\n' % (channel, to_hex(real, COEF_W),
                                              to_hex(imaginary, COEF_W)))
