@@ -10,6 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fg_top as ft  # noqa: E402
 from fg_top import fm, gc, REG  # noqa: E402
 from gen_emitters import expect_float64  # noqa: E402
+from gen_long import pace  # noqa: E402
 
 RESULT, PROFILE = fm.CMPL_RESULT, fm.CMPL_PROFILE
 
@@ -287,6 +288,7 @@ def latency_reads(test, cfg, records):
 
 
 def model(test, cfg, stream):
+    pace(stream.beats, stream.descriptors)
     records, details, _ = test.run_case(stream.beats, stream.descriptors, cfg)
     test.details = details
     return records, details
@@ -318,8 +320,6 @@ def report_triggers(build, cfg, details, records, cases):
 
 
 # TESTS
-
-
 def elevations(work):
     """One emitter at 1, 3 and 5 degrees elevation at eight azimuths on the target profile
     with the pass at its reset size, each source within one fine step of the float64 model
