@@ -12,6 +12,15 @@ import accuracy  # noqa: E402
 SPACING = {'small': 20000, 'large': 40000}
 
 
+def require_spacing(build, grid, sweeps, apart):
+    """The model runs these dwells without stage timing, so dwells whose last beats lie
+    apart clocks apart must clear both stage bounds of the dwell ahead."""
+    timing = fm.stage_timing(build, grid, sweeps)
+    bound = max(timing.stage_b + fm.STAGE_B_GAP, timing.stage_a - fm.stage_a_early(build))
+    if apart < bound:
+        raise SystemExit('dwells %d clocks apart, the stages need %d' % (apart, bound))
+
+
 def random_emitters(rng, build, grid):
     count = int(rng.integers(1, build.m_max + 1))
     el_top = grid.el_max / 100.0
@@ -52,6 +61,7 @@ def large_latency(work, dwells=200):
     valleys deep against the spectrum bound."""
     build = fm.BUILDS['large']
     cfg = ft.config(build)
+    require_spacing(build, cfg.grids[0], 6, 4 * 1023 + SPACING['large'])
     stream = gc.Stream(build)
     for index, emitters, snr_db, sources in random_dwells(build, cfg, dwells):
         random_dwell(stream, build, cfg, index, emitters, snr_db, sources,
@@ -89,6 +99,8 @@ def require_checked(test, target):
 
 def large_back_to_back(work):
     stream, cfg, events = gc.CASES['large_back_to_back']('large_back_to_back')
+    snapshots = stream.descriptors[0].snapshots
+    require_spacing(stream.build, cfg.grids[0], stream.descriptors[0].sweeps, 4 * snapshots)
     run(work, stream.build, cfg, stream, events)
 
 
@@ -101,6 +113,7 @@ def paper_accuracy(work, trials=100):
     estimate within one fine step with any spectrum code, at most two misses."""
     build = fm.BUILDS['small']
     cfg = ft.config(build)
+    require_spacing(build, cfg.grids[0], 5, 4 * 99 + SPACING['small'])
     rng = np.random.default_rng(100)
     stream = gc.Stream(build)
     for index in range(trials):

@@ -447,9 +447,11 @@ def back_to_back(work):
     emitters = [fm.Emitter(az=20.0, el=10.0, gamma=30.0, eta=0.0),
                 fm.Emitter(az=170.0, el=25.0, gamma=45.0, eta=0.0)]
     step = reach(cfg.grids[0]) / 8.0 / 100.0
-    # In the small build the search's stage B ends within a dwell of 4,096 snapshots.
+    # Where the search's stage B ends within a dwell of 4,096 snapshots, the first track
+    # dwell follows it back to back, otherwise at the stage B bound.
+    search_b = fm.stage_timing(build, cfg.grids[0], 6).stage_b
     first_track = Dwell(emitters, track=1, place='stage_b', offset=CLEAR, snapshots=4096)
-    if build.name == 'small':
+    if search_b + fm.STAGE_B_GAP + CLEAR <= 4 * 4096:
         first_track.place = 'back'
     dwells = [Dwell(emitters, place='first', snapshots=4096), first_track]
     for _ in range(19):
