@@ -307,11 +307,15 @@ def spacing(work):
 def edges(work):
     """Seeds near the low edge of the track profile's range and just short of the seam,
     whose emitter then crosses it, near the top of the range and at the zenith, then a
-    track at 85 degrees that moves half its reach in azimuth (held), then twice its reach
-    (lost, coasting on its seeds), then back inside its window."""
+    track at 85 degrees that moves half its reach in azimuth (held), then one reach past
+    the end of its re-centre window (lost, coasting on its seeds), then back inside its
+    window."""
     build, cfg, test = new_test(work)
     full = cfg.grids[2]
     r = reach(full) / 100.0
+    # A window's re-centre window reaches RECENTRE_ALONG fine steps further.
+    along, _ = fm.recentre_sizes(build, full)
+    lost = 2.0 * r + along * full.fine_step / 100.0
     low = [fm.Emitter(az=359.6, el=11.0, gamma=45.0, eta=15.0)]
     if build.name == 'small':
         low.append(fm.Emitter(az=95.5, el=29.6, gamma=30.0, eta=0.0))
@@ -324,7 +328,7 @@ def edges(work):
               Dwell(moved(top, 0.0, -0.1), track=1, profile=2, sources=len(top)),
               Dwell(high, profile=2, truth=True),
               Dwell(moved(high, 0.5 * r, 0.0), track=1, profile=2, truth=True),
-              Dwell(moved(high, 2.0 * r, 0.0), track=1, profile=2),
+              Dwell(moved(high, lost, 0.0), track=1, profile=2),
               Dwell(moved(high, 0.6 * r, 0.1), track=1, profile=2, truth=True)]
     records = run(test, cfg, dwells, 0x3200, SEEDS[build.name] + 40)
     require(tracked(records[1], 0, len(low)) and tracked(records[2], 1, len(low)),
