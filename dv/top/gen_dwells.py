@@ -207,11 +207,16 @@ def pps_late_three(work):
         fm.Descriptor(dwell_id=0x212, start_time=first + second, snapshots=third, sources=1,
                       sweeps=4),
     ]
+    # The 16 are pushed once the third dwell has started, so they fill the queue alone.
+    push_line = first + second + 100
+    load_line = 3500
+    if push_line >= load_line:
+        raise SystemExit('the pushes come after the load')
     descriptors += [fm.Descriptor(dwell_id=0x310 + i, start_time=100000 + 100 * i,
-                                  snapshots=64, sources=1, sweeps=4, push_at=3000)
+                                  snapshots=64, sources=1, sweeps=4, push_at=push_line)
                     for i in range(16)]
     pending = (1 << 32) + 2_000_000
-    clock = fm.line_clocks(beats)[3500]
+    clock = fm.line_clocks(beats)[load_line]
     events = [fm.Event(0, fm.EVENT_ARM, pending), fm.Event(clock, fm.EVENT_PPS)]
     timing = stage_timing(build, cfg.grids[0], 2000)
     standard(test, cfg)
