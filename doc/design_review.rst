@@ -419,11 +419,12 @@ review above are labelled C1 to C7, so that T1 to T4 name these.
        is seeded from the search two periods old, and an emitter that moves a
        third of a window per dwell has left its window.
      - high
-     - The specification states the search-to-track spacing (18,791 clocks
-       between stage B starts in the target configuration: a first track
-       dwell of 4,096 snapshots needs its first beat 2,411 clocks after the
-       search's last, or one with no gap at least 4,698 snapshots). The rate
-       of track dwells applies to those that follow track dwells.
+     - The specification states the search-to-track spacing (21,518 clocks
+       between stage B starts in the target configuration with the re-centre
+       pass at its reset sizes: a first track dwell of 4,096 snapshots needs
+       its first beat 5,138 clocks after the search's last, or one with no gap
+       at least 5,380 snapshots). The rate of track dwells applies to those
+       that follow track dwells.
      - ``top_track_spacing`` and ``_large`` (one clock inside the spacing: an
        overrun, and the next track dwell seeded from the search; exactly at
        the spacing: taken); ``top_track_back_to_back`` and ``_large``
@@ -470,3 +471,78 @@ review above are labelled C1 to C7, so that T1 to T4 name these.
      - ``top_track_empty`` and ``_large`` (the table emptied by a reset and
        by a search without sources, kept by a track dwell without sources, a
        dead-channel dwell and overruns at stage A and stage B)
+
+Review of the re-centred fine windows
+-------------------------------------
+
+The revision of the fine search was reviewed in the same way before its
+specification was written, by one reviewer with the requirements, the plan
+and the specification as it stood after track mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F1
+     - Large build, fine window of 41 points at 0.1 degree. An emitter at
+       elevation 1 degree whose coarse valley lies at 6 degrees: the fine
+       window spans 4 to 8 degrees with its lowest point on the bottom edge,
+       and a square window centred on that point (21 or 31 points) still
+       misses the emitter. Reaching it that way needs 63 points a side,
+       far past the latency target, and half of such a window scans its own
+       fine window again.
+     - high
+     - The re-centre window lies beyond the edge that holds the lowest
+       point, with that point one row inside, ``RECENTRE_ALONG`` points long
+       away from the fine window and ``RECENTRE_ACROSS`` wide. The reset
+       sizes come from the model's measurement of the largest offset (33 x 5
+       small, 63 x 7 large), and the target configuration takes 32,597
+       clocks.
+     - ``top_recentre_elevations`` and ``_large`` (elevations 1, 3 and 5
+       degrees at eight azimuths); ``top_recentre_edges`` and ``_large``;
+       ``long_paper_accuracy``; ``long_large_latency``;
+       ``valley_small_recentre`` and ``valley_large_recentre``
+   * - F2
+     - An earlier draft reported the lowest point of a re-centre window that
+       gave no valley as an edge estimate. One emitter found by a window on
+       its own coarse valley and chased by a second window whose re-centre
+       window gives none: the edge estimate lies beyond ``MERGE_SEP`` from
+       the emitter, and the record reports two sources for one emitter.
+     - high
+     - No edge estimate. A re-centre window that gives no valley adds
+       nothing, and the valleys of triggered windows join the candidate pool
+       with duplicate coordinates removed.
+     - ``top_recentre_two_windows`` and ``_large``;
+       ``valley_large_recentre`` (a rippled search with one valley found by
+       two windows); the random tests of both levels
+   * - F3
+     - A track seed at the zenith with a 41-point window: the zenith row is a
+       plateau, its lowest key lies on the window's left inner edge and
+       triggers a re-centre window, whose centre-column zenith point becomes
+       the valley, so the source moves 2 degrees of azimuth a track dwell.
+     - medium
+     - A lowest point at elevation 9000 never triggers, and a trigger needs
+       the edge point strictly lower in code than every point not on an
+       inner edge.
+     - ``top_recentre_zenith`` and ``_large`` (zenith seed, nothing
+       triggered, source at the centre column; an all-zero dwell);
+       ``valley_small_recentre`` and ``valley_large_recentre`` (zenith
+       plateau, all-zero spectrum, an edge minimum equal to the interior
+       minimum)
+   * - F4
+     - ``RECENTRE_SIZE = 1`` is odd and was valid, and its single point lies
+       on every edge, so it could never give a valley. A profile of
+       elevation 88 to 90 degrees with a 31-point re-centre window at 0.1
+       degree runs its rows past 9000.
+     - low
+     - A profile is valid when the pass is off, or when both sizes are odd
+       from 3 to 63 and the window fits the elevation range in either
+       orientation, checked at the push and at the start.
+     - ``top_recentre_sizes`` and ``_large`` (every bound at the push, and
+       commits that make a queued profile invalid before its start);
+       ``csr_small_all``, ``csr_large_all``
