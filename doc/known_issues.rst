@@ -103,22 +103,23 @@ Weaknesses
  . It is ready 46 clocks after the stage B
   start, 171 clocks (small) and 180 (large) before a track dwell with windows
   of three points needs it, and an assertion checks it on every dwell.
-* Below about 6 degrees elevation a single emitter is lost by the specified
-  search in about a third of dwells in both builds, at any azimuth (42 of 113
-  random azimuths on the small build's paper grid and 37 of 113 in the large
-  target configuration, at 30 dB and 2,048 snapshots, by the model). Near the
-  array plane the spectrum is long in elevation, and with the dipoles at 45
-  degrees to the radius its valley is skewed, so the minimum along the coarse
-  column next to the emitter can lie about 5 degrees above it. The fine window
-  on that coarse valley then ends short of the emitter with its lowest point
-  on a window edge, which the search does not take as a valley, and another
-  valley is reported, often a sidelobe at the top of the elevation range. At
-  the paper's conditions (20 dB, 100 snapshots) this reaches up to about 15
-  degrees: in 12 of the 100 dwells of ``long_paper_accuracy`` the float64
-  model and the block both report such a sidelobe, which the accuracy target
-  (agreement with the float64 model) does not catch. A middle pass makes the
-  loss less frequent but does not remove it. The low-edge track test uses a
-  range that starts at 10 degrees for this reason.
+* Near the array plane the spectrum is long in elevation, and with the
+  dipoles at 45 degrees to the radius its valley is skewed, so the fine window
+  on a coarse valley can end short of the emitter. The re-centre pass follows
+  the valley out of the window. By the model (``dv/model/recentre_study.py``,
+  single emitters below 6 degrees at 30 dB and 2,048 snapshots), the search
+  without the pass loses 49 of 113 emitters in each build and none with the
+  pass at the reset sizes. With a random polarization 2 of 339 (small) and 1
+  of 339 (large) are still lost, all with ``gamma`` above 79 degrees, whose
+  reported elevation is more than 3 degrees from the emitter at the right
+  azimuth. In the 100 dwells of ``long_paper_accuracy`` the float64 model
+  reports a sidelobe in place of the emitter in 12 dwells without the pass and
+  in none with it. The low-edge track test still uses a range that starts at
+  10 degrees.
+* The model's acceptance rule for the re-centre pass is approximate where only
+  the choice of the edge minimum is open: each possible re-centre window's
+  valleys are then optional on their own, so an outcome in which none of them
+  gives a valley is accepted although one of the windows must trigger.
 
 * The random top-level traffic was also run on seeds 11 to 48 of each build
   (``FG_RANDOM_SEED``, outside ``make test``). Two small and ten large runs
