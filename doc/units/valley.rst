@@ -406,6 +406,12 @@ clock each, and the merge takes one stage each for differences, limits and
 decision. The running minima compare each half of a key in its own register
 and join the halves in the fold. The line buffers are 4,096 register bits.
 
+Layout of the unit at 1.667 ns routes every net with no router violation
+(58,061 cells, 8,199 square micrometres). The worst setup slack is +150.6 ps
+and the worst hold slack +46.8 ps at the slow corner, and +714.1 ps and
++17.9 ps at the fast corner. The RTL is proved equal to the synthesized
+netlist, and that netlist to the routed one.
+
 Verification
 ------------
 
