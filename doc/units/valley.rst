@@ -460,7 +460,8 @@ completion. ``c_pol_empty`` covers a point issued for an empty entry.
 For track dwells it asserts that no coarse or middle point is issued, the
 track and seeds-empty flags and ``seed_seq`` against the table as it stood at
 the start, ``M = 0`` on an empty table, and one duration for every track
-dwell of a window size. For the table it asserts a write only in a
+dwell of one fine window size and one re-centre window area (``A W``, 0
+without the pass). For the table it asserts a write only in a
 completion clock and by the rule above, a copy exactly at the start of a track
 dwell, never a write and a copy in one clock, the table content after a
 write, no change without a write, and an empty table with sequence number 0

@@ -184,6 +184,8 @@ module fg_valley_chk
   logic [M_MAX-1:0] table_mask_q;
   logic             last_seen_q;  // a track dwell has completed since reset
   logic [WIN_W-1:0] last_size_q;
+  int unsigned      track_area_q;  // points of a re-centre window, 0 without the pass
+  int unsigned      last_area_q;
   int unsigned      last_clocks_q;
 
   always_ff @(posedge clk_i) begin
@@ -196,6 +198,7 @@ module fg_valley_chk
       seeds_empty_q <= (table_valid == '0);
       seeds_seq_q   <= table_seq;
       track_size_q  <= fine_size;
+      track_area_q  <= int'(recentre_along) * int'(recentre_across);
       recentre_q    <= (recentre_along != '0);
       table_mask_q  <= table_valid;
     end
@@ -218,14 +221,15 @@ module fg_valley_chk
     return mask;
   endfunction
 
-  // Track dwells of one window size take one duration, whatever their
-  // seeds and their other profile fields.
+  // Track dwells of one fine window size and one re-centre window area take
+  // one duration, whatever their seeds and their other profile fields.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       last_seen_q <= 1'b0;
     end else if (result_valid && track_q) begin
       last_seen_q   <= 1'b1;
       last_size_q   <= track_size_q;
+      last_area_q   <= track_area_q;
       last_clocks_q <= elapsed_q;
     end
   end
@@ -581,7 +585,8 @@ module fg_valley_chk
 
   a_track_clocks :
   assert property (@(posedge clk_i) disable iff (off)
-    result_valid && track_q && last_seen_q && track_size_q == last_size_q |->
+    result_valid && track_q && last_seen_q && track_size_q == last_size_q &&
+    track_area_q == last_area_q |->
     elapsed_q == last_clocks_q);
 
   c_track_empty :
