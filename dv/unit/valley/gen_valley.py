@@ -658,6 +658,12 @@ def recentre_cases(name, build, rng):
     assert [r['edge'] for r in recentred(d)] == ['low'] and d.count == 1, d.stats
     assert d.sources[0][1:] == (14000, 2420), d.sources
 
+    # track dwells of one fine size take the time of their own re-centre size
+    d = chain.track(grid(along=5, across=3), spec([bowl(14000, 2420, 0x100, 8, 8)]))
+    assert d.duration < chain.dwells[-2].duration, d.duration
+    d = chain.track(grid(along=0), spec([bowl(14000, 2420, 0x100, 8, 8)]))
+    assert d.count == 1 and not recentred(d), d.sources
+
     if large:
 
         # a rippled bowl in a search, where a re-centre window finds a valley
