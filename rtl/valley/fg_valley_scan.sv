@@ -18,7 +18,7 @@ module fg_valley_scan
   input logic [WIN_W-1:0] recentre_across_i,
   input logic [M_MAX-1:0] bottom_edge_i,  // window starts on the lowest row
   input logic [M_MAX-1:0] top_edge_i,  // window ends on the highest row
-  input logic [M_MAX-1:0] upright_i,  // re-centre window is along rows long
+  input logic [M_MAX-1:0] upright_i,  // re-centre window of A rows and W columns
   input logic [M_MAX-1:0] window_real_i,  // fine window whose valleys enter the pool
   input logic [M_MAX-1:0] trigger_i,  // re-centre window whose valleys enter the pool
   // returned points, tag decoded
@@ -169,8 +169,8 @@ module fg_valley_scan
   end
 
   // WINDOW SHAPE
-  // A re-centre window is upright, along rows by across columns, beyond a
-  // row edge of its fine window and lies on its side beyond a column edge.
+  // A re-centre window beyond a row edge of its fine window has A rows and
+  // W columns, and one beyond a column edge has W rows and A columns.
   logic [WINDOWS-1:0] upright;
   logic [  WIN_W-1:0] fine_last;
   logic [  WIN_W-1:0] along_last;
