@@ -733,6 +733,125 @@ each meets the clock, with 0 to 33 ps to spare. The synthesis steps of
 and the layout of ``fg_csr`` gives the same figures. The closest hold path is now that of ``fg_cov`` at the
 fast corner (+12.1 ps).
 
+Re-centre pass
+~~~~~~~~~~~~~~
+
+The re-centre pass changed two units. ``fg_valley`` gained the pass itself,
+with the inner-edge minima of the fine windows in the scan, and its planner,
+merge and record moved out into ``fg_valley_plan``, ``fg_valley_merge`` and
+``fg_valley_record``, next to the new running minimum ``fg_valley_min``.
+``fg_csr`` gained the ``RECENTRE[p]`` register of each grid profile in the
+configuration sets and the re-centre rule in the profile check, and its
+synthesis wrapper now passes the large build's reset sizes (63 x 7). The
+synthesis step of a layout reads every file of the unit's folder except the
+checker, so the new modules needed no change of the file list. We laid the
+two out again with ``make pnr UNIT=valley`` and ``make pnr UNIT=csr``, one
+after the other, on four threads (``PNR_CORES=4``) of a loaded machine, with
+the settings above unchanged. Both meet every layout target, and these rows
+replace the earlier ones for the RTL as it now stands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - unrouted nets
+     - router violations
+     - run time (s)
+   * - ``fg_valley``
+     - 58,061
+     - 8,198
+     - +150.6
+     - +46.8
+     - +714.1
+     - +17.9
+     - 0 of 57,904
+     - 0
+     - 182
+   * - ``fg_csr``
+     - 33,920
+     - 4,468
+     - +125.6
+     - +56.1
+     - +410.4
+     - +28.4
+     - 0 of 34,409
+     - 0
+     - 127
+
+The synthesis steps of these layouts count 50,539 cells (7,629 um2) for
+``fg_valley`` and 27,989 cells (4,039 um2) for ``fg_csr``, 3,540 and 3,001
+more than on the RTL before the pass. By the estimate they meet the clock
+with 1 and 0 ps to spare, and the netlist timing reads -102.3 and -266.9 ps.
+Both netlist paths run through nets of high fan-out that synthesis leaves to
+layout to buffer. In ``fg_valley`` the path runs from the valley's elevation
+register through the compare chain of the pool into a key register, and in
+``fg_csr`` from ``cfg_apply_i`` into the armed flag of the pending set, whose
+last net reaches 121 register pins.
+
+The latest setup paths and the closest hold paths at each corner are listed
+below. The setup path of ``fg_valley`` at the slow corner is still the
+insertion into the pool, and its hold path now starts and ends in
+``fg_valley_merge``. At the fast corner the latest setup paths run from an
+input into a valid register or to an output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - check
+     - from
+     - to
+     - slack (ps)
+   * - ``fg_valley``
+     - setup WC
+     - ``u_scan.valley_el_q[1]``
+     - ``u_scan.u_pool.key_q[1484]``
+     - +150.6
+   * - ``fg_valley``
+     - setup BC
+     - input ``sub_start_i``
+     - ``u_scan.u_coarse_list.valid_q[1]``
+     - +714.1
+   * - ``fg_valley``
+     - hold WC, BC
+     - ``u_merge.diff_cand_q[53]``
+     - ``u_merge.near_cand_q[53]``
+     - +46.8, +17.9
+   * - ``fg_csr``
+     - setup WC
+     - input ``stat_overrun_event_i``
+     - ``count_q[95]``, the top bit of the overrun counter
+     - +125.6
+   * - ``fg_csr``
+     - setup BC
+     - input ``rst_ni``
+     - output ``axil_arready_o``
+     - +410.4
+   * - ``fg_csr``
+     - hold WC
+     - input ``push_resp_seq_i[18]``
+     - ``push_seq_q[18]``
+     - +56.1
+   * - ``fg_csr``
+     - hold BC
+     - a copy of ``wr_data_q[1]``
+     - ``arm_q``
+     - +28.4
+
+Both routed netlists were proved equal to their RTL in both steps at the
+first attempt. The proof of the RTL against synthesis took 25 s for
+``fg_valley`` and 340 s for ``fg_csr``, and the proof of synthesis against
+layout 6 s and 5 s. The first proof of ``fg_csr`` has grown from 111 s
+before track mode and 213 s after it, and now takes over a third of its
+budget of 900 s. The closest hold path of the layout units is still that of
+``fg_cov`` (+12.1 ps).
+
 Reduced units
 -------------
 

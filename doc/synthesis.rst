@@ -264,11 +264,12 @@ Units changed since the release
 The table above is the release run. These units were synthesized again alone
 by ``make synth-<unit>`` after their RTL changed. The row of ``fg_cov`` is from
 its RTL with the covariance export, measured by ``make synth-cov`` in 202 s on
-four threads. The rows of ``fg_valley``, ``fg_dma``, ``fg_csr`` and
-``fg_dwell`` are from their RTL with track mode, measured by ``make
-synth-valley``, ``make synth-dma``, ``make synth-csr`` and ``make synth-dwell``
-in 87 s, 143 s, 93 s and 106 s on two threads, one after the other, while a
-layout ran beside them.
+four threads. The rows of ``fg_dma`` and ``fg_dwell`` are from their RTL
+with track mode, measured by ``make synth-dma`` and ``make synth-dwell`` in
+143 s and 106 s on two threads, one after the other, while a layout ran
+beside them. The rows of ``fg_valley`` and ``fg_csr`` are from their RTL with
+the re-centre pass, measured by ``make synth-valley`` and ``make synth-csr``
+in 29 s and 39 s on four threads, one after the other.
 
 .. list-table::
    :header-rows: 1
@@ -279,10 +280,10 @@ layout ran beside them.
      - slack, estimate (ps)
      - slack, netlist (ps)
    * - ``fg_valley``
-     - 46,582
-     - 7,069
-     - +0
-     - -72
+     - 50,539
+     - 7,629
+     - +1
+     - -102
    * - ``fg_dma``
      - 21,163
      - 6,292
@@ -294,10 +295,10 @@ layout ran beside them.
      - +8
      - -189
    * - ``fg_csr``
-     - 24,988
-     - 3,597
-     - +1
-     - -172
+     - 27,989
+     - 4,039
+     - +0
+     - -267
    * - ``fg_dwell``
      - 24,266
      - 3,363
@@ -318,18 +319,18 @@ The latest netlist path of ``fg_polar`` runs from a high-fanout output
 register of the elevation CORDIC into the partial products of the ``sin el``
 multiplier. Its layout meets the clock at both corners.
 
-``fg_valley`` has 3,928 cells more than at the release. Its latest path by the estimate runs from the coarse valley's row
-register into a tag of the coarse list. The netlist timing reads short on the
-insertion into the pool, from the valley's elevation register through the
-compare chain of the pool's entries into a key register. Its layout meets the
-clock at both corners, with +107.1 ps of setup slack at the slow corner.
+``fg_valley`` has 7,885 cells more than at the release. Its latest path by
+the estimate and by the netlist timing is the insertion into the pool, from
+the valley's elevation register through the compare chain of the pool's
+entries into a key register. Its layout meets the clock at both corners,
+with +150.6 ps of setup slack at the slow corner.
 
 The latest path of ``fg_csr`` by the estimate runs from the working copy of a
-configuration set into the middle window's span register of the grid check,
-with 1 ps to spare. Its netlist timing reads short on the reset term of the armed
-flag of the pending set, whose net of 116 register pins synthesis leaves to
-layout to buffer. Its layout meets the clock at both corners, with +120.9 ps
-of setup slack at the slow corner.
+configuration set into the fine window's span register of the grid check,
+with 0 ps to spare. Its netlist timing reads short from the input
+``cfg_apply_i`` into the armed flag of the pending set, whose net of 121
+register pins synthesis leaves to layout to buffer. Its layout meets the
+clock at both corners, with +125.6 ps of setup slack at the slow corner.
 
 The area of ``fg_dma`` includes its twelve register files: eight for the
 record buffer of 416 words, two for the export buffer and two for the dump
