@@ -26,6 +26,7 @@ PROOFS = {
         'rtl/common/fakeregfile_model.sv', 'rtl/common/fg_ram_1r1w_tile.sv',
         'rtl/common/fg_ram_1r1w.sv', 'rtl/common/fg_overrun_queue.sv', 'rtl/cov/fg_cov.sv',
         'syn/wrap/fg_cov_wrap.sv']),
+    'rtl/valley/fg_valley_list.sv:46': ('valley_list_lead.eqy', ['rtl/valley/fg_valley_list.sv']),
 }
 
 
