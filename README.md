@@ -53,6 +53,12 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 - A coarse, optional middle, and fine valley search with azimuth wrap, and a
   fixed-time merge that reports one emitter once (programmable separation,
   24 fine steps at reset).
+- A re-centre pass that follows a valley out of its fine window: a window
+  whose lowest point lies on an inner edge places a window of its own beyond
+  that edge, long in the direction away from the fine window (33 x 5 points
+  in the small build and 63 x 7 in the large at reset). Near the array plane,
+  where the valley is long in elevation, this keeps emitters the fine windows
+  alone lose.
 - The polarization state of each source: a fixed-length pass re-issues the
   merged sources, and `fg_polar` solves each point's 2x2 pencil for the tilt
   of the field and the two pencil eigenvalues, with marks where the state is
@@ -62,7 +68,7 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
   sources of the last result that found any, kept in a seed table that
   searches and tracks update by fixed rules. Each record names the dwell its
   seeds came from. In the large build's target configuration a track dwell's
-  latency is 21,428 clocks against 29,870 for a search, so track dwells of
+  latency is 24,155 clocks against 32,597 for a search, so track dwells of
   4,096 snapshots run back to back.
 - Records (13 beats in the large build, 10 in the small) written in dwell order
   to a ring in memory by an AXI4 master, with ring-full hold, bus-error capture
@@ -96,7 +102,7 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
 | synthesis, whole large build, slow corner | 1,163,716 cells, 178,698 um^2, +7 ps by the estimate, -445 ps by netlist timing | 1,667 ps | `make synth-top` |
 | gate-level, synthesized large build | `top_large_target` passes on the netlist, and from unknown state every control output is known from the first clock after a reset of one or two clocks | passes | `make gl` |
-| layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +71.5 ps (`fg_dwell`, WC) and worst hold +12.1 ps (`fg_cov`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
+| layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +64.2 ps (`fg_dwell`, WC) and worst hold +12.1 ps (`fg_cov`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
 | routed netlist equal to the RTL | all 14 layout units proved, the RTL against the synthesized netlist and that against the routed one (`fg_dma` and `fg_dwell` through their netlists without register copies) | every unit | `make pnr` (`make pnr-equiv`) |
 
 Cells, area and worst slack of every unit from `make pnr`: after its synthesis
@@ -108,11 +114,11 @@ row comes from a run of `make pnr UNIT=...` on the RTL as it stands.
 | unit | synthesis cells | synthesis area (um^2) | layout cells | layout area (um^2) | setup WC | hold WC | setup BC | hold BC |
 |---|---|---|---|---|---|---|---|---|
 | `fg_rvt` | 2,390 | 339 | 3,479 | 412 | +160.1 | +65.1 | +646.8 | +29.6 |
-| `fg_csr` | 24,988 | 3,597 | 30,782 | 4,014 | +120.9 | +54.9 | +419.3 | +26.7 |
+| `fg_csr` | 27,989 | 4,039 | 33,920 | 4,468 | +125.6 | +56.1 | +410.4 | +28.4 |
 | `fg_dma` | 21,213 | 6,290 | 36,360 | 4,025 | +74.9 | +29.0 | +367.0 | +30.9 |
 | `fg_ingest` | 30,823 | 4,571 | 35,747 | 4,934 | +104.0 | +43.5 | +650.8 | +19.5 |
-| `fg_dwell` | 24,609 | 3,398 | 30,553 | 3,781 | +71.5 | +55.5 | +399.8 | +26.4 |
-| `fg_valley` | 46,999 | 7,071 | 54,823 | 7,640 | +194.3 | +49.4 | +732.9 | +22.4 |
+| `fg_dwell` | 24,878 | 3,416 | 30,949 | 3,806 | +64.2 | +55.0 | +423.5 | +30.0 |
+| `fg_valley` | 50,539 | 7,629 | 58,061 | 8,198 | +150.6 | +46.8 | +714.1 | +17.9 |
 | `fg_cov` | 106,497 | 15,689 | 122,213 | 16,232 | +116.3 | +50.6 | +545.7 | +12.1 |
 | `fg_rank` | 85,912 | 12,803 | 106,323 | 13,676 | +146.7 | +40.8 | +640.7 | +25.4 |
 | `fg_steer` | 72,277 | 10,953 | 78,038 | 11,327 | +91.0 | +40.0 | +635.3 | +18.9 |
