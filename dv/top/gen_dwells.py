@@ -207,8 +207,10 @@ def pps_late_three(work):
         fm.Descriptor(dwell_id=0x212, start_time=first + second, snapshots=third, sources=1,
                       sweeps=4),
     ]
+    # The 16 pushes follow the third dwell's start, so that the queue holds them alone.
+    push_line = max(3000, first + second + 8)
     descriptors += [fm.Descriptor(dwell_id=0x310 + i, start_time=100000 + 100 * i,
-                                  snapshots=64, sources=1, sweeps=4, push_at=3000)
+                                  snapshots=64, sources=1, sweeps=4, push_at=push_line)
                     for i in range(16)]
     pending = (1 << 32) + 2_000_000
     clock = fm.line_clocks(beats)[3500]

@@ -81,6 +81,9 @@ def mapped(build):
         for index, mask in enumerate(GRID_MASKS):
             name = '%s[%d]' % (ft.GRID_REGS[index], p)
             table[ft.GRID_BASE + ft.GRID_PITCH * p + 4 * index] = (name, 'RW', 0, mask)
+        table[ft.fm.REG_RECENTRE + 4 * p] = ('RECENTRE[%d]' % p, 'RW',
+                                           build.recentre_along | build.recentre_across << 16,
+                                           0x7F007F)
     for k in range(build.k):
         table[ft.ALPHA_BASE + 4 * k] = ('ALPHA[%d]' % k, 'RW', 0, 0xFFFF)
     for n in range(build.n):
