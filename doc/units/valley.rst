@@ -406,6 +406,12 @@ clock each, and the merge takes one stage each for differences, limits and
 decision. The running minima compare each half of a key in its own register
 and join the halves in the fold. The line buffers are 4,096 register bits.
 
+Layout of the unit at 1.667 ns routes every net with no router violation
+(58,061 cells, 8,199 square micrometres). The worst setup slack is +150.6 ps
+and the worst hold slack +46.8 ps at the slow corner, and +714.1 ps and
++17.9 ps at the fast corner. The RTL is proved equal to the synthesized
+netlist, and that netlist to the routed one.
+
 Verification
 ------------
 
@@ -454,7 +460,8 @@ completion. ``c_pol_empty`` covers a point issued for an empty entry.
 For track dwells it asserts that no coarse or middle point is issued, the
 track and seeds-empty flags and ``seed_seq`` against the table as it stood at
 the start, ``M = 0`` on an empty table, and one duration for every track
-dwell of a window size. For the table it asserts a write only in a
+dwell of one fine window size and one re-centre window area (``A W``, 0
+without the pass). For the table it asserts a write only in a
 completion clock and by the rule above, a copy exactly at the start of a track
 dwell, never a write and a copy in one clock, the table content after a
 write, no change without a write, and an empty table with sequence number 0
