@@ -91,14 +91,14 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| latency, large build, target configuration | 29,870 clocks, identical over 200 random dwells and equal to the specification's formula; counts, sources and polarization states checked on the 185 that the model can call | at most 36,000, identical | `make test` (`long_large_latency`, `top_large_target`) |
-| track dwells, large build, target configuration | 21,428 clocks, identical over 20 back-to-back track dwells of 4,096 snapshots and equal to the specification's formula; none lost, each seeded from the one before | identical, the specification's formula | `make test` (`top_track_back_to_back_large`) |
+| latency, large build, target configuration | 32,597 clocks with the re-centre pass at its reset sizes, identical over 200 random dwells and equal to the specification's formula; counts, sources and polarization states checked on the 184 that the model can call | at most 36,000, identical | `make test` (`long_large_latency`, `top_large_target`) |
+| track dwells, large build, target configuration | 24,155 clocks, identical over 20 back-to-back track dwells of 4,096 snapshots and equal to the specification's formula; none lost, each seeded from the one before | identical, the specification's formula | `make test` (`top_track_back_to_back_large`) |
 | 20 back-to-back dwells of 8,192 snapshots, large build | no lost snapshot or record | none lost | `make test` (`long_large_back_to_back`) |
-| paper scenario, small build, 100 trials | 100 of 100 within one fine step of the float64 model (in 12 of them the model, and so the block, reports a sidelobe in place of an emitter below 16 degrees elevation, see the known issues) | at least 98 | `make test` (`long_paper_accuracy`) |
+| paper scenario, small build, 100 trials | 100 of 100 within one fine step of the float64 model; with the re-centre pass the float64 model reports a sidelobe in place of the emitter in none of them, against 12 without it (`dv/model/recentre_study.py`) | at least 98 | `make test` (`long_paper_accuracy`) |
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
 | polarization state, linear emitters at tilts 0 to 170 degrees, elevations 30 to 85 degrees and the zenith, both builds | every tilt within 1 degree of the emitter and within the specification's bound of the model | within the bound of the model | `make test` (`top_polar_tilts`, `top_polar_zenith` and their large versions) |
 | line and branch coverage of the RTL | 99.8% of lines (910 of 912) and 99.7% of branches (1,103 of 1,106), every unit at least 95.5%, `fg_polar` 98.1% and 97.2%, `fg_dma`, `fg_cov` and `fg_valley` 100%; all cover points of the test plan hit | 90% | `make coverage` |
-| mutants | 44 of 48 caught, one proved equivalent and one shown equivalent by identical elaborated netlists (both outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
+| mutants | 51 of 56 caught, two proved equivalent and one shown equivalent by identical elaborated netlists (all outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
 | formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
 | synthesis, whole large build, slow corner | 1,163,716 cells, 178,698 um^2, +7 ps by the estimate, -445 ps by netlist timing | 1,667 ps | `make synth-top` |
 | gate-level, synthesized large build | `top_large_target` passes on the netlist, and from unknown state every control output is known from the first clock after a reset of one or two clocks | passes | `make gl` |
