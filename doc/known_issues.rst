@@ -56,10 +56,12 @@ Formal
 Mutants that survive
 --------------------
 
-Four of the 48 rows of the mutation table are not caught by a test.
-``rtl/steer/fg_steer.sv:221`` is proved equivalent by
-``dv/mutants/equiv/run_equiv.py``, which runs outside CI
-(``dv/mutants/survivors.txt``). ``rtl/cov/fg_cov.sv:49`` changes a function
+Five of the 56 rows of the mutation table are not caught by a test.
+``rtl/steer/fg_steer.sv:221`` and ``rtl/valley/fg_valley_list.sv:46`` are
+proved equivalent by ``dv/mutants/equiv/run_equiv.py``, which runs outside CI
+(``dv/mutants/survivors.txt``). The second ties low the first valid bit of the
+list's shift insert, which is never read because slot 0 takes a key only as
+the lead slot. It is proved at the depth of the candidate pool. ``rtl/cov/fg_cov.sv:49`` changes a function
 that runs only while parameters are elaborated. The netlists that the
 equivalence job elaborates for both sides at the large build are identical
 apart from source locations, but the job itself ran out of its 1,800 s while
