@@ -5,7 +5,7 @@ We lay out the units of the large build one by one with the stock OpenROAD
 flow scripts on the ASAP7 platform. A unit is laid out alone, inside its
 synthesis wrapper, from the netlist of synthesis and with the constraints of
 synthesis (see "Synthesis", section "Constraints"). Ten units, ``fg_polar``
-among them, are laid out whole. The Jacobi unit (217,643 cells) and the
+among them, are laid out whole. The Jacobi unit (218,446 cells) and the
 spectrum unit (407,201 cells)
 are past 40,000 cells by far and are laid out at a reduced size, with six
 elements in place of 16 (see "Reduced units"). One rotation unit of the
@@ -736,7 +736,7 @@ fast corner (+12.1 ps).
 Re-centre pass
 ~~~~~~~~~~~~~~
 
-The re-centre pass changed two units. ``fg_valley`` gained the pass itself,
+The re-centre pass is built in two units. ``fg_valley`` gained the pass itself,
 with the inner-edge minima of the fine windows in the scan, and its planner,
 merge and record moved out into ``fg_valley_plan``, ``fg_valley_merge`` and
 ``fg_valley_record``, next to the new running minimum ``fg_valley_min``.
@@ -747,8 +747,17 @@ synthesis step of a layout reads every file of the unit's folder except the
 checker, so the new modules needed no change of the file list. We laid the
 two out again with ``make pnr UNIT=valley`` and ``make pnr UNIT=csr``, one
 after the other, on four threads (``PNR_CORES=4``) of a loaded machine, with
-the settings above unchanged. Both meet every layout target, and these rows
-replace the earlier ones for the RTL as it now stands.
+the settings above unchanged. Both meet every layout target.
+
+The pass also adds its two 7-bit window sizes (``recentre_along`` and
+``recentre_across``) to the grid profile ``grid_t``, which the dwell context
+``ctx_t`` carries. Every unit that registers the context therefore changed a
+little. Besides ``fg_dwell``, ``fg_csr`` and ``fg_valley`` these are
+``fg_cov``, ``fg_rank`` and the Jacobi unit, which we laid out again with
+``make pnr UNIT=cov``, ``make pnr UNIT=rank`` and ``make pnr UNIT=jacobi_n6``,
+one after the other, on four threads (``PNR_CORES=4``, ``SYNTH_THREADS=4``)
+of a loaded machine. All three meet every layout target as well. The rows of
+the table replace the earlier ones for the RTL as it now stands.
 
 .. list-table::
    :header-rows: 1
@@ -783,8 +792,38 @@ replace the earlier ones for the RTL as it now stands.
      - 0 of 34,409
      - 0
      - 127
+   * - ``fg_cov``
+     - 123,144
+     - 16,296
+     - +112.8
+     - +49.4
+     - +534.4
+     - +16.0
+     - 0 of 126,376
+     - 0
+     - 475
+   * - ``fg_rank``
+     - 106,016
+     - 13,615
+     - +104.9
+     - +56.1
+     - +611.9
+     - +15.9
+     - 0 of 108,048
+     - 0
+     - 298
+   * - ``fg_jacobi_n6``
+     - 74,259
+     - 10,333
+     - +109.9
+     - +49.1
+     - +733.0
+     - +19.2
+     - 0 of 79,948
+     - 0
+     - 170
 
-The synthesis steps of these layouts count 50,539 cells (7,629 um2) for
+The synthesis steps of the first two layouts count 50,539 cells (7,629 um2) for
 ``fg_valley`` and 27,989 cells (4,039 um2) for ``fg_csr``, 3,540 and 3,001
 more than on the RTL before the pass. By the estimate they meet the clock
 with 1 and 0 ps to spare, and the netlist timing reads -102.3 and -266.9 ps.
@@ -794,11 +833,25 @@ register through the compare chain of the pool into a key register, and in
 ``fg_csr`` from ``cfg_apply_i`` into the armed flag of the pending set, whose
 last net reaches 121 register pins.
 
+The synthesis steps of the other three layouts count 107,448 cells
+(15,754 um2, with its six register files) for ``fg_cov``, 85,613 cells
+(12,792 um2, with six) for ``fg_rank`` and 67,576 cells (9,864 um2) for
+``fg_jacobi_n6``. That is 951 more, 299 fewer and 1,155 more than on the RTL
+before the pass. By the estimate they meet the clock with 2, 10 and 9 ps to
+spare, and the netlist timing reads -180.8, -157.0 and -153.8 ps. The
+netlist paths of ``fg_cov`` and ``fg_rank`` end in the partial products of
+MAC 1 behind its phase register and of a fold stage, and that of the Jacobi
+unit runs from a vectoring unit's turn count into a rotator stage.
+
 The latest setup paths and the closest hold paths at each corner are listed
 below. The setup path of ``fg_valley`` at the slow corner is still the
 insertion into the pool, and its hold path now starts and ends in
 ``fg_valley_merge``. At the fast corner the latest setup paths run from an
-input into a valid register or to an output.
+input into a register or to an output. The setup paths of ``fg_cov``,
+``fg_rank`` and the Jacobi unit at the slow corner end in partial-product
+registers again. At the fast corner the closest hold paths of ``fg_cov`` and
+``fg_rank`` run from the context register into the write data of an
+overrun-queue register file.
 
 .. list-table::
    :header-rows: 1
@@ -843,14 +896,81 @@ input into a valid register or to an output.
      - a copy of ``wr_data_q[1]``
      - ``arm_q``
      - +28.4
+   * - ``fg_cov``
+     - setup WC
+     - ``phase_q[0]``
+     - ``g_mac[5].part_hi_q[25]``
+     - +112.8
+   * - ``fg_cov``
+     - setup BC
+     - input ``mat_ready_i``
+     - output ``export_take_o``
+     - +534.4
+   * - ``fg_cov``
+     - hold WC
+     - ``g_mac[17].part_lo_q[0]``
+     - ``g_mac[17].prod_q[0]``
+     - +49.4
+   * - ``fg_cov``
+     - hold BC
+     - ``ctx_q[105]``
+     - ``wdata_in[27]`` of an overrun-queue register file
+     - +16.0
+   * - ``fg_rank``
+     - setup WC
+     - ``product_part_q[0]``
+     - ``g_fold[3].part_hi_q[31]``
+     - +104.9
+   * - ``fg_rank``
+     - setup BC
+     - input ``eigen_rd_data_i[349]``
+     - ``scaled_q[358]``
+     - +611.9
+   * - ``fg_rank``
+     - hold WC
+     - ``u_recip.diag_lo_q[5]``
+     - ``u_recip.diag_q[5]``
+     - +56.1
+   * - ``fg_rank``
+     - hold BC
+     - ``ctx_q[68]``
+     - ``wdata_in[25]`` of an overrun-queue register file
+     - +15.9
+   * - ``fg_jacobi_n6``
+     - setup WC
+     - ``g_unit[2].u_unit.u_rot.y_q[28][21]``
+     - ``g_unit[2].u_unit.u_rot.pp_hh_q[1][30]``
+     - +109.9
+   * - ``fg_jacobi_n6``
+     - setup BC
+     - input ``mat_row_i[2]``
+     - ``g_unit[2].u_unit.a_q[284]``
+     - +733.0
+   * - ``fg_jacobi_n6``
+     - hold WC
+     - ``g_unit[0].u_unit.u_rot.comp_tag_q[0][2]``
+     - ``g_unit[0].u_unit.u_rot.comp_tag_q[1][2]``
+     - +49.1
+   * - ``fg_jacobi_n6``
+     - hold BC
+     - ``g_unit[0].u_unit.u_rot.tag_q[19][4]``
+     - ``g_unit[0].u_unit.u_rot.tag_q[20][4]``
+     - +19.2
 
-Both routed netlists were proved equal to their RTL in both steps at the
-first attempt. The proof of the RTL against synthesis took 25 s for
+The routed netlists of ``fg_valley`` and ``fg_csr`` were proved equal to
+their RTL in both steps at the first attempt. The proof of the RTL against
+synthesis took 25 s for
 ``fg_valley`` and 340 s for ``fg_csr``, and the proof of synthesis against
 layout 6 s and 5 s. The first proof of ``fg_csr`` has grown from 111 s
 before track mode and 213 s after it, and now takes over a third of its
-budget of 900 s. The closest hold path of the layout units is still that of
-``fg_cov`` (+12.1 ps).
+budget of 900 s.
+
+The routed netlists of ``fg_cov``, ``fg_rank`` and ``fg_jacobi_n6`` were also
+proved equal to their RTL in both steps at the first attempt. The proof of
+the RTL against synthesis took 83 s, 66 s and 119 s, and the proof of
+synthesis against layout 11 s, 5 s and 5 s. The closest hold path of the
+layout units is now that of ``fg_rank`` at the fast corner (+15.9 ps),
+followed by ``fg_cov`` (+16.0 ps).
 
 Reduced units
 -------------

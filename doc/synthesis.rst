@@ -262,9 +262,12 @@ Units changed since the release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The table above is the release run. These units were synthesized again alone
-by ``make synth-<unit>`` after their RTL changed. The row of ``fg_cov`` is from
-its RTL with the covariance export, measured by ``make synth-cov`` in 202 s on
-four threads. The rows of ``fg_dma`` and ``fg_dwell`` are from their RTL
+by ``make synth-<unit>`` after their RTL changed. The rows of ``fg_cov``,
+``fg_rank`` and ``fg_jacobi`` are from their RTL with the re-centre pass,
+whose two window sizes widen the grid profile that they carry in the dwell
+context. They were measured by ``make synth-cov``, ``make synth-rank`` and
+``make synth-jacobi`` in 55 s, 39 s and 111 s on four threads, one after the
+other. The rows of ``fg_dma`` and ``fg_dwell`` are from their RTL
 with track mode, measured by ``make synth-dma`` and ``make synth-dwell`` in
 143 s and 106 s on two threads, one after the other, while a layout ran
 beside them. The rows of ``fg_valley`` and ``fg_csr`` are from their RTL with
@@ -290,10 +293,20 @@ in 29 s and 39 s on four threads, one after the other.
      - +13
      - -9.8
    * - ``fg_cov``
-     - 106,158
-     - 15,655
+     - 107,531
+     - 15,769
      - +8
-     - -189
+     - -220
+   * - ``fg_rank``
+     - 85,250
+     - 12,792
+     - +5
+     - -139
+   * - ``fg_jacobi``
+     - 218,446
+     - 32,647
+     - +1
+     - -335
    * - ``fg_csr``
      - 27,989
      - 4,039
@@ -314,6 +327,15 @@ in 29 s and 39 s on four threads, one after the other.
      - 16,916
      - +2
      - -312
+
+The latest path of ``fg_jacobi`` by the estimate still runs from a vectoring
+unit's turn count through the broadcast direction bits into a rotator stage,
+now with 1 ps to spare, and its latest netlist path from a vectoring unit's
+bypass flag into a rotator stage. That of ``fg_cov`` by the estimate is still
+the first multiplier stage of a MAC behind its operand select, and that of
+``fg_rank`` runs from ``g00_q`` of the reciprocal stage into the upper half
+of its diagonal product (``diag_hi_q``). The layouts of ``fg_cov``, ``fg_rank`` and ``fg_jacobi_n6``
+meet the clock at both corners.
 
 The latest netlist path of ``fg_polar`` runs from a high-fanout output
 register of the elevation CORDIC into the partial products of the ``sin el``
