@@ -102,7 +102,7 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
 | synthesis, whole large build, slow corner | 1,163,716 cells, 178,698 um^2, +7 ps by the estimate, -445 ps by netlist timing | 1,667 ps | `make synth-top` |
 | gate-level, synthesized large build | `top_large_target` passes on the netlist, and from unknown state every control output is known from the first clock after a reset of one or two clocks | passes | `make gl` |
-| layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +64.2 ps (`fg_dwell`, WC) and worst hold +12.1 ps (`fg_cov`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
+| layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +64.2 ps (`fg_dwell`, WC) and worst hold +15.9 ps (`fg_rank`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
 | routed netlist equal to the RTL | all 14 layout units proved, the RTL against the synthesized netlist and that against the routed one (`fg_dma` and `fg_dwell` through their netlists without register copies) | every unit | `make pnr` (`make pnr-equiv`) |
 
 Cells, area and worst slack of every unit from `make pnr`: after its synthesis
@@ -119,17 +119,17 @@ row comes from a run of `make pnr UNIT=...` on the RTL as it stands.
 | `fg_ingest` | 30,823 | 4,571 | 35,747 | 4,934 | +104.0 | +43.5 | +650.8 | +19.5 |
 | `fg_dwell` | 24,878 | 3,416 | 30,949 | 3,806 | +64.2 | +55.0 | +423.5 | +30.0 |
 | `fg_valley` | 50,539 | 7,629 | 58,061 | 8,198 | +150.6 | +46.8 | +714.1 | +17.9 |
-| `fg_cov` | 106,497 | 15,689 | 122,213 | 16,232 | +116.3 | +50.6 | +545.7 | +12.1 |
-| `fg_rank` | 85,912 | 12,803 | 106,323 | 13,676 | +146.7 | +40.8 | +640.7 | +25.4 |
+| `fg_cov` | 107,448 | 15,754 | 123,144 | 16,296 | +112.8 | +49.4 | +534.4 | +16.0 |
+| `fg_rank` | 85,613 | 12,792 | 106,016 | 13,615 | +104.9 | +56.1 | +611.9 | +15.9 |
 | `fg_steer` | 72,277 | 10,953 | 78,038 | 11,327 | +91.0 | +40.0 | +635.3 | +18.9 |
 | `fg_polar` | 108,363 | 16,909 | 117,017 | 17,520 | +95.3 | +31.4 | +630.2 | +17.3 |
-| `fg_jacobi_n6` | 66,421 | 9,760 | 73,106 | 10,235 | +87.3 | +49.3 | +730.3 | +21.7 |
+| `fg_jacobi_n6` | 67,576 | 9,864 | 74,259 | 10,333 | +109.9 | +49.1 | +733.0 | +19.2 |
 | `fg_spec_n6` | 74,705 | 11,338 | 81,103 | 11,796 | +94.1 | +30.0 | +632.3 | +17.5 |
 | `fg_jacobi_rot16` | 31,951 | 4,785 | 39,275 | 5,326 | +92.9 | +30.2 | +866.3 | +22.1 |
 | `fg_spec_wcol16` | 33,010 | 5,123 | 36,687 | 5,372 | +105.1 | +27.9 | +876.4 | +19.3 |
 
 `jacobi_n6` and `spec_n6` are the Jacobi and spectrum units at six elements,
-laid out in place of the full units (217,643 and 407,201 cells after
+laid out in place of the full units (218,446 and 407,201 cells after
 synthesis), which are past 40,000 cells. `jacobi_rot16` (one rotation unit)
 and `spec_wcol16` (one W column with its adder trees) hold the widest paths of
 those two units at the large build's parameters. All other units, `fg_polar`
