@@ -1313,11 +1313,17 @@ changes ``q`` or ``q_c``. A point may be a valley when its code range allows it
 to be below every neighbour, and touching points of this kind form a group. A
 group is one valley, which may lie anywhere in the group, unless it holds
 several of the model's fine valleys, as a valley stretched along an azimuth
-ridge does. Such a group gives at least one valley and at most one for each of
-the model's valleys in it, and each lies in the points of the group nearer to
-its model valley than to the others of the group that the merge accepts. Two
-valleys are in open order (coarse list, pool, merge, count) when their code
-ranges overlap, and a depth is open when the range holds ``DEPTH_THRESH``. A
+ridge does. Such a group gives at most one valley for each of the model's
+valleys in it, and each lies in the points of the group nearer to its model
+valley than to the others of the group that the merge accepts. Members that are
+not neighbours can be valleys together, so a group can also give further
+valleys, each anywhere in the group, up to the most members of which no two are
+neighbours or within the separation. A group gives at least one valley unless
+in every fine window that holds it the code ranges allow each of its points a
+lower neighbour, as a point on the window's edge, which is never a valley, can
+be. Two valleys are in open order (coarse list, pool, merge, count) when their
+code ranges overlap, and a depth is open when the range holds
+``DEPTH_THRESH``. A
 record with more outcomes than the model lists is not callable, and its count
 and sources are not checked. A test of random dwells fails when fewer than 90%
 of its results are callable.
