@@ -1459,7 +1459,7 @@ Accuracy
 ^^^^^^^^
 
 The block is held to a float64 evaluation of the rules above at the block's
-reported point, with the model's own folded columns, exact ``c_n`` and
+reported point, with the model's folded columns, exact ``c_n`` and
 ``s_n`` (so that ``G = G0`` in the signal form) and ``G0`` from the ``g``
 terms, which gives ``mu1_ref``, ``mu2_ref``, the spread
 ``s_ref = mu2_ref - mu1_ref`` and ``tau_ref``. With ``d_ij`` and ``t`` the
@@ -1484,7 +1484,9 @@ The ratio mark is open when some ``mu1`` and ``mu2`` within ``e`` of their
 references satisfy its rule and others do not, and the spread mark is open
 when ``|s_ref - F_pol| <= 2 e``. The model accepts either value of an open
 mark. The elevation mark is exact. Where the model's count or subspace is open,
-each of its outcomes gives its own pencil.
+each of its outcomes gives its own pencil. From six sweeps the model's columns
+are those of ``scipy.linalg.eigh`` and those of its Jacobi solver at the
+dwell's sweep count, and each gives its own reference.
 
 Latency
 -------

@@ -1426,6 +1426,10 @@ def polar_table(build, dwell, cfg, a, jac, record, solver='eigh'):
     if solver == 'open':
         variants = [(dataclasses.replace(stage.ranked, dim=dim), stage.sub, jac.sub)
                     for dim in wanted]
+    # From six sweeps the block's columns may be those of either of the model's solvers.
+    if solver == 'eigh':
+        variants = [(ranked, sub, jsub) for ranked, pair, jsub in variants
+                    for sub in (pair, jsub)]
     for ranked, sub, _ in variants:
         points = wanted.get(ranked.dim, [])
         for ref in polar_refs(build, sub, ranked.dim, dwell.desc.rho, cfg.thresh, points):
