@@ -61,7 +61,7 @@ regress:
 	@mkdir -p $(BUILD_DIR)/regress; for seed in $(REGRESS_SEEDS); do \
 	  FG_RANDOM_SEED=$$seed SIM='$(SIM)' $(PYTHON) dv/run_tests.py --manifests 'dv/top/tests.txt' \
 	    --only top_random_traffic --build $(BUILD_DIR)/regress/$$seed --jobs 2 | \
-	    sed -n "s/^\(PASS\|FAIL\) /seed $$seed &/p"; \
+	    sed -un "s/^\(PASS\|FAIL\) /seed $$seed &/p"; \
 	done | awk '{ print; fflush() } $$3 == "PASS" { p++ } $$3 == "FAIL" { f++ } \
 	  END { printf "%d passed, %d failed\n", p, f; exit f > 0 }'
 
