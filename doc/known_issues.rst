@@ -94,7 +94,11 @@ Weaknesses
 * A track result is checked against the model only when the block's record of
   its seed dwell equals the model's seeds exactly. Otherwise only its flags,
   seed field and latency are checked. ``top_track_follow`` (seed 1) calls 40% of its
-  track records and the other directed track tests all of them.
+  track records and the other directed track tests all of them. A track record
+  whose seed record the block reported other than the model's own outcome, as
+  the bounds allow (for example one fine step off), is left out of the
+  callable share, so the share holds only where the model and the block agree
+  on the seed record.
 * Most random search dwells report no source, so most random track dwells see
   an empty table, and a track seeded from a track is reached mainly by the
   directed tests. A random track dwell whose outcome the model cannot call is
@@ -120,33 +124,14 @@ Weaknesses
   loss less frequent but does not remove it. The low-edge track test uses a
   range that starts at 10 degrees for this reason.
 
-* The random top-level traffic was also run on seeds 11 to 48 of each build
-  (``FG_RANDOM_SEED``, outside ``make test``). Two small and ten large runs
-  failed. In each failure the record is one that the specification allows as
-  far as the model's code ranges show, and the checks, not the block, are
-  short in these ways:
-
-  - The model takes a fine window that holds one of its possible valleys to
-    give a valley. Where a point on the window's edge can be lower than every
-    such valley, the window can give none, and the block then reports fewer
-    sources (large seeds 11, 37 and 43).
-  - The model counts a group of possible valleys as one valley. Two members
-    that are not neighbours and lie beyond ``MERGE_SEP`` can both be valleys
-    (large seed 17, ``MERGE_SEP = 1``).
-  - Below six sweeps the testbench takes the record's own outcome from the
-    model's Jacobi solver but its alternatives from ``scipy.linalg.eigh``
-    (large seeds 32 and 40). With the Jacobi solver's alternatives in their
-    place, those seeds pass, but a record of the large build's own seed
-    (sequence 32, four sweeps), unchecked today, matches none of them. This
-    was not investigated further.
-  - The polarization references are formed from the converged columns only,
-    while at six sweeps the block's state equals that of the model's Jacobi
-    solver (large seeds 27 and 38, one mu code and one tilt just outside).
-  - Two search results one fine step from the model's leave the track dwells
-    after them not callable, below the test's 90% (small seed 24, large
-    seed 25). Small seed 31 stops in its generator, which finds only two
-    dwells of decimation above 16.
-
+* ``make regress`` runs the random top-level traffic on seeds 11 to 48 of
+  each build (``FG_RANDOM_SEED``, outside ``make test``). Every seed that
+  failed on the earlier acceptance rules (small 24 and 31, large 11, 17, 22,
+  25, 27, 32, 37, 38, 40 and 43) passes, and so do seeds 11 to 29 and 46 to 48
+  of both builds. The other seeds were not run on the rules as they stand. The
+  exact rules leave more large-build results not callable, 47 of 693 on seeds
+  11 to 23 against 21 before, and the random traffic does not hold the
+  callable share of its results.
 * The reset ``MERGE_SEP`` of 24 merges every split valley of one emitter that
   the model's merge study found, but with a margin of one step. The largest
   split was 22 fine steps in elevation, in the large build below 8 degrees
@@ -184,13 +169,23 @@ Weaknesses
   covered by a hold, and reaches the record buffer well before the record
   can be issued only because of the stage B duration. An assertion checks
   that no note reaches an issued record.
-* The model's acceptance rule is approximate in four places: a ridge that
-  gives the block more valleys than the model is not covered, a coarse group
-  with several of the model's valleys must give all of them, coarse clusters
-  and the middle pass use the model's own centre, and a group counts as
-  present when it holds one of the model's valleys. In
+* The model's acceptance rule is approximate in these places: a coarse group
+  with several of the model's valleys must give all of them and counts as
+  present when it holds one of the model's valleys, coarse clusters and the
+  middle pass use the model's own centre, each fine window is tested for no
+  valley on its own, the further valleys of a fine group are counted greedily
+  and matched anywhere in the group without the separation between them. In
   ``long_large_latency`` 15 of the 200 random dwells are not callable and are
   not checked for counts and sources.
+* Where a valley is flat against its code ranges, which are widened for the
+  block's own columns, nearly every point around it may be a valley, a window
+  may give none, and a group may give several. Such a record often has more
+  outcomes than the model lists and is not callable. Of the 59 results of the
+  large build's own random seed, four are not callable, three of them
+  (sequences 20, 23 and 32) for too many outcomes. Sequence 32 (four sweeps) reports the valleys of a later coarse entry in
+  place of the two at azimuth 203.8 degrees, whose fine window has its lowest
+  point within 1.7e-4 of a point on its top edge, and it has 1,485 outcomes by
+  the exact rules.
 * The widening of the spectrum bound for the block's folded columns (half
   an LSB per folded value) is the smallest that covered the cases seen, not a
   derived bound. The block's eigensolver moved a deep valley's code by up to
