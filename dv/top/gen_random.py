@@ -21,6 +21,7 @@ HANDOFF_RETRIES = 40
 MARK_SEED = 1  # seed offset of the flag placement's own generator
 EXPORT_SEED = 2  # seed offset of the export bits' own generator
 TRACK_SEED = 3  # seed offset of the track bits and the track dwells' own generator
+RECENTRE_SEED = 4  # seed word of the re-centre sizes' own generator
 TRACK_SHARE = 0.45  # track dwells among the dwells without a dump
 TRACK_CALLABLE = 90  # least share of track results whose seeds the block must confirm
 SEED_RETRIES = 4
@@ -28,6 +29,8 @@ READ_CLOCKS = 1500  # a record from its commit to the reader's tail write past i
 DRAIN_CLOCKS = 4000  # an export from its handoff to its last write response
 WIDE_DECIM = 16  # decimation above this is drawn with a short dwell
 WIDE_SPAN = 16384  # most beats a dwell of wide decimation spans
+WIDE_RESULTS = 3  # results of wide decimation that the traffic must reach
+WIDE_LATE = 6  # dwells before the end at which a short count of wide decimation is made up
 # dwell number -> (snapshots, decimation), drawn otherwise at random
 DIRECTED = {'small': {11: (65536, 1), 30: (64, 256), 47: (64, 200)},
             'large': {11: (65536, 1), 38: (64, 256), 61: (80, 180)}}
@@ -71,9 +74,28 @@ def random_grid(rng):
                    fine_step=fine_step, fine_size=fine_size)
 
 
+def recentre_sizes(grid, build):
+    """Re-centre sizes of a random profile: off, the build's reset sizes or odd sizes that fit.
+    They come from a generator of their own, seeded by the profile, so that the rest of the
+    traffic does not move with them."""
+    rng = np.random.default_rng([grid.az_start, grid.el_start, grid.el_count, grid.fine_step,
+                                 grid.fine_size, RECENTRE_SEED])
+    span = (grid.el_count - 1) * grid.el_step
+    roll = rng.random()
+    if roll < 0.15:
+        return 0, int(rng.integers(0, 128))
+    if roll < 0.4 and fm.profile_valid(grid, build):
+        return None, None
+    sizes = [size for size in range(3, 64, 2) if (size - 1) * grid.fine_step <= span]
+    # A narrow window keeps the pass's clocks near those of the reset sizes.
+    return int(rng.choice(sizes)), int(rng.choice(sizes[:4]))
+
+
 def random_set(rng, build):
     cfg = gc.config(build)
     cfg.grids = [random_grid(rng) for _ in range(4)]
+    for grid in cfg.grids:
+        grid.recentre_along, grid.recentre_across = recentre_sizes(grid, build)
     turn = int(rng.integers(0, 360)) * 100
     cfg.alpha = [(a + turn) % fm.FULL_CIRCLE for a in cfg.alpha]
     cfg.thresh.auto_thresh = int(rng.integers(640, 1025))
@@ -85,7 +107,7 @@ def random_set(rng, build):
     return cfg
 
 
-def outside_variant(cfg, profile, rng):
+def outside_variant(cfg, profile, rng, build):
     """The set with one window of a profile one step past the elevation range."""
     broken = copy.deepcopy(cfg)
     grid = broken.grids[profile]
@@ -94,7 +116,7 @@ def outside_variant(cfg, profile, rng):
         grid.mid_step = span // (grid.mid_size - 1) + 1
     else:
         grid.fine_step = span // (grid.fine_size - 1) + 1
-    assert not fm.profile_valid(grid)
+    assert not fm.profile_valid(grid, build)
     return broken
 
 
@@ -308,7 +330,7 @@ def random_descriptor(plan, cfg, dwell_id):
         int(rng.integers(WIDE_DECIM + 1, 257))
     if decim > WIDE_DECIM:
         snapshots = int(rng.integers(64, max(64, WIDE_SPAN // decim) + 1))
-    valid = [p for p in range(4) if fm.profile_valid(cfg.grids[p])]
+    valid = [p for p in range(4) if fm.profile_valid(cfg.grids[p], build)]
     desc = fm.Descriptor(
         dwell_id=dwell_id, start_time=0, snapshots=snapshots, decim=decim,
         rho=int(rng.choice([3072, 2048, 3500])), profile=int(rng.choice(valid)),
@@ -323,7 +345,7 @@ def idle_clocks(build, cfg):
     return stage_a_clocks(build, 8) + max(stage_b_clocks(build, g) for g in cfg.grids) + MARGIN
 
 
-def plan_traffic(name, build):
+def plan_traffic(name, build, make_up=False):
     rng = np.random.default_rng(SEEDS[name])
     plan = Plan(build, rng)
     plan.marks = np.random.default_rng(SEEDS[name] + MARK_SEED)
@@ -342,7 +364,7 @@ def plan_traffic(name, build):
         size = int(rng.integers(1, 5))
         # A new set for the episode, committed ahead of its pushes. The commits between
         # push and start can leave the current set without a valid profile.
-        stale = not any(fm.profile_valid(g) for g in plan.sets[current].grids)
+        stale = not any(fm.profile_valid(g, build) for g in plan.sets[current].grids)
         if made and (stale or rng.random() < 0.35):
             plan.sets.append(random_set(rng, build))
             current = len(plan.sets) - 1
@@ -374,6 +396,9 @@ def plan_traffic(name, build):
             if made in directed:
                 desc.snapshots, desc.decim = directed[made]
                 kept.add(desc.dwell_id)
+            elif made == DWELLS[build.name] - WIDE_LATE and make_up:
+                desc.snapshots, desc.decim = 64, 128
+                kept.add(desc.dwell_id)
             if index == 0 and loaded:
                 delay = int(rng.integers(100, 3000))
             elif index == 0:
@@ -384,7 +409,7 @@ def plan_traffic(name, build):
                     if roll < 0.4 else int(rng.integers(2000, 12000)) if roll < 0.7 \
                     else idle_clocks(build, cfg)
             kind = special.get(made, kinds[int(rng.integers(0, len(kinds)))])
-            if made in directed:
+            if desc.dwell_id in kept:
                 kind = 'normal'
             if delay >= 200 and plan.marks.random() < 0.3:
                 plan.beats += outside_beats(plan, cfg, delay)
@@ -424,7 +449,7 @@ def plan_traffic(name, build):
             profile = int(rng.integers(0, 4))
             refused = fm.Descriptor(dwell_id=0xEE00 + made, start_time=1 << 40, snapshots=64,
                                     profile=profile, sources=1, sweeps=4)
-            plan.sets.append(outside_variant(invalid, profile, rng))
+            plan.sets.append(outside_variant(invalid, profile, rng, build))
             current = len(plan.sets) - 1
             plan.act(first, 'commit', current)
             plan.commits.append((first, plan.order, current))
@@ -437,7 +462,7 @@ def plan_traffic(name, build):
         # a commit between push and start that makes one dwell's profile invalid
         if rng.random() < 0.2 and steady:
             desc, line, _ = episode[-1]
-            plan.sets.append(outside_variant(plan.sets[current], desc.profile, rng))
+            plan.sets.append(outside_variant(plan.sets[current], desc.profile, rng, build))
             current = len(plan.sets) - 1
             commit_line = max(p for p, _, d in plan.pushes if d is desc)
             plan.act(commit_line, 'commit', current)
@@ -488,7 +513,8 @@ def descriptors_in_order(plan):
     a dwell starting then would use is refused."""
     pushes = []
     for line, order, desc in sorted(plan.pushes, key=lambda item: (item[0], item[1])):
-        if fm.profile_valid(plan.sets[plan.set_at(line, order)].grids[desc.profile]):
+        if fm.profile_valid(plan.sets[plan.set_at(line, order)].grids[desc.profile],
+                            plan.build):
             desc.push_at = line
             pushes.append((line, order, desc))
         else:
@@ -875,10 +901,23 @@ def skipped_flags(dwells, trace, sets):
     return only_skipped, outside
 
 
+def wide_starts(plan):
+    """Decimation of the dwells of wide decimation that start, on a copy of the plan."""
+    trial = copy.deepcopy(plan)
+    descriptors, pushes = descriptors_in_order(trial)
+    dwells = settle_handoffs(trial, descriptors, set_list(trial, descriptors, pushes))[0]
+    return [d.desc.decim for d in dwells
+            if d.desc.decim > WIDE_DECIM and not d.late and not d.refused]
+
+
 def main(work):
     name = ft.test_name(work)
     build = ft.build_of(work)
-    emit(work, plan_traffic(name, build))
+    plan = plan_traffic(name, build)
+    # A seed whose late pushes leave too few dwells of wide decimation gets one more.
+    if len(wide_starts(plan)) < WIDE_RESULTS:
+        plan = plan_traffic(name, build, make_up=True)
+    emit(work, plan)
     return 0
 
 
