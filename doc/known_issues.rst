@@ -127,9 +127,8 @@ Weaknesses
 * ``make regress`` runs the random top-level traffic on seeds 11 to 48 of
   each build (``FG_RANDOM_SEED``, outside ``make test``). Every seed that
   failed on the earlier acceptance rules (small 24 and 31, large 11, 17, 22,
-  25, 27, 32, 37, 38, 40 and 43) passes, and so do seeds 11 to 29 and 46 to 48
-  of both builds. The other seeds were not run on the rules as they stand. The
-  exact rules leave more large-build results not callable, 47 of 693 on seeds
+  25, 27, 32, 37, 38, 40 and 43) passes, and so does every other seed of
+  both builds. The exact rules leave more large-build results not callable, 47 of 693 on seeds
   11 to 23 against 21 before, and the random traffic does not hold the
   callable share of its results.
 * The reset ``MERGE_SEP`` of 24 merges every split valley of one emitter that
@@ -175,8 +174,8 @@ Weaknesses
   middle pass use the model's own centre, each fine window is tested for no
   valley on its own, the further valleys of a fine group are counted greedily
   and matched anywhere in the group without the separation between them. In
-  ``long_large_latency`` 15 of the 200 random dwells are not callable and are
-  not checked for counts and sources.
+  ``long_large_latency`` 54 of the 200 random dwells are not callable on these
+  rules (15 before), which is below the test's floor of 180 checked results.
 * Where a valley is flat against its code ranges, which are widened for the
   block's own columns, nearly every point around it may be a valley, a window
   may give none, and a group may give several. Such a record often has more
