@@ -20,8 +20,7 @@ Failing tests
   model's positions exactly. The test passed before only because an open
   decision of the model let the model's own outcome stand without the float64
   check. The re-centre pass joined that open valley to the emitter's group,
-  so the check now applies.
-* ``top_reset_thresholds_large`` is named in ``dv/known_failures.txt``.
+  so the check now applies. The test is named in ``dv/known_failures.txt``.
 
 Not built
 ---------
@@ -61,8 +60,8 @@ Five of the 56 rows of the mutation table are not caught by a test.
 proved equivalent by ``dv/mutants/equiv/run_equiv.py``, which runs outside CI
 (``dv/mutants/survivors.txt``). The second ties low the first valid bit of the
 list's shift insert, which is never read because slot 0 takes a key only as
-the lead slot. It is proved at the depth of the candidate pool. ``rtl/cov/fg_cov.sv:49`` changes a function
-that runs only while parameters are elaborated. The netlists that the
+the lead slot. It is proved at the depth of the candidate pool.
+``rtl/cov/fg_cov.sv:49`` changes a function that runs only while parameters are elaborated. The netlists that the
 equivalence job elaborates for both sides at the large build are identical
 apart from source locations, but the job itself ran out of its 1,800 s while
 partitioning them, and a second attempt with the equivalence passes of
@@ -145,12 +144,14 @@ Weaknesses
   gives a valley is accepted although one of the windows must trigger.
 
 * ``make regress`` runs the random top-level traffic on seeds 11 to 48 of
-  each build (``FG_RANDOM_SEED``, outside ``make test``). Every seed that
-  failed on the earlier acceptance rules (small 24 and 31, large 11, 17, 22,
-  25, 27, 32, 37, 38, 40 and 43) passes, and so does every other seed of
-  both builds. The exact rules leave more large-build results not callable, 47 of 693 on seeds
-  11 to 23 against 21 before, and the random traffic does not hold the
-  callable share of its results.
+  each build (``FG_RANDOM_SEED``, outside ``make test``). On the exact
+  acceptance rules, before the re-centre pass was merged, every seed passed,
+  including those that had failed on the earlier rules (small 24 and 31,
+  large 11, 17, 22, 25, 27, 32, 37, 38, 40 and 43). It was not run again with
+  the re-centre pass and the random re-centre sizes that the traffic now
+  draws. The exact rules leave more large-build results not callable (47 of
+  693 on seeds 11 to 23 against 21 before), and the random traffic does not
+  hold the callable share of its results.
 * The reset ``MERGE_SEP`` of 24 merges every split valley of one emitter that
   the model's merge study found, but with a margin of one step. The largest
   split was 22 fine steps in elevation, in the large build below 8 degrees

@@ -922,6 +922,11 @@ module fg_tb
           void'($fscanf(handle, "%s", name));
           $display("TB_INFO %0d: %s", cycle, name);
         end
+        "fail": begin
+          void'($fscanf(handle, "%s", name));
+          $display("TB_ERROR %s", name);
+          u_records.errors++;
+        end
         "end": break;
         default: begin
           $display("TB_ERROR unknown command %s", op);

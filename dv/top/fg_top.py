@@ -162,6 +162,9 @@ class Script:
     def note(self, text):
         self.add('note', text.replace(' ', '_'))
 
+    def fail(self, text):
+        self.add('fail', text.replace(' ', '_'))
+
     def save(self, work):
         with open(os.path.join(work, 'script.txt'), 'w') as handle:
             handle.write('\n'.join(self.lines + ['end']) + '\n')

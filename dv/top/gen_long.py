@@ -93,8 +93,11 @@ def require_checked(test, target):
     print('%d of %d results have counts and sources checked, %d of them against several '
           'outcomes of the model (at least %d required)'
           % (checked, results, test.on_margins, target))
+    # A shortfall fails the simulation rather than the generator, so that the latency of
+    # every dwell is still measured.
     if checked < target:
-        raise SystemExit('too few results checked')
+        test.script.fail('%d of %d results checked, at least %d required'
+                         % (checked, results, target))
 
 
 def large_back_to_back(work):
