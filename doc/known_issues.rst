@@ -9,18 +9,7 @@ reports them without failing.
 Failing tests
 -------------
 
-* ``top_reset_thresholds_large`` fails. The signal form scales each subspace
-  column by ``1 - 2^-13``, which puts a floor of about 6e-8 under ``P``. The
-  float64 valley of its emitter at azimuth 230 and elevation 10 degrees lies
-  below that floor (2.8e-8 at 25 dB, 3.4e-12 at 45 dB), so along that valley,
-  which is long in elevation, the floor decides where the minimum falls. The
-  specification model and the block report it at elevations 10.1 and 9.8
-  degrees, two fine steps from the float64 model's 10.3 and 10.0, beyond the
-  model's own target of one fine step. The block reports the specification
-  model's positions exactly. The test passed before only because an open
-  decision of the model let the model's own outcome stand without the float64
-  check. The re-centre pass joined that open valley to the emitter's group,
-  so the check now applies. The test is named in ``dv/known_failures.txt``.
+None. ``dv/known_failures.txt`` is empty.
 
 Not built
 ---------
@@ -135,9 +124,15 @@ Weaknesses
   10 degrees.
 * Where any decision of a record is open, the top-level tests of emitters
   (``gen_emitters.py``) accept the model's own outcomes beside the float64
-  estimate without holding them to it. In the suite five records take this
-  path (``top_three_circular``, ``top_six_circular_strong_large`` and
-  ``top_five_circular_large``), all at 0 fine steps from the float64 model.
+  estimate without holding them to the float64 model. ``top_reset_thresholds_large``
+  passes this way. The signal form scales each subspace column by
+  ``1 - 2^-13``, which puts a floor of about 6e-8 under ``P``, and the float64
+  valley of its emitter at azimuth 230 and elevation 10 degrees lies below
+  that floor (2.8e-8 at 25 dB, 3.4e-12 at 45 dB). Along that valley, which is
+  long in elevation, the floor decides where the minimum falls, so the
+  specification model and the block report the emitter at 10.1 and 9.8
+  degrees, two fine steps from the float64 model's 10.3 and 10.0 and beyond
+  the model's own target of one fine step.
 * The model's acceptance rule for the re-centre pass is approximate where only
   the choice of the edge minimum is open: each possible re-centre window's
   valleys are then optional on their own, so an outcome in which none of them
