@@ -9,7 +9,13 @@ reports them without failing.
 Failing tests
 -------------
 
-None. ``dv/known_failures.txt`` is empty.
+* ``long_large_latency`` fails its callable share. On the exact acceptance
+  rules fewer of its 200 random dwells have outcomes that the model can list
+  within its limits (128 outcomes, and as many merge orders) than the 180 the
+  test requires: its generator counted 146 before the re-centre pass was
+  merged. The rest are not checked for counts and sources. The latency is
+  measured on every dwell and is identical, and every dwell that the model
+  can call matches it. The test is named in ``dv/known_failures.txt``.
 
 Not built
 ---------
