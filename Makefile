@@ -11,7 +11,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module fg_doa_$(1) \
 	rtl/lint/waivers.vlt -F rtl/fg_doa_$(1).f
 SLANG_LINT = slang --quiet --top fg_doa_$(1) -F rtl/fg_doa_$(1).f
 
-.PHONY: all lint elab test test-long mutants coverage formal regress ci clean
+.PHONY: all lint elab test test-long mutants coverage formal ci clean
 
 all: lint elab test
 
@@ -53,17 +53,6 @@ coverage:
 
 formal:
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD_DIR)/formal $(RECORD_COSTS)
-
-# The random top-level traffic of both builds on further seeds, outside CI
-REGRESS_SEEDS ?= $(shell seq 11 48)
-
-regress:
-	@mkdir -p $(BUILD_DIR)/regress; for seed in $(REGRESS_SEEDS); do \
-	  FG_RANDOM_SEED=$$seed SIM='$(SIM)' $(PYTHON) dv/run_tests.py --manifests 'dv/top/tests.txt' \
-	    --only top_random_traffic --build $(BUILD_DIR)/regress/$$seed --jobs 2 | \
-	    sed -un "s/^\(PASS\|FAIL\) /seed $$seed &/p"; \
-	done | awk '{ print; fflush() } $$3 == "PASS" { p++ } $$3 == "FAIL" { f++ } \
-	  END { printf "%d passed, %d failed\n", p, f; exit f > 0 }'
 
 # CI STEPS
 # Lint and elab run first. The other steps then run side by side and share

@@ -1427,22 +1427,17 @@ changes ``q`` or ``q_c``. A point may be a valley when its code range allows it
 to be below every neighbour, and touching points of this kind form a group. A
 group is one valley, which may lie anywhere in the group, unless it holds
 several of the model's fine valleys, as a valley stretched along an azimuth
-ridge does. Such a group gives at most one valley for each of the model's
-valleys in it, and each lies in the points of the group nearer to its model
-valley than to the others of the group that the merge accepts. Members that are
-not neighbours can be valleys together, so a group can also give further
-valleys, each anywhere in the group, up to the most members of which no two are
-neighbours or within the separation. A group gives at least one valley unless
-in every fine window that holds it the code ranges allow each of its points a
-lower neighbour, as a point on the window's edge, which is never a valley, can
-be. Two valleys are in open order (coarse list, pool, merge, count) when their
-code ranges overlap, and a depth is open when the range holds
-``DEPTH_THRESH``. A re-centre trigger is open when the code range of the
-minimum over a fine window's inner edges overlaps that of the minimum over its
-other points. Where the window may trigger, ``E`` may be any inner-edge point
-that can lie below every point off the edges and whose range overlaps that of
-the edge minimum, and every such placement is searched. The valleys of a
-re-centre window whose trigger or ``E`` is open may be absent. A
+ridge does. Such a group gives at least one valley and at most one for each of
+the model's valleys in it, and each lies in the points of the group nearer to
+its model valley than to the others of the group that the merge accepts. Two
+valleys are in open order (coarse list, pool, merge, count) when their code
+ranges overlap, and a depth is open when the range holds ``DEPTH_THRESH``. A
+re-centre trigger is open when the code range of the minimum over a fine
+window's inner edges overlaps that of the minimum over its other points.
+Where the window may trigger, ``E`` may be any inner-edge point that can lie
+below every point off the edges and whose range overlaps that of the edge
+minimum, and every such placement is searched. The valleys of a re-centre
+window whose trigger or ``E`` is open may be absent. A
 record with more outcomes than the model lists is not callable, and its count
 and sources are not checked. A test of random dwells fails when fewer than 90%
 of its results are callable.
@@ -1578,7 +1573,7 @@ Accuracy
 ^^^^^^^^
 
 The block is held to a float64 evaluation of the rules above at the block's
-reported point, with the model's folded columns, exact ``c_n`` and
+reported point, with the model's own folded columns, exact ``c_n`` and
 ``s_n`` (so that ``G = G0`` in the signal form) and ``G0`` from the ``g``
 terms, which gives ``mu1_ref``, ``mu2_ref``, the spread
 ``s_ref = mu2_ref - mu1_ref`` and ``tau_ref``. With ``d_ij`` and ``t`` the
@@ -1603,9 +1598,7 @@ The ratio mark is open when some ``mu1`` and ``mu2`` within ``e`` of their
 references satisfy its rule and others do not, and the spread mark is open
 when ``|s_ref - F_pol| <= 2 e``. The model accepts either value of an open
 mark. The elevation mark is exact. Where the model's count or subspace is open,
-each of its outcomes gives its own pencil. From six sweeps the model's columns
-are those of ``scipy.linalg.eigh`` and those of its Jacobi solver at the
-dwell's sweep count, and each gives its own reference.
+each of its outcomes gives its own pencil.
 
 Latency
 -------

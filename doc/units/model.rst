@@ -233,11 +233,9 @@ marks and codes at the model's point) and builds ``polar_table`` for the
 points of every outcome and their further points, each with its neighbours
 within the angle tolerance. Every count and column order that
 ``subspace_variants`` leaves open gives its own pencil, keyed by ``r``, and
-two variants with the same ``r`` are united. From six sweeps both the
-``scipy.linalg.eigh`` subspace and the Jacobi subspace at the dwell's sweep
-count give a pencil, and the two are united, because the block's columns follow
-the Jacobi schedule. A result below six sweeps takes the pencil of its Jacobi
-subspace only, like the rest of its fields, and so do its other outcomes. Below the fewest sweeps that meet the eigenvalue target (four in the
+two variants with the same ``r`` are united. A result below six sweeps takes
+the pencil of its Jacobi subspace at its own sweep count, like the rest of its
+fields. Below the fewest sweeps that meet the eigenvalue target (four in the
 small build, five in the large one) the table has no reference, and only the
 elevation mark and the rules that need none are held.
 
@@ -272,16 +270,8 @@ range. The model takes a decision as open in these cases:
   subspace, which is searched again.
 * A valley: a point whose code range allows it to be below every neighbour may
   be a valley. Such points that touch form a cluster, and the block's valley
-  may lie at any point of it. A fine cluster with several of the model's
-  valleys is split among them. A fine cluster is present unless
-  ``window_empty`` finds, in every fine window that holds it, codes within the
-  ranges that give each of its points a lower neighbour, a chain that can
-  start at a point on the window's edge. Members that are not neighbours can be
-  valleys together, so ``spread_points`` finds the most members, up to
-  ``M_MAX``, of which no two are neighbours or within the separation, and the
-  cluster gets as many further valleys, each anywhere in it. They are alike,
-  so every outcome lists them at the same points and the merge takes them in
-  list order.
+  may lie at any point of it. A cluster with a valley of the model's own codes
+  is taken as present, and one with several is split among them.
 * An order: two clusters whose code ranges overlap may come in either order in
   the coarse list, in the candidate pool, in the merge and at the count.
 * A depth: a cluster whose code range holds ``DEPTH_THRESH`` may be counted or
@@ -309,17 +299,14 @@ threshold that changes the spectrum form) is not callable. Its ``outcomes`` is
 ``None`` and a test leaves its counts and sources unchecked and says so.
 ``compare_record`` applies the same rule to decoded records.
 
-The rule is approximate in a few places. A coarse cluster is searched with the
-window of its lowest point only, is taken as present whenever it holds a
-valley of the model's codes, and the middle pass takes the model's centre. A
-fine window is tested for no valley on its own, although a point has one code
-in every window that holds it. ``spread_points`` is greedy from a few members,
-so it can count fewer further valleys than a cluster holds, and the further
-valleys of a cluster are matched anywhere in it, without the separation
-between them. The windows of
-the open placements of ``E`` are optional one by one, so an outcome in which
-none of them gives a valley is accepted even where the ranges leave the
-trigger itself sure.
+The rule is approximate in a few places. A cluster stands for one valley, so
+a ridge longer than the separation that gives the block two valleys is not
+covered. A coarse cluster is searched with the window of its lowest point
+only, and the middle pass takes the model's centre. A cluster is taken as
+present whenever it holds a valley of the model's codes. The windows of the
+open placements of ``E`` are optional one by one, so an outcome in which none
+of them gives a valley is accepted even where the ranges leave the trigger
+itself sure.
 
 The case generator fails on a case with a record that is not callable, and
 lists the others that have margins (``three_emitters`` has one, an order of

@@ -344,10 +344,7 @@ is then checked in full. Otherwise the checker prints ``seeds differ from the
 block's record``, and holds the record only to its flags, its seed beat and
 its latency. A record is always read before any later one, so the seed record
 is there when it is needed. ``track_callable`` counts the track lines with
-checked seeds since the last reset and the callable ones among them. A track
-line whose seed record the block reported other than the model's own outcome,
-which the model's bounds allow, is left out of both counts, because no model
-run follows the block's seeds there.
+checked seeds since the last reset and the callable ones among them.
 
 A line of kind bit 11 after a record gives true emitter positions: a count,
 an azimuth and an elevation tolerance, and the positions. Every position

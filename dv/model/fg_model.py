@@ -2,7 +2,6 @@
 import argparse
 import concurrent.futures
 import dataclasses
-import heapq
 import itertools
 import json
 import math
@@ -1455,10 +1454,6 @@ def polar_table(build, dwell, cfg, a, jac, record, solver='eigh'):
     if solver == 'open':
         variants = [(dataclasses.replace(stage.ranked, dim=dim), stage.sub, jac.sub)
                     for dim in wanted]
-    # From six sweeps the block's columns may be those of either of the model's solvers.
-    if solver == 'eigh':
-        variants = [(ranked, sub, jsub) for ranked, pair, jsub in variants
-                    for sub in (pair, jsub)]
     for ranked, sub, _ in variants:
         points = wanted.get(ranked.dim, [])
         for ref in polar_refs(build, sub, ranked.dim, dwell.desc.rho, cfg.thresh, points):
@@ -1556,7 +1551,6 @@ class Valley:
     sure: bool = True  # a valley whatever the codes within their ranges
     members: list = field(default_factory=list)  # points of a cluster of possible valleys
     group: tuple = ()  # every point of its group, where the parts of a group may be absent
-    slots: tuple = ()  # points listed for the valleys of a group that may lie anywhere in it
 
 
 def window_el_start(grid, centre, size, step):
@@ -1653,7 +1647,6 @@ class Search:
     fine_possible: List[Valley] = field(default_factory=list)
     # valleys of the model's re-centre windows whose trigger or E the ranges leave open
     open_points: set = field(default_factory=set)
-    windows: list = field(default_factory=list)  # (wa, we, low, high) of each window searched
 
 
 def evaluate(value_fn, az, el):
@@ -1704,13 +1697,11 @@ def run_search(build, grid, value_fn, merge_sep=4, entries=None, range_fn=None, 
     found_possible = {}
     settled, unsettled = set(), set()
     along, across = recentre_sizes(build, grid)
-    windows = []
     for centre in centres:
         wa, we, wv = window(grid, value_fn, centre, grid.fine_size, grid.fine_step)
         low = high = None
         if range_fn is not None:
             low, high = (r.reshape(wa.shape) for r in range_fn(wa.ravel(), we.ravel()))
-            windows.append((wa, we, low, high))
         settled |= scan_window(grid, wa, we, wv, low, high, found, found_possible)
         if along == 0:
             continue
@@ -1730,8 +1721,6 @@ def run_search(build, grid, value_fn, merge_sep=4, entries=None, range_fn=None, 
         for choice in choices:
             ra, rl, rv = recentre_window(grid, value_fn, choice, along, across)
             r_low, r_high = (r.reshape(ra.shape) for r in range_fn(ra.ravel(), rl.ravel()))
-            if sure and len(choices) == 1:
-                windows.append((ra, rl, r_low, r_high))
             scan_window(grid, ra, rl, rv, r_low, r_high, {}, found_possible,
                         sure and len(choices) == 1)
     candidates = sorted([Valley(a, e, v) for (a, e), v in found.items()],
@@ -1740,7 +1729,7 @@ def run_search(build, grid, value_fn, merge_sep=4, entries=None, range_fn=None, 
     fine = merge(pool, merge_sep * grid.fine_step, build.m_max)
     fine_possible = sorted(found_possible.values(), key=lambda v: (v.value, v.az, v.el))
     return Search(coarse, centres, fine, values, pool, candidates, coarse_all, coarse_possible,
-                  fine_possible, unsettled - settled, windows)
+                  fine_possible, unsettled - settled)
 
 
 def scan_window(grid, wa, we, wv, low, high, found, found_possible, sure_ok=True):
@@ -2130,11 +2119,6 @@ def merge_orders(candidates, separation, pool_size, limit):
     count = len(candidates)
     low = [v.low for v in candidates]
     high = [v.high for v in candidates]
-    # Alike further valleys of a group enter the pool in list order, as any order gives the
-    # same outcomes.
-    alike = [[y for y in range(x) if candidates[x].slots and
-              (candidates[y].slots, low[y], high[y], candidates[y].sure) ==
-              (candidates[x].slots, low[x], high[x], candidates[x].sure)] for x in range(count)]
 
     def visit(done, present, accepted):
         key = (done, present, accepted)
@@ -2152,7 +2136,7 @@ def merge_orders(candidates, separation, pool_size, limit):
             results.add(accepted)  # every remaining candidate absent
         for x in remaining:
             bound = [h for h, i in sure[:2] if i != x]
-            if bound and low[x] > bound[0] or any(y not in done for y in alike[x]):
+            if bound and low[x] > bound[0]:
                 continue
             absent = {y for y in remaining
                       if y != x and not candidates[y].sure and high[y] < low[x]}
@@ -2273,135 +2257,20 @@ def by_value(valleys):
     return sorted(valleys, key=lambda v: (v.value, v.az, v.el))
 
 
-def window_empty(grid, window, points):
-    """Whether the codes within their ranges let a fine window give no valley at any of the
-    points. Each such point needs a lower neighbour, and a neighbour that the window never
-    takes as a valley, such as one on its edge, can start the chain."""
-    wa, we, low, high = window
-    columns, rows = wa.shape
-    low_edge = we[0, 0] == grid.el_min
-    high_edge = we[0, -1] == grid.el_max
-    possible, _ = possible_valleys(low, high, False, True, low_edge, high_edge)
-    zenith = we[0, -1] == ZENITH
-    if zenith:
-        zenith_row(possible, low, None, high)
-    wanted = set(points)
-    members = {(i, j) for i in range(columns) for j in range(rows)
-               if possible[i, j] and (int(wa[i, j]), int(we[i, j])) in wanted}
-    if not members:
-        return True
-
-    def compared(i, j):
-        if zenith and j == rows - 1:
-            return [(i + d, j - 1) for d in (-1, 0, 1) if 0 <= i + d < columns]
-        return [(i + a, j + e) for a in (-1, 0, 1) for e in (-1, 0, 1)
-                if (a or e) and 0 <= i + a < columns and 0 <= j + e < rows]
-
-    # lowest code at which each point can sit with a lower neighbour, outside points at their low
-    drained = {(i, j): int(low[i, j]) for i in range(columns) for j in range(rows)
-               if (i, j) not in members}
-    below = {point: compared(*point) for point in members}
-    above = {}
-    for point, others in below.items():
-        for other in others:
-            above.setdefault(other, []).append(point)
-    heap = []
-
-    def offer(point):
-        i, j = point
-        for other in below[point]:
-            if other not in drained:
-                continue
-            value = max(int(low[i, j]), drained[other] +
-                        (0 if i * rows + j > other[0] * rows + other[1] else 1))
-            if value <= high[i, j]:
-                heapq.heappush(heap, (value, point))
-
-    for point in members:
-        offer(point)
-    while heap:
-        value, point = heapq.heappop(heap)
-        if point in drained:
-            continue
-        drained[point] = value
-        for other in above.get(point, []):
-            if other not in drained:
-                offer(other)
-    return all(point in drained for point in members)
-
-
-def spread_points(members, step, separation, limit):
-    """Most members, up to limit, that can all be valleys and all pass the merge: no two of
-    them neighbours or within the separation. Greedy, lowest codes first, from the lowest
-    member and from the members at the group's ends in azimuth and elevation."""
-    ordered = sorted(members, key=lambda v: (v.low, v.az, v.el))
-    az = np.array([v.az for v in ordered])
-    el = np.array([v.el for v in ordered])
-    d_az = np.abs(az[:, None] - az[None, :]) % FULL_CIRCLE
-    d_az = np.minimum(d_az, FULL_CIRCLE - d_az)
-    d_el = np.abs(el[:, None] - el[None, :])
-    zenith = (el[:, None] == ZENITH) & (el[None, :] == ZENITH)
-    apart = ~((d_az <= step) & (d_el <= step)) & \
-        ~(((d_az < separation) & (d_el < separation)) | zenith)
-    offset = (az - az[0] + FULL_CIRCLE // 2) % FULL_CIRCLE
-    starts = {0, int(np.argmin(offset)), int(np.argmax(offset)), int(np.argmin(el)),
-              int(np.argmax(el))}
-    best = [0]
-    for start in sorted(starts):
-        if not apart[start].any():
-            continue
-        chosen = [start]
-        for other in np.nonzero(apart[start])[0]:
-            if len(chosen) == limit:
-                break
-            if apart[other, chosen].all():
-                chosen.append(int(other))
-        if len(chosen) > len(best):
-            best = chosen
-        if len(best) >= limit:
-            break
-    return [ordered[i] for i in best]
-
-
-def clusters(valleys, step, model_points, el_step=None, optional=False, unsettled=frozenset(),
-             empty=None, separation=None, limit=0):
+def clusters(valleys, step, model_points, el_step=None, optional=False, unsettled=frozenset()):
     """Possible valleys joined into groups of neighbouring points, each split among the model's
     valleys in it. With optional, a group that holds several of the model's valleys, such as a
     valley stretched along a ridge, is taken to give at least its lowest part's valley, and its
-    parts note the group so that the points of an absent part can go to the parts present.
-    A group for whose points empty() holds may give no valley at all. With a separation, a
-    group whose members can hold more valleys that all pass the merge than it has parts, up
-    to limit, gives as many further valleys, each anywhere in the group."""
+    parts note the group so that the points of an absent part can go to the parts present."""
     result = []
     for members in cluster_groups(valleys, step, el_step):
         parts = by_value(cluster_parts(members, model_points, unsettled))
-        points = tuple((v.az, v.el) for v in members)
-        certain = {(v.az, v.el) for v in members if v.sure}
-        absent = empty is not None and not certain and empty(points)
         if optional and len(parts) > 1 and all(p.members[0] in model_points for p in parts):
+            points = tuple((v.az, v.el) for v in members)
+            certain = {(v.az, v.el) for v in members if v.sure}
             for index, part in enumerate(parts):
-                part.sure = (index == 0 and not absent) or any(m in certain for m in part.members)
+                part.sure = index == 0 or any(m in certain for m in part.members)
                 part.group = points
-        elif absent:
-            for part in parts:
-                part.sure = False
-        if separation is not None and len(members) > 1:
-            spread = spread_points(members, step, separation, limit)
-            taken = {(p.az, p.el) for p in parts}
-            spare = [v for v in spread if (v.az, v.el) not in taken]
-            spare = spare[:len(spread) - len(parts)]
-            # Further valleys of one group are alike, so each outcome lists them at the
-            # same points, the lone part's valley among them.
-            slots = tuple((v.az, v.el) for v in spare)
-            if len(parts) == 1:
-                slots = ((parts[0].az, parts[0].el),) + slots
-                parts[0].slots = slots
-            low = min(v.low for v in members)
-            high = max(v.high for v in members)
-            for v in spare:
-                result.append(Valley(v.az, v.el, v.value, v.key, low, high, False,
-                                     [(v.az, v.el)] + [p for p in points if p != (v.az, v.el)],
-                                     slots=slots))
         result += parts
     return by_value(result)
 
@@ -2496,15 +2365,9 @@ def search_outcomes(build, desc, cfg, ranked, sub, jsub, seeds=None):
             ranges[(az, el)] = neighbourhood_range(build, [sub, jsub], desc.rho, grid, az, el)
         return ranges[(az, el)]
 
-    def empty_in(search):
-        return lambda points: all(window_empty(grid, window, points)
-                                  for window in search.windows)
-
     base = run_search(build, grid, value_fn, thresh.merge_sep, range_fn=range_fn, seeds=seeds)
     fine = clusters(base.fine_possible, grid.fine_step, {(v.az, v.el) for v in base.candidates},
-                    optional=True, unsettled=base.open_points, empty=empty_in(base),
-                    separation=separation,
-                    limit=build.m_max)
+                    optional=True, unsettled=base.open_points)
     bound = report_bound(build, desc, ranked, thresh, fine, separation)
     if seeds is None:
         coarse = clusters(base.coarse_possible, grid.az_step,
@@ -2517,9 +2380,7 @@ def search_outcomes(build, desc, cfg, ranked, sub, jsub, seeds=None):
     for search in searches:
         candidates = [v for v in clusters(search.fine_possible, grid.fine_step,
                                           {(v.az, v.el) for v in search.candidates},
-                                          optional=True, unsettled=search.open_points,
-                                          empty=empty_in(search),
-                                          separation=separation, limit=build.m_max)
+                                          optional=True, unsettled=search.open_points)
                       if v.low < bound]
         low = [v.low for v in candidates]
         high = [v.high for v in candidates]
@@ -2530,20 +2391,15 @@ def search_outcomes(build, desc, cfg, ranked, sub, jsub, seeds=None):
             for reported in reported_sets(accepted, low, high, desc.sources == 0,
                                           ranked.sources_max, thresh.depth_thresh):
                 outcome = Outcome(len(reported), ranked.dim, [], [], [], [])
-                filled = {}
                 for index in sorted(reported, key=lambda i: (candidates[i].value,
                                                              candidates[i].az,
                                                              candidates[i].el)):
                     valley = candidates[index]
                     points = present_region(valley, present) if valley.group else \
                         valley.members
-                    if valley.slots:
-                        slot = valley.slots[filled.get(valley.slots, 0)]
-                        filled[valley.slots] = filled.get(valley.slots, 0) + 1
-                        points = [slot] + [p for p in points if p != slot]
                     region = [(az, el) + region_of(az, el) for az, el in points]
-                    outcome.az.append(points[0][0])
-                    outcome.el.append(points[0][1])
+                    outcome.az.append(valley.az)
+                    outcome.el.append(valley.el)
                     outcome.depth_low.append(region[0][2])
                     outcome.depth_high.append(region[0][3])
                     outcome.regions.append(region[1:])

@@ -132,7 +132,6 @@ module fg_tb_records
   expected_t regions[string][$];  // further points of each source, per outcome
   truth_t truths[int unsigned][$];  // by record
   block_record_t block_records[logic [31:0]];  // by sequence number, since reset
-  block_record_t model_records[logic [31:0]];  // the model's own result of each
   int unsigned track_checked = 0;  // track records with their seeds checked, since reset
   int unsigned track_callable = 0;  // of them, on the seeds of the block's own record
   bit quiet = 1'b0;  // count errors without printing them, while outcomes are tried
@@ -432,7 +431,6 @@ module fg_tb_records
     polar_refs.delete();
     truths.delete();
     block_records.delete();
-    model_records.delete();
     track_checked = 0;
     track_callable = 0;
     next_record = 0;
@@ -692,28 +690,6 @@ module fg_tb_records
     block_records[beat[0][31:0]] = entry;
   endfunction
 
-  function automatic void keep_model_record(input expected_t want);
-    block_record_t entry;
-    entry.sources = want.kind == int'(CMPL_RESULT) ? want.sources : 0;
-    for (int unsigned j = 0; j < M_LIMIT; j++) begin
-      entry.az[j] = j < entry.sources ? want.az[j] : '0;
-      entry.el[j] = j < entry.sources ? want.el[j] : '0;
-    end
-    model_records[want.seq] = entry;
-  endfunction
-
-  // Whether the block reported a record exactly as the model's own outcome.
-  // Both are absent for a sequence number with no record since reset.
-  function automatic bit as_model(input logic [31:0] seq);
-    if (!block_records.exists(seq) || !model_records.exists(seq))
-      return !block_records.exists(seq) && !model_records.exists(seq);
-    if (block_records[seq].sources != model_records[seq].sources) return 1'b0;
-    for (int unsigned j = 0; j < model_records[seq].sources; j++)
-      if (block_records[seq].az[j] !== model_records[seq].az[j] ||
-          block_records[seq].el[j] !== model_records[seq].el[j]) return 1'b0;
-    return 1'b1;
-  endfunction
-
   // A seed sequence number with no record read since reset stands for the
   // table that reset leaves, which is empty.
   function automatic int unsigned seed_sources(input logic [31:0] seed_seq);
@@ -801,20 +777,16 @@ module fg_tb_records
     where = $sformatf("record seq %0d (ID %0d)", want.seq, want.dwell_id);
 
     // seeds of a track record against the block's record of the seed dwell
-    // A record whose seed dwell the block reported other than the model, as
-    // the model's bounds allow, is left out of the callable share.
     callable = 1'b1;
     if (want.seed_count != SEEDS_UNCHECKED) begin
+      track_checked++;
       callable = seeds_match(want);
-      if (callable || as_model(want.seed_seq)) track_checked++;
       if (callable) track_callable++;
       else
-        $display("TB_INFO seq %0d: seeds differ from the block's record of seq %0d%s", want.seq,
-                 want.seed_seq, as_model(want.seed_seq) ? "" :
-                 ", which is not the model's own outcome");
+        $display("TB_INFO seq %0d: seeds differ from the block's record of seq %0d", want.seq,
+                 want.seed_seq);
     end
     keep_block_record(beat);
-    keep_model_record(want);
 
     // every bit outside the record's fields must be zero
     for (int unsigned i = 0; i < B; i++) zero_mask[i] = '1;

@@ -646,14 +646,11 @@ def follow_jacobi(build, record, dwell, cfg):
     finally:
         fm.stage_a = original
     for name in ('flags', 'sources', 'dim', 'az', 'el', 'depth', 'eig', 'eig_tol', 'margins',
-                 'polar', 'outcomes', 'regions'):
+                 'polar'):
         setattr(record, name, getattr(jacobi, name))
     # The specification bounds no spectrum code below six sweeps, so any code passes.
-    for outcome in [record] + (record.outcomes or []):
-        outcome.depth_low = [0] * outcome.sources
-        outcome.depth_high = [fm.PCODE_MAX] * outcome.sources
-        outcome.regions = [[point[:2] + (0, fm.PCODE_MAX) for point in region]
-                           for region in outcome.regions]
+    record.depth_low = [0] * record.sources
+    record.depth_high = [fm.PCODE_MAX] * record.sources
 
 
 def corner_tags(record, grid):

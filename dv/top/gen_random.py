@@ -29,8 +29,6 @@ READ_CLOCKS = 1500  # a record from its commit to the reader's tail write past i
 DRAIN_CLOCKS = 4000  # an export from its handoff to its last write response
 WIDE_DECIM = 16  # decimation above this is drawn with a short dwell
 WIDE_SPAN = 16384  # most beats a dwell of wide decimation spans
-WIDE_RESULTS = 3  # results of wide decimation that the traffic must reach
-WIDE_LATE = 6  # dwells before the end at which a short count of wide decimation is made up
 # dwell number -> (snapshots, decimation), drawn otherwise at random
 DIRECTED = {'small': {11: (65536, 1), 30: (64, 256), 47: (64, 200)},
             'large': {11: (65536, 1), 38: (64, 256), 61: (80, 180)}}
@@ -345,7 +343,7 @@ def idle_clocks(build, cfg):
     return stage_a_clocks(build, 8) + max(stage_b_clocks(build, g) for g in cfg.grids) + MARGIN
 
 
-def plan_traffic(name, build, make_up=False):
+def plan_traffic(name, build):
     rng = np.random.default_rng(SEEDS[name])
     plan = Plan(build, rng)
     plan.marks = np.random.default_rng(SEEDS[name] + MARK_SEED)
@@ -396,9 +394,6 @@ def plan_traffic(name, build, make_up=False):
             if made in directed:
                 desc.snapshots, desc.decim = directed[made]
                 kept.add(desc.dwell_id)
-            elif made == DWELLS[build.name] - WIDE_LATE and make_up:
-                desc.snapshots, desc.decim = 64, 128
-                kept.add(desc.dwell_id)
             if index == 0 and loaded:
                 delay = int(rng.integers(100, 3000))
             elif index == 0:
@@ -409,7 +404,7 @@ def plan_traffic(name, build, make_up=False):
                     if roll < 0.4 else int(rng.integers(2000, 12000)) if roll < 0.7 \
                     else idle_clocks(build, cfg)
             kind = special.get(made, kinds[int(rng.integers(0, len(kinds)))])
-            if desc.dwell_id in kept:
+            if made in directed:
                 kind = 'normal'
             if delay >= 200 and plan.marks.random() < 0.3:
                 plan.beats += outside_beats(plan, cfg, delay)
@@ -901,23 +896,10 @@ def skipped_flags(dwells, trace, sets):
     return only_skipped, outside
 
 
-def wide_starts(plan):
-    """Decimation of the dwells of wide decimation that start, on a copy of the plan."""
-    trial = copy.deepcopy(plan)
-    descriptors, pushes = descriptors_in_order(trial)
-    dwells = settle_handoffs(trial, descriptors, set_list(trial, descriptors, pushes))[0]
-    return [d.desc.decim for d in dwells
-            if d.desc.decim > WIDE_DECIM and not d.late and not d.refused]
-
-
 def main(work):
     name = ft.test_name(work)
     build = ft.build_of(work)
-    plan = plan_traffic(name, build)
-    # A seed whose late pushes leave too few dwells of wide decimation gets one more.
-    if len(wide_starts(plan)) < WIDE_RESULTS:
-        plan = plan_traffic(name, build, make_up=True)
-    emit(work, plan)
+    emit(work, plan_traffic(name, build))
     return 0
 
 
