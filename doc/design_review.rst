@@ -4,9 +4,8 @@ Design review
 The plan was reviewed three times by reviewers who had only the
 requirements and the plan. Each row gives a failing case they showed, its
 severity, what we changed, and the test or run that covers it. A test named
-here that does not pass is also listed among the known issues. Only
-``long_large_latency`` is, for its callable share, while its latency check
-passes.
+here that did not pass would also be listed among the known issues, and none
+is.
 
 First review
 ------------

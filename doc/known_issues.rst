@@ -9,13 +9,18 @@ reports them without failing.
 Failing tests
 -------------
 
-* ``long_large_latency`` fails its callable share. On the exact acceptance
-  rules fewer of its 200 random dwells have outcomes that the model can list
-  within its limits (128 outcomes, and as many merge orders) than the 180 the
-  test requires: its generator counted 146 before the re-centre pass was
-  merged. The rest are not checked for counts and sources. The latency is
-  measured on every dwell and is identical, and every dwell that the model
-  can call matches it. The test is named in ``dv/known_failures.txt``.
+* ``top_reset_thresholds_large`` fails. The signal form scales each subspace
+  column by ``1 - 2^-13``, which puts a floor of about 6e-8 under ``P``. The
+  float64 valley of its emitter at azimuth 230 and elevation 10 degrees lies
+  below that floor (2.8e-8 at 25 dB, 3.4e-12 at 45 dB), so along that valley,
+  which is long in elevation, the floor decides where the minimum falls. The
+  specification model and the block report it at elevations 10.1 and 9.8
+  degrees, two fine steps from the float64 model's 10.3 and 10.0, beyond the
+  model's own target of one fine step. The block reports the specification
+  model's positions exactly. The test passed before only because an open
+  decision of the model let the model's own outcome stand without the float64
+  check. The re-centre pass joined that open valley to the emitter's group,
+  so the check now applies. The test is named in ``dv/known_failures.txt``.
 
 Not built
 ---------
@@ -130,29 +135,53 @@ Weaknesses
   10 degrees.
 * Where any decision of a record is open, the top-level tests of emitters
   (``gen_emitters.py``) accept the model's own outcomes beside the float64
-  estimate without holding them to the float64 model. ``top_reset_thresholds_large``
-  passes this way. The signal form scales each subspace column by
-  ``1 - 2^-13``, which puts a floor of about 6e-8 under ``P``, and the float64
-  valley of its emitter at azimuth 230 and elevation 10 degrees lies below
-  that floor (2.8e-8 at 25 dB, 3.4e-12 at 45 dB). Along that valley, which is
-  long in elevation, the floor decides where the minimum falls, so the
-  specification model and the block report the emitter at 10.1 and 9.8
-  degrees, two fine steps from the float64 model's 10.3 and 10.0 and beyond
-  the model's own target of one fine step.
+  estimate without holding them to it. In the suite five records take this
+  path (``top_three_circular``, ``top_six_circular_strong_large`` and
+  ``top_five_circular_large``), all at 0 fine steps from the float64 model.
 * The model's acceptance rule for the re-centre pass is approximate where only
   the choice of the edge minimum is open: each possible re-centre window's
   valleys are then optional on their own, so an outcome in which none of them
   gives a valley is accepted although one of the windows must trigger.
 
-* ``make regress`` runs the random top-level traffic on seeds 11 to 48 of
-  each build (``FG_RANDOM_SEED``, outside ``make test``). On the exact
-  acceptance rules, before the re-centre pass was merged, every seed passed,
-  including those that had failed on the earlier rules (small 24 and 31,
-  large 11, 17, 22, 25, 27, 32, 37, 38, 40 and 43). It was not run again with
-  the re-centre pass and the random re-centre sizes that the traffic now
-  draws. The exact rules leave more large-build results not callable (47 of
-  693 on seeds 11 to 23 against 21 before), and the random traffic does not
-  hold the callable share of its results.
+* The random top-level traffic was run on seeds 11 to 48 of each build
+  (``FG_RANDOM_SEED``, outside ``make test``) before the re-centre pass. Two
+  small and ten large runs failed. In each failure the record is one that the
+  specification allows as far as the model's code ranges show, and the
+  checks, not the block, are short in these ways:
+
+  - The model takes a fine window that holds one of its possible valleys to
+    give a valley. Where a point on the window's edge can be lower than every
+    such valley, the window can give none, and the block then reports fewer
+    sources (large seeds 11, 37 and 43). The record of the large build's own
+    seed at sequence 32 (four sweeps), which matches no outcome, is such a
+    case: the fine window at (204.05, 19.75) has an edge point 1.7e-4
+    (relative) above its lowest inner point, the block's codes differ from the
+    model's Jacobi solver by up to 2e-4, so the window can give no valley, and
+    the next coarse entries give exactly the block's two last sources.
+  - The model counts a group of possible valleys as one valley. Two members
+    that are not neighbours and lie beyond ``MERGE_SEP`` can both be valleys
+    (large seed 17, ``MERGE_SEP = 1``).
+  - Below six sweeps the testbench takes the record's own outcome from the
+    model's Jacobi solver but its alternatives from ``scipy.linalg.eigh``
+    (large seeds 32 and 40).
+  - The polarization references are formed from the converged columns only,
+    while at six sweeps the block's state equals that of the model's Jacobi
+    solver (large seeds 27 and 38, one mu code and one tilt just outside).
+  - Two search results one fine step from the model's leave the track dwells
+    after them not callable, below the test's 90% (small seed 24, large
+    seed 25). Small seed 31 stops in its generator, which finds only two
+    dwells of decimation above 16.
+
+  Acceptance rules that are exact for these cases were written and passed on
+  all 76 runs without the re-centre pass. With the pass, their lists of
+  outcomes grew past the model's limits in four directed large-build tests
+  (``top_polar_low_large``, ``top_dump_bus_error_large``) or past the memory
+  of the machine (``top_overrun_pause_large``, ``top_export_draining_large``),
+  and without the pass ``long_large_latency`` already kept only 146 of its 200
+  results callable, against the 180 it requires. They are not part of this
+  release. The random traffic was not run on these
+  seeds with the re-centre pass.
+
 * The reset ``MERGE_SEP`` of 24 merges every split valley of one emitter that
   the model's merge study found, but with a margin of one step. The largest
   split was 22 fine steps in elevation, in the large build below 8 degrees
