@@ -102,11 +102,11 @@ Results
 
 The figures below were measured by ``make coverage``
 (``dv/coverage/run_coverage.py``) inside ``make ci`` on a clean clone, which
-ended with ``21 passed, 0 failed`` after 1,397 s on eight cores shared with
+ended with ``21 passed, 0 failed`` after 1,038 s on eight cores shared with
 the other steps of the run. Every unit and top-level test of
 ``dv/unit/*/tests.txt`` and ``dv/top/tests.txt`` was run, and every one
-passed. The long measurements of ``tests_long.txt`` are not part of the
-coverage run.
+passed except ``top_reset_thresholds_large``, a listed known failure. The
+long measurements of ``tests_long.txt`` are not part of the coverage run.
 
 .. list-table::
    :header-rows: 1
@@ -121,8 +121,8 @@ coverage run.
      - 43/43, 100%
      - 46/46, 100%
    * - csr
-     - 115/115, 100%
-     - 132/132, 100%
+     - 118/118, 100%
+     - 134/134, 100%
    * - dma
      - 124/124, 100%
      - 236/236, 100%
@@ -151,15 +151,15 @@ coverage run.
      - 31/31, 100%
      - 4/4, 100%
    * - valley
-     - 114/114, 100%
-     - 179/179, 100%
+     - 147/147, 100%
+     - 215/215, 100%
    * - total
-     - 910/912, 99.8%
-     - 1103/1106, 99.7%
+     - 946/948, 99.8%
+     - 1141/1144, 99.7%
 
 Every cover point of the bound checkers and of the top-level testbench was
 hit: common 4 of 4, cov 4 of 4, dma 8 of 8, jacobi 2 of 2, rank 3 of 3,
-valley 17 of 17 and top 19 of 19. The top-level points include the corner
+valley 25 of 25 and top 19 of 19. The top-level points include the corner
 cases of the test plan: two emitters in one coarse cell
 (``c_one_cell_pair``), a valley on the 0/360-degree seam (``c_seam_valley``),
 a valley on an elevation edge (``c_el_edge_valley``), all-zero input

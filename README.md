@@ -97,7 +97,7 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | paper scenario, small build, 100 trials | 100 of 100 within one fine step of the float64 model; with the re-centre pass the float64 model reports a sidelobe in place of the emitter in none of them, against 12 without it (`dv/model/recentre_study.py`) | at least 98 | `make test` (`long_paper_accuracy`) |
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
 | polarization state, linear emitters at tilts 0 to 170 degrees, elevations 30 to 85 degrees and the zenith, both builds | every tilt within 1 degree of the emitter and within the specification's bound of the model | within the bound of the model | `make test` (`top_polar_tilts`, `top_polar_zenith` and their large versions) |
-| line and branch coverage of the RTL | 99.8% of lines (910 of 912) and 99.7% of branches (1,103 of 1,106), every unit at least 95.5%, `fg_polar` 98.1% and 97.2%, `fg_dma`, `fg_cov` and `fg_valley` 100%; all cover points of the test plan hit | 90% | `make coverage` |
+| line and branch coverage of the RTL | 99.8% of lines (946 of 948) and 99.7% of branches (1,141 of 1,144), every unit at least 95.5%, `fg_polar` 98.1% and 97.2%, `fg_valley`, `fg_csr`, `fg_dma` and `fg_cov` 100%; all cover points of the test plan hit | 90% | `make coverage` |
 | mutants | 51 of 56 caught, two proved equivalent and one shown equivalent by identical elaborated netlists (all outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
 | formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
 | synthesis, whole large build, slow corner | 1,163,716 cells, 178,698 um^2, +7 ps by the estimate, -445 ps by netlist timing, on the RTL before the re-centre pass | 1,667 ps | `make synth-top` |
