@@ -146,14 +146,17 @@ and that a queued head starts or is rejected on time. At the design size the
 queue properties are a bounded check of depth 8.
 
 This is release 1.0 with the polarization state of each source, the
-covariance export and track mode added. `make ci` passed through `.ci/run` on
-a clean clone of the code of this release (later commits change documents
-only). It runs lint and elab first, then formal, mutants, test and coverage
-side by side: lint 19 s, elab 2 s, formal 174 s (9 of 9), mutants 102 s,
-coverage 1,397 s and test 1,607 s (277 passed, 0 failed), 27 minutes in all
-on eight cores. `make pnr` was run on every layout unit and passes for each,
-and `make synth-top` and `make gl` were run on the whole large build, all on
-the RTL as it stands.
+covariance export, track mode and the re-centre pass added. `make ci` passed
+through `.ci/run` on a clean clone of the code of this release (later commits
+change documents only). It runs lint and elab first, then formal, mutants,
+test and coverage side by side: lint 14 s, elab 1 s, formal 121 s (9 of 9),
+mutants 92 s, coverage 1,038 s and test 1,387 s (296 passed, 0 failed, one
+listed known failure), 31 minutes in all on eight cores. `make pnr` was run
+on every layout unit that the re-centre pass or its wider grid profile
+changed (`fg_valley`, `fg_csr`, `fg_dwell`, `fg_cov`, `fg_rank`,
+`jacobi_n6`) and earlier on the others, and passes for each, all on the RTL
+as it stands. `make synth-top` and `make gl` were run on the RTL before the
+re-centre pass.
 
 The known issues, including checks not run yet, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
