@@ -151,7 +151,7 @@ through `.ci/run` on a clean clone of the code of this release (later commits
 change documents only). It runs lint and elab first, then formal, mutants,
 test and coverage side by side: lint 14 s, elab 1 s, formal 121 s (9 of 9),
 mutants 92 s, coverage 1,038 s and test 1,387 s (296 passed, 0 failed, one
-listed known failure), 31 minutes in all on eight cores. `make pnr` was run
+listed known failure), 23 minutes in all on eight cores. `make pnr` was run
 on every layout unit that the re-centre pass or its wider grid profile
 changed (`fg_valley`, `fg_csr`, `fg_dwell`, `fg_cov`, `fg_rank`,
 `jacobi_n6`) and earlier on the others, and passes for each, all on the RTL
