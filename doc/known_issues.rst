@@ -179,8 +179,24 @@ Weaknesses
   of the machine (``top_overrun_pause_large``, ``top_export_draining_large``),
   and without the pass ``long_large_latency`` already kept only 146 of its 200
   results callable, against the 180 it requires. They are not part of this
-  release. The random traffic was not run on these
-  seeds with the re-centre pass.
+  release.
+
+  With the re-centre pass and the random re-centre sizes, seeds 11 to 20 of
+  both builds were run on the acceptance rules of this release (20 runs,
+  outside ``make test``). Six fail, and none was root-caused:
+
+  - Large seeds 11 and 17 fail the 90% callable share of their track records
+    (the fifth cause above).
+  - Small seeds 12 and 16 and large seeds 19 and 20 report more sources than
+    any outcome the model lists: two or three valleys of one emitter at
+    nearby fine points of one row (small 16, three sources 0.2 degree apart
+    at elevation 85 degrees; large 20, sequence 60, two sources at elevation
+    83.2 degrees where the model expects none). This may be the second cause
+    above, now more frequent because re-centre windows overlap the fine
+    windows, or a fault of the block. In large seed 19 (sequence 19) the two
+    sources lie 0.4 degree below and 0.2 degree above the model's valley at
+    (322.88, 83.00) in azimuth and carry exactly the same spectrum code, which
+    points to a closer look at the block first.
 
 * The reset ``MERGE_SEP`` of 24 merges every split valley of one emitter that
   the model's merge study found, but with a margin of one step. The largest
