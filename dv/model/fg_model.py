@@ -1553,10 +1553,13 @@ class Valley:
     group: tuple = ()  # every point of its group, where the parts of a group may be absent
 
 
+def shifted_row(grid, low, rows, step):
+    """Lowest row of a window of rows at step, shifted to stay inside the elevation range."""
+    return max(grid.el_min, min(low, grid.el_max - (rows - 1) * step))
+
+
 def window_el_start(grid, centre, size, step):
-    low = centre - (size // 2) * step
-    low = min(low, grid.el_max - (size - 1) * step)
-    return max(low, grid.el_min)
+    return shifted_row(grid, centre - (size // 2) * step, size, step)
 
 
 def grid_valleys(values, keys, wrap, az_edges, el_low_edge, el_high_edge):
@@ -1829,12 +1832,16 @@ def recentre_lattice(grid, point, along, across):
         columns, rows = along, across
         first = az_e - (along - 2) * step if edge == 'first' else az_e - step
         lowest = el_e - (across - 1) // 2 * step
-    lowest = max(grid.el_min, min(lowest, grid.el_max - (rows - 1) * step))
+    lowest = shifted_row(grid, lowest, rows, step)
     return (first + np.arange(columns) * step) % FULL_CIRCLE, lowest + np.arange(rows) * step
 
 
 def recentre_window(grid, value_fn, point, along, across):
-    az, el = recentre_lattice(grid, point, along, across)
+    return lattice_values(value_fn, *recentre_lattice(grid, point, along, across))
+
+
+def lattice_values(value_fn, az, el):
+    """Points of a window's columns and rows, and their values, indexed [column, row]."""
     wa, we = np.meshgrid(az, el, indexing='ij')
     wv = evaluate(value_fn, wa.ravel(), we.ravel()).reshape(wa.shape)
     return wa, we, wv
@@ -1881,9 +1888,7 @@ def window(grid, value_fn, centre, size, step):
     offsets = (np.arange(size) - half) * step
     az = (centre.az + offsets) % FULL_CIRCLE
     el = window_el_start(grid, centre.el, size, step) + np.arange(size) * step
-    wa, we = np.meshgrid(az, el, indexing='ij')
-    wv = evaluate(value_fn, wa.ravel(), we.ravel()).reshape(wa.shape)
-    return wa, we, wv
+    return lattice_values(value_fn, az, el)
 
 
 def report_count(desc, ranked, fine, depth_thresh):
