@@ -147,8 +147,10 @@ queue properties are a bounded check of depth 8.
 
 This is release 1.0 with the polarization state of each source, the
 covariance export, track mode and the re-centre pass added. `make ci` passed
-through `.ci/run` on a clean clone of the code of this release (later commits
-change documents only). It runs lint and elab first, then formal, mutants,
+through `.ci/run` on a clean clone of the code of this release. Later commits
+change documents, and share one helper between two window functions of the
+reference model, after which the model's self-test and four top-level tests
+were run and pass. It runs lint and elab first, then formal, mutants,
 test and coverage side by side: lint 14 s, elab 1 s, formal 121 s (9 of 9),
 mutants 92 s, coverage 1,038 s and test 1,387 s (296 passed, 0 failed, one
 listed known failure), 23 minutes in all on eight cores. `make pnr` was run
