@@ -19,6 +19,7 @@
 ../../rtl/dma/fg_dma_export_chk.sv
 ../../rtl/csr/fg_csr_chk.sv
 fg_doa_chk.sv
+fg_tb_probe.sv
 fg_tb_axil.sv
 fg_tb_axi_mem.sv
 fg_tb_snap.sv
