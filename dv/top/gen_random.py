@@ -32,6 +32,11 @@ WIDE_SPAN = 16384  # most beats a dwell of wide decimation spans
 # dwell number -> (snapshots, decimation), drawn otherwise at random
 DIRECTED = {'small': {11: (65536, 1), 30: (64, 256), 47: (64, 200)},
             'large': {11: (65536, 1), 38: (64, 256), 61: (80, 180)}}
+WIDE_RESULTS = 3  # least results of decimation above WIDE_DECIM
+# A draw of wide decimation can be lost to a directed dwell, a saturated dwell or a late
+# start. Where the draws leave too few results, the traffic is planned again with this
+# directed dwell added, so that the seeds that have enough keep their traffic.
+SPARE_WIDE = {'small': (40, (96, 120)), 'large': (50, (96, 120))}
 
 
 # CONFIGURATION SETS
@@ -343,7 +348,7 @@ def idle_clocks(build, cfg):
     return stage_a_clocks(build, 8) + max(stage_b_clocks(build, g) for g in cfg.grids) + MARGIN
 
 
-def plan_traffic(name, build):
+def plan_traffic(name, build, directed):
     rng = np.random.default_rng(SEEDS[name])
     plan = Plan(build, rng)
     plan.marks = np.random.default_rng(SEEDS[name] + MARK_SEED)
@@ -355,7 +360,6 @@ def plan_traffic(name, build):
     kinds = ['normal'] * 10 + ['gap', 'rate', 'overrange', 'dead', 'zero']
     special = {4: 'zero', 9: 'dead', 14: 'overrange', 19: 'rate', 24: 'gap'}
     made = 0
-    directed = DIRECTED[build.name]
     kept = set()  # directed dwells, which must run to a result
     while made < DWELLS[build.name]:
         first = len(plan.beats)
@@ -844,7 +848,7 @@ def reach(build, records, details):
         missing.append('65,536 snapshots')
     missing += ['sources %d' % count for count in range(build.m_max + 1)
                 if not any(d.sources == count for d in ran)]
-    if len(wide) < 3 or 256 not in wide:
+    if len(wide) < WIDE_RESULTS or 256 not in wide:
         missing.append('decimation above %d' % WIDE_DECIM)
     if missing:
         raise SystemExit('no result with %s' % ', '.join(missing))
@@ -896,10 +900,30 @@ def skipped_flags(dwells, trace, sets):
     return only_skipped, outside
 
 
+def wide_starts(plan):
+    """Decimation of the dwells above WIDE_DECIM that start, neither late nor refused."""
+    plan = copy.deepcopy(plan)
+    descriptors, pushes = descriptors_in_order(plan)
+    sets = set_list(plan, descriptors, pushes)
+    trace = fm.run_ingest(plan.beats, plan.events())
+    dwells = fm.run_dwells(plan.build, trace, descriptors, sets)
+    return [d.desc.decim for d in dwells
+            if not d.late and not d.refused and d.desc.decim > WIDE_DECIM]
+
+
 def main(work):
     name = ft.test_name(work)
     build = ft.build_of(work)
-    emit(work, plan_traffic(name, build))
+    directed = DIRECTED[build.name]
+    plan = plan_traffic(name, build, directed)
+    wide = wide_starts(plan)
+    if len(wide) < WIDE_RESULTS:
+        made, dwell = SPARE_WIDE[build.name]
+        print('dwells of decimation above %d that start: %d, planned again with dwell %d '
+              'directed to %d snapshots at decimation %d'
+              % (WIDE_DECIM, len(wide), made, dwell[0], dwell[1]))
+        plan = plan_traffic(name, build, {**directed, made: dwell})
+    emit(work, plan)
     return 0
 
 
