@@ -12,6 +12,7 @@ import fg_top as ft  # noqa: E402
 from fg_top import fm, gc, REG  # noqa: E402
 from gen_dwells import SPACING, standard  # noqa: E402
 from gen_long import pace  # noqa: E402
+from gen_recentre import describe, triggers  # noqa: E402
 
 RESULT, OVERRUN = fm.CMPL_RESULT, fm.CMPL_OVERRUN
 CLEAR = 100  # least slack of every stage decision that a dwell does not aim at
@@ -194,13 +195,14 @@ def latency_reads(test, cfg, dwells, records):
                                                       dwell.sweeps, bool(dwell.track)))
 
 
-def run(test, cfg, dwells, first_id, seed, paced=False):
+def run(test, cfg, dwells, first_id, seed, paced=False, with_details=False):
     build = test.build
     ends = plan(build, cfg, dwells)
     beats, descriptors = stimulus(build, cfg, dwells, ends, seed, first_id)
     if paced:
         pace(beats, descriptors)
-    records, _, _ = test.run_case(beats, descriptors, cfg, timing=fm.dwell_timing(build, cfg))
+    records, details, _ = test.run_case(beats, descriptors, cfg,
+                                        timing=fm.dwell_timing(build, cfg))
     kinds = [r.kind for r in records]
     if kinds != [d.kind for d in dwells]:
         raise SystemExit('the model gives kinds %s' % kinds)
@@ -211,7 +213,7 @@ def run(test, cfg, dwells, first_id, seed, paced=False):
     if not paced:
         latency_reads(test, cfg, dwells, records)
     show(records)
-    return records
+    return (records, details) if with_details else records
 
 
 def show(records):
@@ -340,6 +342,47 @@ def edges(work):
     require(tracked(records[6], 5, 1), 'the track at 85 degrees within its reach is lost')
     require(tracked(records[7], 6, 0), 'the emitter beyond the reach is still found')
     require(tracked(records[8], 6, 1), 'the track does not coast on its seeds')
+    close(test, records)
+
+
+def low_edge_zero(work):
+    """A search, then track dwells on profile 0, whose range starts at 0 degrees, with the
+    re-centre pass at its reset sizes. The emitters start near the low edge, and one of
+    them moves down onto the edge, where its window rests on the range's first row, up by
+    more than a reach and down again. At least one track window places its re-centre
+    window on the first row."""
+    build, cfg, test = new_test(work)
+    grid = cfg.grids[0]
+    require(grid.el_start == 0 and grid.recentre_along is None and
+            fm.recentre_sizes(build, grid)[0] > 0, 'profile 0 is not a range from 0 degrees '
+            'with the re-centre pass on')
+    r = reach(grid) / 100.0
+    emitters = [fm.Emitter(az=140.3, el=3.1, gamma=45.0, eta=15.0)]
+    if build.name == 'large':
+        emitters.append(fm.Emitter(az=262.5, el=4.6, gamma=30.0, eta=0.0, power_db=2.0))
+    count = len(emitters)
+    moves = [(0.2, -0.4 * r), (0.3, -0.5 * r), (-0.2, -0.3 * r), (0.1, 0.0), (-0.3, 1.2 * r),
+             (0.2, -1.2 * r)]
+    dwells = [Dwell(emitters, place='first', sources=count, snapshots=1024)]
+    for d_az, d_el in moves:
+        first = moved(emitters[:1], d_az, d_el)[0]
+        first.el = max(0.0, first.el)
+        emitters = [first] + emitters[1:]
+        dwells.append(Dwell(emitters, track=1, sources=count, snapshots=1024))
+    records, details = run(test, cfg, dwells, 0x3700, SEEDS[build.name] + 160,
+                           with_details=True)
+    found = {r.seq: triggers(build, cfg, details, r) for r in records}
+    for record in records:
+        print('seq %d: %s' % (record.seq, '; '.join(describe(t) for t in found[record.seq])
+                                or 'no re-centre window'))
+    for record in records[1:]:
+        require(tracked(record, record.seq - 1, count),
+                'seq %d is not seeded from the one before' % record.seq)
+    require(any(seed[1] < reach(grid) for r in records[1:] for seed in r.seeds),
+            'no track window rests on the first row of the range')
+    require(any(t.edge == 'low' and t.rows[0] == grid.el_start
+                for r in records[1:] for t in found[r.seq]),
+            'no track window places a re-centre window on the first row of the range')
     close(test, records)
 
 
@@ -482,6 +525,8 @@ TESTS = {
     'top_track_spacing_large': spacing,
     'top_track_edges': edges,
     'top_track_edges_large': edges,
+    'top_track_low_edge_zero': low_edge_zero,
+    'top_track_low_edge_zero_large': low_edge_zero,
     'top_track_profiles': profiles,
     'top_track_profiles_large': profiles,
     'top_track_smallest': smallest,
