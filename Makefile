@@ -11,7 +11,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module fg_doa_$(1) \
 	rtl/lint/waivers.vlt -F rtl/fg_doa_$(1).f
 SLANG_LINT = slang --quiet --top fg_doa_$(1) -F rtl/fg_doa_$(1).f
 
-.PHONY: all lint elab test test-long mutants coverage formal ci clean
+.PHONY: all lint elab test test-long mutants coverage formal regress ci clean
 
 all: lint elab test
 
@@ -53,6 +53,14 @@ coverage:
 
 formal:
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD_DIR)/formal $(RECORD_COSTS)
+
+# The random top-level traffic of both builds on further seeds, outside CI
+REGRESS_SEEDS ?= 11-48
+REGRESS_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+
+regress:
+	SIM='$(SIM)' SIM_SHARED='$(SIM_SHARED)' $(PYTHON) dv/regress.py --seeds '$(REGRESS_SEEDS)' \
+	  --jobs $(REGRESS_JOBS) --build $(BUILD_DIR)/regress
 
 # CI STEPS
 # Lint and elab run first. The other steps then run side by side and share

@@ -183,6 +183,7 @@ make test     # unit and top-level tests, closing with "N passed, N failed"
 make mutants  # one-line faults of the mutation table against their tests
 make coverage # line and branch coverage of the RTL over all tests
 make formal   # proofs of snapshot counting, queue order and the record buffer
+make regress  # random top-level traffic of both builds on seeds 11 to 48, outside CI
 make synth    # synthesis of each unit at the large build, slow corner
 make synth-top # synthesis of the whole large build
 make gl       # the large build's netlist: one top-level test, and a start from X
