@@ -214,15 +214,15 @@ def coarse_entries(build, grid, ranges):
     low, high = ranges(*lattice(columns, rows))
     possible, sure = fm.possible_valleys(low, high, grid.full_circle, False, True, True)
     sure_highs = np.sort(high[sure])
-    possible_lows = np.sort(low[possible])
     entries = [(int(columns[i]), int(rows[j])) for i, j in zip(*np.nonzero(possible))
                if np.searchsorted(sure_highs, low[i, j], 'left') < build.m_max]
     groups = []
     interior = np.ones(low.shape, dtype=bool)
     for region, _, region_high in certain_regions(low, high, possible, interior,
                                                   grid.full_circle):
-        # Entries that can be below the region's lowest valley, other than that valley
-        if np.searchsorted(possible_lows, region_high, 'right') - 1 < build.m_max:
+        # The region's lowest valley is below every other point of the region.
+        below = np.count_nonzero(possible & ~region & (low <= region_high))
+        if below < build.m_max:
             groups.append([(int(columns[i]), int(rows[j]))
                            for i, j in zip(*np.nonzero(region & possible))])
     return entries, groups
@@ -320,21 +320,30 @@ def valley_in(window, i, j, code, sweeps_ok):
 
 def placed(windows, step, az, el, code, sweeps_ok):
     """Code range of the point of a reported source in a window where it can be a valley,
-    or None."""
+    or None, and the range of a point that could be one with another code."""
+    other = None
     for window in windows:
         at = window.locate(az, el, step)
-        if at is not None and valley_in(window, *at, code, sweeps_ok):
-            return int(window.low[at]), int(window.high[at])
-    return None
+        if at is None:
+            continue
+        point = int(window.low[at]), int(window.high[at])
+        if valley_in(window, *at, code, sweeps_ok):
+            return point, None
+        if other is None and not point[0] <= code <= point[1] and \
+                valley_in(window, *at, point[0], False):
+            other = point
+    return None, other
 
 
-def possible_lows(windows):
-    """Sorted low ends of every point that can be a valley of some window."""
-    points = {}
-    for window in windows:
-        for i, j in zip(*np.nonzero(window.possible)):
-            points[(int(window.columns[i]), int(window.rows[j]))] = int(window.low[i, j])
-    return np.sort(np.array(list(points.values()), dtype=np.int64))
+def lower_count(regions, low):
+    """Number of regions that certainly hold distinct valleys with codes below low."""
+    taken = set()
+    count = 0
+    for points, _, high in regions:
+        if high < low and not taken & set(points):
+            taken |= set(points)
+            count += 1
+    return count
 
 
 def group_regions(group, step):
@@ -393,8 +402,12 @@ def source_problems(build, ctx, ranked, ranges, record, seeds):
     plan = plan_windows(build, grid, ranges, seeds)
     lows = []
     for m, source in enumerate(sources):
-        at = placed(plan.windows, step, source.az, source.el, source.value, ctx.sweeps_ok)
-        if at is None:
+        at, other = placed(plan.windows, step, source.az, source.el, source.value,
+                           ctx.sweeps_ok)
+        if other is not None:
+            problems.append('source %d (%d, %d) code 0x%08x, the point allows 0x%08x to 0x%08x'
+                            % (m, source.az, source.el, source.value, *other))
+        elif at is None:
             problems.append('source %d (%d, %d) code 0x%08x is no valley that a window of the '
                             'plan can give' % (m, source.az, source.el, source.value))
         lows.append(at[0] if at else source.value)
@@ -403,23 +416,22 @@ def source_problems(build, ctx, ranked, ranges, record, seeds):
     # Below six sweeps no code is bounded, so a reported source is taken at its point's low end.
     order = [s.value for s in sources] if ctx.sweeps_ok else lows
     reported = {(s.az, s.el) for s in sources}
-    pool_lows = possible_lows(plan.windows)
-    for group in plan.groups:
-        for points, low, high in group_regions(group, step):
-            if reported & set(points):
-                continue
-            if any(code <= high and near_any(s, points, separation)
-                   for s, code in zip(sources, order)):
-                continue
-            if automatic and high >= thresh.depth_thresh:
-                continue
-            if count == ranked.sources_max and max(order, default=0) <= high:
-                continue
-            if np.searchsorted(pool_lows, high, 'right') - 1 >= fm.POOL_DEPTH * build.m_max:
-                continue
-            az, el = min(points, key=lambda p: ranges(p[0], p[1])[1])
-            problems.append('certain valley near (%d, %d), codes 0x%08x to 0x%08x, not '
-                            'reported' % (az, el, low, high))
+    regions = [region for group in plan.groups for region in group_regions(group, step)]
+    for points, low, high in regions:
+        if reported & set(points):
+            continue
+        if any(code <= high and near_any(s, points, separation)
+               for s, code in zip(sources, order)):
+            continue
+        if automatic and high >= thresh.depth_thresh:
+            continue
+        if count == ranked.sources_max and max(order, default=0) <= high:
+            continue
+        if lower_count(regions, low) >= fm.POOL_DEPTH * build.m_max:
+            continue
+        az, el = min(points, key=lambda p: ranges(p[0], p[1])[1])
+        problems.append('certain valley near (%d, %d), codes 0x%08x to 0x%08x, not '
+                        'reported' % (az, el, low, high))
     return problems
 
 
