@@ -1418,29 +1418,71 @@ spectrum codes within the spectrum bound.
 The block is held to the model within the model's bounds: the eigenvalue bound
 for ``q`` and ``q_c``, and for codes the spectrum bound, widened for folded
 columns that differ by up to half an LSB, because the block's columns come from
-its own eigensolver. Where the bounds leave a decision open, every outcome they
-allow is accepted, and the record must match one of them in full: ``M`` and
-``r`` equal, and each reported source within one fine step of a point where that
-outcome's valley may lie, with its code in the range of that point's
-neighbourhood. A count is open when moving every eigenvalue field by the bound
-changes ``q`` or ``q_c``. A point may be a valley when its code range allows it
-to be below every neighbour, and touching points of this kind form a group. A
-group is one valley, which may lie anywhere in the group, unless it holds
-several of the model's fine valleys, as a valley stretched along an azimuth
-ridge does. Such a group gives at least one valley and at most one for each of
-the model's valleys in it, and each lies in the points of the group nearer to
-its model valley than to the others of the group that the merge accepts. Two
-valleys are in open order (coarse list, pool, merge, count) when their code
-ranges overlap, and a depth is open when the range holds ``DEPTH_THRESH``. A
-re-centre trigger is open when the code range of the minimum over a fine
-window's inner edges overlaps that of the minimum over its other points.
-Where the window may trigger, ``E`` may be any inner-edge point that can lie
-below every point off the edges and whose range overlaps that of the edge
-minimum, and every such placement is searched. The valleys of a re-centre
-window whose trigger or ``E`` is open may be absent. A
-record with more outcomes than the model lists is not callable, and its count
-and sources are not checked. A test of random dwells fails when fewer than 90%
-of its results are callable.
+its own eigensolver. A count is open when moving every eigenvalue field by the
+bound changes ``q`` or ``q_c``, and two columns on either side of ``r`` may swap
+when their eigenvalues are within twice the bound. Each such count and order
+gives a subspace of its own, with its own code range at every point. Rather
+than list the outcomes that these ranges allow, we test conditions on the
+block's own record, whose cost grows with the grid points and the sources. The
+record passes when the following hold for one subspace whose dimension equals
+its ``r``.
+
+* Every reported source lies on a point of a window that the plan can place,
+  its code lies in that point's own range, and it can be a valley of that
+  window. It is not on an inner edge, it keeps the zenith rule, and its code
+  is not above the high end of any neighbour's range in that window (on an
+  equal code its key must be the lower).
+* The sources are in ascending (code, az, el), and no two of them are within
+  the separation.
+* In automatic mode every reported code is below ``DEPTH_THRESH`` and ``M`` is
+  at most the limit of the source count. With a fixed count ``M`` is at most
+  the limit, and a smaller ``M`` is held by the next condition.
+* Every valley that certainly exists in a window that certainly runs is
+  reported, unless a reported source whose code can be lower is within the
+  separation of it, or ``M`` is the limit and every reported code can be lower,
+  or in automatic mode its code can be at or above ``DEPTH_THRESH``, or
+  ``4 M_MAX`` valleys that certainly exist are certainly lower.
+* A zero, dead or det G low record has ``M = 0`` and ``r = 0``, and a track
+  dwell with ``C = 0`` has ``M = 0``.
+* Every reported source meets the bounds of "Polarization state" at its own
+  point, and the fields of the sources beyond ``M`` are zero.
+
+The plan can place a fine window on any coarse point that can be a valley and
+that fewer than ``M_MAX`` certain coarse valleys lie certainly below, or with
+the middle pass on any point of its middle window whose low end is at or
+below the lowest high end of that window. It can place a re-centre window on
+every ``E`` that the ranges allow for such a fine window: where the code range
+of the minimum over the inner edges overlaps that of the minimum over the
+other points, ``E`` may be any inner-edge point whose low end is below both
+the edge minimum's high end and the other points' lowest high end. A track
+dwell places its windows on the seeds ``i < C``. A point can be a valley when
+its low end is at or below the high end of every neighbour.
+
+A valley certainly exists in a connected set of points that lies off the
+window's inner edges and below a zenith row when the low end of every point
+around the set is above the lowest high end within it, because the lowest
+point of the set is then below all its neighbours. Its code lies between the
+lowest low end and the lowest high end of the set. A coarse valley certainly
+exists in the same way, and it is certainly a list entry when fewer than
+``M_MAX`` possible coarse valleys outside its set have a low end at or below
+that high end. A window certainly runs when it is the fine window of a seed
+``i < C``, or the fine window of such an entry, where the set of fine points
+must lie off the inner edges of every window that any point of the entry's
+set (or of its middle windows) places. A re-centre window certainly runs
+when its fine window does and the ranges leave its trigger and ``E`` no
+choice.
+
+Below six sweeps the specification bounds neither the eigenvalues nor the
+codes. The subspaces are then those of the model's Jacobi solver at the
+dwell's sweep count, the positions are held to its code ranges, and the codes
+themselves are not held (a reported source is taken at the low end of its
+point's range). Below the fewest sweeps at which that solver meets the
+eigenvalue bound, only the elevation mark and the polarization rules that
+need no reference are held.
+
+The conditions are necessary, not sufficient, and each is tested on its own.
+The wrong records that they can pass are listed in the reference model's note
+(section "Acceptance").
 
 Polarization state
 ~~~~~~~~~~~~~~~~~~

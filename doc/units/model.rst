@@ -259,58 +259,104 @@ Acceptance
 ----------
 
 Where a decision of the model is within its bounds, a correct block may decide
-either way. We therefore accept every outcome that the bounds allow, and the
-record must match one of them in full: ``M`` and ``r`` equal, and every
-reported source at one of that outcome's points with its code in that point's
-range. The model takes a decision as open in these cases:
+either way. ``dv/model/fg_accept.py`` therefore judges the block's own record
+by conditions rather than by a list of outcomes, so its cost grows with the
+grid points and the sources and never with the number of open decisions.
+``result_context`` gathers what one result needs (grid, descriptor,
+thresholds, subspaces), and ``check_result`` returns the problems of a decoded
+record, an empty list when it passes. Counts, ``r``, sources and polarization
+fields are judged here. Header, flags, eigenvalues, latency and dump stay with
+the testbench's checker.
 
-* A count: moving every eigenvalue field by the eigenvalue bound changes ``q``
-  or ``q_c``, or the eigenvalues on either side of ``r`` are within twice the
-  bound, so their columns may swap. Each such count and order gives its own
-  subspace, which is searched again.
-* A valley: a point whose code range allows it to be below every neighbour may
-  be a valley. Such points that touch form a cluster, and the block's valley
-  may lie at any point of it. A cluster with a valley of the model's own codes
-  is taken as present, and one with several is split among them.
-* An order: two clusters whose code ranges overlap may come in either order in
-  the coarse list, in the candidate pool, in the merge and at the count.
-* A depth: a cluster whose code range holds ``DEPTH_THRESH`` may be counted or
-  not.
-* A re-centre trigger: the code range of the minimum over a fine window's inner
-  edges (from the lowest low to the lowest high of its points) overlaps that of
-  the minimum over the other points. Any inner-edge point whose low end is
-  below both the edge minimum's high end and the other points' lowest high
-  may then be ``E`` (``recentre_choices``), and each such window is searched.
-  Its valleys are optional in the outcomes, and so is a valley that the
-  model's own re-centre window gives (``Search.open_points``).
+The subspaces are those of ``subspace_variants``: every count that the
+eigenvalue bound leaves open and every column order at ``r`` whose eigenvalues
+are within twice the bound. Unlike the model's lister, a count that changes
+the spectrum form is kept, and an automatic count that may leave ``r = 0`` is
+searched as well. The record passes when, for one subspace with the record's
+``r``, every condition of the specification's "Merge" section holds. As
+built:
 
-Clusters that cannot be reported are left out first. In automatic mode that is
-every cluster at or above ``DEPTH_THRESH``. With a count of ``m`` it is every
-cluster above the ``m``-th of a set of sure clusters at least twice the
-separation apart, because each of those is accepted or suppressed by a
-distinct accepted valley below it. A coarse entry whose fine window holds no
-point below that bound is left out as well.
+* Code ranges come from ``code_ranges`` over the model's eigensolver and its
+  Jacobi solver at the dwell's sweep count, once per lattice point (the
+  ``Ranges`` cache), in one vectorized call per window.
+* The coarse grid gives the possible entries, every point that can be a valley
+  and that fewer than ``M_MAX`` sure coarse valleys lie certainly below. Each
+  entry places its fine window, or with the middle pass one fine window per
+  point of its middle window that can be the lowest. Each fine window places
+  a re-centre window on every ``E`` of ``recentre_choices``. Every window is
+  evaluated once (``plan_windows``).
+* A source passes the placement rule in any of these windows where its point
+  is off the inner edges, keeps the zenith rule, holds the source's code in its
+  own range, and has no neighbour whose high end is below that code (on an
+  equal code the source's key must be the lower).
+* ``certain_regions`` finds the sets that certainly hold a valley. Around a
+  possible valley of high end ``h`` it takes the connected points with a low
+  end at or below ``h`` (8-connected, across the seam on a full-circle coarse
+  grid) and keeps the set when none of its points is on an inner edge or in a
+  zenith row. The lowest point of such a set is below every point around it.
+* A coarse set is certainly an entry when fewer than ``M_MAX`` possible coarse
+  valleys outside it have a low end at or below its high end. Its fine sets
+  are those of the first window it may place that lie off the inner edges of
+  every other window it may place. A track dwell's windows on the seeds
+  ``i < C`` certainly run. A re-centre window certainly runs when its fine
+  window is the only one of its entry and ``recentre_choices`` gives one ``E``
+  and a sure trigger.
+* A certain set with no reported source in it is excused by a reported source
+  within the separation of any of its points whose code is at or below the
+  set's high end, by ``M`` at the limit with every reported code at or below
+  that high end, in automatic mode by a high end at or above
+  ``DEPTH_THRESH``, or by ``4 M_MAX`` disjoint certain sets whose high ends are
+  below its low end.
+* Polarization is judged by ``polar_refs`` and ``polar_problems`` of the same
+  subspace at each reported point, with no uniting across subspaces.
 
-The outcomes other than the model's own go into ``Expected.outcomes``, and the
-further points of each source into ``Expected.regions``. A record whose
-outcomes cannot be listed within the limits (more than 128 outcomes, more than
-seven open coarse entries, more than 20,000 merge orders, or a count on its
-threshold that changes the spectrum form) is not callable. Its ``outcomes`` is
-``None`` and a test leaves its counts and sources unchecked and says so.
-``compare_record`` applies the same rule to decoded records.
+Below six sweeps the whole result follows the Jacobi solver at the dwell's
+sweep count, as the testbench's expected records do. Its subspaces alone set
+the code ranges, the reported codes are not held to them, and a reported
+source counts with the low end of its point wherever a rule compares its code.
+Below four sweeps in the small build and five in the large one the
+polarization has no reference, and only the elevation mark, the marks that the
+codes force, a zero tilt on a marked source and the zero bits are held.
 
-The rule is approximate in a few places. A cluster stands for one valley, so
-a ridge longer than the separation that gives the block two valleys is not
-covered. A coarse cluster is searched with the window of its lowest point
-only, and the middle pass takes the model's centre. A cluster is taken as
-present whenever it holds a valley of the model's codes. The windows of the
-open placements of ``E`` are optional one by one, so an outcome in which none
-of them gives a valley is accepted even where the ranges leave the trigger
-itself sure.
+On the large build's target configuration (180 x 46 coarse points, six
+41 x 41 fine windows, re-centre windows of 63 x 7) one record checks in about
+1.5 s with four emitters and with a fixed count of four on noise alone, and
+in about 3 s with an emitter at 3 degrees elevation, whose open re-centre
+placements give over 800 windows (the self-tests in
+``dv/model/test_accept.py``, which fail above 30 s).
 
-The case generator fails on a case with a record that is not callable, and
-lists the others that have margins (``three_emitters`` has one, an order of
-two valleys).
+The conditions are necessary, not sufficient. These wrong records can pass:
+
+* Sources drawn from windows that cannot all run together, for example from
+  more than ``M_MAX`` coarse entries, or from two middle-pass centres of one
+  entry. Each source is placed on its own.
+* A source whose code is consistent with its own point's range but not with
+  the codes of the other reported sources, because each source and each
+  neighbour range are tested on their own.
+* A source anywhere in a set of points that can be valleys, with a code within
+  the range of its new point. At a deep valley such a set spans several fine
+  steps, and near the array plane or along a ridge many more.
+* A dropped or replaced valley that is not certain: a valley of a coarse entry
+  that may not be in the list, of a window near whose inner edge the set of
+  low points reaches, of a re-centre window whose trigger or ``E`` is open, or
+  of a middle pass with more than one possible centre. With noise alone, or
+  where many coarse valleys have overlapping ranges, nothing may be certain,
+  and then any ``M`` up to the limit passes in automatic mode, and any ``M``
+  up to it with a fixed count.
+* A certain valley left out although the reported source within its
+  separation, or the limit, would in fact have come after it in the merge,
+  because a code that can be lower is enough to excuse it.
+* Below six sweeps, any code at a point that can be a valley of the Jacobi
+  solver's ranges, in the right order. Below four sweeps in the small build
+  and five in the large one, any tilt, ratio and spread mark and ``mu``
+  codes that agree with each other.
+* Any header, flag, eigenvalue or timing field. The noise-form flag is not
+  matched with the subspace that passed.
+
+Two kinds of correct record can be refused. A certain valley that ``4 M_MAX``
+lower valleys push out of the candidate pool is excused only when those
+valleys are certain themselves. Below six sweeps the positions are held to the
+ranges of the model's Jacobi solver, which the specification does not bound.
 
 Files
 -----

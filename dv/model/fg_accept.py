@@ -15,8 +15,6 @@ import fg_model as fm  # noqa: E402
 CONVERGED_SWEEPS = 6
 SCHEDULE_SWEEPS = {'small': 4, 'large': 5}
 
-NO_SOURCE_FLAGS = (1 << fm.FLAG_ZERO) | (1 << fm.FLAG_DEAD) | (1 << fm.FLAG_DETG_LOW)
-
 
 @dataclass
 class Context:
