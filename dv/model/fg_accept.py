@@ -109,15 +109,33 @@ class Ranges:
 
 
 # WINDOWS
-@dataclass
 class Window:
-    columns: np.ndarray  # azimuths
-    rows: np.ndarray  # elevations
-    low: np.ndarray = None  # [column, row]
-    high: np.ndarray = None
-    possible: np.ndarray = None
-    placeable: np.ndarray = None  # neither an inner edge nor off the zenith rule
-    interior: np.ndarray = None  # placeable and below a zenith row
+    """A window's lattice, and the code ranges and possible valleys of its points once asked
+    for."""
+
+    def __init__(self, grid, columns, rows):
+        self.columns = np.asarray(columns, dtype=np.int64)
+        self.rows = np.asarray(rows, dtype=np.int64)
+        self.low = self.high = self.possible = None
+        we = np.broadcast_to(self.rows, (len(self.columns), len(self.rows)))
+        self.low_edge = self.rows[0] == grid.el_min
+        self.high_edge = self.rows[-1] == grid.el_max
+        self.placeable = ~fm.inner_edges(grid, we)  # off the inner edges and the zenith rule
+        self.interior = self.placeable.copy()  # also below a zenith row
+        self.zenith = self.rows[-1] == fm.ZENITH
+        if self.zenith:
+            self.placeable[:, -1] = False
+            self.placeable[len(self.columns) // 2, -1] = True
+            self.interior[:, -1] = False
+
+    def evaluate(self, ranges):
+        if self.low is not None:
+            return
+        self.low, self.high = ranges(*lattice(self.columns, self.rows))
+        self.possible, _ = fm.possible_valleys(self.low, self.high, False, True,
+                                               self.low_edge, self.high_edge)
+        if self.zenith:
+            fm.zenith_row(self.possible, self.low, None, self.high)
 
     def locate(self, az, el, step):
         """(i, j) of a point on the window's lattice, or None."""
@@ -146,24 +164,6 @@ def fine_lattice(grid, centre, size, step):
     columns = (centre[0] + (np.arange(size) - half) * step) % fm.FULL_CIRCLE
     rows = fm.window_el_start(grid, centre[1], size, step) + np.arange(size) * step
     return columns, rows
-
-
-def evaluate(grid, window, ranges):
-    wa, we = lattice(window.columns, window.rows)
-    window.low, window.high = ranges(wa, we)
-    low_edge = window.rows[0] == grid.el_min
-    high_edge = window.rows[-1] == grid.el_max
-    window.possible, _ = fm.possible_valleys(window.low, window.high, False, True, low_edge,
-                                             high_edge)
-    window.placeable = ~fm.inner_edges(grid, we)
-    window.interior = window.placeable.copy()
-    if window.rows[-1] == fm.ZENITH:
-        fm.zenith_row(window.possible, window.low, None, window.high)
-        centre = len(window.columns) // 2
-        window.placeable[:, -1] = False
-        window.placeable[centre, -1] = True
-        window.interior[:, -1] = False
-    return wa, we
 
 
 def certain_regions(low, high, possible, interior, wrap=False):
@@ -242,8 +242,9 @@ class Plan:
 
 
 def plan_windows(build, grid, ranges, seeds):
-    """Every window that the plan can place, each evaluated once, and the groups of windows
-    that certainly run."""
+    """Every window that the plan can place, and the groups of windows that certainly run.
+    Only the fine windows are evaluated in full, because their ranges place the re-centre
+    windows."""
     step = grid.fine_step
     windows = {}
     along, across = fm.recentre_sizes(build, grid)
@@ -251,41 +252,46 @@ def plan_windows(build, grid, ranges, seeds):
     def place(columns, rows):
         key = (int(columns[0]), int(rows[0]), len(columns), len(rows))
         if key not in windows:
-            window = windows[key] = Window(columns, rows)
-            evaluate(grid, window, ranges)
+            windows[key] = Window(grid, columns, rows)
         return windows[key]
 
-    def fine(centre):
-        window = place(*fine_lattice(grid, centre, grid.fine_size, step))
-        choices, trigger_sure = [], False
-        if along:
-            wa, we = lattice(window.columns, window.rows)
-            choices, trigger_sure = fm.recentre_choices(grid, wa, we, window.low, window.high)
-        again = [place(*fm.recentre_lattice(grid, choice, along, across))
-                 for choice in choices]
-        return window, again[0] if trigger_sure and len(again) == 1 else None
-
-    def centres_of(entry):
-        return middle_centres(grid, entry, ranges) if grid.mid_size > 0 else [entry]
-
-    groups = []
+    # FINE WINDOWS
     if seeds is not None:
-        for seed in seeds[:build.m_max]:
-            groups.append([fine(tuple(seed))])
+        groups = [[tuple(seed)] for seed in seeds[:build.m_max]]
+        centres = [group[0] for group in groups]
     else:
         entries, certain = coarse_entries(build, grid, ranges)
-        fine_of = {}
-        for entry in entries:
-            fine_of[entry] = [fine(centre) for centre in centres_of(entry)]
-        for group in certain:
-            pairs = [pair for entry in group for pair in fine_of.get(entry, [])]
-            if pairs:
-                groups.append(pairs)
+        centres_of = {entry: middle_centres(grid, entry, ranges) if grid.mid_size > 0
+                      else [entry] for entry in entries}
+        groups = [[centre for entry in group for centre in centres_of.get(entry, [])]
+                  for group in certain]
+        centres = list(dict.fromkeys(c for entry in entries for c in centres_of[entry]))
+    fine_of = {centre: place(*fine_lattice(grid, centre, grid.fine_size, step))
+               for centre in centres}
+    if fine_of:
+        points = [lattice(w.columns, w.rows) for w in fine_of.values()]
+        ranges(np.concatenate([a.ravel() for a, _ in points]),
+               np.concatenate([e.ravel() for _, e in points]))
+
+    # RE-CENTRE WINDOWS
+    sure_recentre = {}
+    for centre, window in fine_of.items():
+        window.evaluate(ranges)
+        if not along:
+            continue
+        choices, trigger_sure = fm.recentre_choices(grid, *lattice(window.columns, window.rows),
+                                                    window.low, window.high)
+        again = [place(*fm.recentre_lattice(grid, choice, along, across))
+                 for choice in choices]
+        if trigger_sure and len(again) == 1:
+            sure_recentre[centre] = again[0]
+
     certain_groups = []
-    for pairs in groups:
-        certain_groups.append([window for window, _ in pairs])
-        if len(pairs) == 1 and pairs[0][1] is not None:
-            certain_groups.append([pairs[0][1]])
+    for group in groups:
+        if group:
+            certain_groups.append([fine_of[centre] for centre in dict.fromkeys(group)])
+        if len(group) == 1 and group[0] in sure_recentre:
+            certain_groups.append([sure_recentre[group[0]]])
     return Plan(list(windows.values()), certain_groups)
 
 
@@ -302,21 +308,26 @@ def neighbours(window, i, j):
     return found
 
 
-def valley_in(window, i, j, code, sweeps_ok):
-    """Whether a reported code at (i, j) can be a valley of the window. Ties go by key."""
+def valley_in(window, i, j, code, sweeps_ok, ranges):
+    """Whether a reported code at (i, j) can be a valley of the window, and the code range of
+    the point. Ties go by key."""
     if not window.placeable[i, j]:
-        return False
-    if sweeps_ok and not window.low[i, j] <= code <= window.high[i, j]:
-        return False
+        return False, None
+    near = neighbours(window, i, j)
+    points = [(i, j)] + near
+    low, high = ranges(window.columns[[p[0] for p in points]], window.rows[[p[1] for p in points]])
+    point = int(low[0]), int(high[0])
+    if sweeps_ok and not point[0] <= code <= point[1]:
+        return False, point
     if not sweeps_ok:
-        code = window.low[i, j]
+        code = point[0]
     rows = len(window.rows)
     key = i * rows + j
-    return all(code < window.high[n] or (code == window.high[n] and key < n[0] * rows + n[1])
-               for n in neighbours(window, i, j))
+    return all(code < high[n] or (code == high[n] and key < neighbour[0] * rows + neighbour[1])
+               for n, neighbour in enumerate(near, 1)), point
 
 
-def placed(windows, step, az, el, code, sweeps_ok):
+def placed(windows, step, az, el, code, sweeps_ok, ranges):
     """Code range of the point of a reported source in a window where it can be a valley,
     or None, and the range of a point that could be one with another code."""
     other = None
@@ -324,11 +335,11 @@ def placed(windows, step, az, el, code, sweeps_ok):
         at = window.locate(az, el, step)
         if at is None:
             continue
-        point = int(window.low[at]), int(window.high[at])
-        if valley_in(window, *at, code, sweeps_ok):
+        fits, point = valley_in(window, *at, code, sweeps_ok, ranges)
+        if fits:
             return point, None
-        if other is None and not point[0] <= code <= point[1] and \
-                valley_in(window, *at, point[0], False):
+        if other is None and point is not None and not point[0] <= code <= point[1] and \
+                valley_in(window, *at, point[0], True, ranges)[0]:
             other = point
     return None, other
 
@@ -344,10 +355,11 @@ def lower_count(regions, low):
     return count
 
 
-def group_regions(group, step):
+def group_regions(group, step, ranges):
     """Sets of points that certainly hold a valley of whichever window of the group runs,
     as (points, low, high)."""
     first = group[0]
+    first.evaluate(ranges)
     found = []
     for region, low, high in certain_regions(first.low, first.high, first.possible,
                                              first.interior):
@@ -401,7 +413,7 @@ def source_problems(build, ctx, ranked, ranges, record, seeds):
     lows = []
     for m, source in enumerate(sources):
         at, other = placed(plan.windows, step, source.az, source.el, source.value,
-                           ctx.sweeps_ok)
+                           ctx.sweeps_ok, ranges)
         if other is not None:
             problems.append('source %d (%d, %d) code 0x%08x, the point allows 0x%08x to 0x%08x'
                             % (m, source.az, source.el, source.value, *other))
@@ -414,7 +426,8 @@ def source_problems(build, ctx, ranked, ranges, record, seeds):
     # Below six sweeps no code is bounded, so a reported source is taken at its point's low end.
     order = [s.value for s in sources] if ctx.sweeps_ok else lows
     reported = {(s.az, s.el) for s in sources}
-    regions = [region for group in plan.groups for region in group_regions(group, step)]
+    regions = [region for group in plan.groups
+               for region in group_regions(group, step, ranges)]
     for points, low, high in regions:
         if reported & set(points):
             continue
