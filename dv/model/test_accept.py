@@ -93,21 +93,33 @@ def test_small_search_is_accepted(small_search):
     assert fa.check_result(ctx, record, None) == []
 
 
-def test_large_search_is_accepted_in_time(large_search):
+def test_large_search_is_accepted(large_search):
     record, ctx = large_search
     assert record['sources'] == 4
-    start = time.perf_counter()
     assert fa.check_result(ctx, record, None) == []
-    assert time.perf_counter() - start < 30.0
 
 
-def test_large_noise_only_fixed_count_checks_in_time():
+TIMED = {
+    'four emitters, fixed count': (LARGE_EMITTERS, 4, 14),
+    'noise only, fixed count of four': ([], 4, 3),
+    'five emitters near the zenith': ([linear(231.4, 84.6, 40.0), linear(262.2, 41.1, 40.0),
+                                       linear(333.8, 66.4, 40.0), linear(317.6, 81.5, 40.0),
+                                       linear(302.2, 65.7, 40.0)], 0, 5),
+    'one emitter at 3 degrees elevation': ([linear(77.0, 3.0, 30.0)], 0, 14),
+}
+
+
+@pytest.mark.parametrize('name', sorted(TIMED))
+def test_target_configuration_checks_in_time(name):
+    emitters, sources, seed = TIMED[name]
     cfg = gen_cases.config(LARGE)
-    dwell = dwells(LARGE, cfg, [([], dict(sources=4, sweeps=6))], 3)[0]
+    dwell = dwells(LARGE, cfg, [(emitters, dict(sources=sources, sweeps=6))], seed)[0]
     record, ctx = model_record(LARGE, dwell, cfg)
     start = time.perf_counter()
     assert fa.check_result(ctx, record, None) == []
-    assert time.perf_counter() - start < 30.0
+    spent = time.perf_counter() - start
+    print('\n%s: M %d, checked in %.1f s' % (name, record['sources'], spent))
+    assert spent < 30.0
 
 
 def test_track_dwell_is_accepted():
@@ -238,4 +250,4 @@ def test_context_pickles(small_search):
 
 
 if __name__ == '__main__':
-    sys.exit(pytest.main(['-q', '-p', 'no:cacheprovider', os.path.abspath(__file__)]))
+    sys.exit(pytest.main(['-q', '-s', '-p', 'no:cacheprovider', os.path.abspath(__file__)]))
