@@ -2000,7 +2000,8 @@ def neighbourhood_range(build, subs, rho, grid, az, el, mode='ref'):
 
 
 def process_result(build, dwell, cfg, mode='ref', outcomes=True, table=None):
-    """Expected result of a dwell. A track dwell needs the seed table at its stage B start."""
+    """Expected result of a dwell. A track dwell needs the seed table at its stage B start.
+    Without OUTCOME_LISTS the other outcomes and the polarization table are left out."""
     desc = dwell.desc
     grid = cfg.grids[desc.profile]
     seeds = None
@@ -2056,19 +2057,23 @@ def process_result(build, dwell, cfg, mode='ref', outcomes=True, table=None):
     if 0 < count < len(ranges) and ranges[count][0] <= ranges[count - 1][1]:
         margins.append('last reported valley')
     expected.margins = margins
-    if margins or outcomes:
+    if OUTCOME_LISTS and (margins or outcomes):
         expected.outcomes = record_outcomes(build, dwell, cfg, a, jac, expected, seeds)
         if not expected.margins and expected.outcomes:
             expected.margins.append('code order')
     points = list(zip(expected.az, expected.el))
     expected.polar = [polar_fields(ref) for ref in polar_refs(build, sub, a.ranked.dim, desc.rho,
                                                               cfg.thresh, points)]
-    if expected.outcomes is not None:
+    if OUTCOME_LISTS and expected.outcomes is not None:
         expected.polar_table = polar_table(build, dwell, cfg, a, jac, expected)
     return expected, a, search
 
 
 # ACCEPTANCE
+# The top-level tests check counts, sources and polarization on the block's own record
+# after the simulation, so they turn the lists below off.
+OUTCOME_LISTS = True
+
 # Where a decision of the model is within its bounds, every outcome that the bounds allow is
 # accepted. Orders are uncertain where the code ranges of two valleys overlap, depths where a
 # range holds DEPTH_THRESH, and counts where an eigenvalue moved by its bound changes q or q_c.
