@@ -21,6 +21,9 @@ BUILD_ERROR = re.compile(r'^\S+:\d+:(\d+:)? (error|%Error)', re.MULTILINE)
 COSTS = os.path.join(ROOT, 'dv', 'test_costs.txt')
 COLUMNS = ('test', 'coverage', 'formal')
 UNKNOWN_COST = 3600.0  # seconds assumed for a job missing from the cost table
+CHECK_SCRIPT = os.path.join(ROOT, 'dv', 'top', 'check_records.py')
+CONTEXT_FILE = 'contexts.pkl'  # written by a generator whose results are checked after the run
+RECORDS_FILE = 'records.txt'  # every record the testbench read
 
 
 def read_manifests(pattern, root=ROOT):
@@ -299,7 +302,8 @@ def shared_stimulus(test, folder, work, log, timeout):
 
 
 def run_one(test, sim, build_root, timeout, shared=(), stimulus=None):
-    """Generate the stimulus and simulate one test.
+    """Generate the stimulus, simulate one test, and check its results' counts, sources
+    and polarization on the records it read where the generator left their contexts.
 
     Returns whether it passed, why not, its log and the CPU seconds it took.
     shared holds the simulator words that keep its compile in a folder that
@@ -311,6 +315,10 @@ def run_one(test, sim, build_root, timeout, shared=(), stimulus=None):
     os.makedirs(work, exist_ok=True)
     log_path = os.path.join(work, 'sim.log')
     cpu = 0.0
+    # Files of an earlier run would let the check after this one read stale records.
+    for name in (CONTEXT_FILE, RECORDS_FILE):
+        if os.path.exists(os.path.join(work, name)):
+            os.remove(os.path.join(work, name))
     with open(log_path, 'w') as log:
         if test['gen']:
             if stimulus:
@@ -346,6 +354,15 @@ def run_one(test, sim, build_root, timeout, shared=(), stimulus=None):
         return False, 'no pass line', log_path, cpu
     if seen['failed']:
         return False, 'fail line', log_path, cpu
+    if os.path.exists(os.path.join(work, CONTEXT_FILE)):
+        with open(log_path, 'a') as log:
+            returncode, _, used = run_logged([sys.executable, CHECK_SCRIPT, work], work, log,
+                                             timeout, SCRIPT_ENV)
+        cpu += used
+        if returncode is None:
+            return False, 'condition check time-out', log_path, cpu
+        if returncode != 0:
+            return False, 'condition check failed', log_path, cpu
     return True, '', log_path, cpu
 
 

@@ -914,10 +914,6 @@ module fg_tb
         "strobe_clocks": check_strobe_clocks();
         "limit": void'($fscanf(handle, "%d", cycle_limit));
         "misses": void'($fscanf(handle, "%d", u_records.miss_limit));
-        "track_callable": begin
-          void'($fscanf(handle, "%d", count));
-          u_records.check_track_callable(count);
-        end
         "note": begin
           void'($fscanf(handle, "%s", name));
           $display("TB_INFO %0d: %s", cycle, name);
@@ -959,6 +955,7 @@ module fg_tb
       repeat (reset_clocks) @(posedge clk);
     end
     rst_ni <= 1'b1;
+    u_records.open_records({work, "/records.txt"});
     run_script({work, "/script.txt"});
     stop_reader();
     u_records.report();

@@ -22,24 +22,15 @@ module fg_tb_records
   localparam int unsigned CHECK_EIG = 3;
   localparam int unsigned CHECK_LATENCY = 4;
   localparam int unsigned CHECK_ZERO = 5;  // every field not checked above is zero
-  localparam int unsigned CHECK_POLAR = 6;  // polarization fields at the reported points
+  localparam int unsigned CHECK_POLAR = 6;  // zero polarization fields beyond M
+  localparam int unsigned CHECK_CONDITIONS = 7;  // counts, sources and polarization checked after the run
 
   // KINDS OF EXPECTED LINES
-  localparam int unsigned KIND_OUTCOME = 8;  // another outcome of the record before
-  localparam int unsigned KIND_REGION = 9;  // further source points of the outcome before
-  localparam int unsigned KIND_POLAR = 10;  // polarization reference of the record before
   localparam int unsigned KIND_TRUTH = 11;  // true emitter positions of the record before
 
   // SEEDS OF A TRACK RECORD
   localparam int unsigned SEEDS_UNCHECKED = 'hFF;  // seed count when the seeds are not checked
   localparam int unsigned TRUTH_MAX = 16;  // positions on one truth line
-
-  // POLARIZATION FIELD
-  localparam int unsigned TILT_UNITS = 18000;
-  localparam int unsigned WANT_MODEL = 0;
-  localparam int unsigned WANT_TRUTH = 1;  // determined, and near the emitter's tilt
-  localparam int unsigned WANT_MARKED = 2;  // at least one mark
-  localparam int unsigned WANT_NEAR = 3;  // near the emitter's tilt when determined
 
   // DUMP CHECK
   localparam int unsigned DUMP_EXACT = 0;  // the count is the expected one
@@ -97,45 +88,22 @@ module fg_tb_records
   } truth_t;
 
   // The block's own result as the reader read it, the seeds that a later
-  // track dwell may take from it.
+  // track dwell takes from it.
   typedef struct {
     int unsigned sources;
     logic [15:0] az[M_LIMIT];
     logic [15:0] el[M_LIMIT];
   } block_record_t;
 
-  // Reference at one point and subspace dimension: the allowed tilt arc of a
-  // determined source, the model's marks and those that may go either way, and
-  // the allowed eigenvalue codes.
-  typedef struct {
-    int unsigned dim;
-    int unsigned az;
-    int unsigned el;
-    int unsigned tilt_low;
-    int unsigned tilt_high;
-    logic [2:0]  marks;
-    logic [2:0]  open;
-    logic [15:0] mu1_low;
-    logic [15:0] mu1_high;
-    logic [15:0] mu2_low;
-    logic [15:0] mu2_high;
-    int unsigned want;
-    int unsigned truth_low;
-    int unsigned truth_high;
-    int unsigned ratio;  // POL_RATIO
-    logic [63:0] floor;  // F_pol, bits of a double
-  } polar_ref_t;
-
   expected_t expected[$];
-  polar_ref_t polar_refs[int unsigned][string];  // by record and point
-  expected_t alternatives[int unsigned][$];  // other outcomes the model accepts on its margins
-  expected_t regions[string][$];  // further points of each source, per outcome
   truth_t truths[int unsigned][$];  // by record
   block_record_t block_records[logic [31:0]];  // by sequence number, since reset
-  int unsigned track_checked = 0;  // track records with their seeds checked, since reset
-  int unsigned track_callable = 0;  // of them, on the seeds of the block's own record
-  bit quiet = 1'b0;  // count errors without printing them, while outcomes are tried
-  int unsigned margin_accepts = 0;
+  logic [31:0] table_seq = '0;  // seed table as the block's own records leave it
+  int unsigned table_sources = 0;
+  int unsigned track_checked = 0;  // track records, since reset
+  int unsigned track_model_seeds = 0;  // of them, on the seeds the model assumed
+  int unsigned conditions_left = 0;  // results whose counts, sources and polarization are checked after the run
+  int records_file = 0;  // every record read, for the check after the run
   int unsigned next_record = 0;  // next expected record to be read from memory
   int unsigned next_strobe = 0;  // next expected record to commit
   int unsigned records_checked = 0;
@@ -146,9 +114,6 @@ module fg_tb_records
   bit have_latency = 1'b0;
   int miss_limit = -1;  // sources allowed off by more than the angle tolerance, -1 for none
   int unsigned misses = 0;
-  int unsigned polar_checked = 0;  // sources whose polarization was compared
-  int unsigned polar_open = 0;  // of them, accepted on an open mark
-  int unsigned polar_truth = 0;  // of them, held to the emitter's own tilt
 
   typedef struct {
     int unsigned           mode;
@@ -284,35 +249,6 @@ module fg_tb_records
     end
     forever begin
       if ($fscanf(handle, "%h", record.kind) != 1) break;
-      if (record.kind[KIND_POLAR]) begin
-        polar_ref_t entry;
-        count = $fscanf(
-            handle,
-            "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-            entry.dim,
-            entry.az,
-            entry.el,
-            entry.tilt_low,
-            entry.tilt_high,
-            entry.marks,
-            entry.open,
-            entry.mu1_low,
-            entry.mu1_high,
-            entry.mu2_low,
-            entry.mu2_high,
-            entry.want,
-            entry.truth_low,
-            entry.truth_high,
-            entry.ratio,
-            entry.floor
-        );
-        if (count != 16 || expected.size() == 0) begin
-          fail($sformatf("polarization line after record %0d of %s", expected.size(), path));
-          break;
-        end
-        polar_refs[expected.size()-1][polar_key(entry.dim, entry.az, entry.el)] = entry;
-        continue;
-      end
       if (record.kind[KIND_TRUTH]) begin
         truth_t truth;
         count = $fscanf(handle, "%h %h %h", truth.count, truth.tol_az, truth.tol_el);
@@ -371,13 +307,11 @@ module fg_tb_records
         fail($sformatf("seed fields of seq %0d in %s", record.seq, path));
         break;
       end
-      if (record.kind[KIND_OUTCOME] && expected.size() > 0) begin
-        alternatives[expected.size()-1].push_back(record);
-      end else if (record.kind[KIND_REGION] && expected.size() > 0) begin
-        regions[outcome_key(expected.size() - 1)].push_back(record);
-      end else begin
-        expected.push_back(record);
+      if (record.kind > 32'hFF) begin
+        fail($sformatf("line of kind 0x%0h for seq %0d in %s", record.kind, record.seq, path));
+        break;
       end
+      expected.push_back(record);
     end
     $fclose(handle);
     $display("TB_INFO %0d expected records from %s", expected.size(), path);
@@ -413,26 +347,16 @@ module fg_tb_records
     $display("TB_INFO %0d expected exports from %s", lines, path);
   endtask
 
-  function automatic string polar_key(input int unsigned dim, input int unsigned az,
-                                      input int unsigned el);
-    return $sformatf("%0d.%0d.%0d", dim, az, el);
-  endfunction
-
-  function automatic string outcome_key(input int unsigned index, input int outcome = -1);
-    if (outcome < 0) outcome = alternatives.exists(index) ? alternatives[index].size() : 0;
-    return $sformatf("%0d.%0d", index, outcome);
-  endfunction
-
   // Drop what has not been seen, for a reset in mid-traffic.
   function automatic void restart();
     expected.delete();
-    alternatives.delete();
-    regions.delete();
-    polar_refs.delete();
     truths.delete();
     block_records.delete();
+    table_seq = '0;
+    table_sources = 0;
     track_checked = 0;
-    track_callable = 0;
+    track_model_seeds = 0;
+    if (records_file != 0) $fdisplay(records_file, "reset");
     next_record = 0;
     next_strobe = 0;
     records_checked = 0;
@@ -447,8 +371,24 @@ module fg_tb_records
   endfunction
 
   function automatic void fail(input string text);
-    if (!quiet) $display("TB_ERROR %s", text);
+    $display("TB_ERROR %s", text);
     errors++;
+  endfunction
+
+  function automatic void open_records(input string path);
+    records_file = $fopen(path, "w");
+    if (records_file == 0) fail($sformatf("records: cannot write %s", path));
+  endfunction
+
+  // One line per record: seq and the B beats, beat 0 first.
+  function automatic void write_record(input logic [31:0] seq,
+                                       input logic [AXI_DATA_W-1:0] beat[B]);
+    string line;
+    if (records_file == 0) return;
+    line = $sformatf("%08h", seq);
+    for (int unsigned i = 0; i < B; i++) line = {line, $sformatf(" %032h", beat[i])};
+    $fdisplay(records_file, "%s", line);
+    $fflush(records_file);
   endfunction
 
   function automatic int unsigned angle_distance(input int unsigned a, input int unsigned b,
@@ -465,15 +405,14 @@ module fg_tb_records
       fail($sformatf("%s: %s 0x%0h, expected 0x%0h", where, what, seen, reference));
   endfunction
 
-  // COUNTS AND SOURCES OF ONE OUTCOME
+  // COUNTS AND SOURCES
   function automatic bit source_near(input logic [63:0] field, input logic [15:0] az,
                                      input logic [15:0] el, input int unsigned tolerance);
     return angle_distance(int'(field[15:0]), int'(az), 1'b1) <= tolerance &&
         angle_distance(int'(field[31:16]), int'(el), 1'b0) <= tolerance;
   endfunction
 
-  function automatic void check_outcome(input string where, input expected_t want,
-                                        input string key,
+  function automatic void check_sources(input string where, input expected_t want,
                                         input logic [AXI_DATA_W-1:0] beat[B]);
     bit          matched      [M_LIMIT];
     string       text;
@@ -488,8 +427,8 @@ module fg_tb_records
       same(where, "subspace dimension", 64'(beat[0][71:68]), 64'(want.dim));
     end
 
-    // sources, matched by position within the angle tolerance of the expected point or of a
-    // further point of the source, with the code in that point's range
+    // sources, matched by position within the angle tolerance of the expected point, with
+    // the code in its range
     if (want.checks[CHECK_SOURCES]) begin
       for (int unsigned j = 0; j < M_MAX; j++) matched[j] = 1'b0;
       for (int unsigned j = 0; j < M_MAX; j++) begin
@@ -509,19 +448,9 @@ module fg_tb_records
             if (near < 0) near = h;
             found = field[63:32] >= want.depth_low[j] && field[63:32] <= want.depth_high[j];
           end
-          if (regions.exists(key)) begin
-            foreach (regions[key][r]) begin
-              if (found) break;
-              if (regions[key][r].depth_low[j] > regions[key][r].depth_high[j]) continue;
-              found = source_near(field, regions[key][r].az[j], regions[key][r].el[j],
-                                  want.angle_tol) &&
-                  field[63:32] >= regions[key][r].depth_low[j] &&
-                  field[63:32] <= regions[key][r].depth_high[j];
-            end
-          end
           if (found) begin
             matched[h] = 1'b1;
-            if (h != j && !quiet)
+            if (h != j)
               $display("TB_INFO %s: source %0d found in position %0d", where, j, h);
           end
         end
@@ -539,12 +468,12 @@ module fg_tb_records
                          want.az[j], want.el[j]);
         if (!found && miss_limit >= 0) begin
           misses++;
-          if (!quiet) $display("TB_MISS %s", text);
+          $display("TB_MISS %s", text);
         end else if (!found) begin
           fail(text);
         end
       end
-      if (!quiet && (errors != errors_before || misses != misses_before)) begin
+      if (errors != errors_before || misses != misses_before) begin
         for (int unsigned h = 0; h < M_MAX; h++) begin
           logic [63:0] field;
           field = beat[2+h/2][64*(h%2)+:64];
@@ -555,123 +484,15 @@ module fg_tb_records
     end
   endfunction
 
-  // POLARIZATION OF THE REPORTED SOURCES
-  function automatic bit on_arc(input int unsigned value, input int unsigned low,
-                                input int unsigned high);
-    return value < TILT_UNITS &&
-        (value + TILT_UNITS - low) % TILT_UNITS <= (high + TILT_UNITS - low) % TILT_UNITS;
-  endfunction
-
-  // Value of an eigenvalue code, and the bounds of the values it stands for.
-  // Code 0 stands for everything below 2^-62 and 0xFFFF for everything from
-  // its own value up, which low_open and high_open mark.
-  function automatic real mu_value(input logic [15:0] code);
-    if (code == 16'd0) return 0.0;
-    return $pow(2.0, real'(int'(code[15:10]) - 63)) * (1.0 + real'(code[9:0]) / 1024.0);
-  endfunction
-
-  function automatic void mu_interval(input logic [15:0] code, output real low, output real high,
-                                      output bit low_open, output bit high_open);
-    low_open  = code == 16'd0;
-    high_open = code == 16'hFFFF;
-    low       = mu_value(code);
-    high      = code == 16'd0 ? 2.0 ** -62 : (high_open ? low : mu_value(code + 16'd1));
-  endfunction
-
-  // Ratio and spread marks that the block's own codes force, set or clear,
-  // because the rules use its values before coding.
-  function automatic void coded_marks(input logic [15:0] mu1, input logic [15:0] mu2,
-                                      input int unsigned ratio, input real floor,
-                                      output logic [2:0] forced_set,
-                                      output logic [2:0] forced_clear);
-    real low1, high1, low2, high2, factor;
-    bit low1_open, high1_open, low2_open, high2_open;
-    mu_interval(mu1, low1, high1, low1_open, high1_open);
-    mu_interval(mu2, low2, high2, low2_open, high2_open);
-    factor = real'(ratio) / 65536.0;
-    forced_set = 3'd0;
-    forced_clear = 3'd0;
-    if (!low1_open && !high2_open && low1 > factor * high2) forced_set[0] = 1'b1;
-    if (!high1_open && !low2_open && high1 <= factor * low2) forced_clear[0] = 1'b1;
-    if (!low1_open && !high2_open && high2 - low1 <= floor) forced_set[1] = 1'b1;
-    if (!high1_open && !low2_open && low2 - high1 >= floor) forced_clear[1] = 1'b1;
-  endfunction
-
-  // Each reported source is looked up by its own point and the record's r, and
-  // slots beyond M must be zero. With full clear only the slots beyond M are
-  // checked, for a result whose sources the model cannot call.
-  function automatic void check_polar(input string where, input int unsigned index,
-                                      input logic [AXI_DATA_W-1:0] beat[B], input bit full);
+  // POLARIZATION BEYOND THE COUNT
+  function automatic void check_polar(input string where, input logic [AXI_DATA_W-1:0] beat[B]);
     int unsigned count;
-    int unsigned dim;
-    string       text;
+    logic [63:0] field;
     count = int'(beat[0][67:64]);
-    dim   = int'(beat[0][71:68]);
-    for (int unsigned j = 0; j < M_MAX; j++) begin
-      logic       [63:0] field;
-      logic       [63:0] source;
-      logic       [ 2:0] marks;
-      logic       [ 2:0] forced_set;
-      logic       [ 2:0] forced_clear;
-      int unsigned       tilt;
-      polar_ref_t        entry;
-      string             key;
-      field  = beat[POLAR_BEAT+j/2][64*(j%2)+:64];
-      source = beat[2+j/2][64*(j%2)+:64];
-      if (j >= count) begin
-        if (field !== 64'h0)
-          fail($sformatf("%s: polarization 0x%016h in slot %0d beyond M", where, field, j));
-        continue;
-      end
-      if (!full) continue;
-      key = polar_key(dim, int'(source[15:0]), int'(source[31:16]));
-      if (!polar_refs.exists(index) || !polar_refs[index].exists(key)) begin
-        text = $sformatf("%s: no polarization reference at (%0d, %0d) with r %0d", where,
-                         source[15:0], source[31:16], dim);
-        if (miss_limit >= 0) $display("TB_INFO %s, taken as a miss", text);
-        else fail(text);
-        continue;
-      end
-      entry = polar_refs[index][key];
-      marks = field[18:16];
-      tilt  = int'(field[15:0]);
-      polar_checked++;
-      if (entry.open != 3'd0 && ((marks ^ entry.marks) & entry.open) != 3'd0) polar_open++;
-      if (field[31:19] != '0)
-        fail($sformatf("%s: source %0d polarization bits [31:19] 0x%0h", where, j, field[31:19]));
-      if (((marks ^ entry.marks) & ~entry.open) != 3'd0)
-        fail($sformatf("%s: source %0d marks %03b, expected %03b (open %03b)", where, j, marks,
-                       entry.marks, entry.open));
-      coded_marks(field[47:32], field[63:48], entry.ratio, $bitstoreal(entry.floor), forced_set,
-                  forced_clear);
-      if ((forced_set & ~marks) != 3'd0 || (forced_clear & marks) != 3'd0)
-        fail($sformatf("%s: source %0d marks %03b, its codes force %03b set and %03b clear",
-                       where, j, marks, forced_set, forced_clear));
-      if (field[47:32] < entry.mu1_low || field[47:32] > entry.mu1_high)
-        fail($sformatf("%s: source %0d mu1 code 0x%04h, expected 0x%04h to 0x%04h", where, j,
-                       field[47:32], entry.mu1_low, entry.mu1_high));
-      if (field[63:48] < entry.mu2_low || field[63:48] > entry.mu2_high)
-        fail($sformatf("%s: source %0d mu2 code 0x%04h, expected 0x%04h to 0x%04h", where, j,
-                       field[63:48], entry.mu2_low, entry.mu2_high));
-      if (marks != 3'd0 && tilt != 0)
-        fail($sformatf("%s: source %0d tilt %0d with marks %03b", where, j, tilt, marks));
-      if (marks == 3'd0 && !on_arc(tilt, entry.tilt_low, entry.tilt_high))
-        fail($sformatf("%s: source %0d tilt %0d, expected %0d to %0d", where, j, tilt,
-                       entry.tilt_low, entry.tilt_high));
-      if (entry.want == WANT_TRUTH && marks != 3'd0)
-        fail($sformatf("%s: source %0d marks %03b, the emitter must be determined", where, j,
-                       marks));
-      if ((entry.want == WANT_TRUTH || entry.want == WANT_NEAR) && marks == 3'd0) begin
-        polar_truth++;
-        if (!on_arc(tilt, entry.truth_low, entry.truth_high))
-          fail($sformatf("%s: source %0d tilt %0d, the emitter gives %0d to %0d", where, j, tilt,
-                         entry.truth_low, entry.truth_high));
-      end
-      if (entry.want == WANT_MARKED && marks == 3'd0)
-        fail($sformatf("%s: source %0d tilt %0d, the emitter must be marked", where, j, tilt));
-      if (!quiet)
-        $display("TB_INFO %s: source %0d (%0d, %0d) tilt %0d marks %03b mu 0x%04h 0x%04h", where,
-                 j, source[15:0], source[31:16], tilt, marks, field[47:32], field[63:48]);
+    for (int unsigned j = count; j < M_MAX; j++) begin
+      field = beat[POLAR_BEAT+j/2][64*(j%2)+:64];
+      if (field !== 64'h0)
+        fail($sformatf("%s: polarization 0x%016h in slot %0d beyond M", where, field, j));
     end
   endfunction
 
@@ -690,18 +511,29 @@ module fg_tb_records
     block_records[beat[0][31:0]] = entry;
   endfunction
 
-  // A seed sequence number with no record read since reset stands for the
-  // table that reset leaves, which is empty.
-  function automatic int unsigned seed_sources(input logic [31:0] seed_seq);
-    if (!block_records.exists(seed_seq)) return 0;
-    return int'(block_records[seed_seq].sources);
+  // The seed table as the block's own results leave it, by the table rules of
+  // the specification. Reset leaves it empty with sequence number 0.
+  function automatic void update_table(input logic [AXI_DATA_W-1:0] beat[B]);
+    int unsigned sources;
+    logic [15:0] flags;
+    sources = int'(beat[0][67:64]);
+    flags   = beat[0][63:48];
+    if (sources >= 1) begin
+      table_seq = beat[0][31:0];
+      table_sources = sources;
+    end else if (!flags[FLAG_TRACK] && !flags[FLAG_DEAD] && !flags[FLAG_ZERO] &&
+                 !flags[FLAG_DETG_LOW]) begin
+      table_seq = beat[0][31:0];
+      table_sources = 0;
+    end
   endfunction
 
-  function automatic bit seeds_match(input expected_t want);
+  // Whether the seeds the model assumed are those of the block's own table.
+  function automatic bit model_seeds(input expected_t want);
     block_record_t seed;
-    if (seed_sources(want.seed_seq) != want.seed_count) return 1'b0;
+    if (table_sources != want.seed_count) return 1'b0;
     if (want.seed_count == 0) return 1'b1;
-    seed = block_records[want.seed_seq];
+    seed = block_records[table_seq];
     for (int unsigned j = 0; j < want.seed_count; j++)
       if (seed.az[j] !== want.seed_az[j] || seed.el[j] !== want.seed_el[j]) return 1'b0;
     return 1'b1;
@@ -737,15 +569,6 @@ module fg_tb_records
     end
   endfunction
 
-  function automatic void check_track_callable(input int unsigned min_percent);
-    $display("TB_INFO track records: %0d of %0d callable, at least %0d%% required", track_callable,
-             track_checked, min_percent);
-    if (track_callable * 100 < min_percent * track_checked ||
-        (track_checked == 0 && min_percent > 0))
-      fail($sformatf("%0d of %0d track records callable, below %0d%%", track_callable,
-                     track_checked, min_percent));
-  endfunction
-
   // MEMORY RECORD
   // The memory model gives the dump beats written to the record's dump slot
   // since the slot was last freed, and whether they are exactly beats 0 to
@@ -763,10 +586,11 @@ module fg_tb_records
     int unsigned                  misses_before;
     int unsigned                  count;
     bit                           cut;
-    bit                           callable;
+    logic [31:0]                  want_seed_seq;
     logic [15:0]                  want_flags;
     errors_before = errors;
     misses_before = misses;
+    write_record(seq, beat);
     if (next_record >= expected.size()) begin
       fail($sformatf("record seq %0d read from memory, none expected", seq));
       return;
@@ -776,17 +600,28 @@ module fg_tb_records
     records_checked++;
     where = $sformatf("record seq %0d (ID %0d)", want.seq, want.dwell_id);
 
-    // seeds of a track record against the block's record of the seed dwell
-    callable = 1'b1;
+    // A track record names the seed table that the block's own earlier results
+    // leave, and its counts, sources and polarization are checked after the run
+    // on the seeds of that table.
+    want_seed_seq = want.seed_seq;
+    want_flags = want.flags;
     if (want.seed_count != SEEDS_UNCHECKED) begin
       track_checked++;
-      callable = seeds_match(want);
-      if (callable) track_callable++;
-      else
-        $display("TB_INFO seq %0d: seeds differ from the block's record of seq %0d", want.seq,
-                 want.seed_seq);
+      want_seed_seq = table_seq;
+      want_flags[FLAG_SEEDS_EMPTY] = table_sources == 0;
+      if (model_seeds(want)) begin
+        track_model_seeds++;
+      end else begin
+        $display("TB_INFO %s: seeds of the block's record of seq %0d differ from the model's",
+                 where, table_seq);
+        if (!want.checks[CHECK_CONDITIONS] &&
+            (want.checks[CHECK_COUNTS] || want.checks[CHECK_SOURCES]))
+          fail($sformatf("%s: counts and sources expected on other seeds", where));
+      end
     end
     keep_block_record(beat);
+    if (want.kind == int'(CMPL_RESULT)) update_table(beat);
+    if (want.checks[CHECK_CONDITIONS]) conditions_left++;
 
     // every bit outside the record's fields must be zero
     for (int unsigned i = 0; i < B; i++) zero_mask[i] = '1;
@@ -805,26 +640,10 @@ module fg_tb_records
     end
 
     // header
-    // On other seeds than the model assumed, the table was empty exactly when
-    // the block's record of the seed dwell has no source.
-    want_flags = want.flags;
-    if (!callable) want_flags[FLAG_SEEDS_EMPTY] = seed_sources(want.seed_seq) == 0;
     same(where, "seq", 64'(beat[0][31:0]), 64'(want.seq));
-    same(where, "seed seq", 64'(beat[SEED_BEAT][31:0]), 64'(want.seed_seq));
+    same(where, "seed seq", 64'(beat[SEED_BEAT][31:0]), 64'(want_seed_seq));
     if (want.checks[CHECK_HEADER])
       same(where, "flags", 64'(beat[0][63:48] & want.flag_mask), 64'(want_flags & want.flag_mask));
-
-    // On other seeds than the model assumed, only the flags, the seed field
-    // and the latency can be held to the model.
-    if (!callable) begin
-      if (beat[SEED_BEAT][127:32] !== '0)
-        fail($sformatf("%s: seed beat has 0x%032h in unused bits", where,
-                       beat[SEED_BEAT] & zero_mask[SEED_BEAT]));
-      if (truths.exists(next_record - 1))
-        $display("TB_INFO %s: truth not checked, the record is not callable", where);
-      if (errors == errors_before) event_seeds_empty = beat[0][48+FLAG_SEEDS_EMPTY];
-      return;
-    end
 
     if (want.checks[CHECK_HEADER]) begin
       same(where, "dwell ID", 64'(beat[0][47:32]), 64'(want.dwell_id));
@@ -857,36 +676,8 @@ module fg_tb_records
       end
     end
 
-    // counts and sources, against the model's outcome or another it accepts on its margins
-    if (alternatives.exists(next_record - 1) &&
-        (want.checks[CHECK_COUNTS] || want.checks[CHECK_SOURCES])) begin
-      int outcome;
-      int unsigned errors_base;
-      int unsigned misses_base;
-      errors_base = errors;
-      misses_base = misses;
-      outcome = -1;
-      quiet = 1'b1;
-      for (int k = 0; k <= alternatives[next_record-1].size() && outcome < 0; k++) begin
-        errors = errors_base;
-        misses = misses_base;
-        check_outcome(where, k == 0 ? want : alternatives[next_record-1][k-1],
-                      outcome_key(next_record - 1, k), beat);
-        if (errors == errors_base && misses == misses_base) outcome = k;
-      end
-      errors = errors_base;
-      misses = misses_base;
-      quiet  = 1'b0;
-      if (outcome > 0) begin
-        margin_accepts++;
-        $display("TB_INFO %s: counts and sources match the model's outcome %0d on its margins",
-                 where, outcome);
-      end else if (outcome < 0) begin
-        check_outcome(where, want, outcome_key(next_record - 1, 0), beat);
-      end
-    end else begin
-      check_outcome(where, want, outcome_key(next_record - 1, 0), beat);
-    end
+    // counts and sources
+    check_sources(where, want, beat);
 
     // eigenvalues
     if (want.checks[CHECK_EIG]) begin
@@ -901,9 +692,8 @@ module fg_tb_records
       end
     end
 
-    // polarization
-    if (want.kind == int'(CMPL_RESULT))
-      check_polar(where, next_record - 1, beat, want.checks[CHECK_POLAR]);
+    // polarization beyond the count
+    if (want.kind == int'(CMPL_RESULT)) check_polar(where, beat);
 
     // fields that must be zero
     if (want.checks[CHECK_ZERO]) begin
@@ -1063,16 +853,13 @@ module fg_tb_records
   endfunction
 
   function automatic void report();
-    string text;
-    if (alternatives.size() > 0 || margin_accepts > 0)
-      $display("TB_INFO %0d records accepted on the model's margins, %0d with other outcomes",
-               margin_accepts, alternatives.size());
+    if (conditions_left > 0)
+      $display("TB_INFO %0d results left to the condition check after the run", conditions_left);
     foreach (group_latency[group])
     $display("TB_INFO latency of configuration %0d: %0d clocks", group, group_latency[group]);
-    text = $sformatf("TB_INFO polarization: %0d sources checked, %0d", polar_checked, polar_open);
-    $display("%s accepted on an open mark, %0d held to the emitter's tilt", text, polar_truth);
     if (track_checked > 0)
-      $display("TB_INFO %0d of %0d track records callable", track_callable, track_checked);
+      $display("TB_INFO %0d track records since the last reset, %0d of them on the model's seeds",
+               track_checked, track_model_seeds);
     if (miss_limit >= 0) begin
       $display("TB_INFO %0d of %0d records missed a source, %0d allowed", misses, records_checked,
                miss_limit);
@@ -1085,6 +872,8 @@ module fg_tb_records
     foreach (exports[seq])
       if (!exports[seq].checked)
         fail($sformatf("export of seq %0d never checked, its record was never read", seq));
+    if (records_file != 0) $fclose(records_file);
+    records_file = 0;
   endfunction
 
 endmodule

@@ -1,5 +1,6 @@
+import math
 import os
-import struct
+import pickle
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -7,6 +8,10 @@ sys.path.insert(0, os.path.join(HERE, '..', 'model'))
 
 import fg_model as fm  # noqa: E402
 import gen_cases as gc  # noqa: E402
+
+# Counts, sources and polarization are checked after the simulation on the block's own
+# record, so the model's lists of outcomes are not needed.
+fm.OUTCOME_LISTS = False
 
 # REGISTER MAP
 REG = dict(
@@ -48,12 +53,14 @@ CHECK_LATENCY = 1 << 4
 CHECK_ZERO = 1 << 5
 CHECK_POLAR = 1 << 6
 CHECK_ALL = 0x7F
+CHECK_CONDITIONS = 1 << 7  # counts, sources and polarization left to the check after the run
 
 # KINDS OF THE EXPECTED LINES
-KIND_OUTCOME = 0x100  # another outcome of the record before
-KIND_REGION = 0x200  # further source points of the outcome before
-KIND_POLAR = 0x400  # polarization reference at one point of the record before
 KIND_TRUTH = 0x800  # true emitter positions of the record before
+
+# FILES OF THE CHECK AFTER THE RUN
+CONTEXT_FILE = 'contexts.pkl'
+RECORDS_FILE = 'records.txt'
 
 # SEED FIELDS OF AN EXPECTED LINE
 SEEDS_UNCHECKED = 0xFF  # seed count of a record whose seeds the testbench does not look up
@@ -193,11 +200,11 @@ class TopTest:
         self.working = dict(SPARSE_RESET)  # working values of the sparse thresholds
         self.recentre_working = [recentre_reset_word(self.build)] * 4
         self.profile_checks = False  # read the profile counter even when it is 0
-        self.unchecked = 0  # results whose counts and sources the model cannot call
-        self.on_margins = 0  # results checked against several outcomes of the model
-        self.pencils = {}  # id of a result -> (dwell, configuration, stage A, solver)
-        self.truth = {}  # id of a result -> function giving what the emitters require at a point
-        self.polar_summary = []
+        self.on_margins = 0  # results with a decision near its threshold
+        self.contexts = {}  # seq -> context of a result checked after the run
+        self.claims = {}  # seq -> polarization claim of the emitters, with its subspaces
+        self.holds = {}  # seq -> reference points that the sources are held to
+        self.miss_limit = None  # held sources allowed to miss their points, None for none
         self.export_mode = EXPORT_WRITTEN
         self.export_modes = {}  # seq -> export check, where it differs from export_mode
         self.export_errors = {}  # seq -> export-error flag that may or must be set
@@ -218,6 +225,9 @@ class TopTest:
         self.drops = 0
         self.export_modes = {}
         self.export_errors = {}
+        self.contexts = {}
+        self.claims = {}
+        self.holds = {}
         self.expect_at = len(self.script.lines)
 
     # SOFTWARE MODEL
@@ -373,31 +383,20 @@ class TopTest:
                     follow_jacobi(self.build, record, dwell, dwell_cfg)
                 self.line_of[record.seq] = dwell.end_line
                 own = checks
-                if record.margins and record.outcomes is None:
-                    # The model finds a count or a reported valley too close to
-                    # its threshold to call, so counts and sources go unchecked.
-                    own &= ~(CHECK_COUNTS | CHECK_SOURCES | CHECK_POLAR)
-                    self.unchecked += 1
-                    print('seq %d: decision near its threshold (%s), counts and sources not checked'
-                          % (record.seq, ', '.join(sorted(set(record.margins)))))
-                elif record.margins:
+                if record.margins:
                     self.on_margins += 1
-                    print('seq %d: decision near its threshold (%s), %d other outcomes accepted'
-                          % (record.seq, ', '.join(sorted(set(record.margins))),
-                             len(record.outcomes)))
+                    print('seq %d: decision near its threshold (%s)'
+                          % (record.seq, ', '.join(sorted(set(record.margins)))))
                 if own & CHECK_SOURCES and cfg is not None:
                     self.tags[record.seq] = corner_tags(record,
                                                         dwell_cfg.grids[dwell.desc.profile])
-                if not own & CHECK_SOURCES or cfg is None:
+                if own & (CHECK_COUNTS | CHECK_SOURCES | CHECK_POLAR) and cfg is not None:
+                    self.contexts[record.seq] = result_context(
+                        self.build, dwell, dwell_cfg, details[record.seq][1])
+                    own = (own & ~(CHECK_COUNTS | CHECK_SOURCES | CHECK_POLAR)) | \
+                        CHECK_CONDITIONS
+                elif cfg is None:
                     own &= ~CHECK_POLAR
-                if own & CHECK_POLAR:
-                    solver = 'eigh'
-                    if dwell.desc.sweeps < SCHEDULE_SWEEPS[self.build.name]:
-                        solver = 'open'
-                    elif dwell.desc.sweeps < CONVERGED_SWEEPS:
-                        solver = 'jacobi'
-                    self.pencils[id(record)] = (dwell, dwell_cfg, details[record.seq][1],
-                                                solver)
                 self.records.append((record, self.group_of(dwell.desc, dwell_cfg), own))
                 self.clock_budget += RESULT_CLOCKS[self.build.name]
             else:
@@ -437,10 +436,8 @@ class TopTest:
         return ' '.join(words + self.seed_words(record))
 
     def seed_words(self, record):
-        """Seed field, seed count and seeds. Only a track result lists the seeds that the
-        model assumed, for the testbench to hold against the block's own record."""
-        if record.kind & (KIND_OUTCOME | KIND_REGION):
-            return ['0', '%x' % SEEDS_UNCHECKED] + ['0'] * (2 * self.build.m_max)
+        """Seed field, seed count and seeds. A track result lists the seeds that the model
+        assumed, which the testbench prints where the block's own record differs."""
         seeds = record.seeds if record.kind == fm.CMPL_RESULT else None
         count = SEEDS_UNCHECKED if seeds is None else len(seeds)
         pairs = list(seeds or []) + [(0, 0)] * (self.build.m_max - len(seeds or []))
@@ -455,9 +452,6 @@ class TopTest:
         words = [KIND_TRUTH, len(points), tol_az, tol_el]
         words += [v for point in points for v in point]
         return [' '.join('%x' % w for w in words)]
-
-    def track_callable(self, percent):
-        self.script.add('track_callable', percent)
 
     def wait_all(self):
         count = len(self.records)
@@ -499,57 +493,33 @@ class TopTest:
             elif modes:
                 s.rdp(REG['CNT_EXPORT_SKIP'])
 
-    def outcome_lines(self, record, group, checks):
-        """Further points of each source (kind bit 9), and the other outcomes that the model
-        accepts on its margins (kind bit 8), each with its own further points."""
-        lines = []
-        outcomes = record.outcomes or []
-        if record.kind != fm.CMPL_RESULT or not checks & (CHECK_COUNTS | CHECK_SOURCES):
-            return lines
-        for index, outcome in enumerate([record] + outcomes):
-            if index:
-                other = fm.dataclasses.replace(record, kind=record.kind | KIND_OUTCOME,
-                                               sources=outcome.sources, dim=outcome.dim,
-                                               az=outcome.az, el=outcome.el,
-                                               depth_low=outcome.depth_low,
-                                               depth_high=outcome.depth_high)
-                lines.append(self.expected_line(other, group, checks))
-            regions = list(outcome.regions) if outcome.regions else []
-            for row in range(max([len(r) for r in regions] + [0])):
-                # an empty slot has its code range upside down
-                points = [r[row] if row < len(r) else (0, 0, 1, 0) for r in regions]
-                points += [(0, 0, 1, 0)] * (self.build.m_max - len(points))
-                extra = fm.dataclasses.replace(record, kind=KIND_REGION, sources=len(points),
-                                               az=[p[0] for p in points],
-                                               el=[p[1] for p in points],
-                                               depth_low=[p[2] for p in points],
-                                               depth_high=[p[3] for p in points], eig=[])
-                lines.append(self.expected_line(extra, group, checks))
-        return lines
+    def hold(self, record, points, always=False):
+        """Hold the sources of a result to reference points (az, el, code low, code high),
+        each to be matched by a reported source within the angle tolerance with its code in
+        range. Unless always is set, the hold applies only where the block reports the
+        model's own count, r and source points. Another record that the acceptance
+        conditions pass shows a decision that the bounds leave open, where the reference
+        means nothing."""
+        own = None
+        if not always:
+            own = (record.sources, record.dim,
+                   list(zip(record.az[:record.sources], record.el[:record.sources])))
+        self.holds[record.seq] = dict(points=list(points), tolerance=record.angle_tol, own=own)
 
-    def polar_lines(self, record, checks):
-        """Polarization references of every point and subspace dimension at which a source of
-        the record may be reported (kind bit 10)."""
-        if record.kind != fm.CMPL_RESULT or not checks & CHECK_POLAR:
-            return []
-        dwell, cfg, stage, solver = self.pencils[id(record)]
-        jacobi = fm.stage_a(self.build, dwell, cfg, solver='jacobi')
-        table = fm.polar_table(self.build, dwell, cfg, stage, jacobi, record, solver)
-        truth = self.truth.get(id(record))
-        if truth is not None:
-            for ref in table.values():
-                truth(ref)
-        record.polar_table = table
-        self.polar_summary.append(polar_summary(record, table))
-        lines = []
-        for key in sorted(table):
-            ref = table[key]
-            words = [KIND_POLAR, ref.dim, ref.az, ref.el, ref.tilt_low, ref.tilt_high, ref.marks,
-                     ref.open, ref.mu1_low, ref.mu1_high, ref.mu2_low, ref.mu2_high, ref.want,
-                     ref.truth_low, ref.truth_high, ref.ratio,
-                     struct.unpack('<Q', struct.pack('<d', ref.floor))[0]]
-            lines.append(' '.join('%x' % w for w in words))
-        return lines
+    def claim(self, record, details, cfg, emitters, kind, tolerance):
+        """Hold the polarization of a result's sources to its emitters (see claim_ref), at
+        the points the block reports, with the subspace of every dimension the model allows."""
+        dwell, a, _ = details[record.seq]
+        dwell_cfg = fm.config_of(cfg, dwell)
+        jac = fm.stage_a(self.build, dwell, dwell_cfg, solver='jacobi')
+        try:
+            variants = fm.subspace_variants(self.build, dwell.desc, dwell_cfg.thresh, a, jac)
+        except fm.Uncallable:
+            variants = [(a.ranked, a.sub, jac.sub)]
+        subspaces = [(ranked.dim, sub) for ranked, sub, _ in variants]
+        self.claims[record.seq] = dict(kind=kind, tolerance=tolerance, emitters=list(emitters),
+                                       subspaces=subspaces, rho=dwell.desc.rho,
+                                       thresh=dwell_cfg.thresh)
 
     # EXPORTS
     def exported(self):
@@ -580,10 +550,6 @@ class TopTest:
         with open(os.path.join(self.work, name), 'w') as handle:
             for record, group, checks in self.records:
                 handle.write(self.expected_line(record, group, checks) + '\n')
-                for line in self.outcome_lines(record, group, checks):
-                    handle.write(line + '\n')
-                for line in self.polar_lines(record, checks):
-                    handle.write(line + '\n')
                 for line in self.truth_lines(record):
                     handle.write(line + '\n')
         self.script.lines.insert(self.expect_at, 'expect ' + name)
@@ -591,11 +557,20 @@ class TopTest:
             exports = name.replace('expected', 'exports')
             self.save_exports(exports)
             self.script.lines.insert(self.expect_at + 1, 'exports ' + exports)
-        checked = sum(n for n, _, _ in self.polar_summary)
-        print('polarization: %d sources of %d results checked, %d reference points, %d of them '
-              'with an open mark' % (checked, len(self.polar_summary),
-                                     sum(p for _, p, _ in self.polar_summary),
-                                     sum(o for _, _, o in self.polar_summary)))
+        self.save_contexts()
+
+    def save_contexts(self):
+        """Contexts of the results checked after the run, by sequence number, with the
+        number of records the testbench must read after its last reset."""
+        with open(os.path.join(self.work, CONTEXT_FILE), 'wb') as handle:
+            pickle.dump(dict(build=self.build.name, records=len(self.records),
+                             contexts=self.contexts, claims=self.claims, holds=self.holds,
+                             miss_limit=self.miss_limit), handle)
+        print('condition check: %d of %d results, %d of them with sources held to a '
+              'reference, %d with a polarization claim'
+              % (len(self.contexts), sum(1 for r, _, _ in self.records
+                                         if r.kind == fm.CMPL_RESULT), len(self.holds),
+                 len(self.claims)))
 
     def save(self):
         self.save_expected('expected.txt')
@@ -607,17 +582,133 @@ class TopTest:
               % (test_name(self.work), len(self.beats), len(self.records), self.clock_budget))
 
 
-def polar_summary(record, table):
-    """Sources, reference points and points with an open mark of one result, after printing
-    the model's own polarization of each source."""
-    for index, (tilt, marks, mu1, mu2) in enumerate(record.polar):
-        ref = table.get((record.dim, record.az[index], record.el[index]))
-        allowed = '' if ref is None else ', tilt %d to %d, open marks %d' % (
-            ref.tilt_low, ref.tilt_high, ref.open)
-        print('seq %d source %d (%d, %d): tilt %d, marks %d, mu codes 0x%04x 0x%04x%s'
-              % (record.seq, index, record.az[index], record.el[index], tilt, marks, mu1, mu2,
-                 allowed))
-    return record.sources, len(table), sum(1 for ref in table.values() if ref.open)
+def result_context(build, dwell, cfg, a):
+    """Context of the acceptance conditions of one result."""
+    import fg_accept
+    jac = fm.stage_a(build, dwell, cfg, solver='jacobi')
+    return fg_accept.result_context(build, dwell, cfg, a, jac)
+
+
+# POLARIZATION CLAIMS
+def direction(az, el):
+    az, el = math.radians(az), math.radians(el)
+    return fm.np.array([math.cos(el) * math.cos(az), math.cos(el) * math.sin(az), math.sin(el)])
+
+
+def separation(az, el, emitter):
+    """Angle between a grid point and an emitter, in degrees."""
+    first = direction(az / 100.0, el / 100.0)
+    second = direction(emitter.az, emitter.el)
+    return math.degrees(math.acos(max(-1.0, min(1.0, float(first @ second)))))
+
+
+def nearest_emitter(emitters, ref):
+    return min(emitters, key=lambda e: separation(ref.az, ref.el, e))
+
+
+def claim_holds(kind, emitter):
+    """A linear claim holds only linear emitters."""
+    return kind != 'linear' or emitter.eta in (0.0, 180.0)
+
+
+def claim_tilt(kind, emitter, ref):
+    if kind == 'linear':
+        return fm.true_tilt(emitter, ref.az, ref.el)
+    if kind == 'major':
+        return fm.major_axis_tilt(emitter)
+    return fm.dominant_tilt(emitter)
+
+
+def claim_ref(ref, emitters, kind, tolerance):
+    """Mark what the emitters require of the polarization at a reference point, and say
+    whether the point is held to them.
+
+    linear: the tilt of the nearest emitter in the frame of the point; major: the major axis
+    of its ellipse; dominant: the tilt of its dominant component; marked: at least one mark.
+    A point where the model is surely determined and within the tolerance of the emitter is
+    held to the emitter as well, and so is a point whose marks are open, where the block may
+    mark the source instead. A point where the model surely marks must be marked."""
+    if kind == 'marked':
+        if ref.marks & ~ref.open:
+            ref.want = fm.WANT_MARKED
+            return True
+        return False
+    emitter = nearest_emitter(emitters, ref)
+    if ref.marks & ~ref.open or not claim_holds(kind, emitter):
+        return False
+    centre = 100.0 * claim_tilt(kind, emitter, ref)
+    if fm.tilt_distance(ref.tilt, centre) > 100.0 * tolerance:
+        return False
+    width = 100.0 * tolerance + (ref.tilt_high - ref.tilt_low) % fm.TILT_UNITS / 2.0
+    ref.want = fm.WANT_NEAR if ref.marks or ref.open else fm.WANT_TRUTH
+    ref.truth_low = int(math.ceil(centre - width)) % fm.TILT_UNITS
+    ref.truth_high = int(math.floor(centre + width)) % fm.TILT_UNITS
+    return True
+
+
+def truth_problems(ref, word):
+    """Problems of one polarization field against what the emitters require at its point."""
+    tilt, marks = word & 0xFFFF, (word >> 16) & fm.MARKS_ALL
+    problems = []
+    if ref.want == fm.WANT_TRUTH and marks:
+        problems.append('marks %d, the emitter must be determined' % marks)
+    if ref.want in (fm.WANT_TRUTH, fm.WANT_NEAR) and not marks and \
+            not fm.on_arc(tilt, ref.truth_low, ref.truth_high):
+        problems.append('tilt %d, the emitter gives %d to %d'
+                        % (tilt, ref.truth_low, ref.truth_high))
+    if ref.want == fm.WANT_MARKED and not marks:
+        problems.append('tilt %d determined, the emitter must be marked' % tilt)
+    return problems
+
+
+def hold_problems(hold, record):
+    """Problems and misses of a decoded record against a hold, and whether it applied."""
+    count = record['sources']
+    reported = list(zip(record['az'][:count], record['el'][:count]))
+    if hold['own'] is not None and hold['own'] != (count, record['dim'], reported):
+        return [], [], False
+    problems, misses = [], []
+    tolerance = hold['tolerance']
+    free = list(range(count))
+    for index, (az, el, low, high) in enumerate(hold['points']):
+        near = [m for m in free if fm.angle_distance(record['az'][m], az) <= tolerance and
+                abs(record['el'][m] - el) <= tolerance]
+        inside = [m for m in near if low <= record['depth'][m] <= high]
+        if inside:
+            free.remove(inside[0])
+        elif near:
+            free.remove(near[0])
+            problems.append('source %d code 0x%08x at (%d, %d), expected 0x%08x to 0x%08x'
+                            % (near[0], record['depth'][near[0]], record['az'][near[0]],
+                               record['el'][near[0]], low, high))
+        else:
+            misses.append('no source within %d of (%d, %d)' % (tolerance, az, el))
+    return problems, misses, True
+
+
+def claim_problems(build, claim, record):
+    """Problems of the reported sources of a decoded record against a polarization claim.
+    A source passes when one subspace of the record's dimension gives no problem."""
+    problems = []
+    subspaces = [sub for dim, sub in claim['subspaces'] if dim == record['dim']]
+    for m in range(min(record['sources'], build.m_max)):
+        point = (record['az'][m], record['el'][m])
+        if not subspaces:
+            problems.append('source %d: the model allows no subspace of r %d'
+                            % (m, record['dim']))
+            continue
+        found = []
+        for sub in subspaces:
+            ref = fm.polar_refs(build, sub, record['dim'], claim['rho'], claim['thresh'],
+                                [point])[0]
+            claim_ref(ref, claim['emitters'], claim['kind'], claim['tolerance'])
+            found.append(truth_problems(ref, record['polar'][m]))
+            if not found[-1]:
+                break
+        if found[-1]:
+            problems += ['source %d at (%d, %d): %s' % (m, point[0], point[1], text)
+                         for text in found[-1]]
+    return problems
 
 
 def refine_result(build):

@@ -48,21 +48,15 @@ def describe(valleys, count):
 
 
 def expect_float64(test, records, details, cfg, keep_model=()):
-    """Replace the angles of every reported source by the float64 model's estimate, with the
-    code range of the specification's spectrum around it. Dwells in keep_model keep the
-    model's own sources, for a run whose miss the float64 model shares."""
+    """Hold every source to the float64 model's estimate, with the code range of the
+    specification's spectrum around it, where the block reports the model's own sources
+    (ft.TopTest.hold), and put the estimate in place of the model's point. Dwells in
+    keep_model are left to the acceptance conditions, for a run whose miss the float64
+    model shares."""
     build = test.build
     for record in records:
         if record.kind != fm.CMPL_RESULT:
             continue
-        if record.margins and record.outcomes is None:
-            raise SystemExit('seq %d: decision near its threshold (%s)'
-                             % (record.seq, ', '.join(record.margins)))
-        # Where the model's own decision is open, its outcomes are accepted beside the
-        # float64 model's estimate.
-        own = fm.Outcome(record.sources, record.dim, list(record.az), list(record.el),
-                         list(record.depth_low), list(record.depth_high), record.regions)
-        others = [own] + list(record.outcomes) if record.margins else []
         dwell, stage, search = details[record.seq]
         grid = cfg.grids[dwell.desc.profile]
         reference = float_sources(build, cfg, dwell)
@@ -71,20 +65,18 @@ def expect_float64(test, records, details, cfg, keep_model=()):
                  describe(reference, record.sources)))
         if record.seq in keep_model:
             continue
-        record.regions = []
-        record.outcomes = others
-        if others:
-            print('seq %d: open decision (%s), %d outcomes of the model accepted beside the '
-                  'float64 model' % (record.seq, ', '.join(record.margins), len(others)))
         if len(reference) < record.sources:
             raise SystemExit('seq %d: the float64 model has %d valleys for %d sources'
                              % (record.seq, len(reference), record.sources))
         jacobi = fm.stage_a(build, dwell, cfg, solver='jacobi')
-        for index in range(record.sources):
-            valley = reference[index]
-            record.az[index], record.el[index] = valley.az, valley.el
+        points = []
+        for valley in reference[:record.sources]:
             low, high = fm.neighbourhood_range(build, [stage.sub, jacobi.sub], dwell.desc.rho,
                                                grid, valley.az, valley.el, 'ref')
+            points.append((valley.az, valley.el, low, high))
+        test.hold(record, points)
+        for index, (az, el, low, high) in enumerate(points):
+            record.az[index], record.el[index] = az, el
             record.depth_low[index], record.depth_high[index] = low, high
 
 

@@ -89,9 +89,9 @@ def latency_dwell(work, chosen):
 
 def require_checked(test, target):
     results = sum(1 for r, _, _ in test.records if r.kind == fm.CMPL_RESULT)
-    checked = results - test.unchecked
-    print('%d of %d results have counts and sources checked, %d of them against several '
-          'outcomes of the model (at least %d required)'
+    checked = len(test.contexts)
+    print('%d of %d results have counts and sources checked, %d of them with a decision '
+          'near its threshold (at least %d required)'
           % (checked, results, test.on_margins, target))
     # A shortfall fails the simulation rather than the generator, so that the latency of
     # every dwell is still measured.
@@ -132,13 +132,10 @@ def paper_accuracy(work, trials=100):
         dwell = test.details[record.seq][0]
         fine, _ = accuracy.float_estimate(build, cfg, dwell.desc, dwell.re, dwell.im)
         reference = (fine[0].az, fine[0].el)
-        for outcome in [record] + list(record.outcomes or []):
-            if outcome.sources:
-                outcome.az[0], outcome.el[0] = reference
-                outcome.depth_low[0], outcome.depth_high[0] = 0, fm.PCODE_MAX
-            outcome.regions = []
+        test.hold(record, [reference + (0, fm.PCODE_MAX)] if record.sources else [],
+                  always=True)
     require_checked(test, trials)
-    test.script.lines.insert(0, 'misses %d' % PAPER_MISSES)
+    test.miss_limit = PAPER_MISSES
     test.save()
 
 

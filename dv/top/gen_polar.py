@@ -84,15 +84,16 @@ class PolarTest:
         test.ring(4)
         test.reader(True)
         records, details, _ = test.run_case(self.stream.beats, self.stream.descriptors, self.cfg)
+        claims = []
         for record, (emitters, claim, tolerance) in zip(records, self.claims):
             if record.kind != fm.CMPL_RESULT:
                 raise SystemExit('seq %d is not a result' % record.seq)
-            if record.outcomes is None:
-                raise SystemExit('seq %d cannot be called' % record.seq)
             if record.sources != len(emitters):
                 raise SystemExit('seq %d reports %d sources for %d emitters'
                                  % (record.seq, record.sources, len(emitters)))
-            test.truth[id(record)] = Claim(record, emitters, claim, tolerance)
+            test.claim(record, details, self.cfg, emitters, claim, tolerance)
+            claims.append(Claim(self.build, record, details, self.cfg, emitters, claim,
+                                tolerance))
         test.wait_all()
         test.final_checks()
         # Every dwell has the profile and sweep count of the first, so one latency holds.
@@ -100,78 +101,48 @@ class PolarTest:
         test.script.rd(REG['LATENCY'], fm.latency(self.build, self.cfg.grids[desc.profile],
                                                   desc.sweeps))
         test.save()
-        for claim in test.truth.values():
+        for claim in claims:
             claim.report()
 
 
-def separation(az, el, emitter):
-    """Angle between a grid point and an emitter, in degrees."""
-    first = direction(az / 100.0, el / 100.0)
-    second = direction(emitter.az, emitter.el)
-    return math.degrees(math.acos(max(-1.0, min(1.0, float(first @ second)))))
-
-
-def direction(az, el):
-    az, el = math.radians(az), math.radians(el)
-    return fm.np.array([math.cos(el) * math.cos(az), math.cos(el) * math.sin(az), math.sin(el)])
-
-
 class Claim:
-    """What the emitters of a dwell require of the polarization at a reference point.
+    """What the emitters of a dwell require of the polarization (ft.claim_ref), at the
+    model's own point of every source. Each must be held to the emitters, or the dwell does
+    not test the claim. A mark that the bounds leave open is only held to the block's own
+    codes, so a marked claim needs the model's own marks alone."""
 
-    linear: the tilt of the nearest emitter in the frame of the point; major: the major axis
-    of its ellipse; dominant: the tilt of its dominant component; marked: at least one mark.
-    A point where the model is surely determined and within the tolerance of the emitter is
-    held to the emitter as well, and so is a point whose marks are open, where the block may
-    mark the source instead. A point where the model surely marks must be marked.
-    The model's own point of every source must be such a point, or the dwell does not test
-    the claim. A mark that the bounds leave open is only held to the block's own codes, so
-    a marked claim needs the model's own marks alone."""
-
-    def __init__(self, record, emitters, kind, tolerance):
+    def __init__(self, build, record, details, cfg, emitters, kind, tolerance):
         self.record = record
         self.emitters = emitters
         self.kind = kind
         self.tolerance = tolerance
         self.tied = 0  # reference points held to an emitter
         self.points = 0
+        dwell, a, _ = details[record.seq]
+        dwell_cfg = fm.config_of(cfg, dwell)
+        points = list(zip(record.az[:record.sources], record.el[:record.sources]))
+        refs = fm.polar_refs(build, a.sub, record.dim, dwell.desc.rho,
+                             dwell_cfg.thresh, points)
+        self.table = {(ref.dim, ref.az, ref.el): ref for ref in refs}
+        for ref in refs:
+            self(ref)
 
     def nearest(self, ref):
-        return min(self.emitters, key=lambda e: separation(ref.az, ref.el, e))
+        return ft.nearest_emitter(self.emitters, ref)
 
     def holds(self, emitter):
-        """A linear claim holds only linear emitters."""
-        return self.kind != 'linear' or emitter.eta in (0.0, 180.0)
+        return ft.claim_holds(self.kind, emitter)
 
     def truth(self, ref):
-        emitter = self.nearest(ref)
-        if self.kind == 'linear':
-            return fm.true_tilt(emitter, ref.az, ref.el)
-        if self.kind == 'major':
-            return fm.major_axis_tilt(emitter)
-        return fm.dominant_tilt(emitter)
+        return ft.claim_tilt(self.kind, self.nearest(ref), ref)
 
     def __call__(self, ref):
         self.points += 1
-        if self.kind == 'marked':
-            if ref.marks & ~ref.open:
-                ref.want = fm.WANT_MARKED
-                self.tied += 1
-            return
-        if ref.marks & ~ref.open or not self.holds(self.nearest(ref)):
-            return
-        centre = 100.0 * self.truth(ref)
-        if fm.tilt_distance(ref.tilt, centre) > 100.0 * self.tolerance:
-            return
-        width = 100.0 * self.tolerance + (ref.tilt_high - ref.tilt_low) % fm.TILT_UNITS / 2.0
-        ref.want = fm.WANT_NEAR if ref.marks or ref.open else fm.WANT_TRUTH
-        ref.truth_low = int(math.ceil(centre - width)) % fm.TILT_UNITS
-        ref.truth_high = int(math.floor(centre + width)) % fm.TILT_UNITS
-        self.tied += 1
+        self.tied += ft.claim_ref(ref, self.emitters, self.kind, self.tolerance)
 
     def report(self):
         record = self.record
-        table = record.polar_table
+        table = self.table
         for index in range(record.sources):
             ref = table[(record.dim, record.az[index], record.el[index])]
             emitter = self.nearest(ref)

@@ -23,8 +23,6 @@ EXPORT_SEED = 2  # seed offset of the export bits' own generator
 TRACK_SEED = 3  # seed offset of the track bits and the track dwells' own generator
 RECENTRE_SEED = 4  # seed word of the re-centre sizes' own generator
 TRACK_SHARE = 0.45  # track dwells among the dwells without a dump
-TRACK_CALLABLE = 90  # least share of track results whose seeds the block must confirm
-SEED_RETRIES = 4
 READ_CLOCKS = 1500  # a record from its commit to the reader's tail write past it
 DRAIN_CLOCKS = 4000  # an export from its handoff to its last write response
 WIDE_DECIM = 16  # decimation above this is drawn with a short dwell
@@ -603,17 +601,7 @@ def emit(work, plan):
     build = plan.build
     descriptors, pushes = descriptors_in_order(plan)
     sets = set_list(plan, descriptors, pushes)
-    # A track dwell whose seed field the model cannot fix runs as a search instead.
-    for _ in range(SEED_RETRIES):
-        records, details, trace, events, flush, dwells = model_run(plan, descriptors, sets)
-        unsure = open_seed_fields(records)
-        if not unsure:
-            break
-        print('seq %s: seed field open, run as searches' % ', '.join(str(s) for s in unsure))
-        for seq in unsure:
-            descriptors[seq].track = 0
-    else:
-        raise SystemExit('seed fields stay open')
+    records, details, trace, events, flush, dwells = model_run(plan, descriptors, sets)
     for record in records:
         if 'stage timing' in record.margins:
             raise SystemExit('seq %d: stage handoff close to its decision' % record.seq)
@@ -699,7 +687,6 @@ def emit(work, plan):
          ((1 << ft.ERROR_BITS['PUSH_RANGE']) if plan.refused else 0), bits)
     s.add('check_bus_error')
     s.add('irq', 1)
-    test.track_callable(TRACK_CALLABLE)
     print('dwells flagged by beats they skip: %d, flagged beats outside every dwell: %d'
           % skipped_flags(dwells, trace, sets))
     reach(build, records, details)
@@ -787,28 +774,6 @@ def model_run(plan, descriptors, sets):
     if len(records) != len(descriptors):
         raise SystemExit('%d records for %d descriptors' % (len(records), len(descriptors)))
     return records, details, trace, events, flush, dwells
-
-
-def open_seed_fields(records):
-    """Track results whose seed field the model cannot fix, because the result that last
-    wrote the table may also have left it as it was: a track result that may or may not
-    find a source, or one the model cannot call."""
-    unsure = False
-    found = []
-    for record in records:
-        if record.kind != fm.CMPL_RESULT:
-            continue
-        if record.seeds is not None and unsure:
-            found.append(record.seq)
-        counts = {record.sources} | {o.sources for o in record.outcomes or []}
-        if record.seeds is not None:
-            if record.outcomes is None or (0 in counts and len(counts) > 1):
-                unsure = True
-            elif 0 not in counts:
-                unsure = False
-        elif not record.flags & fm.SEED_KEEP_FLAGS:
-            unsure = False
-    return found
 
 
 def track_summary(records):

@@ -232,24 +232,9 @@ def tracked(record, seed_seq, count=None):
         record.seed_seq == seed_seq and (count is None or record.sources == count)
 
 
-def callable_share(records):
-    """Least share of track results, in percent, that the testbench must be able to call:
-    those whose seed record has no other outcome within the model's bounds, so that the
-    block's record of it must hold exactly the seeds the model assumed."""
-    by_seq = {r.seq: r for r in records}
-    tracks = [r for r in records if r.kind == RESULT and r.seeds is not None]
-    sure = 0
-    for record in tracks:
-        seed = by_seq.get(record.seed_seq)
-        if not record.seeds or (seed is not None and seed.outcomes == []):
-            sure += 1
-    return 100 * sure // max(1, len(tracks))
-
-
 def close(test, records):
     test.wait_all()
     test.final_checks()
-    test.track_callable(callable_share(records))
     test.save()
 
 
@@ -432,7 +417,6 @@ def empty(work):
     require(tracked(records[11], 8, 1), 'the track after the overruns')
     after.wait_all()
     after.final_checks()
-    after.track_callable(callable_share(records))
     s.rd(REG['CNT_PUSH_REFUSED'], 1)
     s.rd(REG['ERROR'], 1 << ft.ERROR_BITS['PUSH_RANGE'], 1 << ft.ERROR_BITS['PUSH_RANGE'])
     s.rd(REG['IRQ_STATUS'], 1 << ft.IRQ_BITS['PUSH'], 1 << ft.IRQ_BITS['PUSH'])
@@ -470,7 +454,6 @@ def back_to_back(work):
     total = fm.latency(build, cfg.grids[0], 6, track=True)
     test.script.rd(REG['LATENCY'], total)
     test.final_checks()
-    test.track_callable(callable_share(records))
     print('track latency %d clocks' % total)
     test.save()
 
