@@ -219,11 +219,18 @@ def coarse_entries(build, grid, ranges):
     for region, _, region_high in certain_regions(low, high, possible, interior,
                                                   grid.full_circle):
         # The region's lowest valley is below every other point of the region.
-        below = np.count_nonzero(possible & ~region & (low <= region_high))
-        if below < build.m_max:
+        if valley_bound(possible & ~region & (low <= region_high)) < build.m_max:
             groups.append([(int(columns[i]), int(rows[j]))
                            for i, j in zip(*np.nonzero(region & possible))])
     return entries, groups
+
+
+def valley_bound(mask):
+    """Most valleys that the points of a mask can hold. Two valleys never touch, so a block
+    of 2 x 2 points holds one at most."""
+    i, j = np.nonzero(mask)
+    return min(len(set(zip(((i + shift_i) // 2).tolist(), ((j + shift_j) // 2).tolist())))
+               for shift_i in (0, 1) for shift_j in (0, 1))
 
 
 def middle_centres(grid, entry, ranges):
