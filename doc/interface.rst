@@ -1463,22 +1463,23 @@ window's inner edges and below a zenith row when the low end of every point
 around the set is above the lowest high end within it, because the lowest
 point of the set is then below all its neighbours. Its code lies between the
 lowest low end and the lowest high end of the set. A coarse valley certainly
-exists in the same way, and it is certainly a list entry when fewer than
-``M_MAX`` possible coarse valleys outside its set have a low end at or below
-that high end. A window certainly runs when it is the fine window of a seed
-``i < C``, or the fine window of such an entry, where the set of fine points
-must lie off the inner edges of every window that any point of the entry's
-set (or of its middle windows) places. A re-centre window certainly runs
-when its fine window does and the ranges leave its trigger and ``E`` no
-choice.
+exists in the same way, and it is certainly a list entry when the possible
+coarse valleys outside its set whose low end is at or below that high end hold
+fewer than ``M_MAX`` valleys. Two valleys never touch, so a block of 2 x 2
+points holds one at most. A window certainly runs when it is the fine window
+of a seed ``i < C``, or the fine window of such an entry, where the set of
+fine points must lie off the inner edges of every window that any point of
+the entry's set (or of its middle windows) places. A re-centre window
+certainly runs when its fine window is the only one that its entry can place
+and the ranges leave its trigger and ``E`` no choice.
 
-Below six sweeps the specification bounds neither the eigenvalues nor the
-codes. The subspaces are then those of the model's Jacobi solver at the
-dwell's sweep count, the positions are held to its code ranges, and the codes
-themselves are not held (a reported source is taken at the low end of its
-point's range). Below the fewest sweeps at which that solver meets the
-eigenvalue bound, only the elevation mark and the polarization rules that
-need no reference are held.
+Below six sweeps the block is held to the model's Jacobi solver at the
+dwell's sweep count instead of its own eigensolver. Its subspaces give the
+code ranges, the positions are held to them, and the codes themselves are not
+held (a reported source is taken at the low end of its point's range wherever
+a condition compares its code). Below the fewest sweeps at which that solver
+meets the eigenvalue bound, only the elevation mark and the polarization rules
+that need no reference are held.
 
 The conditions are necessary, not sufficient, and each is tested on its own.
 The wrong records that they can pass are listed in the reference model's note

@@ -294,8 +294,10 @@ built:
   end at or below ``h`` (8-connected, across the seam on a full-circle coarse
   grid) and keeps the set when none of its points is on an inner edge or in a
   zenith row. The lowest point of such a set is below every point around it.
-* A coarse set is certainly an entry when fewer than ``M_MAX`` possible coarse
-  valleys outside it have a low end at or below its high end. Its fine sets
+* A coarse set is certainly an entry when the possible coarse valleys outside
+  it with a low end at or below its high end hold fewer than ``M_MAX`` valleys
+  at most (``valley_bound``, one per block of 2 x 2 points, the least over the
+  four alignments of the blocks). Its fine sets
   are those of the first window it may place that lie off the inner edges of
   every other window it may place. A track dwell's windows on the seeds
   ``i < C`` certainly run. A re-centre window certainly runs when its fine
