@@ -278,13 +278,15 @@ built:
 
 * Code ranges come from ``code_ranges`` over the model's eigensolver and its
   Jacobi solver at the dwell's sweep count, once per lattice point (the
-  ``Ranges`` cache), in one vectorized call per window.
+  ``Ranges`` cache). The coarse grid and all fine windows are evaluated in
+  one call each. A re-centre window is evaluated only where it certainly
+  runs, and otherwise only at the points that a reported source needs.
 * The coarse grid gives the possible entries, every point that can be a valley
   and that fewer than ``M_MAX`` sure coarse valleys lie certainly below. Each
   entry places its fine window, or with the middle pass one fine window per
   point of its middle window that can be the lowest. Each fine window places
-  a re-centre window on every ``E`` of ``recentre_choices``. Every window is
-  evaluated once (``plan_windows``).
+  a re-centre window on every ``E`` of ``recentre_choices``
+  (``plan_windows``).
 * A source passes the placement rule in any of these windows where its point
   is off the inner edges, keeps the zenith rule, holds the source's code in its
   own range, and has no neighbour whose high end is below that code (on an
@@ -296,11 +298,10 @@ built:
   zenith row. The lowest point of such a set is below every point around it.
 * A coarse set is certainly an entry when the possible coarse valleys outside
   it with a low end at or below its high end hold fewer than ``M_MAX`` valleys
-  at most (``valley_bound``, one per block of 2 x 2 points, the least over the
-  four alignments of the blocks). Its fine sets
-  are those of the first window it may place that lie off the inner edges of
-  every other window it may place. A track dwell's windows on the seeds
-  ``i < C`` certainly run. A re-centre window certainly runs when its fine
+  (``valley_bound``, one per block of 2 x 2 points, the least over the four
+  alignments of the blocks). Its fine sets are those of the first window it
+  may place that lie off the inner edges of every other window it may place.
+  A track dwell's windows on the seeds ``i < C`` certainly run. A re-centre window certainly runs when its fine
   window is the only one of its entry and ``recentre_choices`` gives one ``E``
   and a sure trigger.
 * A certain set with no reported source in it is excused by a reported source
@@ -320,12 +321,11 @@ Below four sweeps in the small build and five in the large one the
 polarization has no reference, and only the elevation mark, the marks that the
 codes force, a zero tilt on a marked source and the zero bits are held.
 
-On the large build's target configuration (180 x 46 coarse points, six
-41 x 41 fine windows, re-centre windows of 63 x 7) one record checks in about
-1.5 s with four emitters and with a fixed count of four on noise alone, and
-in about 3 s with an emitter at 3 degrees elevation, whose open re-centre
-placements give over 800 windows (the self-tests in
-``dv/model/test_accept.py``, which fail above 30 s).
+The self-tests (``make test``, ``model_accept``) time one record of the large
+build's target configuration (180 x 46 coarse points, six 41 x 41 fine
+windows, re-centre windows of 63 x 7) in four cases and fail above 30 s. The
+slowest is five emitters near the zenith, where every fine window allows many
+placements of ``E``. The seconds of each case are in the test's log.
 
 The conditions are necessary, not sufficient. These wrong records can pass:
 
@@ -343,8 +343,7 @@ The conditions are necessary, not sufficient. These wrong records can pass:
   low points reaches, of a re-centre window whose trigger or ``E`` is open, or
   of a middle pass with more than one possible centre. With noise alone, or
   where many coarse valleys have overlapping ranges, nothing may be certain,
-  and then any ``M`` up to the limit passes in automatic mode, and any ``M``
-  up to it with a fixed count.
+  and then any ``M`` up to the limit passes.
 * A certain valley left out although the reported source within its
   separation, or the limit, would in fact have come after it in the merge,
   because a code that can be lower is enough to excuse it.
@@ -352,6 +351,8 @@ The conditions are necessary, not sufficient. These wrong records can pass:
   solver's ranges, in the right order. Below four sweeps in the small build
   and five in the large one, any tilt, ratio and spread mark and ``mu``
   codes that agree with each other.
+* A track record whose windows follow a wrong seed record of the block, since
+  the seeds are taken from the block's own record of the seed dwell.
 * Any header, flag, eigenvalue or timing field. The noise-form flag is not
   matched with the subspace that passed.
 
