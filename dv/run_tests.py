@@ -301,14 +301,15 @@ def shared_stimulus(test, folder, work, log, timeout):
     return 0, cpu
 
 
-def run_one(test, sim, build_root, timeout, shared=(), stimulus=None):
+def run_one(test, sim, build_root, timeout, shared=(), stimulus=None, check=True):
     """Generate the stimulus, simulate one test, and check its results' counts, sources
     and polarization on the records it read where the generator left their contexts.
 
     Returns whether it passed, why not, its log and the CPU seconds it took.
     shared holds the simulator words that keep its compile in a folder that
     other tests of the same top reuse. With a stimulus folder, the generator
-    output is taken from there, where another runner may have left it.
+    output is taken from there, where another runner may have left it. Without
+    check the results are not checked after the run.
     """
     timeout = test.get('timeout') or timeout  # a manifest's own limit wins
     work = os.path.abspath(os.path.join(build_root, test['name']))
@@ -354,7 +355,7 @@ def run_one(test, sim, build_root, timeout, shared=(), stimulus=None):
         return False, 'no pass line', log_path, cpu
     if seen['failed']:
         return False, 'fail line', log_path, cpu
-    if os.path.exists(os.path.join(work, CONTEXT_FILE)):
+    if check and os.path.exists(os.path.join(work, CONTEXT_FILE)):
         with open(log_path, 'a') as log:
             returncode, _, used = run_logged([sys.executable, CHECK_SCRIPT, work], work, log,
                                              timeout, SCRIPT_ENV)

@@ -162,13 +162,14 @@ def run_test(test, binary, build_root, known, stimulus):
     shutil.rmtree(os.path.dirname(data), ignore_errors=True)
     # The shared runner adds +work and the plusargs, applies the pass rule and
     # bounds time and log size. The binary has no random register start, so a
-    # test that asks for one runs from the binary's own start state.
+    # test that asks for one runs from the binary's own start state. The check
+    # of results after the run belongs to the test run and is left out here.
     template = shlex.quote(binary) + ' +verilator+coverage+file+{work}/coverage.dat'
     began = time.time()
     cpu = 0.0
     try:
         _, why, log_path, cpu = run_one(dict(test, init=None), template, run_root, TEST_TIMEOUT,
-                                        stimulus=stimulus)
+                                        stimulus=stimulus, check=False)
         with open(log_path, errors='replace') as log:
             if not why and re.search(r'^%Error', log.read(), re.MULTILINE):
                 why = 'error line'

@@ -181,7 +181,7 @@ def handoff_test(work, steps, dwell_id):
     if kinds != [step.kind for step in steps]:
         raise SystemExit('the model gives %s' % kinds)
     for record in records:
-        if 'stage timing' in record.margins or (record.margins and record.outcomes is None):
+        if 'stage timing' in record.margins:
             raise SystemExit('seq %d lies near a decision (%s)'
                              % (record.seq, ', '.join(record.margins)))
 

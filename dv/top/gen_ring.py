@@ -54,10 +54,10 @@ def write_dump(test, cfg, details, seq, beats=None):
 
 
 def callable_records(records):
-    """Stop when the model cannot call a record or a stage handoff lies near its
-    decision. Other outcomes on the model's margins go to the checker."""
+    """Stop when a stage handoff lies near its decision. Decisions of the estimate near
+    their thresholds are left to the check after the run."""
     for record in records:
-        if 'stage timing' in record.margins or (record.margins and record.outcomes is None):
+        if 'stage timing' in record.margins:
             raise SystemExit('seq %d lies near a decision (%s)'
                              % (record.seq, ', '.join(record.margins)))
 
