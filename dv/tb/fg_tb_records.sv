@@ -23,7 +23,7 @@ module fg_tb_records
   localparam int unsigned CHECK_LATENCY = 4;
   localparam int unsigned CHECK_ZERO = 5;  // every field not checked above is zero
   localparam int unsigned CHECK_POLAR = 6;  // zero polarization fields beyond M
-  localparam int unsigned CHECK_CONDITIONS = 7;  // counts, sources and polarization checked after the run
+  localparam int unsigned CHECK_CONDITIONS = 7;  // M, r, sources and polarization after the run
 
   // KINDS OF EXPECTED LINES
   localparam int unsigned KIND_TRUTH = 11;  // true emitter positions of the record before
@@ -102,7 +102,7 @@ module fg_tb_records
   int unsigned table_sources = 0;
   int unsigned track_checked = 0;  // track records, since reset
   int unsigned track_model_seeds = 0;  // of them, on the seeds the model assumed
-  int unsigned conditions_left = 0;  // results whose counts, sources and polarization are checked after the run
+  int unsigned conditions_left = 0;  // results left to the check after the run
   int records_file = 0;  // every record read, for the check after the run
   int unsigned next_record = 0;  // next expected record to be read from memory
   int unsigned next_strobe = 0;  // next expected record to commit

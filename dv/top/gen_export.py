@@ -8,7 +8,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fg_top as ft  # noqa: E402
 from fg_top import fm, REG  # noqa: E402
 from gen_dwells import SPACING, lines, stage_timing  # noqa: E402
-from gen_ring import EMITTERS, callable_records, dump_stride, levels, write_dump  # noqa: E402
+from gen_ring import EMITTERS, clear_handoffs, dump_stride, levels, write_dump  # noqa: E402
 
 SEEDS = {'small': 1300, 'large': 1400}
 IDENT = 0x900
@@ -56,7 +56,7 @@ def plan_kinds(records, want):
     kinds = [r.kind for r in records]
     if kinds != want:
         raise SystemExit('records %s, planned %s' % (kinds, want))
-    callable_records(records)
+    clear_handoffs(records)
 
 
 def exported(records):
@@ -128,7 +128,7 @@ def back_to_back(work):
     setup(test, cfg, 5)
     test.clock_budget += 100000
     records, _, _ = test.run_case(beats, descriptors, cfg, timing=timing)
-    callable_records(records)
+    clear_handoffs(records)
     taken = exported(records)
     refused_b = [r.seq for r in records if r.stages.get('refused') == 'b']
     refused_a = [r.seq for r in records if r.stages.get('refused') == 'a']

@@ -53,7 +53,7 @@ def write_dump(test, cfg, details, seq, beats=None):
     test.script.add('check_dump', '%x' % seq, name)
 
 
-def callable_records(records):
+def clear_handoffs(records):
     """Stop when a stage handoff lies near its decision. Decisions of the estimate near
     their thresholds are left to the check after the run."""
     for record in records:
@@ -104,7 +104,7 @@ def tail_ahead(work, log2=2):
     kinds = [r.kind for r in records]
     if kinds != [fm.CMPL_RESULT] + [fm.CMPL_LATE] * 6 + [fm.CMPL_RESULT] * 2:
         raise SystemExit('records %s not as planned' % kinds)
-    callable_records(records)
+    clear_handoffs(records)
 
     setup(test, cfg, log2)
 
@@ -222,7 +222,7 @@ def tail_at_dwell(work):
     kinds = [r.kind for r in records]
     if kinds != [fm.CMPL_RESULT] + [fm.CMPL_LATE] * 6 + [fm.CMPL_RESULT]:
         raise SystemExit('records %s not as planned' % kinds)
-    callable_records(records)
+    clear_handoffs(records)
     issue, dwell = 4, 7
     if fm.ring_issue(issue, dwell + 1, dwell, log2) != issue or \
             not fm.ring_room(dwell, dwell, log2):
@@ -286,7 +286,7 @@ def dump_bus_error(work):
     records, details, trace = fm.run_case(build, beats, descriptors, cfg)
     if any(r.kind != fm.CMPL_RESULT for r in records):
         raise SystemExit('a dwell is not a result')
-    callable_records(records)
+    clear_handoffs(records)
 
     # Burst ordinals: each dwell's dump bursts, then its record. The stalled dump of the
     # last dwell stops at the FIFO's 64 beats.
@@ -414,7 +414,7 @@ def error_dump(work):
             fm.CMPL_LATE, fm.CMPL_PROFILE, fm.CMPL_RESULT]
     if kinds != want:
         raise SystemExit('records %s, planned %s' % (kinds, want))
-    callable_records(records)
+    clear_handoffs(records)
     for record in records:
         if record.kind != fm.CMPL_RESULT and (record.dump_beats or
                                               record.flags >> fm.FLAG_DUMP_CUT & 1):
