@@ -145,9 +145,6 @@ it can fall in the clock of a beat.
    * - ``limit``, ``misses``
      - clocks, count
      - watchdog limit, and the number of sources allowed outside the angle tolerance
-   * - ``track_callable``
-     - percent
-     - print how many track records checked since the last reset were callable, and fail when their share is below the percentage
    * - ``strobe_at``
      - seq, ``beat`` or ``strobe``, line or seq, low, high
      - window of a strobe's clock, counted from a beat's clock or from an earlier strobe
@@ -180,14 +177,9 @@ expected record, exactly once and in order:
 
 * sequence number, dwell ID, flags, ``L``, start and end time and the exponent
   exactly;
-* ``M`` and ``r`` exactly;
-* each expected source matched to a reported one within the angle tolerance
-  (one fine step, azimuth modulo 36000), with its spectrum code inside the
-  model's range, which covers the specification's spectrum bound;
 * every eigenvalue field within the model's tolerance, ``2^-14`` of the largest
   eigenvalue plus one;
-* the polarization field of every reported source at the point the block
-  reported (below), and zero polarization fields beyond ``M``;
+* zero polarization fields beyond ``M``;
 * the seed sequence number in beat ``B - 1`` exactly;
 * every bit that no field covers is zero;
 * the dump-beat count against the dump slot in memory (below).
@@ -195,44 +187,53 @@ expected record, exactly once and in order:
 ``B`` is taken from ``fg_pkg::record_beats`` in the testbench, the record
 checker and ``fg_doa_chk``.
 
-Where the model's decision is open within its bounds (the acceptance rule of
-the specification), the expected file carries the other outcomes that the
-model allows after the record's own line: a line with bit 8 of its kind is
-another outcome of the record before it, and one with bit 9 gives further
-points at which each source is accepted. The checker tries every outcome
-quietly, reports the model's own when none matches, and prints how many
-records were accepted on the model's margins.
+The counts, sources and polarization fields of a result are not compared in
+the simulation. The model's own record is only one of the records that the
+specification's bounds allow, and near the array plane, with the re-centre
+pass, the list of all of them grew past what the model can search. We check
+them after the run instead, with the acceptance conditions of the reference
+model (``dv/model/fg_accept.py``, see the model note, "Acceptance"), applied
+to the record that the block wrote:
 
-The polarization of a source depends on the point at which it is reported,
-and the block may report a source one fine step from the model's point. The
-generator therefore writes a reference line (bit 10 of its kind) for every
-point at which a source of the record may be reported, for each ``r`` that the
-model leaves open: the points of every outcome and their further points, each
-with its neighbours within the angle tolerance. A line gives the arc of tilts
-allowed for a determined source, the model's marks and those that are open,
-and the allowed ``mu1`` and ``mu2`` codes, all from the specification's
-polarization bounds. The checker looks up each reported source by its own
-azimuth, elevation and the record's ``r``. A source without a line fails, or
-counts as a miss in a run that allows misses. A source must hold:
+* the record checker writes every record it reads to ``records.txt`` in the
+  work folder, one line per record with the sequence number and the ``B``
+  beats in hex, beat 0 first, and a line ``reset`` at every reset;
+* the generator writes ``contexts.pkl``, with the number of records the
+  testbench must read after its last reset and the acceptance context of
+  every result whose counts and sources the test checks, by sequence number.
+  Such a result has bit 7 of its checks set in the expected file, and the
+  record checker leaves its ``M``, ``r``, sources and polarization fields
+  alone;
+* after a simulation that passed, ``run_tests.py`` runs
+  ``dv/top/check_records.py`` on the work folder whenever it finds the
+  context file. It decodes the records read after the last reset and checks
+  ``M``, ``r``, the sources and their polarization fields of each with the
+  conditions, a track result on the seeds of the block's own record that its
+  seed field names. It prints one line per problem and a closing line with
+  the records read, the results checked and the problems into ``sim.log``.
 
-* every mark that is not open as the model has it, and bits ``[31:19]`` zero;
-* both codes in their ranges;
-* tilt 0 when any mark is set, and otherwise a tilt on the arc;
-* the ratio and spread marks that its own codes force. The rules use the
-  block's values before coding, which lie between the value of the code and
-  that of the next, so for example codes that put ``mu1`` above
-  ``POL_RATIO 2^-16 mu2`` for every such value require the ratio mark.
+The test fails on any problem, on a count of records other than expected, on
+a missing or unparsed ``records.txt`` and on a crash or time-out of the
+script. The mutation runs call the same runner, so they run the same check,
+and the coverage run leaves it out, because it only gathers coverage. The
+conditions are necessary, not sufficient. The model note lists the wrong
+records that they can pass under "Acceptance", and the known issues point to
+that list.
 
-The last rule holds even where the specification's bound leaves a mark open.
-At a deep valley that bound is dominated by the folded columns' half LSB, about
-``8 10^-5`` against an ``F_pol`` of ``3 10^-5``, so the spread mark of a
-source with both dimensions in the subspace is always open.
-
-A polarization test can also hold a point to the emitter: a reference line
-then asks for a determined source within a tolerance of the emitter's own tilt
-(or only when the source is determined, where a mark is open), or for a marked
-one. The checker prints how many sources it compared, how many it accepted on
-an open mark and how many it held to an emitter.
+A test can also hold the sources of a result to a reference of its own, in
+the same script. The emitter scenes of ``gen_emitters.py`` and
+``top_recentre_elevations`` hold each source to the float64 model's estimate,
+within the angle tolerance and with its code in the range of the
+specification's spectrum around that point, wherever the block reports the
+model's own count, ``r`` and source points. A record that differs from the
+model's own and passes the conditions shows a decision that the bounds leave
+open, so the script prints it and holds it to the conditions alone.
+``long_paper_accuracy`` holds every result to the float64 estimate with any
+code and allows two sources to miss it, which the script prints. A
+polarization test holds the polarization of every reported source to its
+emitter. The context file carries the emitters and what they require, and
+the script forms the model's reference at the block's own point and ``r``
+(see "Tests").
 
 The memory model notes every dump beat written to a slot since the slot was
 last freed. The record's dump-beat count must equal the number of beats
@@ -329,52 +330,55 @@ Track records
 
 The estimate of a track dwell depends on the seeds, which are the sources of
 an earlier record, and the block's sources may differ from the model's within
-the angle tolerance. Every expected line therefore ends with the seed
-sequence number, a seed count ``C`` and ``M_MAX`` seed pairs (unused pairs 0).
-A count of 0xFF means the seeds are not checked, which is the case for every
-search and error record. For a track result the generator gives the ``C``
-seeds that the model assumed, in record order.
+its bounds. Every expected line ends with the seed sequence number, a seed
+count ``C`` and ``M_MAX`` seed pairs (unused pairs 0). A count of 0xFF marks a
+search or error record, whose seed field must equal the line's (0). For a
+track result the generator gives the ``C`` seeds that the model assumed, in
+record order.
 
-The checker keeps ``M`` and the source angles of every record it reads since
-the last reset, by sequence number. A track line is looked up by its seed
-sequence number. A number without a record read since reset stands for the
-table that reset leaves, which is empty. The record is callable when that
-record has ``M = C`` and its sources equal the assumed seeds exactly, and it
-is then checked in full. Otherwise the checker prints ``seeds differ from the
-block's record``, and holds the record only to its flags, its seed beat and
-its latency. A record is always read before any later one, so the seed record
-is there when it is needed. ``track_callable`` counts the track lines with
-checked seeds since the last reset and the callable ones among them.
+The checker keeps the seed table as the block's own results leave it, by the
+table rules of the specification's "Track dwells": a result with ``M >= 1``
+puts its sequence number in the table, a search result with ``M = 0`` and none
+of the dead, zero and det G low flags empties it, and reset empties it with
+sequence number 0. A track record must carry that sequence number in its seed
+field, and its empty-table flag must be set exactly when the table is empty.
+Its other exact fields do not depend on the seeds. The check after the run
+takes the seeds from the block's record that the seed field names (none when
+no record of that number was read since reset), so every track result is
+checked in full. Where these seeds are not the ones the model assumed, the
+checker prints so, and it fails a track record whose counts and sources it
+would have to compare itself. At the end it prints how many track records it
+read since the last reset and how many of them had the model's seeds.
 
 A line of kind bit 11 after a record gives true emitter positions: a count,
 an azimuth and an elevation tolerance, and the positions. Every position
 must have a reported source of that record within both tolerances (azimuth
-modulo 36000), and the checker prints one line per truth line. The truth is
-not checked for a record that is not callable.
+modulo 36000), and the checker prints one line per truth line.
 
 Some expectations need care:
 
-* Where the model finds a count or a reported valley too close to its
-  threshold to call, the record's ``M``, ``r`` and sources are not checked, and
-  the generator says so. The default tests use seeds that have no such record.
+* Where the model finds a count or a reported valley close to its threshold,
+  the generator prints the decision, and the check after the run accepts
+  either side.
 * Below six sweeps the specification does not bound the eigenvalue error, so
   such a result comes from the model run with its Jacobi solver at the dwell's
-  own sweep count: eigenvalues under the same tolerance, ``M``, ``r`` and the
-  source angles. The specification bounds no spectrum code there, so the codes
-  of such a result are not checked. Its polarization is held to the pencil of
-  the same Jacobi subspace, and below four sweeps (small build) or five (large)
-  only to the elevation mark, the zero fields and the marks that its own codes
-  force.
-* The emitter scenes of ``gen_emitters.py`` expect the float64 model's
-  estimate for every source (the accuracy run's float64 model), with the code
-  range of the specification's spectrum around that point. ``M`` and ``r``
-  still come from the specification model, and the generator stops on a
-  record that has a margin. ``top_five_circular_large`` counts valleys of
+  own sweep count: eigenvalues under the same tolerance, and the context of
+  the check after the run from the same solver. The specification bounds no
+  spectrum code there, so the codes of such a result are not held. Its
+  polarization is held to the pencil of the same Jacobi subspace, and below
+  four sweeps (small build) or five (large) only to the elevation mark, the
+  zero fields and the marks that its own codes force.
+* The emitter scenes of ``gen_emitters.py`` hold every source to the float64
+  model's estimate (the accuracy run's float64 model), with the code range of
+  the specification's spectrum around that point, besides the check after
+  the run. A result whose count the model finds near its threshold is left
+  to the check after the run alone, because the block may then report
+  another count, and the generator says so. ``top_five_circular_large`` counts valleys of
   the float64 model closer than one degree to a deeper one as the same
   emitter, and expects one source per emitter. In ``top_skewed_valley`` the dwell without a
   middle pass misses the emitter, and the float64 model run on the same
-  profile misses it in the same way, so that record is compared with the
-  specification model.
+  profile misses it in the same way, so that record is left to the check
+  after the run.
 * Stage durations are not taken from the design. A test whose outcome depends
   on them (an overrun) uses rough durations from the unit notes and keeps a
   margin of about 2,000 clocks on either side of every decision.
@@ -388,7 +392,10 @@ Cover points
 The corner cases of the requirements are concurrent cover properties, so
 that the coverage report of the simulator shows each hit. The generator tags
 an expected result from the model and the grid, and the record checker fires
-the cover point one clock after a tagged record passed every check.
+the cover point one clock after a tagged record passed every check of the
+simulation. The tags come from the model's own record, and the counts and
+sources are checked only after the run, so a cover point can fire on a
+record that then fails that check, which fails its test.
 
 .. list-table::
    :header-rows: 1
@@ -430,7 +437,7 @@ the cover point one clock after a tagged record passed every check.
      - an export written for an overrun record
      - ``top_export_back_to_back``
    * - ``c_track_callable``
-     - a track record on the seeds of the block's own record, checked in full
+     - a track record that passed the checks of the simulation
      - ``top_track_follow``
    * - ``c_track_partial``
      - the same with ``C < M_MAX``, so that some windows are discarded
@@ -512,9 +519,12 @@ each and compare ``LATENCY`` with the specification's formula at the end. The
 tolerances against the emitters are the tests' own choice, a few times the
 model's spread over seeds. The generator stops when the model's own point of a
 source misses its emitter, so a failure of the tolerance is never hidden in a
-neighbouring point. A source that the block reports at a neighbour where the
-model is off the emitter (a near-linear emitter's tilt moves by up to 15
-degrees one fine step from its direction) is held to the model only.
+neighbouring point. The check after the run forms the model's reference at
+the point and ``r`` that the block reports, for each subspace that the
+model allows, and the source passes when one of them holds it to the
+emitter. A source that the block reports at a neighbour where the model is
+off the emitter (a near-linear emitter's tilt moves by up to 15 degrees one
+fine step from its direction) is held to the acceptance conditions only.
 
 .. list-table::
    :header-rows: 1
@@ -781,7 +791,7 @@ The long measurements are in ``dv/top/tests_long.txt`` (``make test-long``):
    * - test
      - measures
    * - ``long_large_latency``
-     - 200 dwells of random content in the target configuration, one latency for all, counts and sources checked on every callable dwell (at least 180 must be callable)
+     - 200 dwells of random content in the target configuration, one latency for all, counts, sources and polarization checked after the run on every dwell (at least 180 must be checked)
    * - ``long_large_back_to_back``
      - 20 back-to-back dwells of 8,192 snapshots, no lost snapshot or record
    * - ``long_paper_accuracy``
