@@ -21,6 +21,15 @@ Failing tests
   decision of the model let the model's own outcome stand without the float64
   check. The re-centre pass joined that open valley to the emitter's group,
   so the check now applies. The test is named in ``dv/known_failures.txt``.
+* ``long_large_latency`` fails at sequence 27 (six sweeps, ``r = 9``, five
+  sources), which the lists of outcomes could not call and which is now
+  checked. The ``mu2`` codes of its sources 0 and 1 (0xbc92 and 0xb4db) lie
+  outside the ranges that the acceptance conditions form from the converged
+  columns (0xbc2e to 0xbc6b and 0xb1dd to 0xb2d8), and inside those of the
+  model's Jacobi solver at six sweeps (0xbc6e to 0xbcaf and 0xb48a to
+  0xb52d), whose columns the block's polarization follows at that sweep
+  count. The conditions, not the block, are short here. The other 199
+  results pass. The test is named in ``dv/known_failures.txt``.
 
 Not built
 ---------
@@ -104,18 +113,17 @@ Weaknesses
   a slow emitter and reports the old seed once the emitter has left its
   window, and a model run around the same seeds shares the wrong window.
   Software renews such tracks with search dwells.
-* A track result is checked against the model only when the block's record of
-  its seed dwell equals the model's seeds exactly. Otherwise only its flags,
-  seed field and latency are checked. ``top_track_follow`` (seed 1) calls 40% of its
-  track records and the other directed track tests all of them. A track record
-  whose seed record the block reported other than the model's own outcome, as
-  the bounds allow (for example one fine step off), is left out of the
-  callable share, so the share holds only where the model and the block agree
-  on the seed record.
+* The counts, ``r``, sources and polarization fields of every result in the
+  top-level tests are checked after the run by the acceptance conditions of
+  the reference model, on the record that the block wrote and, for a track
+  result, on the seeds of the block's own seed record (see the testbench note,
+  "Checks"). The conditions are necessary, not sufficient, so a record that
+  breaks the specification can pass them in the ways that the model note
+  lists under "Acceptance". They replace the lists of outcomes, whose
+  approximate places and callable shares are gone with them.
 * Most random search dwells report no source, so most random track dwells see
   an empty table, and a track seeded from a track is reached mainly by the
-  directed tests. A random track dwell whose outcome the model cannot call is
-  run as a search instead.
+  directed tests.
 * The polarization unit forms its whitening factor in stage B, not in stage A
  . It is ready 46 clocks after the stage B
   start, 171 clocks (small) and 180 (large) before a track dwell with windows
@@ -133,70 +141,29 @@ Weaknesses
   reports a sidelobe in place of the emitter in 12 dwells without the pass and
   in none with it. The low-edge track test still uses a range that starts at
   10 degrees.
-* Where any decision of a record is open, the top-level tests of emitters
-  (``gen_emitters.py``) accept the model's own outcomes beside the float64
-  estimate without holding them to it. In the suite five records take this
-  path (``top_three_circular``, ``top_six_circular_strong_large`` and
-  ``top_five_circular_large``), all at 0 fine steps from the float64 model.
-* The model's acceptance rule for the re-centre pass is approximate where only
-  the choice of the edge minimum is open: each possible re-centre window's
-  valleys are then optional on their own, so an outcome in which none of them
-  gives a valley is accepted although one of the windows must trigger.
+* The top-level tests of emitters (``gen_emitters.py`` and
+  ``top_recentre_elevations``) hold a result's sources to the float64
+  estimate only where the block reports the model's own count and ``r`` with
+  a source within one fine step of each of the model's own points. A record
+  that departs further and passes the acceptance conditions shows a decision
+  that the bounds leave open, and is held to the conditions alone. In the
+  suite one result takes this path, sequence 0 of
+  ``top_recentre_elevations_large``, reported at elevation 0.2 degree where
+  the model and the float64 model have 0.
 
-* The random top-level traffic was run on seeds 11 to 48 of each build
-  (``FG_RANDOM_SEED``, outside ``make test``) before the re-centre pass. Two
-  small and ten large runs failed. In each failure the record is one that the
-  specification allows as far as the model's code ranges show, and the
-  checks, not the block, are short in these ways:
-
-  - The model takes a fine window that holds one of its possible valleys to
-    give a valley. Where a point on the window's edge can be lower than every
-    such valley, the window can give none, and the block then reports fewer
-    sources (large seeds 11, 37 and 43). The record of the large build's own
-    seed at sequence 32 (four sweeps), which matches no outcome, is such a
-    case: the fine window at (204.05, 19.75) has an edge point 1.7e-4
-    (relative) above its lowest inner point, the block's codes differ from the
-    model's Jacobi solver by up to 2e-4, so the window can give no valley, and
-    the next coarse entries give exactly the block's two last sources.
-  - The model counts a group of possible valleys as one valley. Two members
-    that are not neighbours and lie beyond ``MERGE_SEP`` can both be valleys
-    (large seed 17, ``MERGE_SEP = 1``).
-  - Below six sweeps the testbench takes the record's own outcome from the
-    model's Jacobi solver but its alternatives from ``scipy.linalg.eigh``
-    (large seeds 32 and 40).
-  - The polarization references are formed from the converged columns only,
-    while at six sweeps the block's state equals that of the model's Jacobi
-    solver (large seeds 27 and 38, one mu code and one tilt just outside).
-  - Two search results one fine step from the model's leave the track dwells
-    after them not callable, below the test's 90% (small seed 24, large
-    seed 25). Small seed 31 stops in its generator, which finds only two
-    dwells of decimation above 16.
-
-  Acceptance rules that are exact for these cases were written and passed on
-  all 76 runs without the re-centre pass. With the pass, their lists of
-  outcomes grew past the model's limits in four directed large-build tests
-  (``top_polar_low_large``, ``top_dump_bus_error_large``) or past the memory
-  of the machine (``top_overrun_pause_large``, ``top_export_draining_large``),
-  and without the pass ``long_large_latency`` already kept only 146 of its 200
-  results callable, against the 180 it requires. They are not part of this
-  release.
-
-  With the re-centre pass and the random re-centre sizes, seeds 11 to 20 of
-  both builds were run on the acceptance rules of this release (20 runs,
-  outside ``make test``). Six fail, and none was root-caused:
-
-  - Large seeds 11 and 17 fail the 90% callable share of their track records
-    (the fifth cause above).
-  - Small seeds 12 and 16 and large seeds 19 and 20 report more sources than
-    any outcome the model lists: two or three valleys of one emitter at
-    nearby fine points of one row (small 16, three sources 0.2 degree apart
-    at elevation 85 degrees; large 20, sequence 60, two sources at elevation
-    83.2 degrees where the model expects none). This may be the second cause
-    above, now more frequent because re-centre windows overlap the fine
-    windows, or a fault of the block. In large seed 19 (sequence 19) the two
-    sources lie 0.4 degree below and 0.2 degree above the model's valley at
-    (322.88, 83.00) in azimuth and carry exactly the same spectrum code, which
-    points to a closer look at the block first.
+* The random top-level traffic on other seeds (``FG_RANDOM_SEED``, outside
+  ``make test``) was run on the check after the run for seeds 12, 16, 19 and
+  20 of both builds, and all eight runs pass. Before it, on the lists of
+  outcomes, small seeds 12 and 16 and large seeds 19 and 20 failed with more
+  sources than any listed outcome, and they report the same records now:
+  small seed 16 (sequence 27) three
+  sources 0.2 degree apart at elevation 85 degrees, large seed 20 (sequence
+  60) two sources at elevation 83.2 degrees, and large seed 19 (sequence 19)
+  two sources 0.6 degree apart in azimuth at elevation 83 degrees with exactly
+  the same spectrum code. The acceptance conditions allow each of them. Seeds
+  11 to 48 without the re-centre pass and the other seeds from 11 to 20 with
+  it were run only on the lists of outcomes, whose failures came from the
+  lists, and have not been run on the check after the run.
 
 * The reset ``MERGE_SEP`` of 24 merges every split valley of one emitter that
   the model's merge study found, but with a margin of one step. The largest
@@ -235,23 +202,6 @@ Weaknesses
   covered by a hold, and reaches the record buffer well before the record
   can be issued only because of the stage B duration. An assertion checks
   that no note reaches an issued record.
-* The model's acceptance rule is approximate in these places: a coarse group
-  with several of the model's valleys must give all of them and counts as
-  present when it holds one of the model's valleys, coarse clusters and the
-  middle pass use the model's own centre, each fine window is tested for no
-  valley on its own, the further valleys of a fine group are counted greedily
-  and matched anywhere in the group without the separation between them. In
-  ``long_large_latency`` 54 of the 200 random dwells are not callable on these
-  rules (15 before), which is below the test's floor of 180 checked results.
-* Where a valley is flat against its code ranges, which are widened for the
-  block's own columns, nearly every point around it may be a valley, a window
-  may give none, and a group may give several. Such a record often has more
-  outcomes than the model lists and is not callable. Of the 59 results of the
-  large build's own random seed, four are not callable, three of them
-  (sequences 20, 23 and 32) for too many outcomes. Sequence 32 (four sweeps) reports the valleys of a later coarse entry in
-  place of the two at azimuth 203.8 degrees, whose fine window has its lowest
-  point within 1.7e-4 of a point on its top edge, and it has 1,485 outcomes by
-  the exact rules.
 * The widening of the spectrum bound for the block's folded columns (half
   an LSB per folded value) is the smallest that covered the cases seen, not a
   derived bound. The block's eigensolver moved a deep valley's code by up to

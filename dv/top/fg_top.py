@@ -497,9 +497,9 @@ class TopTest:
         """Hold the sources of a result to reference points (az, el, code low, code high),
         each to be matched by a reported source within the angle tolerance with its code in
         range. Unless always is set, the hold applies only where the block reports the
-        model's own count, r and source points. Another record that the acceptance
-        conditions pass shows a decision that the bounds leave open, where the reference
-        means nothing."""
+        model's own count and r, with a source within the angle tolerance of each of the
+        model's own points. Another record that the acceptance conditions pass shows a
+        decision that the bounds leave open, where the reference means nothing."""
         own = None
         if not always:
             own = (record.sources, record.dim,
@@ -661,14 +661,28 @@ def truth_problems(ref, word):
     return problems
 
 
+def near_points(record, points, tolerance):
+    """Whether each point has a reported source of its own within the tolerance."""
+    free = list(range(min(record['sources'], len(record['az']))))
+    for az, el in points:
+        near = [m for m in free if fm.angle_distance(record['az'][m], az) <= tolerance and
+                abs(record['el'][m] - el) <= tolerance]
+        if not near:
+            return False
+        free.remove(near[0])
+    return True
+
+
 def hold_problems(hold, record):
     """Problems and misses of a decoded record against a hold, and whether it applied."""
     count = record['sources']
-    reported = list(zip(record['az'][:count], record['el'][:count]))
-    if hold['own'] is not None and hold['own'] != (count, record['dim'], reported):
-        return [], [], False
-    problems, misses = [], []
     tolerance = hold['tolerance']
+    if hold['own'] is not None:
+        own_count, own_dim, own_points = hold['own']
+        if (count, record['dim']) != (own_count, own_dim) or \
+                not near_points(record, own_points, tolerance):
+            return [], [], False
+    problems, misses = [], []
     free = list(range(count))
     for index, (az, el, low, high) in enumerate(hold['points']):
         near = [m for m in free if fm.angle_distance(record['az'][m], az) <= tolerance and
