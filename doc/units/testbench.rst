@@ -225,9 +225,10 @@ the same script. The emitter scenes of ``gen_emitters.py`` and
 ``top_recentre_elevations`` hold each source to the float64 model's estimate,
 within the angle tolerance and with its code in the range of the
 specification's spectrum around that point, wherever the block reports the
-model's own count, ``r`` and source points. A record that differs from the
-model's own and passes the conditions shows a decision that the bounds leave
-open, so the script prints it and holds it to the conditions alone.
+model's own count and ``r`` with a source within the angle tolerance of each
+of the model's own points. A record that departs further from the model's
+own and passes the conditions shows a decision that the bounds leave open,
+so the script prints it and holds it to the conditions alone.
 ``long_paper_accuracy`` holds every result to the float64 estimate with any
 code and allows two sources to miss it, which the script prints. A
 polarization test holds the polarization of every reported source to its
