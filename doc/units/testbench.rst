@@ -372,9 +372,8 @@ Some expectations need care:
 * The emitter scenes of ``gen_emitters.py`` hold every source to the float64
   model's estimate (the accuracy run's float64 model), with the code range of
   the specification's spectrum around that point, besides the check after
-  the run. A result whose count the model finds near its threshold is left
-  to the check after the run alone, because the block may then report
-  another count, and the generator says so. ``top_five_circular_large`` counts valleys of
+  the run, where the block keeps near the model's own record (above).
+  ``top_five_circular_large`` counts valleys of
   the float64 model closer than one degree to a deeper one as the same
   emitter, and expects one source per emitter. In ``top_skewed_valley`` the dwell without a
   middle pass misses the emitter, and the float64 model run on the same
