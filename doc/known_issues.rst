@@ -152,18 +152,19 @@ Weaknesses
   the model and the float64 model have 0.
 
 * The random top-level traffic on other seeds (``FG_RANDOM_SEED``, outside
-  ``make test``) was run on the check after the run for seeds 12, 16, 19 and
-  20 of both builds, and all eight runs pass. Before it, on the lists of
-  outcomes, small seeds 12 and 16 and large seeds 19 and 20 failed with more
-  sources than any listed outcome, and they report the same records now:
+  ``make test``) was run on the check after the run for seeds 11, 12, 16,
+  17, 19 and 20 of both builds, and all twelve runs pass. Before it, on the
+  lists of outcomes, large seeds 11 and 17 failed the callable share of their
+  track records, and small seeds 12 and 16 and large seeds 19 and 20 failed
+  with more sources than any listed outcome. These report the same records now:
   small seed 16 (sequence 27) three
   sources 0.2 degree apart at elevation 85 degrees, large seed 20 (sequence
   60) two sources at elevation 83.2 degrees, and large seed 19 (sequence 19)
   two sources 0.6 degree apart in azimuth at elevation 83 degrees with exactly
   the same spectrum code. The acceptance conditions allow each of them. Seeds
-  11 to 48 without the re-centre pass and the other seeds from 11 to 20 with
-  it were run only on the lists of outcomes, whose failures came from the
-  lists, and have not been run on the check after the run.
+  11 to 48 without the re-centre pass and seeds 13 to 15 and 18 with it were
+  run only on the lists of outcomes, and have not been run on the check after
+  the run.
 
 * The reset ``MERGE_SEP`` of 24 merges every split valley of one emitter that
   the model's merge study found, but with a margin of one step. The largest
