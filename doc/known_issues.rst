@@ -21,15 +21,6 @@ Failing tests
   decision of the model let the model's own outcome stand without the float64
   check. The re-centre pass joined that open valley to the emitter's group,
   so the check now applies. The test is named in ``dv/known_failures.txt``.
-* ``long_large_latency`` fails at sequence 27 (six sweeps, ``r = 9``, five
-  sources), which the lists of outcomes could not call and which is now
-  checked. The ``mu2`` codes of its sources 0 and 1 (0xbc92 and 0xb4db) lie
-  outside the ranges that the acceptance conditions form from the converged
-  columns (0xbc2e to 0xbc6b and 0xb1dd to 0xb2d8), and inside those of the
-  model's Jacobi solver at six sweeps (0xbc6e to 0xbcaf and 0xb48a to
-  0xb52d), whose columns the block's polarization follows at that sweep
-  count. The conditions, not the block, are short here. The other 199
-  results pass. The test is named in ``dv/known_failures.txt``.
 
 Not built
 ---------

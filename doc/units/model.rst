@@ -310,8 +310,12 @@ built:
   that high end, in automatic mode by a high end at or above
   ``DEPTH_THRESH``, or by ``4 M_MAX`` disjoint certain sets whose high ends are
   below its low end.
-* Polarization is judged by ``polar_refs`` and ``polar_problems`` of the same
-  subspace at each reported point, with no uniting across subspaces.
+* Polarization is judged by ``polar_refs`` and ``polar_problems`` at each
+  reported point, with the reference of the subspace united with that of the
+  model's Jacobi solver at the dwell's sweep count (``unite``). The block's
+  columns come from its own Jacobi schedule, and at six sweeps their pencil
+  can lie outside the converged subspace's bound (``long_large_latency``,
+  sequence 27, ``mu2`` codes inside the Jacobi solver's ranges only).
 
 Below six sweeps the whole result follows the Jacobi solver at the dwell's
 sweep count, as the testbench's expected records do. Its subspaces alone set

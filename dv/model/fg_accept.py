@@ -453,8 +453,10 @@ def source_problems(build, ctx, ranked, ranges, record, seeds):
     return problems
 
 
-def polar_problems(build, ctx, ranked, sub, record):
-    """Polarization fields of the reported sources at their own points, zero beyond M."""
+def polar_problems(build, ctx, ranked, sub, jsub, record):
+    """Polarization fields of the reported sources at their own points, zero beyond M. The
+    block's columns come from its own Jacobi schedule, so at each point the reference of the
+    converged subspace and that of the model's Jacobi solver are united."""
     count = min(record['sources'], build.m_max)
     words = record.get('polar', [])
     problems = ['source %d polarization 0x%016x beyond M' % (m, word)
@@ -467,6 +469,9 @@ def polar_problems(build, ctx, ranked, sub, record):
         return problems
     points = list(zip(record['az'][:count], record['el'][:count]))
     refs = fm.polar_refs(build, sub, ranked.dim, ctx.desc.rho, ctx.thresh, points)
+    if jsub is not sub:
+        jacobi = fm.polar_refs(build, jsub, ranked.dim, ctx.desc.rho, ctx.thresh, points)
+        refs = [fm.unite(first, second) for first, second in zip(refs, jacobi)]
     for m, ref in enumerate(refs):
         if not ctx.polar_held:
             ref.open = fm.MARKS_ALL & ~(1 << fm.MARK_ELEVATION)
@@ -493,7 +498,7 @@ def check_result(ctx, record, seeds):
     for ranked, sub, jsub in ctx.variants:
         if ranked.dim != record['dim']:
             continue
-        problems = polar_problems(build, ctx, ranked, sub, record)
+        problems = polar_problems(build, ctx, ranked, sub, jsub, record)
         if ranked.sources_max == 0 or (seeds is not None and not seeds):
             if record['sources']:
                 problems.append('M %d, expected 0' % record['sources'])
