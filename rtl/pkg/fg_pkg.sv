@@ -27,8 +27,11 @@ package fg_pkg;
   localparam int unsigned EIG_W = 32;
   localparam int unsigned EVEC_W = 24;  // eigenvector read port of the Jacobi unit
   localparam int unsigned EVEC_FRAC = 22;
-  localparam int unsigned VEC_W = 18;  // subspace columns, steering terms
+  localparam int unsigned VEC_W = 18;  // steering terms, pointing cosines and sines
   localparam int unsigned VEC_FRAC = 17;
+  localparam int unsigned COL_W = 18;  // folded subspace columns
+  localparam int unsigned COL_FRAC = 17;
+  localparam int unsigned GUARD_SHIFT = 13;  // columns are scaled by 1 - 2^-GUARD_SHIFT
   localparam int unsigned RECIP_W = 32;  // reciprocal of det G, mantissa
   localparam int unsigned RECIP_SHIFT_W = 6;
   localparam int unsigned PCODE_W = 32;  // spectrum code, exponent over fraction
@@ -226,7 +229,7 @@ package fg_pkg;
 
   // W column of the spectrum unit, steering terms to the column's two sums, in clocks.
   function automatic int unsigned spec_wcol_latency(input int unsigned k, input bit share);
-    return 1 + spec_mul_latency(VEC_W, VEC_W, share) + $clog2(2 * k);
+    return 1 + spec_mul_latency(COL_W, VEC_W, share) + $clog2(2 * k);
   endfunction
 
   // Code step of the spectrum unit, determinant squares to registered code, in clocks.

@@ -76,8 +76,8 @@ module fg_polar
   localparam int unsigned Z_W = 28;
   localparam int unsigned CODE_W = 16;
   localparam logic [1:0] POL_PASS = 2'd3;  // search tag bits [15:14] of the polarization pass
-  localparam logic signed [FIX_W:0] OFFSET = ((FIX_W + 1)'(1) <<< (FIX_FRAC - 12)) -
-      ((FIX_W + 1)'(1) <<< (FIX_FRAC - 26));  // 2 eps - eps^2
+  localparam logic signed [FIX_W:0] OFFSET = ((FIX_W + 1)'(1) <<< (FIX_FRAC + 1 - GUARD_SHIFT)) -
+      ((FIX_W + 1)'(1) <<< (FIX_FRAC - 2 * GUARD_SHIFT));  // 2 eps - eps^2
   localparam logic [ANGLE_W-1:0] HALF_TURN = ANGLE_W'(18000);
   localparam logic signed [FIX_W+52:0] FIX_MAX = (FIX_W + 53)'({1'b0, {(FIX_W - 1) {1'b1}}});
   localparam logic signed [FIX_W+52:0] FIX_MIN = -FIX_MAX - 1;

@@ -32,7 +32,7 @@ module fg_polar_setup
   localparam int unsigned WORD_TOP = WORD_W - 1;
   localparam int unsigned BACK_W = 29;  // r, b, a with 24 fraction bits
   localparam int unsigned BACK_SHIFT = 7;
-  localparam int unsigned FLOOR_SHIFT = 28;  // 62 - 2 * 17, before recip_shift
+  localparam int unsigned FLOOR_SHIFT = 62 - VEC_FRAC - COL_FRAC;  // before recip_shift
 
   // STEPS
   // Clocks after the start clock at which each operand pair enters the shared multiplier or a
@@ -270,7 +270,7 @@ module fg_polar_setup
   end
 
   // SPREAD FLOOR
-  // F = 2^-17 K (g00 + g11) / det G0, from the reciprocal of the ranking unit.
+  // F = 2^-COL_FRAC K (g00 + g11) / det G0, from the reciprocal of the ranking unit.
   always_ff @(posedge clk_i) begin
     logic [127:0] wide;
     if (step_q == STEP_W'(STEP_FLOOR)) begin

@@ -16,24 +16,23 @@ module fg_rank
   localparam int unsigned NN = N - 2 * M_MAX;  // noise eigenvalues of the count
   localparam int unsigned NC = N - M_MAX;  // noise eigenvalues of the source limit
   localparam int unsigned IDX_W = $clog2(N);
-  localparam int unsigned COL_W = (K > 1) ? $clog2(K) : 1;
+  localparam int unsigned COLUMN_W = (K > 1) ? $clog2(K) : 1;
   localparam int unsigned COUNT_W = $clog2(N + 1);
   localparam int unsigned SUM_W = JAC_W + 5;
   localparam int unsigned SUM_LO_W = 19;
   localparam int unsigned SUM_HI_W = SUM_W - SUM_LO_W;
   localparam int unsigned RHS_W = SUM_W + THRESH_W + 1;
   localparam int unsigned LHS_W = RHS_W;
-  localparam int unsigned SCALE_SHIFT = 13;  // columns are scaled by 1 - 2^-13
   localparam int unsigned FOLD_SPLIT = 9;
   localparam int unsigned FOLD_LO_W = EVEC_W + FOLD_SPLIT + 1;
   localparam int unsigned FOLD_HI_W = EVEC_W + VEC_W - FOLD_SPLIT;
   localparam int unsigned FOLD_W = EVEC_W + VEC_W;
-  localparam int unsigned FOLD_DROP = EVEC_FRAC;  // 22 + 17 fraction bits down to 17
+  localparam int unsigned FOLD_DROP = EVEC_FRAC + VEC_FRAC - COL_FRAC;
   localparam int unsigned FOLD_ROUND_W = FOLD_W - FOLD_DROP + 2;
   localparam int unsigned TRIG_CLOCKS = K * (2 * fg_rank_trig_pkg::TRIG_ITERATIONS + 3);
   localparam int unsigned RECIP_CLOCKS = K + 76;
-  localparam logic signed [VEC_W-1:0] VEC_MAX = VEC_W'((1 << VEC_FRAC) - 1);
-  localparam logic signed [VEC_W-1:0] VEC_MIN = -VEC_MAX;
+  localparam logic signed [COL_W-1:0] FOLD_MAX = COL_W'((1 << COL_FRAC) - 1);
+  localparam logic signed [COL_W-1:0] FOLD_MIN = -FOLD_MAX;
 
   // Schedule, in clocks after the start
   localparam int unsigned SUM_AT = 3;
@@ -50,6 +49,8 @@ module fg_rank
   localparam int unsigned STEP_W = $clog2(HANDOFF_AT + 1);
 
   initial begin
+    assert (COL_W == COL_FRAC + 1 && COL_FRAC <= EVEC_FRAC + VEC_FRAC)
+    else $fatal(1, "fg_rank: the folded columns need one integer bit and at most the fraction bits of the fold product");
     assert (DECIDE_AT + 2 < FOLD_AT)
     else $fatal(1, "fg_rank: the count does not finish before the fold");
     assert (NN > 0 && 2 * M_MAX <= N)
@@ -417,15 +418,15 @@ module fg_rank
   );
 
   // EIGENVECTOR READS
-  logic [STEP_W-1:0] fold_step;
-  logic              folding;
-  logic [ COL_W-1:0] read_column;
-  logic              read_used;
-  logic [ IDX_W-1:0] read_source;
+  logic [  STEP_W-1:0] fold_step;
+  logic                folding;
+  logic [COLUMN_W-1:0] read_column;
+  logic                read_used;
+  logic [   IDX_W-1:0] read_source;
 
   assign fold_step = step_q - STEP_W'(FOLD_AT);
   assign folding = run_q && step_q >= STEP_W'(FOLD_AT) && step_q < STEP_W'(FOLD_AT + 4 * K);
-  assign read_column = COL_W'(fold_step >> 2);
+  assign read_column = COLUMN_W'(fold_step >> 2);
 
   assign eigen.rd_en = folding && fold_step[1:0] == 2'd0;
   assign eigen.rd_col = read_source;
@@ -435,14 +436,14 @@ module fg_rank
     read_used   = 1'b0;
     read_source = '0;
     for (int unsigned j = 0; j < K; j++) begin
-      if (read_column == COL_W'(j)) begin
+      if (read_column == COLUMN_W'(j)) begin
         read_used   = column_used[j];
         read_source = column_source[j];
       end
     end
   end
 
-  // scale by 1 - 2^-13 when the read data arrives
+  // scale by 1 - 2^-GUARD_SHIFT when the read data arrives
   localparam int unsigned READ_LATENCY = eigen.READ_LATENCY;
 
   initial begin
@@ -456,26 +457,26 @@ module fg_rank
   always_ff @(posedge clk_i) begin
     if (folding && fold_step[1:0] == 2'(READ_LATENCY)) begin
       for (int unsigned n = 0; n < N; n++) begin
-        scaled_q[n] <= $signed(eigen.rd_data[n]) - ($signed(eigen.rd_data[n]) >>> SCALE_SHIFT);
+        scaled_q[n] <= $signed(eigen.rd_data[n]) - ($signed(eigen.rd_data[n]) >>> GUARD_SHIFT);
       end
       scaled_used_q <= read_used;
     end
   end
 
   // FOLD, ONE MULTIPLIER PER ELEMENT AND FOUR PRODUCTS PER COLUMN
-  logic [STEP_W-1:0]            product_step;
-  logic                         product_issue;
-  logic [ COL_W-1:0]            product_column;
-  logic [       1:0]            product_part_q;
-  logic [       1:0]            fold_valid_q;
-  logic [       1:0][COL_W-1:0] fold_column_q;
-  logic [       1:0][      1:0] fold_part_q;
-  logic [       1:0]            fold_used_q;
+  logic [  STEP_W-1:0]               product_step;
+  logic                              product_issue;
+  logic [COLUMN_W-1:0]               product_column;
+  logic [         1:0]               product_part_q;
+  logic [         1:0]               fold_valid_q;
+  logic [         1:0][COLUMN_W-1:0] fold_column_q;
+  logic [         1:0][         1:0] fold_part_q;
+  logic [         1:0]               fold_used_q;
 
   assign product_step = fold_step - STEP_W'(3);
   assign product_issue = run_q && step_q >= STEP_W'(FOLD_AT + 3)
       && step_q < STEP_W'(FOLD_AT + 3 + 4 * K);
-  assign product_column = COL_W'(product_step >> 2);
+  assign product_column = COLUMN_W'(product_step >> 2);
 
   // The part index is registered a clock ahead to keep the step arithmetic off
   // the multiplier inputs.
@@ -494,7 +495,7 @@ module fg_rank
     fold_used_q   <= {fold_used_q[0], scaled_used_q};
   end
 
-  logic [K-1:0][VEC_W-1:0] fold_value;
+  logic [K-1:0][COL_W-1:0] fold_value;
 
   for (genvar n = 0; n < K; n++) begin : g_fold
     logic signed [      EVEC_W-1:0] a;
@@ -519,12 +520,12 @@ module fg_rank
     always_comb begin
       if (!fold_used_q[1]) begin
         fold_value[n] = '0;
-      end else if (rounded > FOLD_ROUND_W'(VEC_MAX)) begin
-        fold_value[n] = VEC_MAX;
-      end else if (rounded < FOLD_ROUND_W'(VEC_MIN)) begin
-        fold_value[n] = VEC_MIN;
+      end else if (rounded > FOLD_ROUND_W'(FOLD_MAX)) begin
+        fold_value[n] = FOLD_MAX;
+      end else if (rounded < FOLD_ROUND_W'(FOLD_MIN)) begin
+        fold_value[n] = FOLD_MIN;
       end else begin
-        fold_value[n] = VEC_W'(rounded);
+        fold_value[n] = COL_W'(rounded);
       end
     end
   end
@@ -532,7 +533,7 @@ module fg_rank
   // SUBSPACE BANKS
   logic active_q;
   logic spare;
-  logic [1:0][K-1:0][K-1:0][3:0][VEC_W-1:0] bank_col_q;  // registers, read in parallel
+  logic [1:0][K-1:0][K-1:0][3:0][COL_W-1:0] bank_col_q;  // registers, read in parallel
   logic [1:0][K-1:0][2:0][VEC_W-1:0] bank_gcoef_q;
   ctx_t [1:0] bank_ctx_q;
   logic [1:0][EXP_W-1:0] bank_exponent_q;

@@ -18,16 +18,19 @@ module fg_spec
   localparam bit SHARE = SPEC_II > 1;  // each multiplier serves two products
 
   // FORMATS
-  // Fraction bits: W 34, H, G and A terms 40, numerator 24, before the block shifts.
-  localparam int unsigned PROD_W = 2 * VEC_W;
+  // Fraction bits before the block shifts: W VEC_FRAC + COL_FRAC, the H, G and A terms 40, the
+  // numerator 24.
+  localparam int unsigned PROD_W = VEC_W + COL_W;
+  localparam int unsigned W_FRAC = VEC_FRAC + COL_FRAC;
   localparam int unsigned W_SUM_W = PROD_W + $clog2(2 * K);
-  localparam int unsigned W_W = 37;  // |W| < 4 for columns of norm at most one
+  localparam int unsigned W_W = W_FRAC + 3;  // |W| < 4 for columns of norm at most one
   localparam int unsigned W_MASK_W = W_W - 1;
-  localparam int unsigned SQ_DROP = 28;
-  localparam int unsigned H_PROD_W = 2 * W_W - SQ_DROP;
-  localparam int unsigned H_SUM_W = H_PROD_W + K_LEVELS;
   localparam int unsigned TERM_W = 51;
-  localparam int unsigned TERM_FRAC = 4 * VEC_FRAC - SQ_DROP;
+  localparam int unsigned TERM_FRAC = 40;
+  localparam int unsigned H_DROP = 2 * W_FRAC - TERM_FRAC;
+  localparam int unsigned H_PROD_W = 2 * W_W - H_DROP;
+  localparam int unsigned H_SUM_W = H_PROD_W + K_LEVELS;
+  localparam int unsigned SQ_W = 2 * VEC_W;  // c^2 and s^2
   localparam int unsigned E_W = 20;
   localparam int unsigned GCOEF_W = VEC_W + 1;
   localparam int unsigned EG_DROP = 2 * VEC_FRAC + VEC_FRAC - TERM_FRAC;
@@ -38,6 +41,7 @@ module fg_spec
   localparam int unsigned A_MASK_W = TERM_W - 1;
   localparam int unsigned DET_W = 37;
   localparam int unsigned DET_DROP = TERM_W - DET_W;
+  localparam int unsigned SQ_DROP = 28;  // squares of the determinant operands
   localparam int unsigned D_W = 2 * DET_W - SQ_DROP;
   localparam int unsigned NUM_W = 44;
   localparam int unsigned NUM_FRAC = 2 * TERM_FRAC - 2 * DET_DROP - SQ_DROP;
@@ -46,7 +50,7 @@ module fg_spec
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned CODE_EXP_W = 10;  // signed exponent before it is placed in the code
   localparam int EXP_OFFSET = PCODE_BIAS + (NUM_W - NUM_MANT_W) + (RECIP_W - RECIP_TOP_W) - NUM_FRAC;
-  localparam logic signed [PROD_W:0] UNIT = (PROD_W + 1)'(1) <<< (2 * VEC_FRAC);
+  localparam logic signed [SQ_W:0] UNIT = (SQ_W + 1)'(1) <<< (2 * VEC_FRAC);
 
   // PIPELINE LENGTHS
   localparam int unsigned NORM_LATENCY = 3;  // operands and mask, shift count, shift
@@ -100,7 +104,7 @@ module fg_spec
   logic signed [G0_W-1:0] g0_minus_q;
   logic signed [G0_W-1:0] g0_cross_q;
   logic signed [VEC_W-1:0] sq_in[2*K];
-  logic signed [PROD_W-1:0] sq_prod[2*K];
+  logic signed [SQ_W-1:0] sq_prod[2*K];
   logic sq_valid;
   logic e_valid_q;
   logic signed [E_W-1:0] e_q[K];
@@ -181,8 +185,8 @@ module fg_spec
 
   // W BLOCK SHIFT
   // In the noise form det H is homogeneous of degree 4 in W, so every W of a point is shifted left
-  // by a common sigma that brings the largest W0 or W1 to bit 34. The code exponent takes 4 sigma
-  // back. The sums W0 + W1 keep one bit of headroom. The signal form needs G - H, so sigma is 0.
+  // by a common sigma that brings the largest W0 or W1 to bit W_FRAC. The code exponent takes
+  // 4 sigma back. The sums W0 + W1 keep one bit of headroom. The signal form needs G - H, so sigma is 0.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       w_raw_valid_q   <= 1'b0;
@@ -239,7 +243,7 @@ module fg_spec
       .COUNT (3 * K),
       .A_W   (W_W),
       .B_W   (W_W),
-      .DROP  (SQ_DROP),
+      .DROP  (H_DROP),
       .SQUARE(1'b1),
       .SHARE (SHARE)
   ) u_h_bank (
@@ -368,7 +372,7 @@ module fg_spec
   always_ff @(posedge clk_i) begin
     if (sq_valid) begin
       for (int element = 0; element < K; element++) begin
-        e_q[element] <= E_W'((PROD_W + 1)'(sq_prod[element]) + (PROD_W + 1)'(sq_prod[K+element]) - UNIT);
+        e_q[element] <= E_W'((SQ_W + 1)'(sq_prod[element]) + (SQ_W + 1)'(sq_prod[K+element]) - UNIT);
       end
     end
   end

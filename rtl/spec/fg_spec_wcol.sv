@@ -4,7 +4,7 @@ module fg_spec_wcol
 #(
     parameter int unsigned K = 8,
     parameter bit SHARE = 1'b0,
-    localparam int unsigned PROD_W = 2 * VEC_W,
+    localparam int unsigned PROD_W = VEC_W + COL_W,
     localparam int unsigned W_SUM_W = PROD_W + $clog2(2 * K)
 ) (
     input  logic                                            clk_i,
@@ -12,14 +12,14 @@ module fg_spec_wcol
     input  logic                                            valid_i,
     input  logic        [      K-1:0][VEC_W-1:0]            c_i,
     input  logic        [      K-1:0][VEC_W-1:0]            s_i,
-    input  logic        [      K-1:0][      3:0][VEC_W-1:0] col_i,
+    input  logic        [      K-1:0][      3:0][COL_W-1:0] col_i,
     output logic                                            valid_o,
     output logic signed [W_SUM_W-1:0]                       w_o    [2]
 );
 
   localparam int unsigned W_LEVELS = $clog2(2 * K);
   localparam int unsigned COUNT = 4 * K;
-  localparam int unsigned LATENCY = 1 + spec_mul_latency(VEC_W, VEC_W, SHARE) + W_LEVELS;
+  localparam int unsigned LATENCY = 1 + spec_mul_latency(COL_W, VEC_W, SHARE) + W_LEVELS;
 
   if (LATENCY != spec_wcol_latency(K, SHARE)) begin : g_latency_match
     $error("fg_spec_wcol: spec_wcol_latency() does not match the pipeline");
@@ -28,9 +28,9 @@ module fg_spec_wcol
   logic                                     in_valid_q;
   logic signed [ VEC_W-1:0]                 c_q          [    K];
   logic signed [ VEC_W-1:0]                 s_q          [    K];
-  logic        [     K-1:0][3:0][VEC_W-1:0] col_q;
+  logic        [     K-1:0][3:0][COL_W-1:0] col_q;
   logic signed [ VEC_W-1:0]                 w_a          [COUNT];
-  logic signed [ VEC_W-1:0]                 w_b          [COUNT];
+  logic signed [ COL_W-1:0]                 w_b          [COUNT];
   logic signed [PROD_W-1:0]                 w_prod       [COUNT];
   logic                                     w_prod_valid;
 
@@ -77,7 +77,7 @@ module fg_spec_wcol
   fg_spec_mul_bank #(
       .COUNT (COUNT),
       .A_W   (VEC_W),
-      .B_W   (VEC_W),
+      .B_W   (COL_W),
       .DROP  (0),
       .SQUARE(1'b0),
       .SHARE (SHARE)

@@ -5,7 +5,7 @@ module fg_spec_wcol16_wrap
     parameter int unsigned N = 16,
     parameter int unsigned SPEC_II = 1,
     localparam int unsigned K = N / 2,
-    localparam int unsigned W_SUM_W = 2 * VEC_W + $clog2(2 * K)
+    localparam int unsigned W_SUM_W = VEC_W + COL_W + $clog2(2 * K)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -14,7 +14,7 @@ module fg_spec_wcol16_wrap
     input logic [K-1:0][VEC_W-1:0] steer_c_i,
     input logic [K-1:0][VEC_W-1:0] steer_s_i,
     // sub
-    input logic [K-1:0][3:0][VEC_W-1:0] sub_col_i,  // one column of the subspace
+    input logic [K-1:0][3:0][COL_W-1:0] sub_col_i,  // one column of the subspace
     // w
     output logic w_valid_o,
     output logic [1:0][W_SUM_W-1:0] w_sum_o

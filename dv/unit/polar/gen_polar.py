@@ -8,8 +8,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
 import fg_model as fm  # noqa: E402
 
-EPS = 2.0 ** -13
-OFFSET = 2 * EPS - EPS * EPS
+OFFSET = fm.POL_OFFSET  # 2 eps - eps^2 of the column scale 1 - eps
 TERM_FRAC = 26
 ARITHMETIC = 2.0 ** -20  # the specification's arithmetic term, relative to t
 CODE_FLOOR = 2.0 ** -62
@@ -52,7 +51,7 @@ def whitened(rng, kind):
         return top * rng.uniform(0.05, 1.0), top
     if kind == 'floor':
         low = 10.0 ** rng.uniform(-7, -5)
-        return low, low + 2.0 ** -15 * rng.uniform(0.3, 3.0)
+        return low, low + 4 * fm.POL_FLOOR * rng.uniform(0.3, 3.0)
     if kind == 'tiny':
         top = 10.0 ** rng.uniform(-16, -6)
         return top * rng.uniform(0.0, 1.0), top
@@ -103,7 +102,7 @@ def reference(terms, shift, g0, noise_form, az, el, ratio, el_min, k):
     radial = math.cos(a) * null[0] + math.sin(a) * null[1]
     tangent = -math.sin(a) * null[0] + math.cos(a) * null[1]
     tilt = math.degrees(math.atan2(radial, s_el * tangent)) % 180.0
-    floor = 2.0 ** -17 * k * (g0[0, 0] + g0[1, 1]) / np.linalg.det(g0)
+    floor = fm.POL_FLOOR * k * (g0[0, 0] + g0[1, 1]) / np.linalg.det(g0)
     r = ratio / 65536.0
     ratio_hi = (mu1 + e) > r * (mu2 - e)
     ratio_lo = (mu1 - e) > r * (mu2 + e)

@@ -25,6 +25,9 @@ EIG_MASK = (1 << 32) - 1
 VEC_FRAC = 17
 VEC_MAX = (1 << VEC_FRAC) - 1
 EVEC_FRAC = 22
+COL_FRAC = 17  # folded columns
+COL_MAX = (1 << COL_FRAC) - 1
+GUARD_SHIFT = 13  # columns are scaled by 1 - 2^-GUARD_SHIFT
 FLAG_DEAD = 6
 FLAG_ZERO = 7
 FLAG_DETG_LOW = 9
@@ -99,13 +102,13 @@ def expected(n, m_max, dwell):
                 column.append([0, 0, 0, 0])
                 continue
             vector = dwell['vectors'][order[rank]]
-            near = vector[e] - (vector[e] >> 13)
-            far = vector[k + e] - (vector[k + e] >> 13)
+            near = vector[e] - (vector[e] >> GUARD_SHIFT)
+            far = vector[k + e] - (vector[k + e] >> GUARD_SHIFT)
             parts = []
             for value, factor in ((near, cs[e][0]), (near, cs[e][1]), (far, cs[e][0]),
                                   (far, cs[e][1])):
-                folded = round_shift(value * factor, EVEC_FRAC)
-                parts.append(max(-VEC_MAX, min(VEC_MAX, folded)))
+                folded = round_shift(value * factor, EVEC_FRAC + VEC_FRAC - COL_FRAC)
+                parts.append(max(-COL_MAX, min(COL_MAX, folded)))
             column.append(parts)
         columns.append(column)
 

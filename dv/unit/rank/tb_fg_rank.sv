@@ -102,7 +102,7 @@ module tb_fg_rank
     int                                  dim;
     int                                  noise_form;
     logic [N-1:0][EIG_W-1:0]             eig;
-    logic [K-1:0][K-1:0][3:0][VEC_W-1:0] col;
+    logic [K-1:0][K-1:0][3:0][COL_W-1:0] col;
     logic [K-1:0][2:0][VEC_W-1:0]        gcoef;
     longint                              det;
     logic [RECIP_W-1:0]                  recip;
@@ -274,7 +274,7 @@ module tb_fg_rank
       for (int n = 0; n < K; n++) begin
         for (int p = 0; p < 4; p++) begin
           read_int(word);
-          want.col[j][n][p] = VEC_W'(word);
+          want.col[j][n][p] = COL_W'(word);
         end
       end
     end

@@ -9,6 +9,8 @@ import numpy as np
 VEC_FRAC = 17
 EVEC_FRAC = 22
 VEC_MAX = (1 << VEC_FRAC) - 1
+COL_FRAC = 17  # folded columns
+GUARD_SHIFT = 13  # columns are scaled by 1 - 2^-GUARD_SHIFT
 TRIG_SCALE = 1 << (VEC_FRAC + 8)  # exact c and s are written with 8 extra fraction bits
 CODE_MAX = (1 << 32) - 1
 PCODE_BIAS = 160
@@ -57,16 +59,16 @@ def dipole_snapshots(n_elements, rho, alpha, az, el, field):
 
 
 def fold(vectors, alpha, half):
-    """Folded subspace columns as integers with 17 fraction bits."""
+    """Folded subspace columns as integers with COL_FRAC fraction bits."""
     cos_a = [trig17(math.cos(math.radians(a / 100.0))) for a in alpha]
     sin_a = [trig17(math.sin(math.radians(a / 100.0))) for a in alpha]
     columns = np.zeros((half, half, 4), dtype=np.int64)
     for k, v in enumerate(vectors):
         fixed = [int(math.floor(x * (1 << EVEC_FRAC) + 0.5)) for x in v]
         fixed = [min(max(x, -(1 << 23)), (1 << 23) - 1) for x in fixed]
-        scaled = [x - (x >> 13) for x in fixed]
+        scaled = [x - (x >> GUARD_SHIFT) for x in fixed]
         for n in range(half):
-            shift = EVEC_FRAC
+            shift = EVEC_FRAC + VEC_FRAC - COL_FRAC
             columns[k][n][0] = round_shift(scaled[n] * cos_a[n], shift)
             columns[k][n][1] = round_shift(scaled[n] * sin_a[n], shift)
             columns[k][n][2] = round_shift(scaled[half + n] * cos_a[n], shift)
@@ -96,7 +98,7 @@ def pointing(alpha):
 def quadratic_forms(columns, gcoef, noise_form):
     """Matrices S_ij with A_ij = z^T S_ij z, z = (c, s), and the vectors u that give W."""
     half = columns.shape[0]
-    x = columns.astype(float) / (1 << VEC_FRAC)
+    x = columns.astype(float) / (1 << COL_FRAC)
     g = np.array(gcoef, dtype=float) / (1 << VEC_FRAC)
     u = np.zeros((half, 2, 2 * half))
     for k in range(half):
@@ -213,8 +215,8 @@ def make_dwell(rng, n_elements, kind, spacing, rho_code=None):
             values = rng.normal(size=2 * half)
             values *= 0.9 / np.linalg.norm(values)
             for n in range(half):
-                columns[k][n][0] = int(round(values[n] * (1 << VEC_FRAC)))
-                columns[k][n][2] = int(round(values[half + n] * (1 << VEC_FRAC)))
+                columns[k][n][0] = int(round(values[n] * (1 << COL_FRAC)))
+                columns[k][n][2] = int(round(values[half + n] * (1 << COL_FRAC)))
     elif kind == 'zero_signal':
         vectors = []
     else:

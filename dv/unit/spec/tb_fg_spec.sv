@@ -244,7 +244,7 @@ module tb_fg_spec #(
     for (int column = 0; column < K; column++) begin
       for (int element = 0; element < K; element++) begin
         for (int part = 0; part < 4; part++) begin
-          sub.col[column][element][part] = VEC_W'(read_number(fd));
+          sub.col[column][element][part] = COL_W'(read_number(fd));
         end
       end
     end
