@@ -3,7 +3,7 @@ interface fg_pencil_if
   import fg_pkg::*;
 ();
   localparam int unsigned TERM_W = 37;  // the spectrum unit's determinant operands
-  localparam int unsigned SHIFT_W = 7;  // 2 sigma + tau, at most 120
+  localparam int unsigned SHIFT_W = 8;  // 2 sigma + tau, at most 130
   localparam int unsigned TERM_FRAC = 26;  // fraction bits before the block shifts
 
   logic                     valid;

@@ -15,7 +15,7 @@ interface fg_sub_if
   logic [DIM_W-1:0]                    dim;
   logic                                noise_form;
   logic [K-1:0][K-1:0][3:0][COL_W-1:0] col;  // [column][element][x cos, x sin, x' cos, x' sin]
-  logic [K-1:0][2:0][VEC_W-1:0]        gcoef;  // [element][cos^2, cos sin, sin^2]
+  logic [K-1:0][2:0][G_W-1:0]          gcoef;  // [element][cos^2, cos sin, sin^2]
   logic [RECIP_W-1:0]                  recip;  // 1/det G = recip * 2^-recip_shift
   logic [RECIP_SHIFT_W-1:0]            recip_shift;
 

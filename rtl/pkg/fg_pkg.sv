@@ -29,9 +29,12 @@ package fg_pkg;
   localparam int unsigned EVEC_FRAC = 22;
   localparam int unsigned VEC_W = 18;  // steering terms, pointing cosines and sines
   localparam int unsigned VEC_FRAC = 17;
-  localparam int unsigned COL_W = 18;  // folded subspace columns
-  localparam int unsigned COL_FRAC = 17;
-  localparam int unsigned GUARD_SHIFT = 13;  // columns are scaled by 1 - 2^-GUARD_SHIFT
+  localparam int unsigned G_W = 20;  // pointing terms cos^2, cos sin, sin^2
+  localparam int unsigned G_FRAC = 19;
+  localparam int unsigned COL_W = 23;  // folded subspace columns
+  localparam int unsigned COL_FRAC = 22;
+  localparam int unsigned GUARD_SHIFT = 17;  // folded products are scaled by 1 - 2^-GUARD_SHIFT
+  localparam int unsigned SPREAD_FLOOR_SHIFT = 18;  // F_pol = 2^-18 K (g00 + g11) / det G0
   localparam int unsigned RECIP_W = 32;  // reciprocal of det G, mantissa
   localparam int unsigned RECIP_SHIFT_W = 6;
   localparam int unsigned PCODE_W = 32;  // spectrum code, exponent over fraction
@@ -61,7 +64,7 @@ package fg_pkg;
   // PIPELINE
   localparam int unsigned INGEST_LATENCY = 4;  // beat on s_axis to snap.valid
   localparam int unsigned STEER_LATENCY = 32;  // point to steering terms
-  localparam int unsigned SPEC_SINGLE_W = 20;  // widest spectrum multiplier operand without digits
+  localparam int unsigned SPEC_SINGLE_W = 23;  // widest spectrum multiplier operand without digits
 
   // GRID LIMITS
   localparam int unsigned AZ_COUNT_W = 10;  // up to 1,023 coarse columns

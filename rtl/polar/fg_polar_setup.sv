@@ -7,7 +7,7 @@ module fg_polar_setup
     input logic clk_i,
     input logic rst_ni,
     input logic start_i,
-    input logic [N/2-1:0][2:0][VEC_W-1:0] gcoef_i,  // [element][cos^2, cos sin, sin^2]
+    input logic [N/2-1:0][2:0][G_W-1:0] gcoef_i,  // [element][cos^2, cos sin, sin^2]
     input logic [RECIP_W-1:0] recip_i,
     input logic [RECIP_SHIFT_W-1:0] recip_shift_i,
     output logic signed [8:0][26:0] coef_o,  // whitening coefficients
@@ -20,19 +20,22 @@ module fg_polar_setup
 );
 
   localparam int unsigned K = N / 2;
-  localparam int unsigned G_W = VEC_W + $clog2(K) + 1;  // sums of the g terms, 17 fraction bits
+  localparam int unsigned SUM_W = G_W + $clog2(K) + 1;  // sums of the g terms, G_FRAC fraction bits
   localparam int unsigned MUL_W = 37;
   localparam int unsigned PROD_W = 2 * MUL_W;
   localparam int unsigned MUL_LATENCY = 4;
   localparam int unsigned DIV_W = 33;
   localparam int unsigned ROOT_W = 28;  // sqrt(det G0) with 24 fraction bits
-  localparam int unsigned ROOT_SCALE = 14;  // det G0 carries 34 fraction bits
+  localparam int unsigned ROOT_SCALE = 48 - 2 * G_FRAC;  // det G0 carries 2 G_FRAC fraction bits
   localparam int unsigned C_W = 44;  // coefficients with 35 fraction bits
   localparam int unsigned WORD_W = 27;
   localparam int unsigned WORD_TOP = WORD_W - 1;
   localparam int unsigned BACK_W = 29;  // r, b, a with 24 fraction bits
-  localparam int unsigned BACK_SHIFT = 7;
-  localparam int unsigned FLOOR_SHIFT = 62 - VEC_FRAC - COL_FRAC;  // before recip_shift
+  localparam int unsigned BACK_SHIFT = 24 - G_FRAC;
+  localparam int unsigned COEF_DROP = 2 * G_FRAC - 34;  // products of the g sums to 34 fraction bits
+  localparam int unsigned RB_DROP = G_FRAC - 11;  // r b to 35 fraction bits
+  localparam int unsigned RA_DROP = G_FRAC - 12;  // r a to 36 fraction bits, 2 r a to 35
+  localparam int unsigned FLOOR_SHIFT = 62 - G_FRAC - SPREAD_FLOOR_SHIFT;  // before recip_shift
 
   // STEPS
   // Clocks after the start clock at which each operand pair enters the shared multiplier or a
@@ -73,10 +76,10 @@ module fg_polar_setup
   endfunction
 
   logic [STEP_W-1:0] step_q;
-  logic signed [G_W-1:0] a_q;
-  logic signed [G_W-1:0] b_q;
-  logic signed [G_W-1:0] d_q;
-  logic signed [G_W:0] trace_q;
+  logic signed [SUM_W-1:0] a_q;
+  logic signed [SUM_W-1:0] b_q;
+  logic signed [SUM_W-1:0] d_q;
+  logic signed [SUM_W:0] trace_q;
   logic [RECIP_W-1:0] recip_q;
   logic [RECIP_SHIFT_W-1:0] recip_shift_q;
   logic [6:0] a_length_q;
@@ -121,17 +124,17 @@ module fg_polar_setup
 
   // GRAM TERMS
   always_ff @(posedge clk_i) begin
-    logic signed [G_W-1:0] a_sum;
-    logic signed [G_W-1:0] b_sum;
-    logic signed [G_W-1:0] d_sum;
+    logic signed [SUM_W-1:0] a_sum;
+    logic signed [SUM_W-1:0] b_sum;
+    logic signed [SUM_W-1:0] d_sum;
     if (start_i) begin
       a_sum = '0;
       b_sum = '0;
       d_sum = '0;
       for (int element = 0; element < K; element++) begin
-        a_sum = a_sum + G_W'($signed(gcoef_i[element][0]));
-        b_sum = b_sum + G_W'($signed(gcoef_i[element][1]));
-        d_sum = d_sum + G_W'($signed(gcoef_i[element][2]));
+        a_sum = a_sum + SUM_W'($signed(gcoef_i[element][0]));
+        b_sum = b_sum + SUM_W'($signed(gcoef_i[element][1]));
+        d_sum = d_sum + SUM_W'($signed(gcoef_i[element][2]));
       end
       a_q           <= a_sum;
       b_q           <= b_sum;
@@ -145,7 +148,7 @@ module fg_polar_setup
   // results are never used.
   always_ff @(posedge clk_i) begin
     if (step_q == STEP_W'(1)) begin
-      trace_q    <= (G_W + 1)'(a_q) + (G_W + 1)'(d_q);
+      trace_q    <= (SUM_W + 1)'(a_q) + (SUM_W + 1)'(d_q);
       a_length_q <= bit_length(64'(a_q));
       a_norm_q   <= DIV_W'(64'(a_q) << (7'(DIV_W) - bit_length(64'(a_q))));
     end
@@ -261,16 +264,16 @@ module fg_polar_setup
     if (step_q == STEP_W'(STEP_SCALE_NORM)) begin
       if (scale_product_q[64]) begin
         scale_o       <= scale_product_q[64:32];
-        scale_shift_o <= 8'(recip_shift_q) + 8'(a_length_q) - 8'd17;
+        scale_shift_o <= 8'(recip_shift_q) + 8'(a_length_q) - 8'(G_FRAC);
       end else begin
         scale_o       <= scale_product_q[63:31];
-        scale_shift_o <= 8'(recip_shift_q) + 8'(a_length_q) - 8'd16;
+        scale_shift_o <= 8'(recip_shift_q) + 8'(a_length_q) - 8'(G_FRAC - 1);
       end
     end
   end
 
   // SPREAD FLOOR
-  // F = 2^-COL_FRAC K (g00 + g11) / det G0, from the reciprocal of the ranking unit.
+  // F = 2^-SPREAD_FLOOR_SHIFT K (g00 + g11) / det G0, from the reciprocal of the ranking unit.
   always_ff @(posedge clk_i) begin
     logic [127:0] wide;
     if (step_q == STEP_W'(STEP_FLOOR)) begin
@@ -284,15 +287,15 @@ module fg_polar_setup
   // row (ad - 2b^2 -+ a^2) / 2 and 2ab, and the cross row r (-b, -b, 2a).
   always_ff @(posedge clk_i) begin
     if (step_q == STEP_W'(STEP_COEF)) begin
-      c_q[0] <= C_W'(aa_q + ad_q);
-      c_q[1] <= C_W'(ad_q - aa_q);
-      c_q[2] <= -(C_W'(ab_q) <<< 2);
-      c_q[3] <= C_W'(ad_q - (bb_q <<< 1) - aa_q);
-      c_q[4] <= C_W'(ad_q - (bb_q <<< 1) + aa_q);
-      c_q[5] <= C_W'(ab_q) <<< 2;
-      c_q[6] <= -C_W'(rb_q >>> 6);
-      c_q[7] <= -C_W'(rb_q >>> 6);
-      c_q[8] <= C_W'(ra_q >>> 5);
+      c_q[0] <= C_W'((aa_q + ad_q) >>> COEF_DROP);
+      c_q[1] <= C_W'((ad_q - aa_q) >>> COEF_DROP);
+      c_q[2] <= -(C_W'(ab_q >>> COEF_DROP) <<< 2);
+      c_q[3] <= C_W'((ad_q - (bb_q <<< 1) - aa_q) >>> COEF_DROP);
+      c_q[4] <= C_W'((ad_q - (bb_q <<< 1) + aa_q) >>> COEF_DROP);
+      c_q[5] <= C_W'(ab_q >>> COEF_DROP) <<< 2;
+      c_q[6] <= -C_W'(rb_q >>> RB_DROP);
+      c_q[7] <= -C_W'(rb_q >>> RB_DROP);
+      c_q[8] <= C_W'(ra_q >>> RA_DROP);
       back_q[0] <= BACK_W'({1'b0, root});
       back_q[1] <= BACK_W'(b_q) <<< BACK_SHIFT;
       back_q[2] <= BACK_W'(a_q) <<< BACK_SHIFT;

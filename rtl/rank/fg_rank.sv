@@ -50,7 +50,7 @@ module fg_rank
 
   initial begin
     assert (COL_W == COL_FRAC + 1 && COL_FRAC <= EVEC_FRAC + VEC_FRAC)
-    else $fatal(1, "fg_rank: the folded columns need one integer bit and at most the fraction bits of the fold product");
+    else $fatal(1, "fg_rank: the fold needs COL_W = COL_FRAC + 1 within the product");
     assert (DECIDE_AT + 2 < FOLD_AT)
     else $fatal(1, "fg_rank: the count does not finish before the fold");
     assert (NN > 0 && 2 * M_MAX <= N)
@@ -388,10 +388,10 @@ module fg_rank
     .sin_o  (sin_value)
   );
 
-  logic [            K-1:0][2:0][VEC_W-1:0] gcoef_value;
-  logic                                     det_low;
-  logic [      RECIP_W-1:0]                 recip_value;
-  logic [RECIP_SHIFT_W-1:0]                 recip_shift_value;
+  logic [            K-1:0][2:0][G_W-1:0] gcoef_value;
+  logic                                   det_low;
+  logic [      RECIP_W-1:0]               recip_value;
+  logic [RECIP_SHIFT_W-1:0]               recip_shift_value;
 
   assign det_silent = ctx_q.flags[FLAG_DETG_LOW] || det_low;
 
@@ -443,7 +443,7 @@ module fg_rank
     end
   end
 
-  // scale by 1 - 2^-GUARD_SHIFT when the read data arrives
+  // register the read data
   localparam int unsigned READ_LATENCY = eigen.READ_LATENCY;
 
   initial begin
@@ -451,15 +451,13 @@ module fg_rank
     else $fatal(1, "fg_rank: a read must return within one column slot");
   end
 
-  logic signed [N-1:0][EVEC_W-1:0] scaled_q;
-  logic                            scaled_used_q;
+  logic signed [N-1:0][EVEC_W-1:0] vector_q;
+  logic                            vector_used_q;
 
   always_ff @(posedge clk_i) begin
     if (folding && fold_step[1:0] == 2'(READ_LATENCY)) begin
-      for (int unsigned n = 0; n < N; n++) begin
-        scaled_q[n] <= $signed(eigen.rd_data[n]) - ($signed(eigen.rd_data[n]) >>> GUARD_SHIFT);
-      end
-      scaled_used_q <= read_used;
+      vector_q      <= eigen.rd_data;
+      vector_used_q <= read_used;
     end
   end
 
@@ -468,10 +466,10 @@ module fg_rank
   logic                              product_issue;
   logic [COLUMN_W-1:0]               product_column;
   logic [         1:0]               product_part_q;
-  logic [         1:0]               fold_valid_q;
-  logic [         1:0][COLUMN_W-1:0] fold_column_q;
-  logic [         1:0][         1:0] fold_part_q;
-  logic [         1:0]               fold_used_q;
+  logic [         2:0]               fold_valid_q;
+  logic [         2:0][COLUMN_W-1:0] fold_column_q;
+  logic [         2:0][         1:0] fold_part_q;
+  logic [         2:0]               fold_used_q;
 
   assign product_step = fold_step - STEP_W'(3);
   assign product_issue = run_q && step_q >= STEP_W'(FOLD_AT + 3)
@@ -488,11 +486,11 @@ module fg_rank
     if (!rst_ni) begin
       fold_valid_q <= '0;
     end else begin
-      fold_valid_q <= {fold_valid_q[0], product_issue};
+      fold_valid_q <= {fold_valid_q[1:0], product_issue};
     end
-    fold_column_q <= {fold_column_q[0], product_column};
-    fold_part_q   <= {fold_part_q[0], product_part_q};
-    fold_used_q   <= {fold_used_q[0], scaled_used_q};
+    fold_column_q <= {fold_column_q[1:0], product_column};
+    fold_part_q   <= {fold_part_q[1:0], product_part_q};
+    fold_used_q   <= {fold_used_q[1:0], vector_used_q};
   end
 
   logic [K-1:0][COL_W-1:0] fold_value;
@@ -503,9 +501,10 @@ module fg_rank
     logic signed [   FOLD_LO_W-1:0] part_lo_q;
     logic signed [   FOLD_HI_W-1:0] part_hi_q;
     logic signed [      FOLD_W-1:0] product_q;
+    logic signed [      FOLD_W-1:0] guarded_q;
     logic signed [FOLD_ROUND_W-1:0] rounded;
 
-    assign a = product_part_q[1] ? scaled_q[K+n] : scaled_q[n];
+    assign a = product_part_q[1] ? vector_q[K+n] : vector_q[n];
     assign b = product_part_q[0] ? sin_value[n] : cos_value[n];
 
     always_ff @(posedge clk_i) begin
@@ -514,11 +513,16 @@ module fg_rank
       product_q <= (FOLD_W'(part_hi_q) <<< FOLD_SPLIT) + FOLD_W'(part_lo_q);
     end
 
+    // The guard scale acts on the exact product, in a stage of its own.
+    always_ff @(posedge clk_i) begin
+      guarded_q <= product_q - (product_q >>> GUARD_SHIFT);
+    end
+
     // round half up, then saturate
-    assign rounded = (FOLD_ROUND_W'(product_q >>> (FOLD_DROP - 1)) + FOLD_ROUND_W'(1)) >>> 1;
+    assign rounded = (FOLD_ROUND_W'(guarded_q >>> (FOLD_DROP - 1)) + FOLD_ROUND_W'(1)) >>> 1;
 
     always_comb begin
-      if (!fold_used_q[1]) begin
+      if (!fold_used_q[2]) begin
         fold_value[n] = '0;
       end else if (rounded > FOLD_ROUND_W'(FOLD_MAX)) begin
         fold_value[n] = FOLD_MAX;
@@ -534,7 +538,7 @@ module fg_rank
   logic active_q;
   logic spare;
   logic [1:0][K-1:0][K-1:0][3:0][COL_W-1:0] bank_col_q;  // registers, read in parallel
-  logic [1:0][K-1:0][2:0][VEC_W-1:0] bank_gcoef_q;
+  logic [1:0][K-1:0][2:0][G_W-1:0] bank_gcoef_q;
   ctx_t [1:0] bank_ctx_q;
   logic [1:0][EXP_W-1:0] bank_exponent_q;
   logic [1:0][N-1:0][EIG_W-1:0] bank_eig_q;
@@ -548,9 +552,9 @@ module fg_rank
   assign spare = !active_q;
 
   always_ff @(posedge clk_i) begin
-    if (fold_valid_q[1]) begin
+    if (fold_valid_q[2]) begin
       for (int unsigned n = 0; n < K; n++) begin
-        bank_col_q[spare][fold_column_q[1]][n][fold_part_q[1]] <= fold_value[n];
+        bank_col_q[spare][fold_column_q[2]][n][fold_part_q[2]] <= fold_value[n];
       end
     end
     if (det_clear_q) begin

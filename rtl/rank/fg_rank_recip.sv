@@ -5,28 +5,32 @@ module fg_rank_recip
   parameter int unsigned K = 8,
   localparam int unsigned CLOCKS = K + 76  // start to the reciprocal
 ) (
-  input  logic                                           clk_i,
-  input  logic                                           rst_ni,
-  input  logic                                           start_i,
-  input  logic [            K-1:0][VEC_W-1:0]            cos_i,         // held while running
-  input  logic [            K-1:0][VEC_W-1:0]            sin_i,
-  output logic [            K-1:0][      2:0][VEC_W-1:0] gcoef_o,
-  output logic                                           det_low_o,     // det G0 < 1/16
-  output logic [      RECIP_W-1:0]                       recip_o,
-  output logic [RECIP_SHIFT_W-1:0]                       recip_shift_o
+  input  logic                                         clk_i,
+  input  logic                                         rst_ni,
+  input  logic                                         start_i,
+  input  logic [            K-1:0][VEC_W-1:0]          cos_i,         // held while running
+  input  logic [            K-1:0][VEC_W-1:0]          sin_i,
+  output logic [            K-1:0][      2:0][G_W-1:0] gcoef_o,
+  output logic                                         det_low_o,     // det G0 < 1/16
+  output logic [      RECIP_W-1:0]                     recip_o,
+  output logic [RECIP_SHIFT_W-1:0]                     recip_shift_o
 );
 
   localparam int unsigned STEP_W = $clog2(CLOCKS + 1);
   localparam int unsigned ELEMENT_W = (K > 1) ? $clog2(K) : 1;
   localparam int unsigned SPLIT = VEC_W / 2;
   localparam int unsigned PRODUCT_W = 2 * VEC_W;
-  localparam int unsigned SUM_W = VEC_W + $clog2(K) + 1;
+  localparam int unsigned G_DROP = 2 * VEC_FRAC - G_FRAC;
+  localparam int unsigned SUM_W = G_W + $clog2(K) + 1;
   localparam int unsigned DET_SPLIT = SUM_W / 2;
-  localparam int unsigned DET_W = 2 * SUM_W + 1;  // det G0 with 2 * VEC_FRAC fraction bits
+  localparam int unsigned DET_W = 2 * SUM_W + 1;  // det G0 with 2 * G_FRAC fraction bits
   localparam int unsigned DET_LO_W = DET_W / 2;
   localparam int unsigned DET_HI_W = DET_W - DET_LO_W;
   localparam int unsigned LENGTH_W = $clog2(DET_W + 1);
-  localparam int unsigned LOW_BIT = 2 * VEC_FRAC - 4;  // det below 2^-4
+  localparam int unsigned LOW_BIT = 2 * G_FRAC - 4;  // det below 2^-4
+  localparam int unsigned SMALL_LIMIT = 1 << (2 * G_FRAC - RECIP_W);  // quotients of 2^32 and up
+  localparam int unsigned SMALL_W = 2 * G_FRAC - RECIP_W + 1;
+  localparam int unsigned SHIFT_OFFSET = 2 * G_FRAC - RECIP_W + 1;  // recip_shift = length - offset
 
   // Schedule, in clocks after start
   localparam int unsigned SUMS_AT = K + 4;
@@ -115,16 +119,16 @@ module fg_rank_recip
     stage_element_q <= {stage_element_q[0], operand_element_q};
   end
 
-  // Round half up to 17 fraction bits. With both factors within +-(2^17 - 1) the
-  // result stays within +-(2^17 - 2), so no saturation is needed.
-  logic signed [VEC_W+1:0] rounded[3];
-  logic signed [VEC_W-1:0] coef   [3];
-  logic signed [VEC_W-1:0] coef_q [3];
+  // Round half up to G_FRAC fraction bits. With both factors within +-(2^17 - 1) the
+  // result stays inside +-(2^G_FRAC - 1), so no saturation is needed.
+  logic signed [G_W+1:0] rounded[3];
+  logic signed [G_W-1:0] coef   [3];
+  logic signed [G_W-1:0] coef_q [3];
 
   always_comb begin
     for (int unsigned t = 0; t < 3; t++) begin
-      rounded[t] = ((VEC_W + 2)'(product_q[t] >>> (VEC_FRAC - 1)) + (VEC_W + 2)'(1)) >>> 1;
-      coef[t] = VEC_W'(rounded[t]);
+      rounded[t] = ((G_W + 2)'(product_q[t] >>> (G_DROP - 1)) + (G_W + 2)'(1)) >>> 1;
+      coef[t] = G_W'(rounded[t]);
     end
   end
 
@@ -184,7 +188,7 @@ module fg_rank_recip
   assign det = {det_hi_q, det_lo_q};
 
   // NORMALIZE
-  logic                small_q;  // det G0 of 4 units or less, negative included
+  logic                small_q;  // det G0 of SMALL_LIMIT units or less, negative included
   logic [   DET_W-2:0] det_clamped_q;
   logic [LENGTH_W-1:0] length;
   logic [LENGTH_W-1:0] length_q;
@@ -205,8 +209,9 @@ module fg_rank_recip
 
   always_ff @(posedge clk_i) begin
     if (run_q && step_q == STEP_W'(DET_AT)) begin
-      det_low_o     <= det[DET_W-1] || det[DET_W-2:LOW_BIT] == '0;
-      small_q       <= det[DET_W-1] || (det[DET_W-2:3] == '0 && det[2:0] <= 3'd4);
+      det_low_o <= det[DET_W-1] || det[DET_W-2:LOW_BIT] == '0;
+      small_q       <= det[DET_W-1] ||
+          (det[DET_W-2:SMALL_W] == '0 && det[SMALL_W-1:0] <= SMALL_W'(SMALL_LIMIT));
       det_clamped_q <= det[DET_W-2:0];
     end
     if (run_q && step_q == STEP_W'(LENGTH_AT)) begin
@@ -220,16 +225,16 @@ module fg_rank_recip
       if (small_q) begin
         recip_shift_o <= '0;
       end else if (power_q) begin
-        recip_shift_o <= RECIP_SHIFT_W'(length_q - LENGTH_W'(4));
+        recip_shift_o <= RECIP_SHIFT_W'(length_q - LENGTH_W'(SHIFT_OFFSET + 1));
       end else begin
-        recip_shift_o <= RECIP_SHIFT_W'(length_q - LENGTH_W'(3));
+        recip_shift_o <= RECIP_SHIFT_W'(length_q - LENGTH_W'(SHIFT_OFFSET));
       end
     end
   end
 
   // LONG DIVISION
-  // The quotient floor(2^(2 DET_W - 15) / divisor) takes one bit per two clocks,
-  // because the 45-bit subtraction is split into halves.
+  // The quotient floor(2^(DET_W + 30) / divisor) takes one bit per two clocks,
+  // because the wide subtraction is split into halves.
   logic                half_q;
   logic [   DET_W-1:0] remainder_q;
   logic [   DET_W-1:0] doubled;

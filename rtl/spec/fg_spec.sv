@@ -32,12 +32,12 @@ module fg_spec
   localparam int unsigned H_SUM_W = H_PROD_W + K_LEVELS;
   localparam int unsigned SQ_W = 2 * VEC_W;  // c^2 and s^2
   localparam int unsigned E_W = 20;
-  localparam int unsigned GCOEF_W = VEC_W + 1;
-  localparam int unsigned EG_DROP = 2 * VEC_FRAC + VEC_FRAC - TERM_FRAC;
+  localparam int unsigned GCOEF_W = G_W + 1;
+  localparam int unsigned EG_DROP = 2 * VEC_FRAC + G_FRAC - TERM_FRAC;
   localparam int unsigned EG_W = E_W + GCOEF_W - EG_DROP;
   localparam int unsigned EG_SUM_W = EG_W + K_LEVELS;
   localparam int unsigned G0_W = GCOEF_W + K_LEVELS;
-  localparam int unsigned G0_SHIFT = TERM_FRAC - VEC_FRAC;
+  localparam int unsigned G0_SHIFT = TERM_FRAC - G_FRAC;
   localparam int unsigned A_MASK_W = TERM_W - 1;
   localparam int unsigned DET_W = 37;
   localparam int unsigned DET_DROP = TERM_W - DET_W;
@@ -57,7 +57,7 @@ module fg_spec
   localparam int unsigned W_LATENCY = spec_wcol_latency(K, SHARE);
   localparam int unsigned H_BANK_LATENCY = spec_mul_latency(W_W, W_W, SHARE);
   localparam int unsigned SQ_BANK_LATENCY = spec_mul_latency(VEC_W, VEC_W, SHARE);
-  localparam int unsigned EG_BANK_LATENCY = spec_mul_latency(E_W, GCOEF_W, SHARE);
+  localparam int unsigned EG_BANK_LATENCY = spec_mul_latency(GCOEF_W, E_W, SHARE);
   localparam int unsigned DET_BANK_LATENCY = spec_mul_latency(DET_W, DET_W, SHARE);
   localparam int unsigned CODE_LATENCY = spec_code_latency(NUM_MANT_W, RECIP_TOP_W, SHARE);
   localparam int unsigned H_LATENCY = W_LATENCY + NORM_LATENCY + H_BANK_LATENCY + K_LEVELS + 1;
@@ -386,10 +386,11 @@ module fg_spec
     end
   end
 
+  // The coefficient is the first operand, so that the narrower e_n is cut into chunks.
   fg_spec_mul_bank #(
       .COUNT (3 * K),
-      .A_W   (E_W),
-      .B_W   (GCOEF_W),
+      .A_W   (GCOEF_W),
+      .B_W   (E_W),
       .DROP  (EG_DROP),
       .SQUARE(1'b0),
       .SHARE (SHARE)
@@ -397,8 +398,8 @@ module fg_spec
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(e_valid_q),
-      .a_i    (eg_a),
-      .b_i    (coef_q),
+      .a_i    (coef_q),
+      .b_i    (eg_a),
       .valid_o(unused_eg_valid),
       .p_o    (eg_prod)
   );

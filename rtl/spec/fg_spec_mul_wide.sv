@@ -1,4 +1,4 @@
-// Signed product of up to 37-bit operands from 17-bit digits, truncated by DROP bits.
+// Signed product of up to 42-bit operands from 17-bit digits, truncated by DROP bits.
 module fg_spec_mul_wide
   import fg_pkg::*;
 #(

@@ -29,8 +29,8 @@ module fg_spec_wcol
   logic signed [ VEC_W-1:0]                 c_q          [    K];
   logic signed [ VEC_W-1:0]                 s_q          [    K];
   logic        [     K-1:0][3:0][COL_W-1:0] col_q;
-  logic signed [ VEC_W-1:0]                 w_a          [COUNT];
-  logic signed [ COL_W-1:0]                 w_b          [COUNT];
+  logic signed [ COL_W-1:0]                 w_a          [COUNT];
+  logic signed [ VEC_W-1:0]                 w_b          [COUNT];
   logic signed [PROD_W-1:0]                 w_prod       [COUNT];
   logic                                     w_prod_valid;
 
@@ -63,12 +63,13 @@ module fg_spec_wcol
   // PRODUCTS
   // Index (half, trig, element): half 0 feeds W0, half 1 feeds W1, and the products of a shared
   // multiplier are the two halves of one trig and element, which have the same c or s operand.
+  // The column value is the first operand, so that the narrower c or s is cut into chunks.
   always_comb begin
     for (int half = 0; half < 2; half++) begin
       for (int trig = 0; trig < 2; trig++) begin
         for (int element = 0; element < K; element++) begin
-          w_a[(half*2+trig)*K+element] = trig == 0 ? c_q[element] : s_q[element];
-          w_b[(half*2+trig)*K+element] = col_q[element][2*trig+half];
+          w_a[(half*2+trig)*K+element] = col_q[element][2*trig+half];
+          w_b[(half*2+trig)*K+element] = trig == 0 ? c_q[element] : s_q[element];
         end
       end
     end
@@ -76,8 +77,8 @@ module fg_spec_wcol
 
   fg_spec_mul_bank #(
       .COUNT (COUNT),
-      .A_W   (VEC_W),
-      .B_W   (COL_W),
+      .A_W   (COL_W),
+      .B_W   (VEC_W),
       .DROP  (0),
       .SQUARE(1'b0),
       .SHARE (SHARE)

@@ -10,7 +10,7 @@ module fg_polar_wrap
   input logic sub_start_i,
   input ctx_t sub_ctx_i,
   input logic sub_noise_form_i,
-  input logic [N/2-1:0][2:0][VEC_W-1:0] sub_gcoef_i,
+  input logic [N/2-1:0][2:0][G_W-1:0] sub_gcoef_i,
   input logic [RECIP_W-1:0] sub_recip_i,
   input logic [RECIP_SHIFT_W-1:0] sub_recip_shift_i,
   // pencil

@@ -27,7 +27,7 @@ module fg_rank_wrap
   output logic [DIM_W-1:0] sub_dim_o,
   output logic sub_noise_form_o,
   output logic [N/2-1:0][N/2-1:0][3:0][COL_W-1:0] sub_col_o,
-  output logic [N/2-1:0][2:0][VEC_W-1:0] sub_gcoef_o,
+  output logic [N/2-1:0][2:0][G_W-1:0] sub_gcoef_o,
   output logic [RECIP_W-1:0] sub_recip_o,
   output logic [RECIP_SHIFT_W-1:0] sub_recip_shift_o,
   // overrun

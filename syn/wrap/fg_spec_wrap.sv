@@ -16,7 +16,7 @@ module fg_spec_wrap
   input logic [DIM_W-1:0] sub_dim_i,
   input logic sub_noise_form_i,
   input logic [N/2-1:0][N/2-1:0][3:0][COL_W-1:0] sub_col_i,
-  input logic [N/2-1:0][2:0][VEC_W-1:0] sub_gcoef_i,
+  input logic [N/2-1:0][2:0][G_W-1:0] sub_gcoef_i,
   input logic [RECIP_W-1:0] sub_recip_i,
   input logic [RECIP_SHIFT_W-1:0] sub_recip_shift_i,
   // steer

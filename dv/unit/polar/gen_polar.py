@@ -133,7 +133,7 @@ def main():
         with open(os.path.join(work, 'polar_%s.txt' % name), 'w') as out:
             for dwell in range(DWELLS):
                 alpha, gcoef, recip, rshift = pointing(rng, k)
-                g = gcoef.sum(axis=0) / float(1 << 17)
+                g = gcoef.sum(axis=0) / float(1 << fm.G_FRAC)
                 g0 = np.array([[g[0], g[1]], [g[1], g[2]]])
                 noise_form = int(rng.random() < 0.4)
                 ratio = int(rng.choice([0x4000, 0x8000, 0x1000, int(rng.integers(0, 65536))]))

@@ -220,7 +220,7 @@ module tb_fg_polar #(
         for (int element = 0; element < K; element++) begin
           for (int term = 0; term < 3; term++) begin
             void'($fscanf(fd, " %d", value));
-            sub.gcoef[element][term] <= VEC_W'(value);
+            sub.gcoef[element][term] <= G_W'(value);
           end
         end
         sub.noise_form <= noise_form[0];

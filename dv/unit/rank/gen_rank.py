@@ -13,21 +13,28 @@ Each case file is a list of integer lines read by the testbench:
   7 clocks                                        overrun ready held low
   0                                               end
 vectors[i][n] is component n of the eigenvector of eig[i]. det is det G0 with
-34 fraction bits, split in two 32-bit halves.
+2 G_FRAC fraction bits, split in two 32-bit halves.
 """
 import math
 import os
+import os
 import random
 import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
+import fg_model as fm  # noqa: E402
 
 BUILDS = ((10, 3), (16, 6))
 EIG_MASK = (1 << 32) - 1
 VEC_FRAC = 17
 VEC_MAX = (1 << VEC_FRAC) - 1
 EVEC_FRAC = 22
-COL_FRAC = 17  # folded columns
+G_FRAC = fm.G_FRAC  # pointing terms
+G_MAX = (1 << G_FRAC) - 1
+COL_FRAC = fm.COL_FRAC  # folded columns
 COL_MAX = (1 << COL_FRAC) - 1
-GUARD_SHIFT = 13  # columns are scaled by 1 - 2^-GUARD_SHIFT
+GUARD_SHIFT = fm.GUARD_SHIFT  # folded products are scaled by 1 - 2^-GUARD_SHIFT
+DET_SMALL = 1 << (2 * G_FRAC - 32)  # det G0 whose quotient would not fit 32 bits
 FLAG_DEAD = 6
 FLAG_ZERO = 7
 FLAG_DETG_LOW = 9
@@ -45,14 +52,14 @@ def trig(alpha):
     return max(-VEC_MAX, min(VEC_MAX, c)), max(-VEC_MAX, min(VEC_MAX, s))
 
 
-DET_LOW_LIMIT = 1 << (2 * VEC_FRAC - 4)  # det G0 of 1/16
+DET_LOW_LIMIT = 1 << (2 * G_FRAC - 4)  # det G0 of 1/16
 
 
 def gram(alpha):
-    """Gram terms of each element and det G0 with 34 fraction bits."""
+    """Gram terms of each element and det G0 with 2 G_FRAC fraction bits."""
     gcoef = []
     for c, s in (trig(a) for a in alpha):
-        gcoef.append([max(-VEC_MAX, min(VEC_MAX, round_shift(a * b, VEC_FRAC)))
+        gcoef.append([max(-G_MAX, min(G_MAX, round_shift(a * b, 2 * VEC_FRAC - G_FRAC)))
                       for a, b in ((c, c), (c, s), (s, s))])
     g00 = sum(g[0] for g in gcoef)
     g01 = sum(g[1] for g in gcoef)
@@ -102,12 +109,14 @@ def expected(n, m_max, dwell):
                 column.append([0, 0, 0, 0])
                 continue
             vector = dwell['vectors'][order[rank]]
-            near = vector[e] - (vector[e] >> GUARD_SHIFT)
-            far = vector[k + e] - (vector[k + e] >> GUARD_SHIFT)
+            near = vector[e]
+            far = vector[k + e]
             parts = []
             for value, factor in ((near, cs[e][0]), (near, cs[e][1]), (far, cs[e][0]),
                                   (far, cs[e][1])):
-                folded = round_shift(value * factor, EVEC_FRAC + VEC_FRAC - COL_FRAC)
+                product = value * factor
+                product -= product >> GUARD_SHIFT
+                folded = round_shift(product, EVEC_FRAC + VEC_FRAC - COL_FRAC)
                 parts.append(max(-COL_MAX, min(COL_MAX, folded)))
             column.append(parts)
         columns.append(column)
@@ -126,13 +135,13 @@ def expected(n, m_max, dwell):
 
 
 def reciprocal(det):
-    """recip = floor(2^(s + 34) / det) for the smallest s that sets its MSB."""
-    if det <= 4:
+    """recip = floor(2^(s + 2 G_FRAC) / det) for the smallest s that sets its MSB."""
+    if det <= DET_SMALL:
         return (1 << 32) - 1, 0
     shift = 0
-    while (1 << (shift + 2 * VEC_FRAC)) // det < (1 << 31):
+    while (1 << (shift + 2 * G_FRAC)) // det < (1 << 31):
         shift += 1
-    recip = (1 << (shift + 2 * VEC_FRAC)) // det
+    recip = (1 << (shift + 2 * G_FRAC)) // det
     assert (1 << 31) <= recip < (1 << 32)
     return recip, shift
 
@@ -269,7 +278,8 @@ def case_overrides(n, m_max, rng):
     case.dwell(strong, alpha=[0] * (k - 1) + [700])
     case.dwell(strong, alpha=[36000 * i // k for i in range(k)])
     if k % 2 == 0:
-        # 45 and 135 degrees give Gram terms of exactly +-2^16, so det G0 is a power of two
+        # 45 and 135 degrees give Gram terms of exactly +-2^(G_FRAC - 1), so det G0 is a power
+        # of two
         case.dwell(strong, alpha=[4500, 13500] * (k // 2))
     # extreme vector components drive the fold into its clamp
     vectors = [[rng.choice((-(1 << 23), (1 << 23) - 1)) for _ in range(n)] for _ in range(n)]

@@ -11,6 +11,7 @@ module tb_fg_rank
   localparam int unsigned STAGE_B_CLOCKS = 300;
   localparam int unsigned DRAIN_CLOCKS = 400;
   localparam real RECIP_TOLERANCE = 2.0 ** -28;
+  localparam longint DET_SMALL = longint'(1) << (2 * G_FRAC - RECIP_W);  // recip saturates
 
   // CLOCK AND RESET
   logic clk;
@@ -103,7 +104,7 @@ module tb_fg_rank
     int                                  noise_form;
     logic [N-1:0][EIG_W-1:0]             eig;
     logic [K-1:0][K-1:0][3:0][COL_W-1:0] col;
-    logic [K-1:0][2:0][VEC_W-1:0]        gcoef;
+    logic [K-1:0][2:0][G_W-1:0]          gcoef;
     longint                              det;
     logic [RECIP_W-1:0]                  recip;
     logic [RECIP_SHIFT_W-1:0]            recip_shift;
@@ -196,7 +197,7 @@ module tb_fg_rank
            want.recip_shift
            ));
     end
-    exact = (2.0 ** 34) / ((want.det <= 4) ? 4.0 : real'(want.det));
+    exact = (2.0 ** (2 * G_FRAC)) / ((want.det <= DET_SMALL) ? real'(DET_SMALL) : real'(want.det));
     got   = real'(sub.recip) * (2.0 ** -real'(sub.recip_shift));
     error = (got > exact ? got - exact : exact - got) / exact;
     if (error > worst_recip) worst_recip = error;
@@ -281,7 +282,7 @@ module tb_fg_rank
     for (int n = 0; n < K; n++) begin
       for (int t = 0; t < 3; t++) begin
         read_int(word);
-        want.gcoef[n][t] = VEC_W'(word);
+        want.gcoef[n][t] = G_W'(word);
       end
     end
     read_int(det_hi);

@@ -6,23 +6,32 @@ import sys
 
 import numpy as np
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
+import fg_model as fm  # noqa: E402
+
 VEC_FRAC = 17
 EVEC_FRAC = 22
 VEC_MAX = (1 << VEC_FRAC) - 1
-COL_FRAC = 17  # folded columns
-GUARD_SHIFT = 13  # columns are scaled by 1 - 2^-GUARD_SHIFT
+G_FRAC = fm.G_FRAC  # pointing terms
+COL_FRAC = fm.COL_FRAC  # folded columns
+GUARD_SHIFT = fm.GUARD_SHIFT  # folded products are scaled by 1 - 2^-GUARD_SHIFT
 TRIG_SCALE = 1 << (VEC_FRAC + 8)  # exact c and s are written with 8 extra fraction bits
 CODE_MAX = (1 << 32) - 1
 PCODE_BIAS = 160
 TRIG_ERROR = 2.0 ** -VEC_FRAC  # one LSB, above the steering unit's 0.75 LSB
-REL_BOUND = 2.0 ** -16
-FLOOR_SQUARE = 2.0 ** -32
-FLOOR_LINEAR = 2.0 ** -33
-W_LIMIT = 3.99  # W, and W0 + W1, stay inside the 37-bit format with 34 fraction bits
+REL_BOUND = fm.SPECTRUM_RELATIVE
+FLOOR_SQUARE = fm.FLOOR_SQUARE
+FLOOR_LINEAR = fm.FLOOR_LINEAR
+W_LIMIT = 3.99  # W, and W0 + W1, stay inside the format of W, which has two integer bits
 
 
 def trig17(value):
     return int(min(max(math.floor(value * (1 << VEC_FRAC) + 0.5), -VEC_MAX), VEC_MAX))
+
+
+def gterm(value):
+    limit = (1 << G_FRAC) - 1
+    return int(min(max(math.floor(value * (1 << G_FRAC) + 0.5), -limit), limit))
 
 
 def round_shift(value, shift):
@@ -66,13 +75,12 @@ def fold(vectors, alpha, half):
     for k, v in enumerate(vectors):
         fixed = [int(math.floor(x * (1 << EVEC_FRAC) + 0.5)) for x in v]
         fixed = [min(max(x, -(1 << 23)), (1 << 23) - 1) for x in fixed]
-        scaled = [x - (x >> GUARD_SHIFT) for x in fixed]
+        shift = EVEC_FRAC + VEC_FRAC - COL_FRAC
         for n in range(half):
-            shift = EVEC_FRAC + VEC_FRAC - COL_FRAC
-            columns[k][n][0] = round_shift(scaled[n] * cos_a[n], shift)
-            columns[k][n][1] = round_shift(scaled[n] * sin_a[n], shift)
-            columns[k][n][2] = round_shift(scaled[half + n] * cos_a[n], shift)
-            columns[k][n][3] = round_shift(scaled[half + n] * sin_a[n], shift)
+            products = (fixed[n] * cos_a[n], fixed[n] * sin_a[n], fixed[half + n] * cos_a[n],
+                        fixed[half + n] * sin_a[n])
+            for part, product in enumerate(products):
+                columns[k][n][part] = round_shift(product - (product >> GUARD_SHIFT), shift)
     return columns
 
 
@@ -81,16 +89,16 @@ def pointing(alpha):
     for a in alpha:
         c = math.cos(math.radians(a / 100.0))
         s = math.sin(math.radians(a / 100.0))
-        gcoef.append([trig17(c * c), trig17(c * s), trig17(s * s)])
+        gcoef.append([gterm(c * c), gterm(c * s), gterm(s * s)])
     g00 = sum(g[0] for g in gcoef)
     g01 = sum(g[1] for g in gcoef)
     g11 = sum(g[2] for g in gcoef)
-    det = g00 * g11 - g01 * g01  # 34 fraction bits
+    det = g00 * g11 - g01 * g01  # 2 G_FRAC fraction bits
     assert det > 0
     shift = 0
-    while ((1 << (34 + shift)) // det) < (1 << 31):
+    while ((1 << (2 * G_FRAC + shift)) // det) < (1 << 31):
         shift += 1
-    recip = (1 << (34 + shift)) // det
+    recip = (1 << (2 * G_FRAC + shift)) // det
     assert (1 << 31) <= recip < (1 << 32) and shift < 64
     return gcoef, recip, shift
 
@@ -99,7 +107,7 @@ def quadratic_forms(columns, gcoef, noise_form):
     """Matrices S_ij with A_ij = z^T S_ij z, z = (c, s), and the vectors u that give W."""
     half = columns.shape[0]
     x = columns.astype(float) / (1 << COL_FRAC)
-    g = np.array(gcoef, dtype=float) / (1 << VEC_FRAC)
+    g = np.array(gcoef, dtype=float) / (1 << G_FRAC)
     u = np.zeros((half, 2, 2 * half))
     for k in range(half):
         u[k][0] = np.concatenate([x[k, :, 0], x[k, :, 2]])

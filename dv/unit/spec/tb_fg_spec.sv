@@ -250,7 +250,7 @@ module tb_fg_spec #(
     end
     for (int element = 0; element < K; element++) begin
       for (int part = 0; part < 3; part++) begin
-        sub.gcoef[element][part] = VEC_W'(read_number(fd));
+        sub.gcoef[element][part] = G_W'(read_number(fd));
       end
     end
   endtask
