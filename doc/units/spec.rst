@@ -49,15 +49,15 @@ the two forms lose precision in different ways.
 * In the noise form a valley is a point where ``W`` is small (circular and
   elliptical emitters) or nearly of rank one (linear emitters). ``det H`` is
   homogeneous of degree 4 in ``W``, so every ``W`` of the point is shifted left
-  by a common ``sigma`` (0 to 35) that brings the largest ``|W_k0|`` or
-  ``|W_k1|`` to bit 34 of its 37-bit word. The sums ``W_k0 + W_k1`` are formed
+  by a common ``sigma`` (0 to 40) that brings the largest ``|W_k0|`` or
+  ``|W_k1|`` to bit 39 of its 42-bit word. The sums ``W_k0 + W_k1`` are formed
   before the shift and keep one bit of headroom. The exponent takes back
   ``4 sigma``.
 * In the signal form ``H`` is close to ``G`` at a valley, so ``W`` cannot be
-  scaled. ``W`` is kept exact with 34 fraction bits, the squares keep 40
-  fraction bits, and ``G - H`` is an exact subtraction. The scaling of the
-  columns by ``1 - 2^-13`` keeps the smallest eigenvalue of ``G - H`` near
-  ``2^-12`` of that of ``G``, so 40 fraction bits leave more than 20 bits
+  scaled. ``W`` is kept exact with 39 fraction bits, the squares keep 40
+  fraction bits, and ``G - H`` is an exact subtraction. The guard scale of the
+  folded products, ``1 - 2^-17``, keeps the smallest eigenvalue of ``G - H``
+  near ``2^-16`` of that of ``G``, so 40 fraction bits leave more than 20 bits
   below the deepest signal-form valley.
 
 After the subtraction the three ``A`` terms of the point are shifted left by a
@@ -79,12 +79,18 @@ and ``num`` carry ``2 sigma``, ``2 sigma`` and ``4 sigma + 2 tau`` more.
    * - quantity
      - bits
      - fraction bits
+   * - folded columns ``X``
+     - 23
+     - 22
+   * - pointing terms ``g_n``
+     - 20
+     - 19
    * - products ``X c``, ``X s``
-     - 36
-     - 34
+     - 41
+     - 39
    * - ``W_k0``, ``W_k1``, ``W_k0 + W_k1``
-     - 37
-     - 34
+     - 42
+     - 39
    * - squares of ``W`` (truncated)
      - 46
      - 40
@@ -146,24 +152,28 @@ exponent is at most ``37 + 174 - 1 - 4 = 206``, so ``P < 2^47``.
 For the smallest nonzero ``P`` we need ``recip_shift <= 36``. This holds
 because ``det G0 <= (K/2)^2 <= 16`` (up to the rounding of ``g_n``) and the
 ranking unit chooses the smallest shift that sets the top bit of ``recip``
-(``D <= 4`` gives 0).
+(``D <= 64`` gives 0).
 
 * Signal form: ``sigma = 0``, ``tau <= 50`` and ``lz <= 43`` give
   ``E >= 36 + 174 - 43 - 100 - 36 = 31``.
 * Noise form: after the shift the largest ``W_k0`` or ``W_k1`` is at least
-  ``2^34`` (in units of ``2^-34``), so ``H00 + H11`` is at least ``2^40`` in its
-  own units and ``tau <= 9``. When ``4 sigma + 2 tau <= 111`` the exponent is
-  at least ``36 + 174 - 43 - 111 - 36 = 20``. Otherwise ``sigma >= 24``, and
-  ``W`` has at least ``sigma`` trailing zeros after its shift. Then every
-  truncation from the squares of ``W`` through the squares of the operands
-  drops only zeros, so ``num`` equals ``2^(4 sigma + 2 tau - 112)`` times the
-  determinant of the integer Gram matrix of ``W``, which is at least 1 when it
-  is not 0. Hence ``lz <= 155 - 4 sigma - 2 tau`` and ``E >= 19``.
+  ``2^39`` (in units of ``2^-39``), so ``H00 + H11`` is at least ``2^40`` in its
+  own units and ``tau <= 9``. When ``4 sigma + 2 tau <= 127`` the exponent is
+  at least ``36 + 174 - 43 - 127 - 36 = 4``. Otherwise ``sigma >= 28``, and
+  ``W`` has at least ``sigma`` trailing zeros after its shift, so ``num`` is
+  ``2^(4 sigma + 2 tau - 132)`` times the determinant of the integer Gram
+  matrix of ``W``, which is at least 1 when it is not 0. Hence
+  ``lz <= 175 - 4 sigma - 2 tau`` and ``E >= -1``.
 
-Every nonzero code therefore has ``19 <= E <= 206``, that is
-``2^-141 <= P < 2^47``, inside the ``2^-159`` to ``2^96`` of the format. The
-checker asserts ``1 <= E <= 255`` before the exponent is cut to 8 bits. The
-bias and width of the format need no change.
+Every nonzero code of the signal form has ``31 <= E <= 206``. In the noise form
+the exponent can fall below 1 only where every ``W`` of the point is within a
+few LSB (``2^-39``) of zero, the integer Gram determinant is 1 to 3 and
+``det G0`` is close to 16. ``P`` is then about ``2^-160``, just below the
+``2^-159`` of the format, because the 39 fraction bits of ``W`` reach 5 bits
+deeper than the 34 of the 18-bit columns did. The checker asserts
+``1 <= E <= 255`` before the exponent is cut to 8 bits, so such a point is
+reported by simulation. No test reaches it, and a bias of 162 in place of 160
+would cover it. That choice belongs to the specification and is open.
 
 Accuracy
 ~~~~~~~~
@@ -200,9 +210,11 @@ Multipliers
 
 Every multiplier is split over two register stages. ``fg_spec_mul`` forms the
 partial products of the first operand with 5-bit chunks of the second in one
-stage and adds them in the next. Operands wider than 20 bits are cut into
-17-bit digits (``fg_spec_mul_wide``), whose digit products take two more
-stages: full adders reduce them to a sum and a carry word, each truncated to
+stage and adds them in the next. The narrower operand is the second, so the
+column products (23 x 18) and the corrections (21 x 20) have four chunks, as
+the 18 x 18 products have. Operands wider than 23 bits (``SPEC_SINGLE_W``) are
+cut into 17-bit digits (``fg_spec_mul_wide``), whose digit products take two
+more stages: full adders reduce them to a sum and a carry word, each truncated to
 the kept bits before the register, and the last stage adds the two words. The
 truncation costs less than 2 LSB of the product. No adder is wider than 51
 bits, and each wide adder has its own stage.
@@ -221,7 +233,7 @@ one clock in a register. This adds one clock to each bank.
      - multipliers (large, ``SPEC_II = 1``)
      - products (small)
      - multipliers (small, ``SPEC_II = 2``)
-   * - ``X c``, ``X s`` (18 x 18)
+   * - ``X c``, ``X s`` (23 x 18)
      - 256
      - 256
      - 100
@@ -231,12 +243,12 @@ one clock in a register. This adds one clock to each bank.
      - 16
      - 10
      - 5
-   * - ``e g`` (20 x 19)
+   * - ``e g`` (21 x 20)
      - 24
      - 24
      - 15
      - 8
-   * - squares of ``W`` (37 bits, three digit products each)
+   * - squares of ``W`` (42 bits, three digit products each)
      - 24
      - 72
      - 15
@@ -352,7 +364,9 @@ Synthesis of the unit alone at the large build (``make synth-spec``), at the
 slow corner with a 1,667 ps clock, estimated a slack of +2 ps (407,201 cells,
 62,676 um^2). The latest path runs from a product of a W column into the
 first level of its sum tree. The static timing of the netlist reads -245 ps,
-from a bit of a registered column into the first stage of a multiplier.
+from a bit of a registered column into the first stage of a multiplier. These
+figures are from the RTL with 18-bit folded columns, and ``make synth-spec``
+has not been run on the wider columns.
 
 Verification
 ------------
@@ -409,8 +423,12 @@ their codes must be in the order of the float64 values. Every output must
 arrive exactly at the latency, in order, with its azimuth, elevation and tag.
 After a reset no output of a point from before it may appear. In
 ``spec_large`` 100 points (160 in ``spec_small``) have ``P < 2^-60``, and 1,000
-must read exactly 0. The worst code error seen was 0.74 of the bound, in
-``spec_small_sweep``. The largest errors that we looked at were at the zenith,
+must read exactly 0. With 18-bit columns the worst code error seen was 0.74 of
+the bound, in ``spec_small_sweep``. With the wider columns ``spec_small``,
+``spec_small_reset`` and both sweeps reach 1.0 of the bound, at noise-form
+points on an emitter whose code is 0 and whose bound reaches down to 0 (a
+nearly linear ``H``, where the floor ``F`` dominates). Elsewhere the worst was
+0.70 of the bound. The largest errors that we looked at were at the zenith,
 where every ``c_n`` saturates one LSB below 1 and the term ``T`` dominates.
 
 The reset tests of both builds were also run by hand in the main simulator
