@@ -25,9 +25,13 @@ JAC_FRAC = 4
 EIG_W = 32
 EVEC_W = 24
 EVEC_FRAC = 22
-VEC_W = 18
+VEC_W = 18  # steering terms, pointing cosines and sines
 VEC_FRAC = 17
 VEC_LIMIT = (1 << VEC_FRAC) - 1
+G_FRAC = 19  # pointing terms cos^2, cos sin, sin^2
+COL_FRAC = 22  # folded subspace columns
+COL_W = COL_FRAC + 1
+GUARD_SHIFT = 17  # folded products are scaled by 1 - 2^-GUARD_SHIFT
 RECIP_W = 32
 PCODE_W = 32
 PCODE_FRAC = 24
@@ -876,36 +880,44 @@ class Subspace:
     noise_form: bool
     flags: int
     alpha_units: np.ndarray
+    col_frac: int = COL_FRAC
+    g_frac: int = G_FRAC
 
 
-def pointing_tables(alpha):
+def pointing_tables(alpha, g_frac=G_FRAC):
     trig = np.array([quantize_trig(float(angle_rad(a))) for a in alpha], dtype=np.int64)
     cos_q, sin_q = trig[:, 0], trig[:, 1]
-    half = 1 << (VEC_FRAC - 1)
-    gcoef = np.stack([(cos_q * cos_q + half) >> VEC_FRAC,
-                      (cos_q * sin_q + half) >> VEC_FRAC,
-                      (sin_q * sin_q + half) >> VEC_FRAC], axis=1)
-    gcoef = np.clip(gcoef, -VEC_LIMIT, VEC_LIMIT)
+    shift = 2 * VEC_FRAC - g_frac
+    half = 1 << (shift - 1)
+    gcoef = np.stack([(cos_q * cos_q + half) >> shift,
+                      (cos_q * sin_q + half) >> shift,
+                      (sin_q * sin_q + half) >> shift], axis=1)
+    limit = (1 << g_frac) - 1
+    gcoef = np.clip(gcoef, -limit, limit)
     return trig, gcoef
 
 
-def reciprocal(gcoef):
+def reciprocal(gcoef, g_frac=G_FRAC):
     g00 = int(gcoef[:, 0].sum())
     g01 = int(gcoef[:, 1].sum())
     g11 = int(gcoef[:, 2].sum())
-    det = g00 * g11 - g01 * g01  # 2^-34 units
+    det = g00 * g11 - g01 * g01  # 2^(-2 g_frac) units
     if det <= 0:
         return (1 << RECIP_W) - 1, 0, 0.0
     # recip = floor(2^shift / det) with its MSB set
     shift = 0
-    while (1 << (shift + 2 * VEC_FRAC)) // det < (1 << (RECIP_W - 1)):
+    while (1 << (shift + 2 * g_frac)) // det < (1 << (RECIP_W - 1)):
         shift += 1
-    recip = (1 << (shift + 2 * VEC_FRAC)) // det
+    recip = (1 << (shift + 2 * g_frac)) // det
     assert (1 << (RECIP_W - 1)) <= recip < (1 << RECIP_W)
-    return recip, shift, math.ldexp(det, -2 * VEC_FRAC)
+    return recip, shift, math.ldexp(det, -2 * g_frac)
 
 
-def fold(build, eig, ranked, alpha, exact=False):
+def fold(build, eig, ranked, alpha, exact=False, col_frac=COL_FRAC, guard_shift=GUARD_SHIFT,
+         g_frac=G_FRAC, scale_product=True):
+    """Subspace columns folded with the pointing angles. The guard scale applies to the exact
+    product of the eigenvector and the pointing term, or with scale_product=False to the
+    eigenvector ahead of the product, as the 18-bit fold of earlier releases did."""
     k = build.k
     if ranked.noise_form:
         ranks = list(range(ranked.dim, build.n))
@@ -914,25 +926,30 @@ def fold(build, eig, ranked, alpha, exact=False):
     columns = np.zeros((k, build.n))
     for slot, position in enumerate(ranks):
         columns[slot] = eig.vectors[:, ranked.order[position]]
-    trig, gcoef = pointing_tables(alpha)
+    trig, gcoef = pointing_tables(alpha, g_frac)
     col = np.zeros((k, k, 4), dtype=np.int64)
     if not exact:
         limit = (1 << (EVEC_W - 1)) - 1
+        shift = EVEC_FRAC + VEC_FRAC - col_frac
+        half = 1 << (shift - 1)
+        col_limit = (1 << col_frac) - 1
         for slot in range(len(ranks)):
             v = np.clip(np.floor(columns[slot] * (1 << EVEC_FRAC) + 0.5), -limit - 1, limit)
             v = v.astype(np.int64)
-            v = v - (v >> 13)
-            half = 1 << (EVEC_FRAC - 1)
+            if not scale_product:
+                v = v - (v >> guard_shift)
             for n in range(k):
-                products = [v[n] * trig[n, 0], v[n] * trig[n, 1],
-                            v[k + n] * trig[n, 0], v[k + n] * trig[n, 1]]
-                col[slot, n] = [saturate((p + half) >> EVEC_FRAC, VEC_LIMIT) for p in products]
-    recip, shift, det = reciprocal(gcoef)
+                products = [int(v[n]) * int(trig[n, 0]), int(v[n]) * int(trig[n, 1]),
+                            int(v[k + n]) * int(trig[n, 0]), int(v[k + n]) * int(trig[n, 1])]
+                if scale_product:
+                    products = [p - (p >> guard_shift) for p in products]
+                col[slot, n] = [saturate((p + half) >> shift, col_limit) for p in products]
+    recip, shift, det = reciprocal(gcoef, g_frac)
     flags = 0
     if det < 1.0 / 16:
         flags |= 1 << FLAG_DETG_LOW
     return Subspace(columns, col, gcoef, trig, recip, shift, det, ranked.noise_form, flags,
-                    np.asarray(alpha, dtype=np.float64))
+                    np.asarray(alpha, dtype=np.float64), col_frac, g_frac)
 
 
 # SPECTRUM
@@ -973,12 +990,12 @@ def spectrum(build, sub, rho_units, az, el, mode='ref'):
         g0 = gco.sum(axis=0)
         inverse = 1.0 / (g0[0] * g0[2] - g0[1] * g0[1])
     else:
-        scale = float(1 << VEC_FRAC)
+        scale = float(1 << sub.col_frac)
         fold0 = sub.col[:, :, 0] / scale
         fold1 = sub.col[:, :, 1] / scale
         fold2 = sub.col[:, :, 2] / scale
         fold3 = sub.col[:, :, 3] / scale
-        gco = sub.gcoef / scale
+        gco = sub.gcoef / float(1 << sub.g_frac)
         inverse = math.ldexp(sub.recip, -sub.recip_shift)
     w0 = c @ fold0.T + s @ fold2.T  # [points][K]
     w1 = c @ fold1.T + s @ fold3.T
@@ -1050,7 +1067,7 @@ def spectrum_bound(p_ref, absolute=0.0):
 def spectrum_forms(build, sub):
     """Quadratic forms S_ij of A_ij = z^T S_ij z in z = (c, s), for the folded columns."""
     k = build.k
-    scale = float(1 << VEC_FRAC)
+    scale = float(1 << sub.col_frac)
     u0 = np.concatenate([sub.col[:, :, 0], sub.col[:, :, 2]], axis=1) / scale  # [K][2K]
     u1 = np.concatenate([sub.col[:, :, 1], sub.col[:, :, 3]], axis=1) / scale
     forms = {}
@@ -1059,7 +1076,7 @@ def spectrum_forms(build, sub):
         form = (product + product.T) / 2
         if not sub.noise_form:
             column = {'00': 0, '11': 2, '01': 1}[name]
-            g = np.tile(sub.gcoef[:, column] / scale, 2)
+            g = np.tile(sub.gcoef[:, column] / float(1 << sub.g_frac), 2)
             form = np.diag(g) - form
         forms[name] = form
     return forms
@@ -1084,7 +1101,7 @@ def spectrum_terms(build, sub, rho_units, az, el, column_error=0.0):
     el = np.atleast_1d(np.asarray(el, dtype=np.float64))
     c, s = steering_trig(build, rho_units, az, el, rounded=False)
     z = np.concatenate([c, s], axis=1)  # [points][2K]
-    scale = float(1 << VEC_FRAC)
+    scale = float(1 << sub.col_frac)
     u0 = np.concatenate([sub.col[:, :, 0], sub.col[:, :, 2]], axis=1) / scale
     u1 = np.concatenate([sub.col[:, :, 1], sub.col[:, :, 3]], axis=1) / scale
     w = {'0': np.abs(z @ u0.T), '1': np.abs(z @ u1.T)}  # [points][K]
@@ -1109,7 +1126,7 @@ def spectrum_interval(build, sub, rho_units, az, el, column_error=0.0):
 # The block's folded columns come from its own eigensolver and differ from the model's by a
 # few LSB, which the spectrum bound, given for the same columns, does not cover. Records are
 # therefore compared with columns off by up to COLUMN_ERROR.
-COLUMN_ERROR = 0.5 * 2.0 ** -VEC_FRAC
+COLUMN_ERROR = 0.5 * 2.0 ** -COL_FRAC
 
 
 def code_ranges(build, subs, rho_units, az, el, column_error=COLUMN_ERROR):
@@ -1122,11 +1139,11 @@ def code_ranges(build, subs, rho_units, az, el, column_error=COLUMN_ERROR):
 # POLARIZATION STATE
 # The pencil (Q, G0) at a reported point: Q is the spectrum's A at the point with exact c_n
 # and s_n, G0 the Gram matrix of the g terms. The block's mu are the pencil's eigenvalues less
-# the offset that the column scale 1 - 2^-13 adds in the signal form.
-POL_EPS = 2.0 ** -13
+# the offset that the column scale 1 - 2^-GUARD_SHIFT adds in the signal form.
+POL_EPS = 2.0 ** -GUARD_SHIFT
 POL_OFFSET = 2 * POL_EPS - POL_EPS ** 2
 POL_TERM = 2.0 ** -20  # E_ij = d_ij + POL_TERM t
-POL_FLOOR = 2.0 ** -17  # F_pol = POL_FLOOR K tr(G0^-1)
+POL_FLOOR = 2.0 ** -18  # F_pol = POL_FLOOR K tr(G0^-1)
 POL_HELD = 2.0 ** -60  # the block holds its eigenvalues at 62 fraction bits
 POL_RATIO_FRAC = 16
 TILT_UNITS = 18000  # 180 degrees in 0.01 degree
@@ -1174,7 +1191,7 @@ def mucode_range(low, high):
 
 def gram(sub):
     """G0 from the g terms, as a 2x2 matrix."""
-    g = sub.gcoef.sum(axis=0) / float(1 << VEC_FRAC)
+    g = sub.gcoef.sum(axis=0) / float(1 << sub.g_frac)
     return np.array([[g[0], g[1]], [g[1], g[2]]])
 
 

@@ -307,15 +307,48 @@ def test_fold_scales_and_rounds():
     eig = fm.Eigen(np.arange(10.0)[::-1], vectors, list(range(10))[::-1])
     ranked = fm.Ranked(list(range(10)), eig.fields, 1, 1, 1, 1, False, 0, [])
     sub = fm.fold(SMALL, eig, ranked, alpha)
-    v = (1 << 21) - ((1 << 21) >> 13)
-    assert sub.col[0, 0, 0] == (v * (1 << 17) - v + (1 << 21)) >> 22  # cos 0 saturates
+    top = (1 << 17) - 1  # cos 0 saturates
+    first = (1 << 21) * top
+    second = -(1 << 20) * top
+    assert sub.col[0, 0, 0] == (first - (first >> 17) + (1 << 16)) >> 17
     assert sub.col[0, 0, 1] == 0
-    assert sub.col[0, 0, 2] == ((-(1 << 20) + 128) * ((1 << 17) - 1) + (1 << 21)) >> 22
+    assert sub.col[0, 0, 2] == (second - (second >> 17) + (1 << 16)) >> 17
     assert (sub.col[1:] == 0).all()
     assert sub.trig[1].tolist() == [0, (1 << 17) - 1]
+    half = round(2 ** 16.5)
+    assert sub.trig[2].tolist() == [half, half]
+    assert sub.gcoef[2].tolist() == [(half * half + (1 << 14)) >> 15] * 3
+    assert sub.gcoef[0].tolist() == [(top * top + (1 << 14)) >> 15, 0, 0]
     assert sub.det_g0 == pytest.approx(6.0, rel=1e-4)
     assert sub.recip * 2.0 ** -sub.recip_shift == pytest.approx(1 / sub.det_g0, rel=1e-9)
     assert not sub.flags
+
+
+def test_guard_keeps_g_minus_h_semidefinite():
+    # A column along D x at the point gives H its largest share of G in the direction of x,
+    # which is where the rounding of the fold could make G - H indefinite.
+    for build in (SMALL, fm.BUILDS['large']):
+        cfg = gen_cases.config(build)
+        rng = np.random.default_rng(17)
+        worst = math.inf
+        for trial in range(40):
+            az = rng.uniform(0, 36000, 1)
+            el = rng.uniform(0, 9000, 1)
+            c, s = fm.steering_trig(build, 3072, az, el, rounded=True)
+            trig, _ = fm.pointing_tables(cfg.alpha)
+            b = trig / float(1 << fm.VEC_FRAC)
+            x = rng.standard_normal(2)
+            y = np.concatenate([c[0] * (b @ x), s[0] * (b @ x)])
+            basis = np.linalg.qr(np.column_stack(
+                [y, rng.standard_normal((build.n, build.k - 1))]))[0]
+            eig = fm.Eigen(np.arange(build.n, 0.0, -1), np.column_stack(
+                [basis, np.zeros((build.n, build.n - build.k))]), list(range(build.n, 0, -1)))
+            ranked = fm.Ranked(list(range(build.n)), eig.fields, build.k, build.k, 1, build.k,
+                               False, 0, [])
+            sub = fm.fold(build, eig, ranked, cfg.alpha)
+            p = fm.spectrum(build, sub, 3072, az, el, 'fixed')
+            worst = min(worst, float(p[0]))
+        assert worst > 0.0
 
 
 def test_det_g_low_flag():
