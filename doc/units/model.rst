@@ -23,7 +23,7 @@ The model follows the data path of the block, one function per stage:
 * ``real_transform``, ``covariance`` and ``normalize`` give ``y``, the exact
   50-bit covariance, the exponent, the 24-bit mantissas and the zero flag.
 * ``eigen``, ``rank`` and ``fold`` give the eigenvalue fields, the sorted order,
-  ``q``, the source limit, ``r``, the form, the folded 18-bit columns, the
+  ``q``, the source limit, ``r``, the form, the folded 23-bit columns, the
   pointing-angle terms and the reciprocal of ``det G0``.
 * ``spectrum``, ``pcode``, ``run_search`` and ``process_result`` evaluate the
   spectrum and its code, run the coarse, middle, fine and re-centre passes and
@@ -66,12 +66,12 @@ The spectrum has three modes:
      - ``G``
      - use
    * - ``ref``
-     - folded, 17 fraction bits
+     - folded, 22 fraction bits
      - exact
      - ``G0`` from the pointing terms
      - expected records (the specification's ``P_ref``)
    * - ``fixed``
-     - folded, 17 fraction bits
+     - folded, 22 fraction bits
      - rounded to 17 fraction bits
      - per point from the rounded values
      - stand-in for the block in the accuracy run
@@ -196,15 +196,19 @@ their errors (``spectrum_absolute``). The constants are the specification's:
 a relative ``2^-16`` and floors of ``2^-32`` and ``2^-33``.
 
 That bound holds for the block's own folded columns, which come from its own
-eigensolver and differ from the model's by about an LSB where the fold's
-rounding falls differently. At a deep valley of the signal form this moves
-``P`` by up to ``2^-8`` of its value (``top_merge_separation`` at 45 dB).
-``code_ranges`` therefore adds the effect of every folded value off by
-``COLUMN_ERROR`` (half an LSB, ``2^-18``) to the errors of the terms of
-``A``, in the same form as ``T``. The constant is our choice, and half an LSB
-was the smallest of the values tried that covered both cases seen. ``code_ranges`` turns the interval into codes. The code
-truncates, so the range runs from the code of the lowest value to the code of
-the highest.
+eigensolver and differ from the model's where the fold's rounding falls
+differently. ``code_ranges`` therefore adds the effect of every folded value
+off by ``COLUMN_ERROR`` (half an LSB, ``2^-23``) to the errors of the terms of
+``A``, in the same form as ``T``. The constant is our choice. With the 18-bit
+fold of earlier releases the columns differed by about an LSB, which moved
+``P`` at a deep valley by up to ``2^-8`` of its value
+(``top_merge_separation`` at 45 dB), and half an LSB was the smallest of the
+values tried that covered both cases seen. With the 23-bit fold the LSB is as
+fine as the eigenvector read itself, so the difference between the two
+eigensolvers is a larger share of it, and the constant has not yet been held
+against the block's own columns. ``code_ranges`` turns the interval into
+codes. The code truncates, so the range runs from the code of the lowest value
+to the code of the highest.
 
 Sources are matched by their angles, not by their order, because two sources
 of almost equal depth may come out in either order.
@@ -242,9 +246,11 @@ elevation mark and the rules that need none are held.
 The block's marks must also agree with its own codes. ``coded_marks`` gives
 the ratio and spread marks that hold for every value a pair of codes can
 stand for, and ``polar_problems`` fails a field that contradicts them. This
-rule applies where the bound leaves a mark open, which at a deep valley is
-always the case for the spread mark, because ``e`` (about ``8 10^-5``) is
-larger than ``F_pol / 2``.
+rule applies where the bound leaves a mark open. With the 18-bit fold this
+was always the case for the spread mark at a deep valley, because ``e``
+(about ``8 10^-5``) was larger than ``F_pol / 2``. With the 23-bit fold ``e``
+at the valley of a circular emitter is about ``3 10^-6`` (30 dB, 8,192
+snapshots, both builds), against an ``F_pol`` of about ``1.5 10^-5``.
 
 For the tests, ``true_tilt`` gives the tilt of a linear emitter in the frame of
 any point (at the zenith the frame of the reported azimuth),
@@ -309,7 +315,7 @@ of them gives a valley is accepted even where the ranges leave the trigger
 itself sure.
 
 The case generator fails on a case with a record that is not callable, and
-lists the others that have margins (``three_emitters`` has one, an order of
+lists the others that have margins (``middle_pass`` has one, an order of
 two valleys).
 
 Files
@@ -688,6 +694,144 @@ gamma above 79 degrees, and the probe finds no valley within 3 degrees of
 them either. At the reset sizes the fixed-point stand-in is
 within one fine step of the float64 model in all 100 paper dwells.
 
+Floor study
+-----------
+
+``floor_study.py`` set the width of the folded columns and the guard. Each
+trial synthesizes emitters at 1,500 counts, runs stage A with the Jacobi
+schedule at six sweeps and the search in automatic mode on a grid of the whole
+sphere (the large build's target grid, and in the small build 2 degrees
+coarse and 0.2 degree fine from 0 to 90 degrees elevation), once with the
+float64 model and once in ``fixed`` mode for each fold. An emitter's error is
+the distance, in fine steps, from the float64 model's valley nearest the
+emitter to the nearest source of the fixed-point search, and an emitter whose
+float64 valley lies more than 3 degrees away is not counted (none was). The
+single emitters lie at elevations 2 to 20 degrees in steps of 2 and 30 to 60
+in steps of 5, three random azimuths each, with the polarizations (60, 15),
+(45, 15), (45, 90) and (30, 0) in turn. The groups are the emitters of the
+reset-threshold tests of each build (four in the large build, two in the
+small), on five seeds. Every SNR and dwell length thus has 132 emitters over
+both builds. The run takes about 12 minutes of CPU on three processes
+(``FG_MODEL_JOBS`` sets fewer), and ``--misses`` lists every emitter more than
+one fine step off.
+
+For every width the guard is the largest power of two that meets the bound of
+the specification's "Guard" in both builds, with the guard applied to the
+product and the ``g`` terms at 19 fraction bits. The first column is the
+18-bit fold of earlier releases (guard ``2^-13`` on the eigenvector, ``g``
+terms at 17 fraction bits). The last two columns have guards that are not
+derived and show where the floor still decides. Each entry is the number of
+the 132 emitters within one fine step, and the largest error in fine steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR, snapshots
+     - 18-bit fold
+     - 19 bits, ``2^-15``
+     - 21 bits, ``2^-16``
+     - 22 bits, ``2^-17``
+     - 22 bits, ``2^-16``
+     - 22 bits, ``2^-18``
+   * - 25 dB, 1,024
+     - 123, 3
+     - 132, 1
+     - 132, 1
+     - 132, 1
+     - 132, 1
+     - 132, 0
+   * - 25 dB, 8,192
+     - 126, 2
+     - 132, 1
+     - 132, 1
+     - 132, 1
+     - 132, 1
+     - 132, 1
+   * - 35 dB, 1,024
+     - 121, 10
+     - 128, 4
+     - 130, 2
+     - 132, 1
+     - 130, 2
+     - 132, 1
+   * - 35 dB, 8,192
+     - 123, 7
+     - 127, 7
+     - 127, 7
+     - 129, 6
+     - 128, 7
+     - 131, 6
+   * - 45 dB, 1,024
+     - 125, 14
+     - 129, 11
+     - 130, 10
+     - 130, 10
+     - 130, 10
+     - 132, 1
+   * - 45 dB, 8,192
+     - 131, 2
+     - 132, 1
+     - 132, 1
+     - 132, 1
+     - 132, 1
+     - 132, 1
+
+The derived guards are ``2^-13`` at 17 fraction bits, ``2^-14`` at 18,
+``2^-15`` at 19, and ``2^-16`` at 20 and 21. A width of 19 bits is the
+narrowest that puts every emitter at 25 dB within one fine step, and 22 bits
+with ``2^-17`` the only derived fold that does so at 35 dB with 1,024
+snapshots as well, so we chose it. At 22 bits the fold's rounding, the ``g``
+terms and the eigenvector read take about ``2^-18.5``, ``2^-19`` and
+``2^-19.5`` of the bound in the large build, so a guard of ``2^-18`` would need
+all three to be finer.
+
+At 22 bits and ``2^-17`` five emitters stay more than one fine step off, all
+at 6 degrees elevation or below except one of the reset-threshold group:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - SNR, snapshots
+     - emitter (az, el)
+     - float64 valley
+     - error (fine steps)
+     - guard that brings it within one step
+   * - small
+     - 35 dB, 8,192
+     - (123.06, 6.00), (45, 15)
+     - (123.00, 5.80)
+     - 2
+     - ``2^-18``
+   * - large
+     - 35 dB, 8,192
+     - (15.26, 4.00), (60, 15)
+     - (15.30, 4.30)
+     - 6
+     - ``2^-19``
+   * - large
+     - 35 dB, 8,192
+     - (230.00, 10.00), (60, 15), with the reset-threshold group
+     - (230.00, 10.00)
+     - 2
+     - ``2^-18``
+   * - large
+     - 45 dB, 1,024
+     - (120.89, 2.00), (45, 90)
+     - (120.90, 2.10)
+     - 2
+     - ``2^-18``
+   * - large
+     - 45 dB, 1,024
+     - (15.26, 4.00), (60, 15)
+     - (15.30, 4.30)
+     - 10
+     - ``2^-18``
+
+Their float64 valleys lie near or below the floor of about ``2^-32`` along
+valleys that are long in elevation. A guard of ``2^-18`` or ``2^-19`` is not
+reached by the bound while the eigenvector read has 22 fraction bits.
+
 Self-tests
 ----------
 
@@ -808,7 +952,7 @@ Where the specification leaves room, the model decides as follows:
   forms such values, and no case reaches them.
 * A fine valley found by two windows enters the candidate pool once, with the
   code it has in both.
-* The pointing terms ``cos^2``, ``cos sin`` and ``sin^2`` are products of the
-  rounded 18-bit cosine and sine, rounded half up, and ``1/det G0`` is
-  ``floor(2^s / det G0)`` with its MSB set. Against the exact ``G0`` this
-  changes ``P`` by about ``2^-17`` of its value.
+* ``1/det G0`` is ``floor(2^s / det G0)`` with its MSB set. With the
+  ``g`` terms at 19 fraction bits, ``det G0`` of the cases' pointing angles is
+  ``2^-17.3`` (small build) and ``2^-19`` (large build) of its value away
+  from that of the exact cosines and sines.
