@@ -4,8 +4,8 @@ Design review
 The plan was reviewed three times by reviewers who had only the
 requirements and the plan. Each row gives a failing case they showed, its
 severity, what we changed, and the test or run that covers it. A test named
-here that did not pass would also be listed among the known issues, and none
-is.
+here that did not pass would also be listed among the known issues, and such
+a test is marked in its row.
 
 First review
 ------------
@@ -546,3 +546,35 @@ and the specification as it stood after track mode.
      - ``top_recentre_sizes`` and ``_large`` (every bound at the push, and
        commits that make a queued profile invalid before its start);
        ``csr_small_all``, ``csr_large_all``
+
+Found in simulation
+-------------------
+
+This case was not raised by a review. It came from a top-level test that
+failed against the float64 model, and is kept here in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - Large build, reset thresholds, four emitters, 25 dB and 1,024
+       snapshots. The signal form's guard of ``2^-13`` put a floor of about
+       ``2^-24`` under ``P``, above the float64 valley of the emitter at
+       azimuth 230 and elevation 10 degrees (``2.8 10^-8``). Along that
+       valley, which is long in elevation, the floor decided the minimum, and
+       the source was reported two fine steps from the float64 model.
+     - high
+     - The guard is derived from the rounding it must cover and is now
+       ``2^-17``. The fold keeps 22 fraction bits and applies the guard to
+       the exact product, and the ``g`` terms keep 19 fraction bits, which
+       lowers the floor to about ``2^-32``. The model's study
+       (``dv/model/floor_study.py``) puts every case at 25 and 35 dB within
+       one fine step of the float64 model.
+     - ``top_reset_thresholds_large`` (a known failure until the block has
+       the new fold); ``top_floor_sweep`` and ``top_floor_sweep_large``
