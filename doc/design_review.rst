@@ -573,8 +573,10 @@ failed against the float64 model, and is kept here in the same form.
      - The guard is derived from the rounding it must cover and is now
        ``2^-17``. The fold keeps 22 fraction bits and applies the guard to
        the exact product, and the ``g`` terms keep 19 fraction bits, which
-       lowers the floor to about ``2^-32``. The model's study
-       (``dv/model/floor_study.py``) puts every case at 25 and 35 dB within
-       one fine step of the float64 model.
+       lowers the floor to about ``2^-32``. In the model's study
+       (``dv/model/floor_study.py``) every emitter at 25 dB, and at 35 dB with
+       1,024 snapshots, is then within one fine step of the float64 model,
+       and five of 792 emitters at 35 and 45 dB are not (see the
+       specification, "Guard").
      - ``top_reset_thresholds_large`` (a known failure until the block has
        the new fold); ``top_floor_sweep`` and ``top_floor_sweep_large``
