@@ -1643,7 +1643,8 @@ When both real dimensions are in the subspace, ``Q`` is close to zero at the
 source and ``mu1`` and ``mu2`` are residuals of the subspace estimate, larger
 along the weaker dimension. The null vector then still follows the major axis,
 with more noise. At high SNR and long dwells the spread ``mu2 - mu1`` falls to
-the rounding of the folded columns, and the source is marked (below).
+the rounding of the folded columns and the ``g`` terms, and the source is
+marked (below).
 
 Marks
 ^^^^^
