@@ -21,20 +21,47 @@ Failing tests
   decision of the model let the model's own outcome stand without the float64
   check. The re-centre pass joined that open valley to the emitter's group,
   so the check now applies. The test is named in ``dv/known_failures.txt``.
-* ``top_floor_sweep`` and ``top_floor_sweep_large`` fail for the same floor.
-  They hold every source to within one fine step of the float64 model over
-  single emitters at elevations from 3 to 60 degrees and the four emitters of
+* ``top_floor_sweep`` and ``top_floor_sweep_large`` fail where the floor of
+  the 23-bit fold (guard ``2^-17``) still decides the minimum. They hold every
+  source to within one fine step of the float64 model over single emitters at
+  elevations from 3 to 60 degrees and the four emitters of
   ``top_reset_thresholds_large``, at 25, 35 and 45 dB with 1,024 and 8,192
-  snapshots. The small build misses in 4 of its 30 results, all of them the
-  emitter at azimuth 17 and elevation 3 degrees, 2 to 5 fine steps from the
-  float64 model (1,024 snapshots at 35 and 45 dB, 8,192 at 25 and 35 dB). The
-  large build misses in 10 of its 36 results by 2 to 8 fine steps: the
-  emitters at elevations 3 and 6 degrees and the emitter at azimuth 230 and
-  elevation 10 degrees of the four-emitter scene, the worst being the
-  emitter at elevation 3 degrees with 8,192 snapshots at 25 dB (3.7 degrees
-  for 2.9). In every miss the block reports the specification model's
-  position exactly. Both tests run in ``make test`` and are named in
-  ``dv/known_failures.txt``.
+  snapshots. The large build adds two emitters at 45 dB with 1,024 snapshots
+  that the fold still misses. The misses are listed below, and in each of them
+  the block reports the specification model's position exactly. Both tests
+  run in ``make test`` and are named in ``dv/known_failures.txt``.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - test
+       - SNR, snapshots
+       - emitter (az, el)
+       - reported elevation
+       - float64 elevation
+       - error (fine steps)
+     * - ``top_floor_sweep``
+       - 35 dB, 8,192
+       - (17, 3)
+       - 2.60
+       - 3.00
+       - 2
+     * - ``top_floor_sweep_large``
+       - 45 dB, 1,024
+       - (15.26, 4)
+       - 3.30
+       - 4.30
+       - 10
+     * - ``top_floor_sweep_large``
+       - 45 dB, 1,024
+       - (284, 3)
+       - 2.80
+       - 3.00
+       - 2
+
+  With the 18-bit fold and its guard of ``2^-13`` the same sweep missed in 4
+  of the small build's 30 results and 10 of the large build's 36, by up to
+  8 fine steps.
 
 Not built
 ---------
