@@ -205,8 +205,11 @@ fold of earlier releases the columns differed by about an LSB, which moved
 (``top_merge_separation`` at 45 dB), and half an LSB was the smallest of the
 values tried that covered both cases seen. With the 23-bit fold the LSB is as
 fine as the eigenvector read itself, so the difference between the two
-eigensolvers is a larger share of it, and the constant has not yet been held
-against the block's own columns. ``code_ranges`` turns the interval into
+eigensolvers is a larger share of it. Half an LSB covered the block's codes in
+the top-level tests run with the 23-bit fold (``top_large_target``,
+``top_six_circular_strong_large``, the SNR sweeps, the reset-threshold tests
+and the polarization tests of tilts, zenith, marks and ellipses of both
+builds), but it rests on those cases, not on a derivation. ``code_ranges`` turns the interval into
 codes. The code truncates, so the range runs from the code of the lowest value
 to the code of the highest.
 
