@@ -294,7 +294,7 @@ def separation(work):
     cfg = ft.config(build, merge_sep=8)
     sep = cfg.thresh.merge_sep * cfg.grids[0].fine_step
     stream = gc.Stream(build)
-    pairs = [(100.0, 102.0), (100.0, 101.6)]
+    pairs = [(100.0, 101.8), (100.0, 101.4)]
     for index, (first, second) in enumerate(pairs):
         emitters = [fm.Emitter(az=first, el=12.0, gamma=30.0, eta=0.0),
                     fm.Emitter(az=second, el=12.0, gamma=70.0, eta=0.0)]
@@ -316,9 +316,7 @@ def separation(work):
         if len(valleys) != 2 or (distance < sep) != inside or \
                 not sep - 20 <= distance <= sep + 20 or record.sources != wanted:
             raise SystemExit('seq %d does not test the separation' % record.seq)
-    # The float64 model ranks a third valley of the first dwell ahead of the pair's second,
-    # so the records are held to the specification model, which the merge rule is about.
-    expect_float64(test, records, details, cfg, keep_model={r.seq for r in records})
+    expect_float64(test, records, details, cfg)
     test.wait_all()
     test.final_checks()
     test.save()
