@@ -282,20 +282,23 @@ bits).
 Synthesis and layout
 --------------------
 
-Synthesis of the unit alone at the large build (``make synth-polar``), at the
-slow corner with a 1,667 ps clock, estimated a slack of 2 ps (108,784 cells,
-24,996 of them registers, 16,916 um^2). The latest path of the estimate is one
-stage of the spread vectoring, a 40-bit add whose direction comes from the
-sign of the stage before. The static timing of the netlist reads -312 ps, on
-the partial products of the ``sin el`` multiplier behind the output register
-of the elevation's CORDIC, which drives them with a fan-out of about 40 before
-placement buffers it.
+With 18-bit folded columns and 17-bit ``g`` terms, synthesis of the unit alone
+at the large build (``make synth-polar``), at the slow corner with a 1,667 ps
+clock, estimated a slack of 2 ps (108,784 cells, 24,996 of them registers,
+16,916 um^2). The latest path of that estimate is one stage of the spread
+vectoring, a 40-bit add whose direction comes from the sign of the stage
+before. The static timing of that netlist reads -312 ps, on the partial
+products of the ``sin el`` multiplier behind the output register of the
+elevation's CORDIC, which drives them with a fan-out of about 40 before
+placement buffers it. ``make synth-polar`` has not been run on the 19-bit
+``g`` terms.
 
-The layout of the unit whole (``make pnr UNIT=polar``) routes every net with
-no violation in 117,029 cells and 17,529 um^2. The worst setup and hold slacks
-are +96.1 ps and +29.8 ps at the slow corner and +623.0 ps and +17.0 ps at the
-fast corner. These synthesis and layout figures are from the RTL with 18-bit
-folded columns and 17-bit ``g`` terms.
+The layout of the unit whole (``make pnr UNIT=polar``) with the 19-bit ``g``
+terms starts from a synthesis of 109,514 cells (25,053 registers, 17,018 um^2)
+whose estimate meets the clock by 6 ps. It routes every net with no violation
+in 118,232 cells and 17,636 um^2. The worst setup and hold slacks are +84.9 ps
+and +31.2 ps at the slow corner and +629.2 ps and +15.5 ps at the fast corner,
+and the routed netlist is proved equal to the RTL.
 
 Verification
 ------------
