@@ -1237,11 +1237,13 @@ integer. Bits ``[31:24]`` hold the exponent ``E`` and bits ``[23:0]`` the
 fraction ``F``. Code 0 means ``P = 0`` exactly. Any other code has ``E >= 1``
 and stands for ``P = 2^(E - 160) (1 + F 2^-24)``. The fraction is truncated
 toward zero from the value that the pipeline computes. The exponent spans
-``2^-159`` to ``2^96``, which covers every nonzero ``P`` that the datapath can
-form in either form (the unit note of the spectrum gives the derivation), so
-the code never underflows to zero and never saturates. Comparisons of codes
-(the valley test, the lists, ``DEPTH_THRESH``) are unsigned integer
-comparisons.
+``2^-159`` to ``2^96``. This covers every nonzero ``P`` of the signal form and
+never saturates, but in the noise form ``P`` can fall just below ``2^-159``
+(the unit note of the spectrum gives the derivation). A nonzero ``P`` whose
+exponent ``E`` would be below 1 is given the smallest nonzero code,
+``0x01000000``. A nonzero ``P`` thus never gets code 0, and a larger ``P``
+never gets a smaller code. Comparisons of codes (the valley test, the lists,
+``DEPTH_THRESH``) are unsigned integer comparisons.
 
 The decoded code ``P_hw`` is held to a float64 evaluation ``P_ref`` with the
 same folded columns and exact ``c_n`` and ``s_n`` (and the rounded ``g`` terms
