@@ -1242,7 +1242,8 @@ never saturates, but in the noise form ``P`` can fall just below ``2^-159``
 (the unit note of the spectrum gives the derivation). A nonzero ``P`` whose
 exponent ``E`` would be below 1 is given the smallest nonzero code,
 ``0x01000000``. A nonzero ``P`` thus never gets code 0, and a larger ``P``
-never gets a smaller code. Comparisons of codes (the valley test, the lists,
+never gets a smaller code. The accuracy bound below does not hold for such a
+point. Comparisons of codes (the valley test, the lists,
 ``DEPTH_THRESH``) are unsigned integer comparisons.
 
 The decoded code ``P_hw`` is held to a float64 evaluation ``P_ref`` with the
