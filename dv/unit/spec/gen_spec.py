@@ -16,8 +16,6 @@ G_FRAC = fm.G_FRAC  # pointing terms
 COL_FRAC = fm.COL_FRAC  # folded columns
 GUARD_SHIFT = fm.GUARD_SHIFT  # folded products are scaled by 1 - 2^-GUARD_SHIFT
 TRIG_SCALE = 1 << (VEC_FRAC + 8)  # exact c and s are written with 8 extra fraction bits
-CODE_MAX = (1 << 32) - 1
-PCODE_BIAS = 160
 TRIG_ERROR = 2.0 ** -VEC_FRAC  # one LSB, above the steering unit's 0.75 LSB
 REL_BOUND = fm.SPECTRUM_RELATIVE
 FLOOR_SQUARE = fm.FLOOR_SQUARE
@@ -146,17 +144,8 @@ def spectrum(dwell, c, s):
 
 
 def pcode(p):
-    """Spectrum code of P by the specification, fraction truncated."""
-    if p <= 0.0:
-        return 0
-    mantissa, exponent = math.frexp(p)
-    code_exp = exponent - 1 + PCODE_BIAS
-    if code_exp < 1:
-        return 0
-    if code_exp > 255:
-        return CODE_MAX
-    fraction = int(math.floor((2.0 * mantissa - 1.0) * (1 << 24)))
-    return code_exp << 24 | fraction
+    """Spectrum code of P from the model, with its clamp to the smallest nonzero code."""
+    return int(fm.pcode(float(p)))
 
 
 def code_bounds(p, bound):
