@@ -170,10 +170,14 @@ the exponent can fall below 1 only where every ``W`` of the point is within a
 few LSB (``2^-39``) of zero, the integer Gram determinant is 1 to 3 and
 ``det G0`` is close to 16. ``P`` is then about ``2^-160``, just below the
 ``2^-159`` of the format, because the 39 fraction bits of ``W`` reach 5 bits
-deeper than the 34 of the 18-bit columns did. The checker asserts
-``1 <= E <= 255`` before the exponent is cut to 8 bits, so such a point is
-reported by simulation. No test reaches it, and a bias of 162 in place of 160
-would cover it. That choice belongs to the specification and is open.
+deeper than the 34 of the 18-bit columns did. ``E`` is formed at its full
+signed width of 10 bits, and where it is below 1 for a nonzero product the code
+register takes ``0x01000000``, the smallest nonzero code, as the specification
+requires. The select is one compare on the 10-bit exponent ahead of the code
+register, and the latency is unchanged. The checker asserts ``E <= 255``
+before the cut to 8 bits, and that a nonzero product with ``E < 1`` gives
+exactly ``0x01000000``. The bias stays at 160, because ``DEPTH_THRESH`` and
+every stored code depend on it.
 
 Accuracy
 ~~~~~~~~

@@ -24,6 +24,8 @@ module fg_spec_code
   localparam int unsigned NUM_RAW_W = D_W + 1;
   localparam int unsigned ZEROS_W = $clog2(NUM_W + 1);
   localparam int unsigned P_W = NUM_MANT_W + RECIP_TOP_W + 2;
+  localparam logic signed [CODE_EXP_W-1:0] CODE_EXP_MIN = 1;
+  localparam logic [PCODE_W-1:0] CODE_MIN = {PCODE_EXP_W'(1), PCODE_FRAC_W'(0)};
 
   if (LATENCY != 3 + NARROW_LATENCY + 1) begin : g_latency_match
     $error("fg_spec_code: spec_code_latency() does not match the pipeline");
@@ -44,6 +46,7 @@ module fg_spec_code
   logic                         p_valid;
   logic signed [CODE_EXP_W-1:0] code_exp;
   logic                         code_zero;
+  logic                         code_low;
   logic        [   PCODE_W-1:0] code;
   logic                         code_valid_q;
   logic        [   PCODE_W-1:0] code_q;
@@ -130,16 +133,17 @@ module fg_spec_code
   // a zero numerator. The fraction is cut from the bits below the top bit.
   assign code_exp  = exp_b_late + (p_prod[0][P_W-3] ? CODE_EXP_W'(P_W - 3) : CODE_EXP_W'(P_W - 4));
   assign code_zero = !p_prod[0][P_W-3] && !p_prod[0][P_W-4];
+  assign code_low  = code_exp < CODE_EXP_MIN;
 
-  // The checker reads the whole exponent to show that it lands in 1 to 255.
-  logic unused_code_exp;
-  assign unused_code_exp = ^code_exp[CODE_EXP_W-1:PCODE_EXP_W];
-
+  // A nonzero P below 2^-159 (noise form, every W within a few LSB of zero) takes the smallest
+  // nonzero code. Cutting its exponent to 8 bits would wrap it to a large code.
   always_comb begin
-    if (p_prod[0][P_W-3]) begin
-      code = {code_exp[PCODE_EXP_W-1:0], p_prod[0][P_W-4-:PCODE_FRAC_W]};
-    end else if (code_zero) begin
+    if (code_zero) begin
       code = '0;
+    end else if (code_low) begin
+      code = CODE_MIN;
+    end else if (p_prod[0][P_W-3]) begin
+      code = {code_exp[PCODE_EXP_W-1:0], p_prod[0][P_W-4-:PCODE_FRAC_W]};
     end else begin
       code = {code_exp[PCODE_EXP_W-1:0], p_prod[0][P_W-5-:PCODE_FRAC_W]};
     end
