@@ -18,16 +18,16 @@ module fg_spec_code_chk
   // The code exponent must not pass 255 before it is cut to 8 bits.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    code_valid && !code_zero |-> code_exponent <= 255)
-  else $error("spectrum code exponent %0d above 255", code_exponent);
+  else $error("spectrum code exponent %0d above 255", $sampled(code_exponent));
 
   // LOW CLAMP
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    code_valid && !code_zero && code_exponent < 1 |-> code == CODE_MIN)
-  else $error("spectrum code %08h for exponent %0d is not the smallest code", code, code_exponent);
+  else $error("low code %08h for exponent %0d", $sampled(code), $sampled(code_exponent));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    code_valid && !code_zero |-> code >= CODE_MIN)
-  else $error("nonzero spectrum value has code %08h", code);
+  else $error("nonzero spectrum value has code %08h", $sampled(code));
 
 endmodule
 
