@@ -395,6 +395,20 @@ specification's rules, and for each point the float64 spectrum with exact
 * all-zero columns in the signal form (``P`` near 1) and in the noise form
   (``P = 0``).
 
+The large build's default tests add a floor dwell in the noise form. Its
+pointing angles are spaced by ``180/K`` degrees, so ``det G0`` is 16 to within
+the rounding of ``g_n``, and its only nonzero column values are one LSB in
+``X_000`` and ``X_101``. Its seven points are chosen so that the cosine of
+element 0 is within 0.01 LSB of 0, 1 or 2 LSB, which the steering unit's
+0.75 LSB bound pins to that integer. ``W`` is then that integer times the
+identity in its first two rows, the integer Gram determinant is 0, 1 or 16,
+and ``P`` is 0, about ``2^-160`` or about ``2^-156``. The reference takes the
+pinned cosine and no rounding term, so the bounds are tight, and the four
+points at ``2^-160`` must read exactly ``0x01000000``. With the code stage as
+it was before the clamp, ``spec_large`` failed on all four (code 0 and checker
+errors). The small build cannot reach the clamp, because its ``det G0`` is at
+most 6.25, which keeps ``P`` at ``2^-159`` or above.
+
 Points are random, at the elevation edges, within three degrees or 0.05
 degree of an emitter, or exactly on it, and 2% of them at an azimuth of 90 or
 270 degrees.
@@ -407,7 +421,8 @@ degree of an emitter, or exactly on it, and 2% of them at an azimuth of 90 or
      - content
    * - ``spec_large``, ``spec_small``
      - large, small
-     - 10 dwells of 500 points, back-to-back at ``SPEC_II`` and with gaps
+     - 10 dwells of 500 points, back-to-back at ``SPEC_II`` and with gaps,
+       and the floor dwell in the large build
    * - ``spec_large_reset``, ``spec_small_reset``
      - large, small
      - as above, with a reset in mid-traffic in two dwells and a point in the
@@ -426,8 +441,8 @@ have ``E >= 1``. When the bounds of two successive points do not overlap,
 their codes must be in the order of the float64 values. Every output must
 arrive exactly at the latency, in order, with its azimuth, elevation and tag.
 After a reset no output of a point from before it may appear. In
-``spec_large`` 100 points (160 in ``spec_small``) have ``P < 2^-60``, and 1,000
-must read exactly 0. With 18-bit columns the worst code error seen was 0.74 of
+``spec_large`` 106 points (160 in ``spec_small``) have ``P < 2^-60``, and 1,001
+(1,000 in ``spec_small``) must read exactly 0. With 18-bit columns the worst code error seen was 0.74 of
 the bound, in ``spec_small_sweep``. With the wider columns ``spec_small``,
 ``spec_small_reset`` and both sweeps reach 1.0 of the bound, at noise-form
 points on an emitter whose code is 0 and whose bound reaches down to 0 (a
@@ -443,5 +458,6 @@ tests have not been repeated since the floating code.
 ``fg_spec_chk`` asserts the fixed latency, the passed azimuth, elevation and
 tag, the spacing of inputs and outputs when ``SPEC_II = 2``, known outputs
 while valid, and ``|c_n^2 + s_n^2 - 1| < 2^-15`` on every point.
-``fg_spec_code_chk`` asserts an exponent of 1 to 255 before it is cut to 8
-bits.
+``fg_spec_code_chk`` asserts an exponent of at most 255 before it is cut to 8
+bits, the code ``0x01000000`` for a nonzero product whose exponent is below 1,
+and a code of at least ``0x01000000`` for every nonzero product.

@@ -21,6 +21,11 @@ REL_BOUND = fm.SPECTRUM_RELATIVE
 FLOOR_SQUARE = fm.FLOOR_SQUARE
 FLOOR_LINEAR = fm.FLOOR_LINEAR
 W_LIMIT = 3.99  # W, and W0 + W1, stay inside the format of W, which has two integer bits
+# Points of the floor dwell as azimuth, elevation and the cosine of element 0 in LSB. With W of
+# 1 LSB and det G0 = 16, P is 2^-160, below the code's range, so its code is the smallest one.
+FLOOR_RHO = 1056
+FLOOR_POINTS = [(1, 1414, 1), (62, 1413, 2), (388, 1361, 1), (373, 1365, 0), (35999, 1414, 1),
+                (0, 1414, 1), (62, 1413, 2)]
 
 
 def trig17(value):
@@ -120,7 +125,7 @@ def quadratic_forms(columns, gcoef, noise_form):
     return u, forms
 
 
-def spectrum(dwell, c, s):
+def spectrum(dwell, c, s, trig_error=TRIG_ERROR):
     """P from the specification in float64, and the bound on the distance of the code from it."""
     u, forms = dwell['u'], dwell['forms']
     z = np.concatenate([c, s])
@@ -128,8 +133,8 @@ def spectrum(dwell, c, s):
     dev = np.zeros((2, 2))
     for (i, j), form in forms.items():
         a[i][j] = a[j][i] = z @ form @ z
-        dev[i][j] = dev[j][i] = 2 * TRIG_ERROR * np.abs(form @ z).sum() + \
-            TRIG_ERROR ** 2 * dwell['form_size'][(i, j)]
+        dev[i][j] = dev[j][i] = 2 * trig_error * np.abs(form @ z).sum() + \
+            trig_error ** 2 * dwell['form_size'][(i, j)]
     scale = dwell['recip'] * 2.0 ** -dwell['shift']
     num = max(a[0][0] * a[1][1] - a[0][1] * a[1][0], 0.0)
     # rounding of c and s, as a change of each A term and its effect on det A
@@ -264,25 +269,63 @@ def make_dwell(rng, n_elements, kind, spacing, rho_code=None):
     return dwell
 
 
-def write_build(path, n_elements, spec_ii, seed, dwell_count, points_per_dwell, radii=None, axis=False):
+def floor_dwell(n_elements, spec_ii):
+    """Noise-form dwell whose W is 0, 1 or 2 LSB at chosen points, with det G0 = 16."""
+    half = n_elements // 2
+    alpha = [n * 18000 // half for n in range(half)]
+    columns = np.zeros((half, half, 4), dtype=np.int64)
+    columns[0][0][0] = 1
+    columns[1][0][1] = 1
+    gcoef, recip, shift = pointing(alpha)
+    u, forms = quadratic_forms(columns, gcoef, 1)
+    dwell = dict(alpha=alpha, rho=FLOOR_RHO, noise_form=1, columns=columns, gcoef=gcoef, recip=recip,
+                 shift=shift, u=u, forms=forms,
+                 form_size={key: np.abs(form).sum() for key, form in forms.items()})
+    rho = FLOOR_RHO / 4096.0
+    points = []
+    for index, (az, el, lsb) in enumerate(FLOOR_POINTS):
+        c, s = element_phases(n_elements, rho, az, el)
+        # Only element 0 carries column values. Its cosine is within 0.01 LSB of the integer
+        # lsb, so the steering unit's 0.75 LSB bound pins c_0 to it, and the reference takes that
+        # value with no rounding term.
+        assert abs(abs(c[0]) * (1 << VEC_FRAC) - lsb) < 0.01
+        pinned = [math.copysign(lsb, c[0]) / (1 << VEC_FRAC)] + list(c[1:])
+        p, bound, _ = spectrum(dwell, pinned, s, trig_error=0.0)
+        reference, low, high = code_bounds(p, bound)
+        trig = []
+        for n in range(half):
+            trig += [int(round(c[n] * TRIG_SCALE)), int(round(s[n] * TRIG_SCALE))]
+        points.append((az, el, index, spec_ii - 1, reference, low, high, trig))
+    dwell['points'] = points
+    return dwell
+
+
+def write_dwell(out, dwell):
+    out.write('%d %d %d %d %d\n' % (dwell['rho'], dwell['noise_form'], dwell['recip'],
+                                    dwell['shift'], len(dwell['points'])))
+    out.write(' '.join(str(int(v)) for v in dwell['columns'].flatten()) + '\n')
+    out.write(' '.join(str(int(v)) for g in dwell['gcoef'] for v in g) + '\n')
+    for az, el, meta, gap, reference, low, high, trig in dwell['points']:
+        out.write('%d %d %d %d %d %d %d %s\n' % (az, el, meta, gap, reference, low, high,
+                                                 ' '.join(str(v) for v in trig)))
+
+
+def write_build(path, n_elements, spec_ii, seed, dwell_count, points_per_dwell, radii=None, axis=False,
+                floor=False):
     rng = np.random.default_rng(seed)
     half = n_elements // 2
     kinds = ['random', 'steer', 'noise', 'noise_deep', 'zero_signal', 'steer_deep', 'zero_noise',
              'indefinite', 'rank_one', 'steer']
     with open(path, 'w') as out:
-        out.write('%d\n' % dwell_count)
+        out.write('%d\n' % (dwell_count + (1 if floor else 0)))
         for index in range(dwell_count):
             kind = kinds[index % len(kinds)]
             rho_code = radii[index % len(radii)] if radii else None
             dwell = make_dwell(rng, n_elements, kind, dict(points=points_per_dwell, ii=spec_ii, axis=axis), rho_code)
-            out.write('%d %d %d %d %d\n' % (dwell['rho'], dwell['noise_form'], dwell['recip'],
-                                            dwell['shift'], len(dwell['points'])))
-            out.write(' '.join(str(int(v)) for v in dwell['columns'].flatten()) + '\n')
-            out.write(' '.join(str(int(v)) for g in dwell['gcoef'] for v in g) + '\n')
-            for az, el, meta, gap, reference, low, high, trig in dwell['points']:
-                out.write('%d %d %d %d %d %d %d %s\n' % (az, el, meta, gap, reference, low, high,
-                                                         ' '.join(str(v) for v in trig)))
             assert dwell['columns'].shape == (half, half, 4)
+            write_dwell(out, dwell)
+        if floor:
+            write_dwell(out, floor_dwell(n_elements, spec_ii))
 
 
 def main():
@@ -302,7 +345,7 @@ def main():
         write_build(os.path.join(work, 'spec_16.txt'), 16, 1, 1603, 10, 4000, radii)
         write_build(os.path.join(work, 'spec_10.txt'), 10, 2, 1004, 10, 4000, radii)
     else:
-        write_build(os.path.join(work, 'spec_16.txt'), 16, 1, 1601, 10, 500)
+        write_build(os.path.join(work, 'spec_16.txt'), 16, 1, 1601, 10, 500, floor=True)
         write_build(os.path.join(work, 'spec_10.txt'), 10, 2, 1002, 10, 500)
 
 
