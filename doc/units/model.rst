@@ -950,9 +950,10 @@ Where the specification leaves room, the model decides as follows:
 * The pair schedule is the fixed position permutation. It reproduces Table 1 of
   the reference paper except that step 5 lists pair (5, 4) where the
   permutation gives (4, 5). The orientation matters only for the sign rule.
-* A nonzero ``P`` below ``2^-159`` gets the smallest nonzero code and one of
-  ``2^96`` or more the largest code. The specification says the datapath never
-  forms such values, and no case reaches them.
+* A ``P`` of ``2^96`` or more gets the largest code. The specification says
+  the datapath never forms such values, and no case reaches them. The smallest
+  nonzero code for a nonzero ``P`` below ``2^-159`` is the specification's own
+  rule.
 * A fine valley found by two windows enters the candidate pool once, with the
   code it has in both.
 * ``1/det G0`` is ``floor(2^s / det G0)`` with its MSB set. With the
