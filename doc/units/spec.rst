@@ -174,7 +174,7 @@ deeper than the 34 of the 18-bit columns did. ``E`` is formed at its full
 signed width of 10 bits, and where it is below 1 for a nonzero product the code
 register takes ``0x01000000``, the smallest nonzero code, as the specification
 requires. The select is one compare on the 10-bit exponent ahead of the code
-register, and the latency is unchanged. The checker asserts ``E <= 255``
+register and adds no clock. The checker asserts ``E <= 255``
 before the cut to 8 bits, and that a nonzero product with ``E < 1`` gives
 exactly ``0x01000000``. The bias stays at 160, because ``DEPTH_THRESH`` and
 every stored code depend on it.
