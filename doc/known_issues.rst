@@ -21,6 +21,47 @@ Failing tests
   decision of the model let the model's own outcome stand without the float64
   check. The re-centre pass joined that open valley to the emitter's group,
   so the check now applies. The test is named in ``dv/known_failures.txt``.
+* ``top_floor_sweep`` and ``top_floor_sweep_large`` fail where the floor of
+  the 23-bit fold (guard ``2^-17``) still decides the minimum. They hold every
+  source to within one fine step of the float64 model over single emitters at
+  elevations from 3 to 60 degrees and the four emitters of
+  ``top_reset_thresholds_large``, at 25, 35 and 45 dB with 1,024 and 8,192
+  snapshots. The large build adds two emitters at 45 dB with 1,024 snapshots
+  that the fold still misses. The misses are listed below, and in each of them
+  the block reports the specification model's position exactly. Both tests
+  run in ``make test`` and are named in ``dv/known_failures.txt``.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - test
+       - SNR, snapshots
+       - emitter (az, el)
+       - reported elevation
+       - float64 elevation
+       - error (fine steps)
+     * - ``top_floor_sweep``
+       - 35 dB, 8,192
+       - (17, 3)
+       - 2.60
+       - 3.00
+       - 2
+     * - ``top_floor_sweep_large``
+       - 45 dB, 1,024
+       - (15.26, 4)
+       - 3.30
+       - 4.30
+       - 10
+     * - ``top_floor_sweep_large``
+       - 45 dB, 1,024
+       - (284, 3)
+       - 2.80
+       - 3.00
+       - 2
+
+  With the 18-bit fold and its guard of ``2^-13`` the same sweep missed in 4
+  of the small build's 30 results and 10 of the large build's 36, by up to
+  8 fine steps.
 
 Not built
 ---------

@@ -6,21 +6,35 @@ import sys
 
 import numpy as np
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
+import fg_model as fm  # noqa: E402
+
 VEC_FRAC = 17
 EVEC_FRAC = 22
 VEC_MAX = (1 << VEC_FRAC) - 1
+G_FRAC = fm.G_FRAC  # pointing terms
+COL_FRAC = fm.COL_FRAC  # folded columns
+GUARD_SHIFT = fm.GUARD_SHIFT  # folded products are scaled by 1 - 2^-GUARD_SHIFT
 TRIG_SCALE = 1 << (VEC_FRAC + 8)  # exact c and s are written with 8 extra fraction bits
-CODE_MAX = (1 << 32) - 1
-PCODE_BIAS = 160
 TRIG_ERROR = 2.0 ** -VEC_FRAC  # one LSB, above the steering unit's 0.75 LSB
-REL_BOUND = 2.0 ** -16
-FLOOR_SQUARE = 2.0 ** -32
-FLOOR_LINEAR = 2.0 ** -33
-W_LIMIT = 3.99  # W, and W0 + W1, stay inside the 37-bit format with 34 fraction bits
+REL_BOUND = fm.SPECTRUM_RELATIVE
+FLOOR_SQUARE = fm.FLOOR_SQUARE
+FLOOR_LINEAR = fm.FLOOR_LINEAR
+W_LIMIT = 3.99  # W, and W0 + W1, stay inside the format of W, which has two integer bits
+# Points of the floor dwell as azimuth, elevation and the cosine of element 0 in LSB. With W of
+# 1 LSB and det G0 = 16, P is 2^-160, below the code's range, so its code is the smallest one.
+FLOOR_RHO = 1056
+FLOOR_POINTS = [(1, 1414, 1), (62, 1413, 2), (388, 1361, 1), (373, 1365, 0), (35999, 1414, 1),
+                (0, 1414, 1), (62, 1413, 2)]
 
 
 def trig17(value):
     return int(min(max(math.floor(value * (1 << VEC_FRAC) + 0.5), -VEC_MAX), VEC_MAX))
+
+
+def gterm(value):
+    limit = (1 << G_FRAC) - 1
+    return int(min(max(math.floor(value * (1 << G_FRAC) + 0.5), -limit), limit))
 
 
 def round_shift(value, shift):
@@ -57,20 +71,19 @@ def dipole_snapshots(n_elements, rho, alpha, az, el, field):
 
 
 def fold(vectors, alpha, half):
-    """Folded subspace columns as integers with 17 fraction bits."""
+    """Folded subspace columns as integers with COL_FRAC fraction bits."""
     cos_a = [trig17(math.cos(math.radians(a / 100.0))) for a in alpha]
     sin_a = [trig17(math.sin(math.radians(a / 100.0))) for a in alpha]
     columns = np.zeros((half, half, 4), dtype=np.int64)
     for k, v in enumerate(vectors):
         fixed = [int(math.floor(x * (1 << EVEC_FRAC) + 0.5)) for x in v]
         fixed = [min(max(x, -(1 << 23)), (1 << 23) - 1) for x in fixed]
-        scaled = [x - (x >> 13) for x in fixed]
+        shift = EVEC_FRAC + VEC_FRAC - COL_FRAC
         for n in range(half):
-            shift = EVEC_FRAC
-            columns[k][n][0] = round_shift(scaled[n] * cos_a[n], shift)
-            columns[k][n][1] = round_shift(scaled[n] * sin_a[n], shift)
-            columns[k][n][2] = round_shift(scaled[half + n] * cos_a[n], shift)
-            columns[k][n][3] = round_shift(scaled[half + n] * sin_a[n], shift)
+            products = (fixed[n] * cos_a[n], fixed[n] * sin_a[n], fixed[half + n] * cos_a[n],
+                        fixed[half + n] * sin_a[n])
+            for part, product in enumerate(products):
+                columns[k][n][part] = round_shift(product - (product >> GUARD_SHIFT), shift)
     return columns
 
 
@@ -79,16 +92,16 @@ def pointing(alpha):
     for a in alpha:
         c = math.cos(math.radians(a / 100.0))
         s = math.sin(math.radians(a / 100.0))
-        gcoef.append([trig17(c * c), trig17(c * s), trig17(s * s)])
+        gcoef.append([gterm(c * c), gterm(c * s), gterm(s * s)])
     g00 = sum(g[0] for g in gcoef)
     g01 = sum(g[1] for g in gcoef)
     g11 = sum(g[2] for g in gcoef)
-    det = g00 * g11 - g01 * g01  # 34 fraction bits
+    det = g00 * g11 - g01 * g01  # 2 G_FRAC fraction bits
     assert det > 0
     shift = 0
-    while ((1 << (34 + shift)) // det) < (1 << 31):
+    while ((1 << (2 * G_FRAC + shift)) // det) < (1 << 31):
         shift += 1
-    recip = (1 << (34 + shift)) // det
+    recip = (1 << (2 * G_FRAC + shift)) // det
     assert (1 << 31) <= recip < (1 << 32) and shift < 64
     return gcoef, recip, shift
 
@@ -96,8 +109,8 @@ def pointing(alpha):
 def quadratic_forms(columns, gcoef, noise_form):
     """Matrices S_ij with A_ij = z^T S_ij z, z = (c, s), and the vectors u that give W."""
     half = columns.shape[0]
-    x = columns.astype(float) / (1 << VEC_FRAC)
-    g = np.array(gcoef, dtype=float) / (1 << VEC_FRAC)
+    x = columns.astype(float) / (1 << COL_FRAC)
+    g = np.array(gcoef, dtype=float) / (1 << G_FRAC)
     u = np.zeros((half, 2, 2 * half))
     for k in range(half):
         u[k][0] = np.concatenate([x[k, :, 0], x[k, :, 2]])
@@ -112,7 +125,7 @@ def quadratic_forms(columns, gcoef, noise_form):
     return u, forms
 
 
-def spectrum(dwell, c, s):
+def spectrum(dwell, c, s, trig_error=TRIG_ERROR):
     """P from the specification in float64, and the bound on the distance of the code from it."""
     u, forms = dwell['u'], dwell['forms']
     z = np.concatenate([c, s])
@@ -120,8 +133,8 @@ def spectrum(dwell, c, s):
     dev = np.zeros((2, 2))
     for (i, j), form in forms.items():
         a[i][j] = a[j][i] = z @ form @ z
-        dev[i][j] = dev[j][i] = 2 * TRIG_ERROR * np.abs(form @ z).sum() + \
-            TRIG_ERROR ** 2 * dwell['form_size'][(i, j)]
+        dev[i][j] = dev[j][i] = 2 * trig_error * np.abs(form @ z).sum() + \
+            trig_error ** 2 * dwell['form_size'][(i, j)]
     scale = dwell['recip'] * 2.0 ** -dwell['shift']
     num = max(a[0][0] * a[1][1] - a[0][1] * a[1][0], 0.0)
     # rounding of c and s, as a change of each A term and its effect on det A
@@ -136,17 +149,8 @@ def spectrum(dwell, c, s):
 
 
 def pcode(p):
-    """Spectrum code of P by the specification, fraction truncated."""
-    if p <= 0.0:
-        return 0
-    mantissa, exponent = math.frexp(p)
-    code_exp = exponent - 1 + PCODE_BIAS
-    if code_exp < 1:
-        return 0
-    if code_exp > 255:
-        return CODE_MAX
-    fraction = int(math.floor((2.0 * mantissa - 1.0) * (1 << 24)))
-    return code_exp << 24 | fraction
+    """Spectrum code of P from the model, with its clamp to the smallest nonzero code."""
+    return int(fm.pcode(float(p)))
 
 
 def code_bounds(p, bound):
@@ -213,8 +217,8 @@ def make_dwell(rng, n_elements, kind, spacing, rho_code=None):
             values = rng.normal(size=2 * half)
             values *= 0.9 / np.linalg.norm(values)
             for n in range(half):
-                columns[k][n][0] = int(round(values[n] * (1 << VEC_FRAC)))
-                columns[k][n][2] = int(round(values[half + n] * (1 << VEC_FRAC)))
+                columns[k][n][0] = int(round(values[n] * (1 << COL_FRAC)))
+                columns[k][n][2] = int(round(values[half + n] * (1 << COL_FRAC)))
     elif kind == 'zero_signal':
         vectors = []
     else:
@@ -265,25 +269,63 @@ def make_dwell(rng, n_elements, kind, spacing, rho_code=None):
     return dwell
 
 
-def write_build(path, n_elements, spec_ii, seed, dwell_count, points_per_dwell, radii=None, axis=False):
+def floor_dwell(n_elements, spec_ii):
+    """Noise-form dwell whose W is 0, 1 or 2 LSB at chosen points, with det G0 = 16."""
+    half = n_elements // 2
+    alpha = [n * 18000 // half for n in range(half)]
+    columns = np.zeros((half, half, 4), dtype=np.int64)
+    columns[0][0][0] = 1
+    columns[1][0][1] = 1
+    gcoef, recip, shift = pointing(alpha)
+    u, forms = quadratic_forms(columns, gcoef, 1)
+    dwell = dict(alpha=alpha, rho=FLOOR_RHO, noise_form=1, columns=columns, gcoef=gcoef, recip=recip,
+                 shift=shift, u=u, forms=forms,
+                 form_size={key: np.abs(form).sum() for key, form in forms.items()})
+    rho = FLOOR_RHO / 4096.0
+    points = []
+    for index, (az, el, lsb) in enumerate(FLOOR_POINTS):
+        c, s = element_phases(n_elements, rho, az, el)
+        # Only element 0 carries column values. Its cosine is within 0.01 LSB of the integer
+        # lsb, so the steering unit's 0.75 LSB bound pins c_0 to it, and the reference takes that
+        # value with no rounding term.
+        assert abs(abs(c[0]) * (1 << VEC_FRAC) - lsb) < 0.01
+        pinned = [math.copysign(lsb, c[0]) / (1 << VEC_FRAC)] + list(c[1:])
+        p, bound, _ = spectrum(dwell, pinned, s, trig_error=0.0)
+        reference, low, high = code_bounds(p, bound)
+        trig = []
+        for n in range(half):
+            trig += [int(round(c[n] * TRIG_SCALE)), int(round(s[n] * TRIG_SCALE))]
+        points.append((az, el, index, spec_ii - 1, reference, low, high, trig))
+    dwell['points'] = points
+    return dwell
+
+
+def write_dwell(out, dwell):
+    out.write('%d %d %d %d %d\n' % (dwell['rho'], dwell['noise_form'], dwell['recip'],
+                                    dwell['shift'], len(dwell['points'])))
+    out.write(' '.join(str(int(v)) for v in dwell['columns'].flatten()) + '\n')
+    out.write(' '.join(str(int(v)) for g in dwell['gcoef'] for v in g) + '\n')
+    for az, el, meta, gap, reference, low, high, trig in dwell['points']:
+        out.write('%d %d %d %d %d %d %d %s\n' % (az, el, meta, gap, reference, low, high,
+                                                 ' '.join(str(v) for v in trig)))
+
+
+def write_build(path, n_elements, spec_ii, seed, dwell_count, points_per_dwell, radii=None, axis=False,
+                floor=False):
     rng = np.random.default_rng(seed)
     half = n_elements // 2
     kinds = ['random', 'steer', 'noise', 'noise_deep', 'zero_signal', 'steer_deep', 'zero_noise',
              'indefinite', 'rank_one', 'steer']
     with open(path, 'w') as out:
-        out.write('%d\n' % dwell_count)
+        out.write('%d\n' % (dwell_count + (1 if floor else 0)))
         for index in range(dwell_count):
             kind = kinds[index % len(kinds)]
             rho_code = radii[index % len(radii)] if radii else None
             dwell = make_dwell(rng, n_elements, kind, dict(points=points_per_dwell, ii=spec_ii, axis=axis), rho_code)
-            out.write('%d %d %d %d %d\n' % (dwell['rho'], dwell['noise_form'], dwell['recip'],
-                                            dwell['shift'], len(dwell['points'])))
-            out.write(' '.join(str(int(v)) for v in dwell['columns'].flatten()) + '\n')
-            out.write(' '.join(str(int(v)) for g in dwell['gcoef'] for v in g) + '\n')
-            for az, el, meta, gap, reference, low, high, trig in dwell['points']:
-                out.write('%d %d %d %d %d %d %d %s\n' % (az, el, meta, gap, reference, low, high,
-                                                         ' '.join(str(v) for v in trig)))
             assert dwell['columns'].shape == (half, half, 4)
+            write_dwell(out, dwell)
+        if floor:
+            write_dwell(out, floor_dwell(n_elements, spec_ii))
 
 
 def main():
@@ -303,7 +345,7 @@ def main():
         write_build(os.path.join(work, 'spec_16.txt'), 16, 1, 1603, 10, 4000, radii)
         write_build(os.path.join(work, 'spec_10.txt'), 10, 2, 1004, 10, 4000, radii)
     else:
-        write_build(os.path.join(work, 'spec_16.txt'), 16, 1, 1601, 10, 500)
+        write_build(os.path.join(work, 'spec_16.txt'), 16, 1, 1601, 10, 500, floor=True)
         write_build(os.path.join(work, 'spec_10.txt'), 10, 2, 1002, 10, 500)
 
 
