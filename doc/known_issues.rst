@@ -9,18 +9,6 @@ reports them without failing.
 Failing tests
 -------------
 
-* ``top_reset_thresholds_large`` fails. The signal form scales each subspace
-  column by ``1 - 2^-13``, which puts a floor of about 6e-8 under ``P``. The
-  float64 valley of its emitter at azimuth 230 and elevation 10 degrees lies
-  below that floor (2.8e-8 at 25 dB, 3.4e-12 at 45 dB), so along that valley,
-  which is long in elevation, the floor decides where the minimum falls. The
-  specification model and the block report it at elevations 10.1 and 9.8
-  degrees, two fine steps from the float64 model's 10.3 and 10.0, beyond the
-  model's own target of one fine step. The block reports the specification
-  model's positions exactly. The test passed before only because an open
-  decision of the model let the model's own outcome stand without the float64
-  check. The re-centre pass joined that open valley to the emitter's group,
-  so the check now applies. The test is named in ``dv/known_failures.txt``.
 * ``top_floor_sweep`` and ``top_floor_sweep_large`` fail where the floor of
   the 23-bit fold (guard ``2^-17``) still decides the minimum. They hold every
   source to within one fine step of the float64 model over single emitters at
