@@ -236,6 +236,15 @@ emitter. The context file carries the emitters and what they require, and
 the script forms the model's reference at the block's own point and ``r``
 (see "Tests").
 
+With ``+probe_points`` a probe bound into the block (``fg_tb_probe``) writes
+``probe_points.txt``: every point that stage B hands to the valley unit (pass,
+window, re-centre bit, row, azimuth, elevation and code), every stage B start
+and every result. ``dv/top/probe_check.py`` holds each logged code to the
+model's code range at its point and runs the specification's search on the
+block's own codes, so that a record which a check refuses can be traced to the
+block, the specification or the check. The probe is off by default and changes
+nothing in a run.
+
 The memory model notes every dump beat written to a slot since the slot was
 last freed. The record's dump-beat count must equal the number of beats
 found there, and they must be exactly beats 0 up to the count less one, each
