@@ -210,10 +210,13 @@ def test_source_inside_the_separation_is_refused(large_search):
 
 
 def test_code_outside_its_range_is_refused(small_search):
-    record, _ = small_search
-    for factor in (0.5, 2.0):
+    record, ctx = small_search
+    _, sub, jsub = ctx.variants[0]
+    ranges = fa.Ranges(fm.BUILDS[ctx.build], [sub, jsub], ctx.desc.rho)
+    low, high = ranges(record['az'][0], record['el'][0])
+    for code in (int(low) - 1, int(high) + 1):
         wrong = copy.deepcopy(record)
-        wrong['depth'][0] = fm.code_of(fm.pcode_value(wrong['depth'][0]) * factor)
+        wrong['depth'][0] = code
         assert 'the point allows' in problems_of(small_search, wrong)
 
 

@@ -259,7 +259,7 @@ def follow(work):
     between dwells, each result held to the true positions."""
     build, cfg, test = new_test(work)
     step = reach(cfg.grids[0]) / 3.0 / 100.0  # degrees
-    emitters = [fm.Emitter(az=123.4, el=11.3, gamma=40.0, eta=20.0),
+    emitters = [fm.Emitter(az=123.4, el=14.3, gamma=40.0, eta=20.0),
                 fm.Emitter(az=251.7, el=17.9, gamma=60.0, eta=0.0, power_db=2.0)]
     dwells = [Dwell(emitters, place='first', truth=True)]
     moves = [(0.9, -0.5), (-0.6, 0.9), (0.3, 0.95), (0.95, 0.2), (-0.4, -0.8)]
