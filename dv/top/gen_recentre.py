@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import copy
 import dataclasses
+import itertools
 import os
 import sys
 
@@ -451,10 +452,12 @@ def two_window_case(build, cfg, seed, shared):
     """A low emitter with a valley in a fine window and one in a re-centre window, at the
     same point where shared is set and at different points otherwise."""
     grid = cfg.grids[0]
-    for az, el in TWO_WINDOW_CANDIDATES:
+    # A deep valley gives one lattice minimum in both windows, so the case of two points
+    # may need the flatter valley of a weaker emitter.
+    for snr_db, (az, el) in itertools.product((30.0, 25.0), TWO_WINDOW_CANDIDATES):
         emitter = fm.Emitter(az=az, el=el, gamma=45.0, eta=15.0)
         case = Case('two windows, %s point' % ('one' if shared else 'another'), [emitter],
-                    sources=0)
+                    sources=0, snr_db=snr_db)
         value_fn, search = quick_search(build, cfg, case, seed)
         fine, recentred = window_valleys(build, grid, value_fn, search)
         direct = {p for points in fine for p in points
@@ -462,8 +465,8 @@ def two_window_case(build, cfg, seed, shared):
         again = {p for points in recentred for p in points
                  if near_point(fm.Valley(*p, 0), emitter, grid)}
         if direct and again and (direct == again) == shared:
-            print('%s: emitter at (%.2f, %.2f), fine valleys %s, re-centre valleys %s'
-                  % (case.label, az, el, sorted(direct), sorted(again)))
+            print('%s: emitter at (%.2f, %.2f), %.0f dB, fine valleys %s, re-centre valleys %s'
+                  % (case.label, az, el, snr_db, sorted(direct), sorted(again)))
             return case
     raise SystemExit('no emitter gives valleys in both kinds of window')
 
