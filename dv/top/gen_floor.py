@@ -66,11 +66,11 @@ def float64_points(build, stage, jacobi, rho, grid, reference, count, exact):
 
 
 def hold_to_float64(test, records, details, cfg):
-    """Replace every reported source by the float64 model's estimate. Unlike the other
-    emitter tests, an open decision of the model does not let its own positions stand: its
-    other counts and dimensions are kept, with the float64 positions and any code."""
+    """Hold every reported source to the float64 model's estimate, with the code range of
+    the specification's spectrum around it. Unlike the other emitter tests, the hold also
+    applies where the block reports a record other than the model's own, so an open
+    decision never lets a position stand that the float64 model does not give."""
     build = test.build
-    entries = {id(record): index for index, (record, _, _) in enumerate(test.records)}
     for record in records:
         if record.kind != fm.CMPL_RESULT:
             continue
@@ -86,40 +86,12 @@ def hold_to_float64(test, records, details, cfg):
                             ge.describe(reference, record.sources),
                             ' '.join('%g' % s for s in steps) or 'none'))
         jacobi = fm.stage_a(build, dwell, cfg, solver='jacobi')
-        callable_record = record.outcomes is not None
         points = float64_points(build, stage, jacobi, dwell.desc.rho, grid, reference,
-                                record.sources, callable_record)
+                                record.sources, True)
         if points is None:
             raise SystemExit('seq %d: the float64 model has %d valleys for %d sources'
                              % (record.seq, len(reference), record.sources))
-        record.az, record.el, record.depth_low, record.depth_high = (list(p) for p in points)
-        record.regions = []
-        if not callable_record:
-            # The sources are still held to the float64 model, at any code.
-            record.outcomes = []
-            index = entries[id(record)]
-            own, group, checks = test.records[index]
-            test.records[index] = (own, group, checks | ft.CHECK_SOURCES)
-            print('seq %d: not callable (%s), sources held to the float64 model at any code, '
-                  'count and polarization not checked' % (record.seq, ', '.join(record.margins)))
-            continue
-        others = []
-        seen = {(record.sources, record.dim)}
-        for outcome in record.outcomes:
-            if (outcome.sources, outcome.dim) in seen:
-                continue
-            seen.add((outcome.sources, outcome.dim))
-            points = float64_points(build, stage, jacobi, dwell.desc.rho, grid, reference,
-                                    outcome.sources, False)
-            if points is None:
-                print('seq %d: outcome with M %d, r %d dropped, the float64 model has %d valleys'
-                      % (record.seq, outcome.sources, outcome.dim, len(reference)))
-                continue
-            others.append(fm.Outcome(outcome.sources, outcome.dim, *points))
-        if record.margins:
-            print('seq %d: open decision (%s), %d other counts accepted at the float64 '
-                  'positions' % (record.seq, ', '.join(record.margins), len(others)))
-        record.outcomes = others
+        test.hold(record, list(zip(*points)), always=True)
 
 
 # SWEEP
