@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import contextlib
 import dataclasses
 import math
 import multiprocessing
@@ -37,6 +38,31 @@ GROUPS = {
     'small': [fm.Emitter(az=70.0, el=15.0, gamma=40.0, eta=0.0),
               fm.Emitter(az=250.0, el=25.0, gamma=45.0, eta=90.0)],
 }
+
+
+@dataclasses.dataclass(frozen=True)
+class Variant:
+    col_frac: int
+    shift: int
+    g_frac: int = fm.G_FRAC
+    product: bool = True
+    port_frac: int = fm.EVEC_FRAC  # eigenvector read port
+    vec_frac: int = fm.VEC_FRAC  # steering and pointing terms
+    exact_cov: bool = False  # eigenvectors of the covariance before its 24-bit mantissa
+    solver: str = 'jacobi'
+    codes: bool = True  # search on spectrum codes rather than on P itself
+
+
+@contextlib.contextmanager
+def formats(port_frac=fm.EVEC_FRAC, vec_frac=fm.VEC_FRAC):
+    """Set the read port and the steering terms of the model for a study of other widths."""
+    saved = fm.EVEC_FRAC, fm.EVEC_W, fm.VEC_FRAC, fm.VEC_LIMIT
+    fm.EVEC_FRAC, fm.EVEC_W = port_frac, port_frac + 2
+    fm.VEC_FRAC, fm.VEC_LIMIT = vec_frac, (1 << vec_frac) - 1
+    try:
+        yield
+    finally:
+        fm.EVEC_FRAC, fm.EVEC_W, fm.VEC_FRAC, fm.VEC_LIMIT = saved
 
 
 # GUARD BOUND
@@ -89,19 +115,69 @@ def least_mu(build, col_frac, shift, g_frac=fm.G_FRAC, scale_product=True):
 
 
 def variants():
-    """(fraction bits, guard exponent, g fraction bits, scale on the product): the fold of
-    earlier releases, every width with its derived guard, and two guards that are not
-    derived, around the chosen one."""
-    out = [(17, 13, 17, False)]
-    out += [(f, guard_shift(f), fm.G_FRAC, True) for f in WIDTHS]
-    out += [(fm.COL_FRAC, fm.GUARD_SHIFT + 1, fm.G_FRAC, True),
-            (fm.COL_FRAC, fm.GUARD_SHIFT - 1, fm.G_FRAC, True)]
+    """The fold of earlier releases, every width with its derived guard, and two guards that
+    are not derived, around the chosen one."""
+    out = [Variant(17, 13, 17, False)]
+    out += [Variant(f, guard_shift(f)) for f in WIDTHS]
+    out += [Variant(fm.COL_FRAC, fm.GUARD_SHIFT + 1), Variant(fm.COL_FRAC, fm.GUARD_SHIFT - 1)]
     return out
 
 
+def derived(port_frac, g_frac, vec_frac=fm.VEC_FRAC, **extra):
+    """Folded columns as wide as the read port, with the guard derived for these widths."""
+    with formats(port_frac, vec_frac):
+        shift = guard_shift(port_frac, g_frac)
+    return Variant(port_frac, shift, g_frac, port_frac=port_frac, vec_frac=vec_frac, **extra)
+
+
+PORT_WIDTHS = ((22, 19), (24, 19), (24, 21), (25, 20), (26, 23), (28, 25), (30, 27))
+
+
+def port_variants():
+    """Wider read ports, columns and g terms, each with its derived guard."""
+    return [derived(p, g) for p, g in PORT_WIDTHS]
+
+
+def limit_variants():
+    """One rounding at a time taken away from the chosen fold (the steering terms, the
+    covariance mantissa, the Jacobi schedule, the spectrum codes, the guard and the g
+    terms), then the widest port with steering terms two bits coarser, or with the chosen
+    guard, g terms or port put back, and last with none of these roundings."""
+    base = Variant(fm.COL_FRAC, fm.GUARD_SHIFT)
+    port, g_frac = PORT_WIDTHS[-1]
+    wide = derived(port, g_frac)
+    return [base,
+            dataclasses.replace(base, vec_frac=30),
+            dataclasses.replace(base, exact_cov=True),
+            dataclasses.replace(base, solver='eigh'),
+            dataclasses.replace(base, codes=False),
+            dataclasses.replace(base, shift=19),
+            dataclasses.replace(base, g_frac=g_frac),
+            wide,
+            dataclasses.replace(wide, vec_frac=fm.VEC_FRAC - 2),
+            dataclasses.replace(wide, shift=fm.GUARD_SHIFT),
+            dataclasses.replace(wide, g_frac=fm.G_FRAC),
+            Variant(fm.COL_FRAC, wide.shift, g_frac),
+            derived(port, g_frac, vec_frac=30, exact_cov=True, solver='eigh', codes=False)]
+
+
+VARIANT_SETS = {'fold': variants, 'port': port_variants, 'limits': limit_variants}
+
+
 def label(variant):
-    f, shift, g_frac, product = variant
-    return '%d/2^-%d%s' % (f, shift, '' if product else ' old')
+    v = variant
+    text = '%d/2^-%d%s' % (v.col_frac, v.shift, '' if v.product else ' old')
+    if v.port_frac != fm.EVEC_FRAC or (v.product and v.g_frac != fm.G_FRAC):
+        text = 'p%d g%d %s' % (v.port_frac, v.g_frac, text)
+    if v.vec_frac != fm.VEC_FRAC:
+        text += ' cs%d' % v.vec_frac
+    if v.exact_cov:
+        text += ' cov'
+    if v.solver != 'jacobi':
+        text += ' ' + v.solver
+    if not v.codes:
+        text += ' P'
+    return text
 
 
 # TRIALS
@@ -112,13 +188,15 @@ def study_grid(build):
                    el_count=46, fine_step=20, fine_size=21)
 
 
-def trials(builds, quick=False):
+def trials(builds, quick=False, cases=None):
     jobs = []
     for name in builds:
         build = fm.BUILDS[name]
         elevations = LOW_ELEVATIONS + HIGH_ELEVATIONS
         for snr in SNRS:
             for count in SNAPSHOTS:
+                if cases and (snr, count) not in cases:
+                    continue
                 for el in elevations:
                     for index in range(1 if quick else AZIMUTHS):
                         rng = np.random.default_rng([SEED, build.n, el, index])
@@ -142,6 +220,21 @@ def nearest(valleys, point):
     return best
 
 
+def stage_a(build, dwell, cfg, exact_cov, solver):
+    """Stage A up to the ranking, on the mantissas or on the covariance before rounding."""
+    y = fm.real_transform(build, dwell.re, dwell.im)
+    r = fm.covariance(build, y)
+    norm = fm.normalize(build, r, cfg.thresh.signal_floor, dwell.desc.snapshots)
+    matrix = norm.mant
+    if exact_cov:
+        matrix = np.array(r, dtype=np.float64) * 2.0 ** -norm.exponent
+    eig = fm.eigen(matrix, solver, dwell.desc.sweeps)
+    dead = bool(dwell.flags & (1 << fm.FLAG_DEAD))
+    _, _, det_g0 = fm.reciprocal(fm.pointing_tables(cfg.alpha)[1])
+    ranked = fm.rank(build, eig, dwell.desc, cfg.thresh, norm.zero, dead or det_g0 < 1.0 / 16)
+    return eig, ranked
+
+
 def run_trial(job):
     name, kind, emitters, snr, count, seed, chosen = job
     build = fm.BUILDS[name]
@@ -155,25 +248,33 @@ def run_trial(job):
     reference, _ = accuracy.float_estimate(build, cfg, desc, re, im)
     beats = fm.beats_from_samples(re, im, np.zeros(len(re), dtype=bool))
     dwell = fm.run_dwells(build, fm.run_ingest(beats), [desc], cfg)[0]
-    a = fm.stage_a(build, dwell, cfg, solver='jacobi')
+    stages = {}
     results = []
     for emitter in emitters:
         truth = (int(round(emitter.az * 100)) % fm.FULL_CIRCLE, int(round(emitter.el * 100)))
         own = nearest(reference, truth)
         results.append(dict(truth=truth, float=None if own is None or own[0] > LOST else
                             (own[1].az, own[1].el, float(own[1].value)), steps={}))
-    for variant in chosen:
-        col_frac, shift, g_frac, product = variant
-        sub = fm.fold(build, a.eig, a.ranked, cfg.alpha, col_frac=col_frac, guard_shift=shift,
-                      g_frac=g_frac, scale_product=product)
-        search = fm.run_search(build, grid, lambda az, el: fm.pcode(
-            fm.spectrum(build, sub, RHO, az, el, 'fixed')), cfg.thresh.merge_sep)
+    for v in chosen:
+        key = (v.exact_cov, v.solver)
+        if key not in stages:
+            stages[key] = stage_a(build, dwell, cfg, v.exact_cov, v.solver)
+        eig, ranked = stages[key]
+        with formats(v.port_frac, v.vec_frac):
+            sub = fm.fold(build, eig, ranked, cfg.alpha, col_frac=v.col_frac,
+                          guard_shift=v.shift, g_frac=v.g_frac, scale_product=v.product)
+
+            def value(az, el):
+                p = fm.spectrum(build, sub, RHO, az, el, 'fixed')
+                return fm.pcode(p) if v.codes else p
+
+            search = fm.run_search(build, grid, value, cfg.thresh.merge_sep)
         for result in results:
             if result['float'] is None:
                 continue
             found = nearest(search.fine, result['float'][:2])
             steps = None if found is None or found[0] > LOST else found[0] // grid.fine_step
-            result['steps'][variant] = steps
+            result['steps'][v] = steps
     return dict(build=name, kind=kind, snr=snr, count=count, results=results)
 
 
@@ -202,17 +303,28 @@ def summarize(outcomes, builds, chosen):
     return rows
 
 
-def print_table(rows, builds, chosen):
-    print('variants (fraction bits/guard): %s' % ', '.join(label(v) for v in chosen))
-    for name in builds:
-        build = fm.BUILDS[name]
-        print('%s build' % name)
+def print_bounds(build, chosen):
+    if chosen[0] == Variant(17, 13, 17, False):
         for f in WIDTHS:
             shift = guard_shift(f)
             bound = guard_bound(build, f)
             print('  %d fraction bits: bound 2^%.2f, guard 2^-%d holds down to '
                   'lambda_min(G0) = %.2f' % (f, math.log2(bound), shift,
                                              least_mu(build, f, shift)))
+        return
+    for v in chosen:
+        with formats(v.port_frac, v.vec_frac):
+            bound = guard_bound(build, v.col_frac, None, v.g_frac, v.product)
+            mu = least_mu(build, v.col_frac, v.shift, v.g_frac, v.product)
+        print('  %s: bound 2^%.2f, guard holds down to lambda_min(G0) = %.2f'
+              % (label(v), math.log2(bound), mu))
+
+
+def print_table(rows, builds, chosen):
+    print('variants: %s' % ', '.join(label(v) for v in chosen))
+    for name in builds:
+        print('%s build' % name)
+        print_bounds(fm.BUILDS[name], chosen)
         for row in rows:
             if row[0] != name:
                 continue
@@ -225,6 +337,8 @@ def print_table(rows, builds, chosen):
     for snr in SNRS:
         for count in SNAPSHOTS:
             chosen_rows = [row for row in rows if row[2] == snr and row[3] == count]
+            if not chosen_rows:
+                continue
             cells = [(sum(row[7][i][0] for row in chosen_rows),
                       max(row[7][i][1] for row in chosen_rows)) for i in range(len(chosen))]
             print('  %2d dB %5d: %3d emitters | %s'
@@ -240,10 +354,17 @@ def main():
     parser.add_argument('--build', choices=('small', 'large', 'both'), default='both')
     parser.add_argument('--quick', action='store_true', help='one azimuth per elevation')
     parser.add_argument('--misses', action='store_true', help='list the emitters missed')
+    parser.add_argument('--variants', choices=sorted(VARIANT_SETS), default='fold',
+                        help='folds of the 23-bit port, wider ports, or the other roundings')
+    parser.add_argument('--cases', nargs='*', metavar='SNR:SNAPSHOTS',
+                        help='only these cases, such as 35:8192')
     args = parser.parse_args()
     builds = ('small', 'large') if args.build == 'both' else (args.build,)
-    chosen = variants()
-    jobs = [job + (chosen,) for job in trials(builds, args.quick)]
+    cases = None
+    if args.cases:
+        cases = {(float(c.split(':')[0]), int(c.split(':')[1])) for c in args.cases}
+    chosen = VARIANT_SETS[args.variants]()
+    jobs = [job + (chosen,) for job in trials(builds, args.quick, cases)]
     with multiprocessing.Pool(PROCESSES) as pool:
         outcomes = pool.map(run_trial, jobs, chunksize=4)
     rows = summarize(outcomes, builds, chosen)
@@ -256,8 +377,8 @@ def main():
                     print('%s %s %d dB %d: emitter %s float64 %s: %s'
                           % (outcome['build'], outcome['kind'], outcome['snr'],
                              outcome['count'], result['truth'], result['float'][:2],
-                             ', '.join('%s %s' % (label(v), 'lost' if s is None else s)
-                                       for v, s in sorted(far.items()))))
+                             '; '.join('%s %s' % (label(v), 'lost' if s is None else s)
+                                       for v, s in far.items())))
 
 
 if __name__ == '__main__':
