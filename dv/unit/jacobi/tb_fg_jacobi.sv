@@ -12,7 +12,7 @@ module tb_fg_jacobi
   localparam int unsigned READ_LATENCY = 2;
   localparam int ZERO_FAMILY = 4;  // family code of the all-zero matrices
   localparam real FIELD_SCALE = 16.0;  // eigenvalue field per mantissa unit
-  localparam real EVEC_SCALE = 4194304.0;  // 2^EVEC_FRAC
+  localparam real EVEC_SCALE = 2.0 ** EVEC_FRAC;
   localparam real EIG_BOUND = 2.0 ** (-14);
   localparam real ORTH_BOUND = 2.0 ** (-16);
   localparam real TRACE_BOUND = 2.0 ** (-18);
@@ -75,6 +75,7 @@ module tb_fg_jacobi
   // worst figures
   real worst_eig;
   real worst_orth;
+  real worst_orth_norm;  // largest absolute row sum of V^T V - I, at least its 2-norm
   real worst_trace;
   real worst_proj;
   int worst_eig_case;
@@ -240,6 +241,7 @@ module tb_fg_jacobi
     real trace_hw;
     real trace_ref;
     real dot;
+    real row_sum;
     real proj_hw;
     real proj_ref;
     int  rank;
@@ -283,14 +285,17 @@ module tb_fg_jacobi
     // orthonormality
     worst = 0.0;
     for (int a = 0; a < N; a++) begin
+      row_sum = 0.0;
       for (int b = 0; b < N; b++) begin
         dot = 0.0;
         for (int n = 0; n < N; n++) begin
           dot += hw_vec[a][n] * hw_vec[b][n];
         end
         err = magnitude(dot - (a == b ? 1.0 : 0.0));
+        row_sum += err;
         if (err > worst) worst = err;
       end
+      if (row_sum > worst_orth_norm) worst_orth_norm = row_sum;
     end
     if (worst > worst_orth) worst_orth = worst;
     if (worst > ORTH_BOUND) begin
@@ -379,6 +384,7 @@ module tb_fg_jacobi
     eigen.release_results = 1'b0;
     worst_eig = 0.0;
     worst_orth = 0.0;
+    worst_orth_norm = 0.0;
     worst_trace = 0.0;
     worst_proj = 0.0;
     worst_eig_case = -1;
@@ -454,6 +460,8 @@ module tb_fg_jacobi
     $display("worst eigenvalue error: %g of the largest (2^%0.1f), case %0d", worst_eig, log2_of(
              worst_eig), worst_eig_case);
     $display("worst |V^T V - I|: %g (2^%0.1f)", worst_orth, log2_of(worst_orth));
+    $display("worst row sum of |V^T V - I|: %g (2^%0.1f)", worst_orth_norm, log2_of(
+             worst_orth_norm));
     $display("worst trace error: %g of the largest eigenvalue (2^%0.1f)", worst_trace, log2_of(
              worst_trace));
     $display("worst projector error: %g (2^%0.1f)", worst_proj, log2_of(worst_proj));
