@@ -23,15 +23,15 @@ MANT_W = 24
 MANT_LIMIT = (1 << (MANT_W - 1)) - 1
 JAC_FRAC = 4
 EIG_W = 32
-EVEC_W = 24
-EVEC_FRAC = 22
+EVEC_W = 26
+EVEC_FRAC = 24
 VEC_W = 18  # steering terms, pointing cosines and sines
 VEC_FRAC = 17
 VEC_LIMIT = (1 << VEC_FRAC) - 1
-G_FRAC = 19  # pointing terms cos^2, cos sin, sin^2
-COL_FRAC = 22  # folded subspace columns
+G_FRAC = 21  # pointing terms cos^2, cos sin, sin^2
+COL_FRAC = 24  # folded subspace columns
 COL_W = COL_FRAC + 1
-GUARD_SHIFT = 17  # folded products are scaled by 1 - 2^-GUARD_SHIFT
+GUARD_SHIFT = 19  # folded products are scaled by 1 - 2^-GUARD_SHIFT
 RECIP_W = 32
 PCODE_W = 32
 PCODE_FRAC = 24
@@ -1143,7 +1143,7 @@ def code_ranges(build, subs, rho_units, az, el, column_error=COLUMN_ERROR):
 POL_EPS = 2.0 ** -GUARD_SHIFT
 POL_OFFSET = 2 * POL_EPS - POL_EPS ** 2
 POL_TERM = 2.0 ** -20  # E_ij = d_ij + POL_TERM t
-POL_FLOOR = 2.0 ** -18  # F_pol = POL_FLOOR K tr(G0^-1)
+POL_FLOOR = 2.0 ** -20  # F_pol = POL_FLOOR K tr(G0^-1)
 POL_HELD = 2.0 ** -60  # the block holds its eigenvalues at 62 fraction bits
 POL_RATIO_FRAC = 16
 TILT_UNITS = 18000  # 180 degrees in 0.01 degree

@@ -308,17 +308,19 @@ def test_fold_scales_and_rounds():
     ranked = fm.Ranked(list(range(10)), eig.fields, 1, 1, 1, 1, False, 0, [])
     sub = fm.fold(SMALL, eig, ranked, alpha)
     top = (1 << 17) - 1  # cos 0 saturates
-    first = (1 << 21) * top
-    second = -(1 << 20) * top
-    assert sub.col[0, 0, 0] == (first - (first >> 17) + (1 << 16)) >> 17
+    first = (1 << (fm.EVEC_FRAC - 1)) * top
+    second = -(1 << (fm.EVEC_FRAC - 2)) * top
+    drop = fm.EVEC_FRAC + fm.VEC_FRAC - fm.COL_FRAC
+    assert sub.col[0, 0, 0] == (first - (first >> fm.GUARD_SHIFT) + (1 << (drop - 1))) >> drop
     assert sub.col[0, 0, 1] == 0
-    assert sub.col[0, 0, 2] == (second - (second >> 17) + (1 << 16)) >> 17
+    assert sub.col[0, 0, 2] == (second - (second >> fm.GUARD_SHIFT) + (1 << (drop - 1))) >> drop
     assert (sub.col[1:] == 0).all()
     assert sub.trig[1].tolist() == [0, (1 << 17) - 1]
     half = round(2 ** 16.5)
     assert sub.trig[2].tolist() == [half, half]
-    assert sub.gcoef[2].tolist() == [(half * half + (1 << 14)) >> 15] * 3
-    assert sub.gcoef[0].tolist() == [(top * top + (1 << 14)) >> 15, 0, 0]
+    g_drop = 2 * fm.VEC_FRAC - fm.G_FRAC
+    assert sub.gcoef[2].tolist() == [(half * half + (1 << (g_drop - 1))) >> g_drop] * 3
+    assert sub.gcoef[0].tolist() == [(top * top + (1 << (g_drop - 1))) >> g_drop, 0, 0]
     assert sub.det_g0 == pytest.approx(6.0, rel=1e-4)
     assert sub.recip * 2.0 ** -sub.recip_shift == pytest.approx(1 / sub.det_g0, rel=1e-9)
     assert not sub.flags
