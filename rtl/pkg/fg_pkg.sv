@@ -25,16 +25,16 @@ package fg_pkg;
   localparam int unsigned JAC_ITER_R = 28;  // rotation iterations, direction bits
   localparam int unsigned JAC_V_FRAC = 30;  // eigenvector storage fraction bits
   localparam int unsigned EIG_W = 32;
-  localparam int unsigned EVEC_W = 24;  // eigenvector read port of the Jacobi unit
-  localparam int unsigned EVEC_FRAC = 22;
+  localparam int unsigned EVEC_W = 26;  // eigenvector read port of the Jacobi unit
+  localparam int unsigned EVEC_FRAC = 24;
   localparam int unsigned VEC_W = 18;  // steering terms, pointing cosines and sines
   localparam int unsigned VEC_FRAC = 17;
-  localparam int unsigned G_W = 20;  // pointing terms cos^2, cos sin, sin^2
-  localparam int unsigned G_FRAC = 19;
-  localparam int unsigned COL_W = 23;  // folded subspace columns
-  localparam int unsigned COL_FRAC = 22;
-  localparam int unsigned GUARD_SHIFT = 17;  // folded products are scaled by 1 - 2^-GUARD_SHIFT
-  localparam int unsigned SPREAD_FLOOR_SHIFT = 18;  // F_pol = 2^-18 K (g00 + g11) / det G0
+  localparam int unsigned G_W = 22;  // pointing terms cos^2, cos sin, sin^2
+  localparam int unsigned G_FRAC = 21;
+  localparam int unsigned COL_W = 25;  // folded subspace columns
+  localparam int unsigned COL_FRAC = 24;
+  localparam int unsigned GUARD_SHIFT = 19;  // folded products are scaled by 1 - 2^-GUARD_SHIFT
+  localparam int unsigned SPREAD_FLOOR_SHIFT = 20;  // F_pol = 2^-20 K (g00 + g11) / det G0
   localparam int unsigned RECIP_W = 32;  // reciprocal of det G, mantissa
   localparam int unsigned RECIP_SHIFT_W = 6;
   localparam int unsigned PCODE_W = 32;  // spectrum code, exponent over fraction
@@ -65,6 +65,7 @@ package fg_pkg;
   localparam int unsigned INGEST_LATENCY = 4;  // beat on s_axis to snap.valid
   localparam int unsigned STEER_LATENCY = 32;  // point to steering terms
   localparam int unsigned SPEC_SINGLE_W = 23;  // widest spectrum multiplier operand without digits
+  localparam int unsigned SPEC_COLUMN_SINGLE_W = 25;  // the same for the W products of the columns
 
   // GRID LIMITS
   localparam int unsigned AZ_COUNT_W = 10;  // up to 1,023 coarse columns
@@ -224,15 +225,22 @@ package fg_pkg;
     return STEER_LATENCY + spec_latency(n, spec_ii) + 72 - 2 * spec_ii;
   endfunction
 
+  // Product bank with operands of up to single_w bits left whole, operands to products, in clocks.
+  function automatic int unsigned spec_mul_latency_at(input int unsigned a_w,
+                                                      input int unsigned b_w, input bit share,
+                                                      input int unsigned single_w);
+    return ((a_w > single_w || b_w > single_w) ? 4 : 2) + (share ? 1 : 0);
+  endfunction
+
   // Product bank of the spectrum unit, operands to products, in clocks.
   function automatic int unsigned spec_mul_latency(input int unsigned a_w, input int unsigned b_w,
                                                    input bit share);
-    return ((a_w > SPEC_SINGLE_W || b_w > SPEC_SINGLE_W) ? 4 : 2) + (share ? 1 : 0);
+    return spec_mul_latency_at(a_w, b_w, share, SPEC_SINGLE_W);
   endfunction
 
   // W column of the spectrum unit, steering terms to the column's two sums, in clocks.
   function automatic int unsigned spec_wcol_latency(input int unsigned k, input bit share);
-    return 1 + spec_mul_latency(COL_W, VEC_W, share) + $clog2(2 * k);
+    return 1 + spec_mul_latency_at(COL_W, VEC_W, share, SPEC_COLUMN_SINGLE_W) + $clog2(2 * k);
   endfunction
 
   // Code step of the spectrum unit, determinant squares to registered code, in clocks.

@@ -2,12 +2,13 @@
 module fg_spec_mul_bank
   import fg_pkg::*;
 #(
-    parameter int unsigned COUNT  = 4,
-    parameter int unsigned A_W    = 18,
-    parameter int unsigned B_W    = 18,
-    parameter int unsigned DROP   = 0,
-    parameter bit          SQUARE = 1'b0,
-    parameter bit          SHARE  = 1'b0
+    parameter int unsigned COUNT    = 4,
+    parameter int unsigned A_W      = 18,
+    parameter int unsigned B_W      = 18,
+    parameter int unsigned DROP     = 0,
+    parameter bit          SQUARE   = 1'b0,
+    parameter bit          SHARE    = 1'b0,
+    parameter int unsigned SINGLE_W = SPEC_SINGLE_W  // widest operand left whole
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -20,7 +21,7 @@ module fg_spec_mul_bank
 
   localparam int unsigned P_W = A_W + B_W - DROP;
   localparam int unsigned UNITS = SHARE ? (COUNT + 1) / 2 : COUNT;
-  localparam int unsigned LATENCY = spec_mul_latency(A_W, B_W, SHARE);
+  localparam int unsigned LATENCY = spec_mul_latency_at(A_W, B_W, SHARE, SINGLE_W);
   localparam int unsigned MUL_LATENCY = LATENCY - int'(SHARE);
 
   logic [LATENCY-1:0] valid_q;
@@ -44,10 +45,11 @@ module fg_spec_mul_bank
     logic signed [P_W-1:0] p;
 
     fg_spec_mul_wide #(
-        .A_W   (A_W),
-        .B_W   (B_W),
-        .DROP  (DROP),
-        .SQUARE(SQUARE)
+        .A_W     (A_W),
+        .B_W     (B_W),
+        .DROP    (DROP),
+        .SQUARE  (SQUARE),
+        .SINGLE_W(SINGLE_W)
     ) u_mul (
         .clk_i(clk_i),
         .a_i  (a),

@@ -1,11 +1,12 @@
-// Signed product of up to 42-bit operands from 17-bit digits, truncated by DROP bits.
+// Signed product of up to 44-bit operands from 17-bit digits, truncated by DROP bits.
 module fg_spec_mul_wide
   import fg_pkg::*;
 #(
-    parameter int unsigned A_W    = 35,
-    parameter int unsigned B_W    = 35,
-    parameter int unsigned DROP   = 0,
-    parameter bit          SQUARE = 1'b0
+    parameter int unsigned A_W      = 35,
+    parameter int unsigned B_W      = 35,
+    parameter int unsigned DROP     = 0,
+    parameter bit          SQUARE   = 1'b0,
+    parameter int unsigned SINGLE_W = SPEC_SINGLE_W  // widest operand left whole
 ) (
     input  logic                           clk_i,
     input  logic signed [         A_W-1:0] a_i,
@@ -14,8 +15,8 @@ module fg_spec_mul_wide
 );
 
   localparam int unsigned DIGIT_W = 17;
-  localparam bit A_SPLIT = A_W > SPEC_SINGLE_W;
-  localparam bit B_SPLIT = B_W > SPEC_SINGLE_W || (SQUARE && A_SPLIT);
+  localparam bit A_SPLIT = A_W > SINGLE_W;
+  localparam bit B_SPLIT = B_W > SINGLE_W || (SQUARE && A_SPLIT);
   localparam int unsigned P_W = A_W + B_W - DROP;
 
   if (!A_SPLIT && !B_SPLIT) begin : g_single

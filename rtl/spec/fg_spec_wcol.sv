@@ -19,7 +19,9 @@ module fg_spec_wcol
 
   localparam int unsigned W_LEVELS = $clog2(2 * K);
   localparam int unsigned COUNT = 4 * K;
-  localparam int unsigned LATENCY = 1 + spec_mul_latency(COL_W, VEC_W, SHARE) + W_LEVELS;
+  localparam int unsigned LATENCY = 1 + spec_mul_latency_at(
+      COL_W, VEC_W, SHARE, SPEC_COLUMN_SINGLE_W
+  ) + W_LEVELS;
 
   if (LATENCY != spec_wcol_latency(K, SHARE)) begin : g_latency_match
     $error("fg_spec_wcol: spec_wcol_latency() does not match the pipeline");
@@ -75,13 +77,15 @@ module fg_spec_wcol
     end
   end
 
+  // The column value stays whole, so each product keeps two stages.
   fg_spec_mul_bank #(
-      .COUNT (COUNT),
-      .A_W   (COL_W),
-      .B_W   (VEC_W),
-      .DROP  (0),
-      .SQUARE(1'b0),
-      .SHARE (SHARE)
+      .COUNT   (COUNT),
+      .A_W     (COL_W),
+      .B_W     (VEC_W),
+      .DROP    (0),
+      .SQUARE  (1'b0),
+      .SHARE   (SHARE),
+      .SINGLE_W(SPEC_COLUMN_SINGLE_W)
   ) u_bank (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

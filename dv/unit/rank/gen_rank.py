@@ -17,7 +17,6 @@ vectors[i][n] is component n of the eigenvector of eig[i]. det is det G0 with
 """
 import math
 import os
-import os
 import random
 import sys
 
@@ -28,7 +27,8 @@ BUILDS = ((10, 3), (16, 6))
 EIG_MASK = (1 << 32) - 1
 VEC_FRAC = 17
 VEC_MAX = (1 << VEC_FRAC) - 1
-EVEC_FRAC = 22
+EVEC_FRAC = fm.EVEC_FRAC  # eigenvector read port
+EVEC_MAX = (1 << (fm.EVEC_W - 1)) - 1
 G_FRAC = fm.G_FRAC  # pointing terms
 G_MAX = (1 << G_FRAC) - 1
 COL_FRAC = fm.COL_FRAC  # folded columns
@@ -152,8 +152,8 @@ def random_vectors(rng, n, scale=1.0):
     for _ in range(n):
         raw = [rng.gauss(0, 1) for _ in range(n)]
         norm = math.sqrt(sum(v * v for v in raw)) or 1.0
-        rows.append([max(-(1 << 23), min((1 << 23) - 1,
-                                         int(round(scale * v / norm * (1 << EVEC_FRAC)))))
+        rows.append([max(-EVEC_MAX - 1, min(EVEC_MAX,
+                                    int(round(scale * v / norm * (1 << EVEC_FRAC)))))
                      for v in raw])
     return rows
 
@@ -187,7 +187,7 @@ class Case:
         line = [1, self.seq, flags, sources, count_rule, auto_thresh, noise_floor, zero,
                 rng.randint(0, 26), mode, gap] + alpha + [v & EIG_MASK for v in eig]
         for row in vectors:
-            line += [v & 0xffffff for v in row]
+            line += [v & ((1 << fm.EVEC_W) - 1) for v in row]
         self.lines.append(line)
         if mode == 1:
             self.lines.append([4])
@@ -282,7 +282,7 @@ def case_overrides(n, m_max, rng):
         # of two
         case.dwell(strong, alpha=[4500, 13500] * (k // 2))
     # extreme vector components drive the fold into its clamp
-    vectors = [[rng.choice((-(1 << 23), (1 << 23) - 1)) for _ in range(n)] for _ in range(n)]
+    vectors = [[rng.choice((-EVEC_MAX - 1, EVEC_MAX)) for _ in range(n)] for _ in range(n)]
     case.dwell(strong, vectors=vectors, alpha=[0, 9000] * (k // 2) + [0] * (k % 2))
     return case
 

@@ -10,7 +10,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'
 import fg_model as fm  # noqa: E402
 
 VEC_FRAC = 17
-EVEC_FRAC = 22
+EVEC_FRAC = fm.EVEC_FRAC  # eigenvector read port
+EVEC_MAX = (1 << (fm.EVEC_W - 1)) - 1
 VEC_MAX = (1 << VEC_FRAC) - 1
 G_FRAC = fm.G_FRAC  # pointing terms
 COL_FRAC = fm.COL_FRAC  # folded columns
@@ -77,7 +78,7 @@ def fold(vectors, alpha, half):
     columns = np.zeros((half, half, 4), dtype=np.int64)
     for k, v in enumerate(vectors):
         fixed = [int(math.floor(x * (1 << EVEC_FRAC) + 0.5)) for x in v]
-        fixed = [min(max(x, -(1 << 23)), (1 << 23) - 1) for x in fixed]
+        fixed = [min(max(x, -EVEC_MAX - 1), EVEC_MAX) for x in fixed]
         shift = EVEC_FRAC + VEC_FRAC - COL_FRAC
         for n in range(half):
             products = (fixed[n] * cos_a[n], fixed[n] * sin_a[n], fixed[half + n] * cos_a[n],
