@@ -26,7 +26,9 @@ AZIMUTHS = 3  # random azimuths per elevation
 POLARIZATIONS = ((60.0, 15.0), (45.0, 15.0), (45.0, 90.0), (30.0, 0.0))
 GROUP_SEEDS = 5
 LOST = 300  # a valley more than 3 degrees from the float64 model's is another valley
-WIDTHS = tuple(range(17, fm.EVEC_FRAC + 1))
+FIRST_PORT = 22  # read port and g terms of the first attempt, the 23-bit fold
+FIRST_G = 19
+WIDTHS = tuple(range(17, FIRST_PORT + 1))
 PROCESSES = min(3, int(os.environ.get('FG_MODEL_JOBS', 3)))
 
 # the emitters of the reset-threshold tests
@@ -66,10 +68,11 @@ def formats(port_frac=fm.EVEC_FRAC, vec_frac=fm.VEC_FRAC):
 
 
 # GUARD BOUND
-def guard_bound(build, col_frac, mu=None, g_frac=fm.G_FRAC, scale_product=True):
+def guard_bound(build, col_frac, mu=None, g_frac=fm.G_FRAC, scale_product=True, departure=0.0):
     """Smallest eps of the column scale 1 - eps for which G - H stays positive semidefinite:
     folded values off by half an LSB, the eigenvector port's rounding, the scale's own
-    rounding and g terms off by half an LSB. mu is the least eigenvalue of G0."""
+    rounding and g terms off by half an LSB. mu is the least eigenvalue of G0, and departure
+    is ||V||_2 - 1 of the eigensolver's own columns."""
     k, n, r = build.k, build.n, build.k
     if mu is None:
         mu = k / 2.0
@@ -83,7 +86,7 @@ def guard_bound(build, col_frac, mu=None, g_frac=fm.G_FRAC, scale_product=True):
         before = port + 2.0 ** -fm.EVEC_FRAC
 
     # eigenvector entries, against y = D x
-    nu = math.sqrt(n * r) * before
+    nu = math.sqrt(n * r) * before + departure
 
     # folded values, against x
     beta = 2.0 * k * math.sqrt(r) * folded * math.sqrt(steer)
@@ -115,12 +118,20 @@ def least_mu(build, col_frac, shift, g_frac=fm.G_FRAC, scale_product=True):
 
 
 def variants():
-    """The fold of earlier releases, every width with its derived guard, and two guards that
-    are not derived, around the chosen one."""
-    out = [Variant(17, 13, 17, False)]
-    out += [Variant(f, guard_shift(f)) for f in WIDTHS]
-    out += [Variant(fm.COL_FRAC, fm.GUARD_SHIFT + 1), Variant(fm.COL_FRAC, fm.GUARD_SHIFT - 1)]
+    """The fold of earlier releases, every width of the first attempt's read port with its
+    derived guard, and two guards that are not derived, around the first attempt's."""
+    with formats(FIRST_PORT):
+        shifts = {f: guard_shift(f, FIRST_G) for f in WIDTHS}
+    out = [Variant(17, 13, 17, False, port_frac=FIRST_PORT)]
+    out += [Variant(f, shifts[f], FIRST_G, port_frac=FIRST_PORT) for f in WIDTHS]
+    out += [Variant(FIRST_PORT, shifts[FIRST_PORT] + 1, FIRST_G, port_frac=FIRST_PORT),
+            Variant(FIRST_PORT, shifts[FIRST_PORT] - 1, FIRST_G, port_frac=FIRST_PORT)]
     return out
+
+
+def chosen_variants():
+    """The chosen read port, fold, g terms and guard."""
+    return [Variant(fm.COL_FRAC, fm.GUARD_SHIFT)]
 
 
 def derived(port_frac, g_frac, vec_frac=fm.VEC_FRAC, **extra):
@@ -161,7 +172,8 @@ def limit_variants():
             derived(port, g_frac, vec_frac=30, exact_cov=True, solver='eigh', codes=False)]
 
 
-VARIANT_SETS = {'fold': variants, 'port': port_variants, 'limits': limit_variants}
+VARIANT_SETS = {'fold': variants, 'port': port_variants, 'limits': limit_variants,
+                'chosen': chosen_variants}
 
 
 def label(variant):
@@ -304,13 +316,14 @@ def summarize(outcomes, builds, chosen):
 
 
 def print_bounds(build, chosen):
-    if chosen[0] == Variant(17, 13, 17, False):
-        for f in WIDTHS:
-            shift = guard_shift(f)
-            bound = guard_bound(build, f)
-            print('  %d fraction bits: bound 2^%.2f, guard 2^-%d holds down to '
-                  'lambda_min(G0) = %.2f' % (f, math.log2(bound), shift,
-                                             least_mu(build, f, shift)))
+    if chosen[0] == Variant(17, 13, 17, False, port_frac=FIRST_PORT):
+        with formats(FIRST_PORT):
+            for f in WIDTHS:
+                shift = guard_shift(f, FIRST_G)
+                bound = guard_bound(build, f, None, FIRST_G)
+                print('  %d fraction bits: bound 2^%.2f, guard 2^-%d holds down to '
+                      'lambda_min(G0) = %.2f' % (f, math.log2(bound), shift,
+                                                 least_mu(build, f, shift, FIRST_G)))
         return
     for v in chosen:
         with formats(v.port_frac, v.vec_frac):
@@ -355,7 +368,8 @@ def main():
     parser.add_argument('--quick', action='store_true', help='one azimuth per elevation')
     parser.add_argument('--misses', action='store_true', help='list the emitters missed')
     parser.add_argument('--variants', choices=sorted(VARIANT_SETS), default='fold',
-                        help='folds of the 23-bit port, wider ports, or the other roundings')
+                        help='folds of the first attempt\'s port, wider ports, the other '
+                        'roundings, or the chosen design')
     parser.add_argument('--cases', nargs='*', metavar='SNR:SNAPSHOTS',
                         help='only these cases, such as 35:8192')
     args = parser.parse_args()
