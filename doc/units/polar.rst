@@ -96,7 +96,7 @@ large build and 135 in the small.
 Per-dwell setup
 ---------------
 
-``fg_polar_setup`` sums the ``g`` terms into ``a``, ``b`` and ``d`` (19
+``fg_polar_setup`` sums the ``g`` terms into ``a``, ``b`` and ``d`` (21
 fraction bits) in the clock of ``sub.start`` and then runs a fixed schedule on
 one shared multiplier of 37 x 37 bits:
 
@@ -110,11 +110,11 @@ one shared multiplier of 37 x 37 bits:
    * - 2 to 35
      - ``1/a`` by restoring division of ``a`` normalized to 33 bits
    * - 7
-     - ``Delta = ad - b^2``, exact with 38 fraction bits
+     - ``Delta = ad - b^2``, exact with 42 fraction bits
    * - 8 to 36
-     - ``r = floor(sqrt(Delta 2^10))`` (24 fraction bits), one bit a clock
+     - ``r = floor(sqrt(Delta 2^6))`` (24 fraction bits), one bit a clock
    * - 10 to 15
-     - spread floor ``K (a + d) recip 2^(25 - recip_shift)`` with 62 fraction
+     - spread floor ``K (a + d) recip 2^(21 - recip_shift)`` with 62 fraction
        bits, saturated to 64 bits
    * - 36 to 41
      - scale ``recip * (1/a)``, cut to a 33-bit mantissa and its shift
@@ -129,8 +129,8 @@ point of the polarization pass must reach the unit after that. On the smallest
 valid profile (one coarse column of two rows, 3x3 fine windows) it comes about
 290 clocks after ``sub.start``, and the checker asserts the order.
 
-The products of ``a``, ``b`` and ``d`` carry 38 fraction bits and are cut
-by 4 bits before they form the coefficients. With ``det G0 >= 1/16`` the
+The products of ``a``, ``b`` and ``d`` carry 42 fraction bits and are cut
+by 8 bits before they form the coefficients. With ``det G0 >= 1/16`` the
 largest coefficient is at least ``2^30`` at 35 fraction bits, so the common
 shift below drops at least 5 more bits and the cut costs the 27-bit words no
 precision. The coefficients are, with 35 fraction bits,
@@ -175,7 +175,7 @@ stage numbers of the two branches overlap.
    * - 39, 40
      - alignment to 62 fraction bits, saturated to 66 bits
    * - 41
-     - offset ``2^-16 - 2^-34`` removed in the signal form, spread
+     - offset ``2^-18 - 2^-38`` removed in the signal form, spread
    * - 42
      - spread mark, eigenvalue codes, leading one of ``mu2``
    * - 43 to 46

@@ -49,15 +49,15 @@ the two forms lose precision in different ways.
 * In the noise form a valley is a point where ``W`` is small (circular and
   elliptical emitters) or nearly of rank one (linear emitters). ``det H`` is
   homogeneous of degree 4 in ``W``, so every ``W`` of the point is shifted left
-  by a common ``sigma`` (0 to 40) that brings the largest ``|W_k0|`` or
-  ``|W_k1|`` to bit 39 of its 42-bit word. The sums ``W_k0 + W_k1`` are formed
+  by a common ``sigma`` (0 to 42) that brings the largest ``|W_k0|`` or
+  ``|W_k1|`` to bit 41 of its 44-bit word. The sums ``W_k0 + W_k1`` are formed
   before the shift and keep one bit of headroom. The exponent takes back
   ``4 sigma``.
 * In the signal form ``H`` is close to ``G`` at a valley, so ``W`` cannot be
-  scaled. ``W`` is kept exact with 39 fraction bits, the squares keep 40
+  scaled. ``W`` is kept exact with 41 fraction bits, the squares keep 40
   fraction bits, and ``G - H`` is an exact subtraction. The guard scale of the
-  folded products, ``1 - 2^-17``, keeps the smallest eigenvalue of ``G - H``
-  near ``2^-16`` of that of ``G``, so 40 fraction bits leave more than 20 bits
+  folded products, ``1 - 2^-19``, keeps the smallest eigenvalue of ``G - H``
+  near ``2^-18`` of that of ``G``, so 40 fraction bits leave more than 18 bits
   below the deepest signal-form valley.
 
 After the subtraction the three ``A`` terms of the point are shifted left by a
@@ -80,17 +80,17 @@ and ``num`` carry ``2 sigma``, ``2 sigma`` and ``4 sigma + 2 tau`` more.
      - bits
      - fraction bits
    * - folded columns ``X``
-     - 23
-     - 22
+     - 25
+     - 24
    * - pointing terms ``g_n``
-     - 20
-     - 19
+     - 22
+     - 21
    * - products ``X c``, ``X s``
+     - 43
      - 41
-     - 39
    * - ``W_k0``, ``W_k1``, ``W_k0 + W_k1``
-     - 42
-     - 39
+     - 44
+     - 41
    * - squares of ``W`` (truncated)
      - 46
      - 40
@@ -157,19 +157,19 @@ ranking unit chooses the smallest shift that sets the top bit of ``recip``
 * Signal form: ``sigma = 0``, ``tau <= 50`` and ``lz <= 43`` give
   ``E >= 36 + 174 - 43 - 100 - 36 = 31``.
 * Noise form: after the shift the largest ``W_k0`` or ``W_k1`` is at least
-  ``2^39`` (in units of ``2^-39``), so ``H00 + H11`` is at least ``2^40`` in its
+  ``2^41`` (in units of ``2^-41``), so ``H00 + H11`` is at least ``2^40`` in its
   own units and ``tau <= 9``. When ``4 sigma + 2 tau <= 127`` the exponent is
   at least ``36 + 174 - 43 - 127 - 36 = 4``. Otherwise ``sigma >= 28``, and
   ``W`` has at least ``sigma`` trailing zeros after its shift, so ``num`` is
-  ``2^(4 sigma + 2 tau - 132)`` times the determinant of the integer Gram
+  ``2^(4 sigma + 2 tau - 140)`` times the determinant of the integer Gram
   matrix of ``W``, which is at least 1 when it is not 0. Hence
-  ``lz <= 175 - 4 sigma - 2 tau`` and ``E >= -1``.
+  ``lz <= 183 - 4 sigma - 2 tau`` and ``E >= -9``.
 
 Every nonzero code of the signal form has ``31 <= E <= 206``. In the noise form
 the exponent can fall below 1 only where every ``W`` of the point is within a
-few LSB (``2^-39``) of zero, the integer Gram determinant is 1 to 3 and
-``det G0`` is close to 16. ``P`` is then about ``2^-160``, just below the
-``2^-159`` of the format, because the 39 fraction bits of ``W`` reach 5 bits
+few LSB (``2^-41``) of zero, the integer Gram determinant is small and
+``det G0`` is close to 16. ``P`` can then reach about ``2^-168``, below the
+``2^-159`` of the format, because the 41 fraction bits of ``W`` reach 7 bits
 deeper than the 34 of the 18-bit columns did. ``E`` is formed at its full
 signed width of 10 bits, and where it is below 1 for a nonzero product the code
 register takes ``0x01000000``, the smallest nonzero code, as the specification
@@ -215,12 +215,15 @@ Multipliers
 Every multiplier is split over two register stages. ``fg_spec_mul`` forms the
 partial products of the first operand with 5-bit chunks of the second in one
 stage and adds them in the next. The narrower operand is the second, so the
-column products (23 x 18) and the corrections (21 x 20) have four chunks, as
+column products (25 x 18) and the corrections (23 x 20) have four chunks, as
 the 18 x 18 products have. Operands wider than 23 bits (``SPEC_SINGLE_W``) are
 cut into 17-bit digits (``fg_spec_mul_wide``), whose digit products take two
 more stages: full adders reduce them to a sum and a carry word, each truncated to
 the kept bits before the register, and the last stage adds the two words. The
-truncation costs less than 2 LSB of the product. No adder is wider than 51
+truncation costs less than 2 LSB of the product. The 25-bit column value of
+the ``X c`` and ``X s`` products is the exception. It stays whole
+(``SPEC_COLUMN_SINGLE_W``), so the column products keep two stages and the
+latency did not grow when the columns were widened. No adder is wider than 51
 bits, and each wide adder has its own stage.
 
 ``fg_spec_mul_bank`` holds the products of one step. With ``SPEC_II = 2`` each
@@ -237,7 +240,7 @@ one clock in a register. This adds one clock to each bank.
      - multipliers (large, ``SPEC_II = 1``)
      - products (small)
      - multipliers (small, ``SPEC_II = 2``)
-   * - ``X c``, ``X s`` (23 x 18)
+   * - ``X c``, ``X s`` (25 x 18)
      - 256
      - 256
      - 100
@@ -247,12 +250,12 @@ one clock in a register. This adds one clock to each bank.
      - 16
      - 10
      - 5
-   * - ``e g`` (21 x 20)
+   * - ``e g`` (23 x 20)
      - 24
      - 24
      - 15
      - 8
-   * - squares of ``W`` (42 bits, three digit products each)
+   * - squares of ``W`` (44 bits, three digit products each)
      - 24
      - 72
      - 15
