@@ -571,12 +571,12 @@ failed against the float64 model, and is kept here in the same form.
        the source was reported two fine steps from the float64 model.
      - high
      - The guard is derived from the rounding it must cover and is now
-       ``2^-17``. The fold keeps 22 fraction bits and applies the guard to
-       the exact product, and the ``g`` terms keep 19 fraction bits, which
-       lowers the floor to about ``2^-32``. In the model's study
-       (``dv/model/floor_study.py``) every emitter at 25 dB, and at 35 dB with
-       1,024 snapshots, is then within one fine step of the float64 model,
-       and five of 792 emitters at 35 and 45 dB are not (see the
-       specification, "Guard").
-     - ``top_reset_thresholds_large`` (a known failure until the block has
-       the new fold); ``top_floor_sweep`` and ``top_floor_sweep_large``
+       ``2^-19``. The eigenvector read keeps 24 fraction bits, the fold 24
+       with the guard applied to the exact product, and the ``g`` terms 21,
+       which lowers the floor to about ``2^-36``. In the model's study
+       (``dv/model/floor_study.py``) all 792 emitters at 25 to 45 dB are
+       then within one fine step of the float64 model. A first attempt with
+       a 22-bit read, a 23-bit fold and ``2^-17`` left five of them off (see
+       the specification, "Guard").
+     - ``top_reset_thresholds_large``, ``top_floor_sweep`` and
+       ``top_floor_sweep_large``

@@ -9,59 +9,7 @@ reports them without failing.
 Failing tests
 -------------
 
-* ``top_reset_thresholds_large`` fails. The signal form scales each subspace
-  column by ``1 - 2^-13``, which puts a floor of about 6e-8 under ``P``. The
-  float64 valley of its emitter at azimuth 230 and elevation 10 degrees lies
-  below that floor (2.8e-8 at 25 dB, 3.4e-12 at 45 dB), so along that valley,
-  which is long in elevation, the floor decides where the minimum falls. The
-  specification model and the block report it at elevations 10.1 and 9.8
-  degrees, two fine steps from the float64 model's 10.3 and 10.0, beyond the
-  model's own target of one fine step. The block reports the specification
-  model's positions exactly. The test passed before only because an open
-  decision of the model let the model's own outcome stand without the float64
-  check. The re-centre pass joined that open valley to the emitter's group,
-  so the check now applies. The test is named in ``dv/known_failures.txt``.
-* ``top_floor_sweep`` and ``top_floor_sweep_large`` fail where the floor of
-  the 23-bit fold (guard ``2^-17``) still decides the minimum. They hold every
-  source to within one fine step of the float64 model over single emitters at
-  elevations from 3 to 60 degrees and the four emitters of
-  ``top_reset_thresholds_large``, at 25, 35 and 45 dB with 1,024 and 8,192
-  snapshots. The large build adds two emitters at 45 dB with 1,024 snapshots
-  that the fold still misses. The misses are listed below, and in each of them
-  the block reports the specification model's position exactly. Both tests
-  run in ``make test`` and are named in ``dv/known_failures.txt``.
-
-  .. list-table::
-     :header-rows: 1
-
-     * - test
-       - SNR, snapshots
-       - emitter (az, el)
-       - reported elevation
-       - float64 elevation
-       - error (fine steps)
-     * - ``top_floor_sweep``
-       - 35 dB, 8,192
-       - (17, 3)
-       - 2.60
-       - 3.00
-       - 2
-     * - ``top_floor_sweep_large``
-       - 45 dB, 1,024
-       - (15.26, 4)
-       - 3.30
-       - 4.30
-       - 10
-     * - ``top_floor_sweep_large``
-       - 45 dB, 1,024
-       - (284, 3)
-       - 2.80
-       - 3.00
-       - 2
-
-  With the 18-bit fold and its guard of ``2^-13`` the same sweep missed in 4
-  of the small build's 30 results and 10 of the large build's 36, by up to
-  8 fine steps.
+No test of ``make test`` fails, and ``dv/known_failures.txt`` is empty.
 
 Not built
 ---------
@@ -257,6 +205,17 @@ Weaknesses
   3e-5), so the spread mark of any source with a spread below about 2e-4 is
   open. The tests of circular and strongly elliptical emitters therefore hold
   the mark only through its agreement with the block's ``mu`` codes.
+* The guard of ``2^-19`` keeps ``G - H`` positive semidefinite only for
+  pointing angles with ``lambda_min(G0)`` of at least 3.42 (large build) and
+  1.29 (small build), once the measured departure of the Jacobi unit's
+  columns from orthonormal is counted (see the specification, "Guard"). That
+  departure is measured over the Jacobi testbench's 200 random covariances per
+  build, not bounded. Pointing angles below these limits, or a covariance
+  whose columns depart further, can give a signal-form spectrum of 0 at a deep
+  valley.
+* The half-LSB widening of the folded columns for the block's own eigensolver
+  (``COLUMN_ERROR``) rests on the top-level tests that ran with it, not on a
+  derivation.
 * The tilt of a near-linear emitter is held to its truth only at the
   emitter's own grid point. One fine step away, (30, 6) at 30 dB and 8,192
   snapshots reads 46 degrees, inside the specification's bound there.

@@ -16,9 +16,9 @@ SINGLES = {'small': [(17.0, 3.0, 45.0, 90.0), (95.0, 7.0, 30.0, 0.0), (170.0, 14
            'large': [(40.0, 3.0, 45.0, 90.0), (115.0, 6.0, 60.0, 15.0), (190.0, 12.0, 30.0, 0.0),
                      (265.0, 25.0, 45.0, 90.0), (340.0, 60.0, 20.0, 0.0)]}
 
-# Emitters at 45 dB that the 23-bit fold still leaves more than one fine step from the
-# float64 model, listed as known failures. The first is the floor study's, on its own seed.
-STILL_MISSED = {'large': [((15.26, 4.0, 60.0, 15.0), 1024, [4099, 16, 4, 2, 45, 1024], 1500.0),
+# Emitters at 45 dB that the 23-bit fold left more than one fine step from the float64
+# model. The first is the floor study's, on its own seed.
+EARLIER_MISSES = {'large': [((15.26, 4.0, 60.0, 15.0), 1024, [4099, 16, 4, 2, 45, 1024], 1500.0),
                           ((284.0, 3.0, 45.0, 90.0), 1024, 145, 3000.0)]}
 
 # emitters of the large build's reset-threshold test
@@ -137,7 +137,7 @@ def floor_sweep(work):
                 ge.add_dwell(stream, cfg, emitters, count, snr, seeds.get((count, snr), seed),
                              dict(sources=sources, sweeps=6), amplitude)
                 seed += 1
-    for row, count, seed, amplitude in STILL_MISSED.get(build.name, []):
+    for row, count, seed, amplitude in EARLIER_MISSES.get(build.name, []):
         ge.add_dwell(stream, cfg, emitters_of([row]), count, 45.0, seed,
                      dict(sources=1, sweeps=6), amplitude)
 
