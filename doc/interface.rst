@@ -1179,17 +1179,17 @@ With ``r > K`` it uses the ``N - r`` noise eigenvectors (noise form, flag 10).
 
 The cosine and sine of each pointing angle ``alpha_n`` are rounded half up to
 17 fraction bits, which gives ``t_n``. Their products ``cos^2``, ``cos sin`` and
-``sin^2`` are the ``g`` terms of element ``n``, rounded half up to 19 fraction
+``sin^2`` are the ``g`` terms of element ``n``, rounded half up to 21 fraction
 bits, and their sums over ``n`` form ``G0``.
 
-Each column ``v`` is read from the eigensolver with 22 fraction bits and folded
-with the pointing terms into four values per element: ``v_n cos alpha_n``,
-``v_n sin alpha_n``, ``v_(K+n) cos alpha_n`` and ``v_(K+n) sin alpha_n``. The
-product ``p`` of an entry and a pointing term is exact, with 39 fraction bits.
-It is scaled by the guard to ``p - floor(2^-17 p)``, which is ``(1 - eps) p``
-with ``eps = 2^-17`` to within one LSB of the product, and then rounded half up
-to 22 fraction bits. The guard keeps ``G - H`` positive semidefinite (see
-"Spectrum").
+Each column ``v`` is read from the eigensolver with 24 fraction bits, rounded
+half up from the eigensolver's own words, and folded with the pointing terms
+into four values per element: ``v_n cos alpha_n``, ``v_n sin alpha_n``,
+``v_(K+n) cos alpha_n`` and ``v_(K+n) sin alpha_n``. The product ``p`` of an
+entry and a pointing term is exact, with 41 fraction bits. It is scaled by the
+guard to ``p - floor(2^-19 p)``, which is ``(1 - eps) p`` with ``eps = 2^-19``
+to within one LSB of the product, and then rounded half up to 24 fraction bits.
+The guard keeps ``G - H`` positive semidefinite (see "Spectrum").
 
 .. list-table::
    :header-rows: 1
@@ -1198,17 +1198,17 @@ to 22 fraction bits. The guard keeps ``G - H`` positive semidefinite (see
      - bits
      - fraction bits
    * - eigenvector entry as read
+     - 26
      - 24
-     - 22
    * - pointing cosine and sine ``t_n``
      - 18
      - 17
    * - ``g`` terms
-     - 20
-     - 19
-   * - folded column values ``X``
-     - 23
      - 22
+     - 21
+   * - folded column values ``X``
+     - 25
+     - 24
 
 Spectrum
 ~~~~~~~~
@@ -1271,20 +1271,20 @@ and ``x^T G x = |D x|^2`` for every 2-vector ``x``, since ``D`` is built from
 the same ``t_n`` as ``X``. We bound three departures from this, with ``r <= K``
 columns and ``y = D x``:
 
-* The eigenvector read rounds every entry by up to ``2^-23``. This error is
+* The eigenvector read rounds every entry by up to ``2^-25``. This error is
   multiplied by ``t_n`` like the entry itself, so it acts on ``y``, and its
-  matrix has a norm of at most ``nu = sqrt(N r) 2^-23``.
-* The fold moves every folded value by up to ``delta = 2^-23 + 2^-39`` (half an
+  matrix has a norm of at most ``nu = sqrt(N r) 2^-25``.
+* The fold moves every folded value by up to ``delta = 2^-25 + 2^-41`` (half an
   LSB, and the floor of the scaled product). This error does not lie along
   ``t_n``, so it acts on ``x``. With ``c_n`` and ``s_n`` within one LSB of
   the cosine and sine, ``c_n^2 + s_n^2`` lies within ``2^-15`` of 1, so a term
   of ``W x`` moves by at most ``delta |z|_1 |x|_1 <= 2 K delta sqrt(1 + 2^-15) |x|``,
   and the ``r`` terms together by at most ``beta |x|`` with
   ``beta = 2 K delta sqrt(r (1 + 2^-15))``.
-* Every ``g`` term is off its exact product by up to ``2^-20``, and a 2x2
-  error with entries that small has no eigenvalue below ``-2^-19``. This
+* Every ``g`` term is off its exact product by up to ``2^-22``, and a 2x2
+  error with entries that small has no eigenvalue below ``-2^-21``. This
   gives ``x^T G x >= |y|^2 - gamma |x|^2`` with
-  ``gamma = (1 + 2^-15) K 2^-19``.
+  ``gamma = (1 + 2^-15) K 2^-21``.
 
 Then ``|W x| <= (1 - eps + nu) |y| + beta |x|``, and with ``mu`` the smallest
 eigenvalue of ``D^T D``, at least ``(1 - 2^-15) (lambda_min(G0) - gamma)``, so
@@ -1294,18 +1294,29 @@ that ``|x|^2 <= |y|^2 / mu``, ``G - H`` is positive semidefinite whenever
 
 For pointing angles spread evenly over 180 degrees, ``G0`` is close to
 ``(K/2) I``, and with ``r = K`` the smallest ``eps`` that meets this is
-``2^-17.36`` in the large build and ``2^-17.78`` in the small build. The guard
-``2^-17`` meets it down to ``lambda_min(G0) = 2.60`` (large) and ``1.12``
-(small). Pointing angles with a smaller ``lambda_min(G0)`` are not covered, and
-their signal-form spectrum can then read 0 at a deep valley. The bound takes the
-eigensolver's own columns as orthonormal. A departure ``||V||_2 - 1`` of the
-stored columns adds to ``nu`` one for one, and the margin of the large build
-at ``(K/2) I`` is about ``2^-19.2``.
+``2^-19.36`` in the large build and ``2^-19.78`` in the small build. The guard
+``2^-19`` meets it down to ``lambda_min(G0) = 2.60`` (large) and ``1.12``
+(small).
+
+The bound so far takes the eigensolver's own columns as orthonormal. A
+departure ``||V||_2 - 1`` of the columns as read adds to ``nu`` one for one,
+and at ``(K/2) I`` the guard leaves room for ``2^-21.2`` in the large build and
+``2^-20.3`` in the small build. The Jacobi unit's testbench measures the
+largest absolute row sum of ``V^T V - I`` over its 200 random covariances at
+the read port, which bounds the 2-norm of ``V^T V - I``. It is ``2^-20.75`` at
+six sweeps in the large build and ``2^-21.33`` at five in the small build
+(tests ``jacobi_large_6`` and ``jacobi_small_5`` of ``make test``), so
+``||V||_2 - 1`` is at most ``2^-21.75`` and ``2^-22.33``. This includes the
+read's own rounding, which ``nu`` already counts. With these departures in
+``nu`` the bound becomes ``2^-19.11`` (large) and ``2^-19.55`` (small), and
+the guard ``2^-19`` holds down to ``lambda_min(G0) = 3.42`` (large) and
+``1.29`` (small). Pointing angles with a smaller ``lambda_min(G0)`` are not
+covered, and their signal-form spectrum can then read 0 at a deep valley.
 
 The guard puts a floor under the signal form. At a source whose real
 dimensions are all in the subspace, ``G - H`` is about ``o G0`` with
-``o = 2 eps - eps^2``, so ``P`` is at least about ``o^2 = 2^-32``
-(``2.3 10^-10``). Where the float64 valley of such an emitter lies below
+``o = 2 eps - eps^2``, so ``P`` is at least about ``o^2 = 2^-36``
+(``1.5 10^-11``). Where the float64 valley of such an emitter lies below
 that, the floor, not the emitter, decides where the minimum falls along a long
 valley.
 
@@ -1313,40 +1324,43 @@ The floor study of the reference model (``dv/model/floor_study.py``, see the
 reference model note, "Floor study") compares the fixed-point model with the
 float64 model for 132 emitters at each SNR and dwell length over both builds,
 at elevations from 2 to 60 degrees. Each entry gives the emitters within one
-fine step and the largest error in fine steps.
+fine step and the largest error in fine steps. The middle column is an earlier
+design with a 22-bit eigenvector read, a 23-bit fold, 19-bit ``g`` terms and
+the guard ``2^-17``, as measured. It left five emitters at 10 degrees
+elevation or below more than one fine step off. The last column is the
+present design.
 
 .. list-table::
    :header-rows: 1
 
    * - SNR, snapshots
      - 18-bit fold, guard ``2^-13``
-     - this fold, guard ``2^-17``
+     - 23-bit fold, guard ``2^-17``
+     - this fold, guard ``2^-19``
    * - 25 dB, 1,024
      - 123, 3
      - 132, 1
+     - 132, 0
    * - 25 dB, 8,192
      - 126, 2
+     - 132, 1
      - 132, 1
    * - 35 dB, 1,024
      - 121, 10
      - 132, 1
+     - 132, 1
    * - 35 dB, 8,192
      - 123, 7
      - 129, 6
+     - 132, 1
    * - 45 dB, 1,024
      - 125, 14
      - 130, 10
+     - 132, 1
    * - 45 dB, 8,192
      - 131, 2
      - 132, 1
-
-The five emitters that stay more than one fine step off lie at 10 degrees
-elevation or below. At 35 dB with 8,192 snapshots they are one in the small
-build (2 steps) and two in the large build (6 and 2 steps), and at 45 dB with
-1,024 snapshots two in the large build (2 steps at elevation 2 degrees and 10
-steps at 4 degrees). In the model they need a guard of ``2^-18`` or
-``2^-19``, which the bound above does not reach with 22 fraction bits in the
-eigenvector read.
+     - 132, 1
 
 Search
 ~~~~~~
@@ -1601,7 +1615,7 @@ Let ``lambda1 <= lambda2`` be the eigenvalues of ``G0^-1 Q`` and ``x`` an
 eigenvector of ``lambda1``. The block reports
 
 * ``mu1 = lambda1 - o`` and ``mu2 = lambda2 - o``, where ``o = 2 eps - eps^2``
-  (``eps = 2^-17``, the guard) in the signal form and ``o = 0`` in the noise form. The
+  (``eps = 2^-19``, the guard) in the signal form and ``o = 0`` in the noise form. The
   column scale ``1 - eps`` adds ``o G0`` to ``Q`` in the signal form, and the
   offset removes it from both eigenvalues.
 * ``p = (sin el (-sin az x0 + cos az x1), cos az x0 + sin az x1)``, which is
@@ -1658,9 +1672,9 @@ others:
 * ratio mark: ``mu1 > POL_RATIO 2^-16 mu2``, compared by multiplication. The
   emitter is then far from linear.
 * spread mark: ``mu2 - mu1 < F_pol``, with
-  ``F_pol = 2^-18 K (g00 + g11) / det G0`` from the ``g`` terms of ``G0``.
+  ``F_pol = 2^-20 K (g00 + g11) / det G0`` from the ``g`` terms of ``G0``.
   Below it the tilt is rounding noise. Pointing angles spread evenly over 180
-  degrees give ``G0`` close to ``(K/2) I`` and ``F_pol`` close to ``2^-16`` in
+  degrees give ``G0`` close to ``(K/2) I`` and ``F_pol`` close to ``2^-18`` in
   both builds.
 * elevation mark: the source's elevation is below ``POL_EL_MIN``, or is 0,
   where ``Xi`` is singular and the vertical field cannot be seen.
@@ -1672,20 +1686,20 @@ The floor ``F_pol`` covers the two roundings that give a spread at a source
 whose real dimensions are all in the subspace, where ``Q`` is close to
 ``o G0`` and the offset removes ``o``:
 
-* The ``g`` terms are off their exact products by up to ``2^-20``, so ``G0``
+* The ``g`` terms are off their exact products by up to ``2^-22``, so ``G0``
   differs from the Gram matrix of the ``t_n`` that the fold uses by a fixed
-  2x2 matrix with entries of at most ``K 2^-20``. Its whitened spread is at
-  most ``2 sqrt(2) K 2^-20 / lambda_min(G0)``, which is below
-  ``2^-18.5 K tr(G0^-1)`` because ``tr(G0^-1) >= 1 / lambda_min(G0)``.
-* The fold rounds every column value to 22 fraction bits, and the eigenvector
-  read every entry to the same 22. These errors are independent and uniform
-  within half an LSB (``2^-23``), so the vector ``(q'00 - q'11, 2 q'01)`` of
+  2x2 matrix with entries of at most ``K 2^-22``. Its whitened spread is at
+  most ``2 sqrt(2) K 2^-22 / lambda_min(G0)``, which is below
+  ``2^-20.5 K tr(G0^-1)`` because ``tr(G0^-1) >= 1 / lambda_min(G0)``.
+* The fold rounds every column value to 24 fraction bits, and the eigenvector
+  read every entry to the same 24. These errors are independent and uniform
+  within half an LSB (``2^-25``), so the vector ``(q'00 - q'11, 2 q'01)`` of
   the whitened pencil ``q' = G0^-1/2 Q G0^-1/2``, whose length is the spread,
-  moves by about ``sigma = 2^-22 sqrt(2 K tr(G0^-1) / 3)`` in each of its two
-  components. For ``G0 = (K/2) I`` that is about ``2^-21.3``.
+  moves by about ``sigma = 2^-24 sqrt(2 K tr(G0^-1) / 3)`` in each of its two
+  components. For ``G0 = (K/2) I`` that is about ``2^-23.3``.
 
-The first takes at most ``2^-0.5`` of ``F_pol = 2^-18 K tr(G0^-1)``, and the
-remaining ``0.29 F_pol`` (``2^-17.8`` for ``G0 = (K/2) I``) is about 11 times
+The first takes at most ``2^-0.5`` of ``F_pol = 2^-20 K tr(G0^-1)``, and the
+remaining ``0.29 F_pol`` (``2^-19.8`` for ``G0 = (K/2) I``) is about 11 times
 ``sigma``, so a spread made of rounding alone stays below the floor. The
 noise form has smaller errors at a source and uses the same floor.
 

@@ -220,7 +220,7 @@ Interface behaviour
    * - ``rd_en``, ``rd_col``
      - ``rd_data`` holds the eigenvector of ``eig[rd_col]`` two clocks later
    * - ``rd_data[n]``
-     - component ``n``, signed 24-bit, 22 fraction bits, rounded half up from 30
+     - component ``n``, signed 26-bit, 24 fraction bits, rounded half up from 30
    * - ``release_results``
      - sampled while ``done`` is high, and the unit is idle from the next clock
    * - ``rst_ni`` low
@@ -268,7 +268,10 @@ Expected values come from ``scipy.linalg.eigh`` on the mantissa matrix.
 The checks, with ``lambda_max`` the largest reference eigenvalue:
 
 * every sorted eigenvalue field divided by 16 within ``2^-14 lambda_max``
-* ``|V^T V - I| <= 2^-16`` element by element, from the 24-bit read port
+* ``|V^T V - I| <= 2^-16`` element by element, from the 26-bit read port.
+  The run also prints the largest absolute row sum of ``V^T V - I``, which
+  bounds its 2-norm and enters the specification's guard derivation
+  ("Guard").
 * the sum of the eigenvalue fields divided by 16 within ``2^-18 lambda_max``
   of the mantissa trace
 * the projector onto the top 1, 2 and 3 eigenvectors within ``2^-12`` of
@@ -332,7 +335,7 @@ The measured worst cases over 200 cases per row are:
    * - large
      - 6
      - ``2^-22.0``
-     - ``2^-21.0``
+     - ``2^-22.9``
      - ``2^-20.8``
      - ``2^-17.1``
    * - small
@@ -344,15 +347,23 @@ The measured worst cases over 200 cases per row are:
    * - small
      - 5
      - ``2^-23.1``
-     - ``2^-21.0``
+     - ``2^-23.0``
      - ``2^-22.0``
      - ``2^-16.1``
    * - small
      - 6
      - ``2^-23.7``
-     - ``2^-21.5``
-     - ``2^-22.7``
-     - ``2^-17.8``
+     - ``2^-23.1``
+     - ``2^-22.0``
+     - ``2^-17.9``
+
+The rows of the manifest's tests (six sweeps in the large build, five and six
+in the small) are from the 26-bit read port. The rows of four and five sweeps
+in the large build and four in the small are from the earlier 24-bit port and
+were not run again, so their ``V^T V - I`` column reads the coarser port. The
+largest absolute row sum of ``V^T V - I`` at the 26-bit port is ``2^-20.7``
+and ``2^-20.9`` at six and eight sweeps in the large build, and ``2^-21.3``,
+``2^-21.5``, ``2^-21.3`` and ``2^-21.4`` at five to eight in the small build.
 
 Two and three sweeps miss the eigenvalue target in both builds. Four sweeps
 meet it on this set, at ``N = 16`` with almost no margin, and miss the

@@ -23,7 +23,7 @@ The model follows the data path of the block, one function per stage:
 * ``real_transform``, ``covariance`` and ``normalize`` give ``y``, the exact
   50-bit covariance, the exponent, the 24-bit mantissas and the zero flag.
 * ``eigen``, ``rank`` and ``fold`` give the eigenvalue fields, the sorted order,
-  ``q``, the source limit, ``r``, the form, the folded 23-bit columns, the
+  ``q``, the source limit, ``r``, the form, the folded 25-bit columns, the
   pointing-angle terms and the reciprocal of ``det G0``.
 * ``spectrum``, ``pcode``, ``run_search`` and ``process_result`` evaluate the
   spectrum and its code, run the coarse, middle, fine and re-centre passes and
@@ -66,12 +66,12 @@ The spectrum has three modes:
      - ``G``
      - use
    * - ``ref``
-     - folded, 22 fraction bits
+     - folded, 24 fraction bits
      - exact
      - ``G0`` from the pointing terms
      - expected records (the specification's ``P_ref``)
    * - ``fixed``
-     - folded, 22 fraction bits
+     - folded, 24 fraction bits
      - rounded to 17 fraction bits
      - per point from the rounded values
      - stand-in for the block in the accuracy run
@@ -198,7 +198,7 @@ a relative ``2^-16`` and floors of ``2^-32`` and ``2^-33``.
 That bound holds for the block's own folded columns, which come from its own
 eigensolver and differ from the model's where the fold's rounding falls
 differently. ``code_ranges`` therefore adds the effect of every folded value
-off by ``COLUMN_ERROR`` (half an LSB, ``2^-23``) to the errors of the terms of
+off by ``COLUMN_ERROR`` (half an LSB, ``2^-25``) to the errors of the terms of
 ``A``, in the same form as ``T``. The constant is our choice. With the 18-bit
 fold of earlier releases the columns differed by about an LSB, which moved
 ``P`` at a deep valley by up to ``2^-8`` of its value
@@ -209,7 +209,10 @@ eigensolvers is a larger share of it. Half an LSB covered the block's codes in
 the top-level tests run with the 23-bit fold (``top_large_target``,
 ``top_six_circular_strong_large``, the SNR sweeps, the reset-threshold tests
 and the polarization tests of tilts, zenith, marks and ellipses of both
-builds), but it rests on those cases, not on a derivation. ``code_ranges`` turns the interval into
+builds). With the 25-bit fold it covered ``top_paper``, ``top_large_target``,
+``top_reset_thresholds_large``, ``top_merge_separation``, both floor sweeps
+and every polarization test of both builds. It rests on those cases, not on a
+derivation. ``code_ranges`` turns the interval into
 codes. The code truncates, so the range runs from the code of the lowest value
 to the code of the highest.
 
@@ -252,8 +255,10 @@ stand for, and ``polar_problems`` fails a field that contradicts them. This
 rule applies where the bound leaves a mark open. With the 18-bit fold this
 was always the case for the spread mark at a deep valley, because ``e``
 (about ``8 10^-5``) was larger than ``F_pol / 2``. With the 23-bit fold ``e``
-at the valley of a circular emitter is about ``3 10^-6`` (30 dB, 8,192
-snapshots, both builds), against an ``F_pol`` of about ``1.5 10^-5``.
+at the valley of a circular emitter was about ``3 10^-6`` (30 dB, 8,192
+snapshots, both builds), against an ``F_pol`` of about ``1.5 10^-5``. The
+25-bit fold and ``F_pol`` of about ``4 10^-6`` have not been measured this
+way.
 
 For the tests, ``true_tilt`` gives the tilt of a linear emitter in the frame of
 any point (at the zenith the frame of the reported azimuth),
@@ -718,9 +723,14 @@ both builds. The run takes about 12 minutes of CPU on three processes
 (``FG_MODEL_JOBS`` sets fewer), and ``--misses`` lists every emitter more than
 one fine step off.
 
-For every width the guard is the largest power of two that meets the bound of
-the specification's "Guard" in both builds, with the guard applied to the
-product and the ``g`` terms at 19 fraction bits. The first column is the
+The study ran in two attempts. The first kept the 22 fraction bits of the
+eigenvector read and varied the fold (``--variants fold``). The second widened
+the read, the fold and the ``g`` terms together (``--variants port``), and the
+chosen design is the second attempt's 24-bit read (``--variants chosen``).
+
+For every width of the first attempt the guard is the largest power of two that
+meets the bound of the specification's "Guard" in both builds, with the guard
+applied to the product and the ``g`` terms at 19 fraction bits. The first column is the
 18-bit fold of earlier releases (guard ``2^-13`` on the eigenvector, ``g``
 terms at 17 fraction bits). The last two columns have guards that are not
 derived and show where the floor still decides. Each entry is the number of
@@ -783,10 +793,10 @@ The derived guards are ``2^-13`` at 17 fraction bits, ``2^-14`` at 18,
 ``2^-15`` at 19, and ``2^-16`` at 20 and 21. A width of 19 bits is the
 narrowest that puts every emitter at 25 dB within one fine step, and 22 bits
 with ``2^-17`` the only derived fold that does so at 35 dB with 1,024
-snapshots as well, so we chose it. At 22 bits the fold's rounding, the ``g``
-terms and the eigenvector read take about ``2^-18.5``, ``2^-19`` and
-``2^-19.5`` of the bound in the large build, so a guard of ``2^-18`` would need
-all three to be finer.
+snapshots as well, so the first attempt took it. At 22 bits the fold's
+rounding, the ``g`` terms and the eigenvector read take about ``2^-18.5``,
+``2^-19`` and ``2^-19.5`` of the bound in the large build, so a guard of
+``2^-18`` would need all three to be finer.
 
 At 22 bits and ``2^-17`` five emitters stay more than one fine step off, all
 at 6 degrees elevation or below except one of the reset-threshold group:
@@ -834,6 +844,44 @@ at 6 degrees elevation or below except one of the reset-threshold group:
 Their float64 valleys lie near or below the floor of about ``2^-32`` along
 valleys that are long in elevation. A guard of ``2^-18`` or ``2^-19`` is not
 reached by the bound while the eigenvector read has 22 fraction bits.
+
+The second attempt reads the eigenvectors with 24 fraction bits (26-bit
+words), folds them to 25-bit columns with 24 fraction bits and rounds the
+``g`` terms to 21 fraction bits. The bound is then ``2^-19.36`` (large) and
+``2^-19.78`` (small), so the derived guard is ``2^-19``, and the floor falls
+to about ``2^-36``. In the table below the first column is the first
+attempt's 23-bit fold as measured above, and the second the chosen design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR, snapshots
+     - 23-bit fold, 22-bit read, ``2^-17``
+     - 25-bit fold, 24-bit read, ``2^-19``
+   * - 25 dB, 1,024
+     - 132, 1
+     - 132, 0
+   * - 25 dB, 8,192
+     - 132, 1
+     - 132, 1
+   * - 35 dB, 1,024
+     - 132, 1
+     - 132, 1
+   * - 35 dB, 8,192
+     - 129, 6
+     - 132, 1
+   * - 45 dB, 1,024
+     - 130, 10
+     - 132, 1
+   * - 45 dB, 8,192
+     - 132, 1
+     - 132, 1
+
+Every emitter of the chosen design is within one fine step of the float64
+model, the five misses of the first attempt included. The bound takes the
+eigensolver's columns as orthonormal, and the specification's "Guard" gives
+the measured departure of the Jacobi unit's own columns and what it leaves of
+the guard's range.
 
 Self-tests
 ----------
@@ -957,6 +1005,6 @@ Where the specification leaves room, the model decides as follows:
 * A fine valley found by two windows enters the candidate pool once, with the
   code it has in both.
 * ``1/det G0`` is ``floor(2^s / det G0)`` with its MSB set. With the
-  ``g`` terms at 19 fraction bits, ``det G0`` of the cases' pointing angles is
-  ``2^-17.3`` (small build) and ``2^-19`` (large build) of its value away
+  ``g`` terms at 21 fraction bits, ``det G0`` of the cases' pointing angles is
+  ``2^-17.4`` (small build) and ``2^-18.2`` (large build) of its value away
   from that of the exact cosines and sines.
