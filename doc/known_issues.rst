@@ -9,7 +9,16 @@ reports them without failing.
 Failing tests
 -------------
 
-No test of ``make test`` fails, and ``dv/known_failures.txt`` is empty.
+* ``top_polar_noise_large`` fails. Its source at azimuth 25 and elevation
+  20.1 degrees, in the noise form, reads the ``mu2`` code 0xc74e, one code
+  above the range 0xc744 to 0xc74d that the model allows there. The model
+  widens its bounds for folded columns off by half an LSB (``COLUMN_ERROR``),
+  because the block's columns come from its own eigensolver. With the 25-bit
+  fold half an LSB is ``2^-25``, a quarter of the widening of the 23-bit fold,
+  under which the test passed. It passes with a widening of ``2^-22`` and
+  fails with ``2^-23`` or less, so the difference between the two
+  eigensolvers' columns, not the fold's rounding, sets the widening it needs.
+  The test is named in ``dv/known_failures.txt``.
 
 Not built
 ---------
