@@ -210,8 +210,9 @@ the top-level tests run with the 23-bit fold (``top_large_target``,
 ``top_six_circular_strong_large``, the SNR sweeps, the reset-threshold tests
 and the polarization tests of tilts, zenith, marks and ellipses of both
 builds). With the 25-bit fold it covered ``top_paper``, ``top_large_target``,
-``top_reset_thresholds_large``, ``top_merge_separation``, both floor sweeps
-and every polarization test of both builds except ``top_polar_noise_large``,
+the reset-threshold tests, ``top_merge_separation``, both floor sweeps, the
+SNR sweeps, the circular-emitter tests and every polarization test of both
+builds except ``top_polar_noise_large``,
 where one ``mu2`` code lies a code outside (see the known issues). It rests on
 those cases, not on a derivation. ``code_ranges`` turns the interval into
 codes. The code truncates, so the range runs from the code of the lowest value
