@@ -972,6 +972,100 @@ synthesis against layout 11 s, 5 s and 5 s. The closest hold path of the
 layout units is now that of ``fg_rank`` at the fast corner (+15.9 ps),
 followed by ``fg_cov`` (+16.0 ps).
 
+Wider read port and fold
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 26-bit eigenvector read port, the 25-bit folded columns and the 22-bit
+``g`` terms changed the Jacobi unit's read port, the ranking unit's fold,
+Gram terms and banks, the spectrum unit's ``W`` datapath, the polarization
+unit's setup and the subspace ports of the steering unit's wrapper. We laid
+out every unit that holds these parts again with ``make pnr``, on the RTL as
+it stands. Every layout routes every net with no router violation, and every
+routed netlist was proved equal to its RTL in both steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - synthesis cells
+     - synthesis um2
+     - layout cells
+     - layout um2
+     - setup WC (ps)
+     - hold WC (ps)
+     - setup BC (ps)
+     - hold BC (ps)
+   * - ``fg_jacobi_rot16``
+     - 31,951
+     - 4,784.6
+     - 39,275
+     - 5,326.2
+     - +92.9
+     - +30.2
+     - +866.3
+     - +22.1
+   * - ``fg_jacobi_n6``
+     - 67,002
+     - 9,824.9
+     - 73,597
+     - 10,279.2
+     - +95.8
+     - +50.0
+     - +756.9
+     - +21.0
+   * - ``fg_rank``
+     - 102,568
+     - 15,236.6
+     - 125,355
+     - 16,333.9
+     - +118.1
+     - +48.9
+     - +733.9
+     - +17.4
+   * - ``fg_spec_n6``
+     - 86,121
+     - 13,096.3
+     - 93,797
+     - 13,633.9
+     - +72.0
+     - +25.0
+     - +605.3
+     - +16.0
+   * - ``fg_spec_wcol16``
+     - 45,510
+     - 7,012.6
+     - 50,308
+     - 7,327.8
+     - +73.1
+     - +33.4
+     - +860.9
+     - +22.5
+   * - ``fg_polar``
+     - 109,511
+     - 17,071.1
+     - 117,472
+     - 17,658.4
+     - +92.5
+     - +32.6
+     - +642.7
+     - +16.3
+   * - ``fg_steer``
+     - 71,975
+     - 10,938.4
+     - 77,426
+     - 11,307.7
+     - +99.4
+     - +38.7
+     - +636.3
+     - +16.1
+
+The layout area of ``fg_rank`` includes its six register-file macros
+(612.9 um2). Every synthesis estimate met the clock, by 1 ps (``fg_rank``,
+``fg_spec_wcol16``, ``fg_jacobi_rot16``) to 9 ps (``fg_polar``). The latest
+path of the estimate of ``fg_spec_wcol16`` runs through a ``W`` product of the
+whole 25-bit column value, from a partial-product register to the product
+register, and that of ``fg_rank`` into a partial product of the fold.
+
 Reduced units
 -------------
 

@@ -290,14 +290,15 @@ vectoring, a 40-bit add whose direction comes from the sign of the stage
 before. The static timing of that netlist reads -312 ps, on the partial
 products of the ``sin el`` multiplier behind the output register of the
 elevation's CORDIC, which drives them with a fan-out of about 40 before
-placement buffers it. ``make synth-polar`` has not been run on the 19-bit
+placement buffers it. ``make synth-polar`` has not been run on the wider
 ``g`` terms.
 
-The layout of the unit whole (``make pnr UNIT=polar``) with the 19-bit ``g``
-terms starts from a synthesis of 109,514 cells (25,053 registers, 17,018 um^2)
-whose estimate meets the clock by 6 ps. It routes every net with no violation
-in 118,232 cells and 17,636 um^2. The worst setup and hold slacks are +84.9 ps
-and +31.2 ps at the slow corner and +629.2 ps and +15.5 ps at the fast corner,
+The layout of the unit whole (``make pnr UNIT=polar``) with the ``g`` terms at
+21 fraction bits, the offset of the guard ``2^-19`` and the spread floor
+``2^-20 K tr(G0^-1)`` starts from a synthesis of 109,511 cells (25,095 registers, 17,071 um^2)
+whose estimate meets the clock by 9 ps. It routes every net with no violation
+in 117,472 cells and 17,658 um^2. The worst setup and hold slacks are +92.5 ps
+and +32.6 ps at the slow corner and +642.7 ps and +16.3 ps at the fast corner,
 and the routed netlist is proved equal to the RTL.
 
 Verification
