@@ -576,7 +576,7 @@ failed against the float64 model, and is kept here in the same form.
        which lowers the floor to about ``2^-36``. In the model's study
        (``dv/model/floor_study.py``) all 792 emitters at 25 to 45 dB are
        then within one fine step of the float64 model. A first attempt with
-       a 22-bit read, a 23-bit fold and ``2^-17`` left five of them off (see
-       the specification, "Guard").
+       the read at 22 fraction bits, a 23-bit fold and ``2^-17`` left five of
+       them off (see the specification, "Guard").
      - ``top_reset_thresholds_large``, ``top_floor_sweep`` and
        ``top_floor_sweep_large``

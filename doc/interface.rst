@@ -1325,8 +1325,8 @@ reference model note, "Floor study") compares the fixed-point model with the
 float64 model for 132 emitters at each SNR and dwell length over both builds,
 at elevations from 2 to 60 degrees. Each entry gives the emitters within one
 fine step and the largest error in fine steps. The middle column is an earlier
-design with a 22-bit eigenvector read, a 23-bit fold, 19-bit ``g`` terms and
-the guard ``2^-17``, as measured. It left five emitters at 10 degrees
+design with the eigenvector read at 22 fraction bits, a 23-bit fold, ``g``
+terms at 19 fraction bits and the guard ``2^-17``, as measured. It left five emitters at 10 degrees
 elevation or below more than one fine step off. The last column is the
 present design.
 

@@ -858,8 +858,8 @@ attempt's 23-bit fold as measured above, and the second the chosen design.
    :header-rows: 1
 
    * - SNR, snapshots
-     - 23-bit fold, 22-bit read, ``2^-17``
-     - 25-bit fold, 24-bit read, ``2^-19``
+     - 23-bit fold, read at 22 fraction bits, ``2^-17``
+     - 25-bit fold, read at 24 fraction bits, ``2^-19``
    * - 25 dB, 1,024
      - 132, 1
      - 132, 0
