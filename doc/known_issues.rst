@@ -19,6 +19,22 @@ Failing tests
   fails with ``2^-23`` or less, so the difference between the two
   eigensolvers' columns, not the fold's rounding, sets the widening it needs.
   The test is named in ``dv/known_failures.txt``.
+* ``top_recentre_two_windows_large`` fails in its generator. The test needs a
+  low emitter whose valley lies at one point of a fine window and at another
+  point of a re-centre window, within the merge separation, and it tries 91
+  candidate directions. With the 25-bit fold and the guard of ``2^-19`` every
+  candidate gives a single valley near the emitter, in one kind of window
+  only, and so did 162 further directions at elevations up to 10 degrees and
+  other polarizations that we tried. The floor of the earlier folds spread
+  such a valley over both windows. The small build's test still finds its
+  cases and passes.
+* ``top_track_follow`` fails in its generator, which holds the model's own
+  records to the true emitters before it writes them. In seq 2 the model
+  reports the first emitter, moved to azimuth 123.60 and elevation 11.57
+  degrees, at 123.40 and 11.00, which is 57 elevation units off against the
+  test's tolerance of 53. The large build's test passes.
+
+Both are named in ``dv/known_failures.txt``.
 
 Not built
 ---------
