@@ -24,8 +24,8 @@ Failing tests
   point of a re-centre window, within the merge separation, and it tries 91
   candidate directions. With the 25-bit fold and the guard of ``2^-19`` every
   candidate gives a single valley near the emitter, in one kind of window
-  only, and so did 162 further directions at elevations up to 10 degrees and
-  other polarizations that we tried. The floor of the earlier folds spread
+  only, and so did 386 further directions and polarizations that we tried
+  at elevations up to 10 degrees. The floor of the earlier folds spread
   such a valley over both windows. The small build's test still finds its
   cases and passes.
 * ``top_track_follow`` fails in its generator, which holds the model's own
