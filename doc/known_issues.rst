@@ -34,7 +34,14 @@ Failing tests
   degrees, at 123.40 and 11.00, which is 57 elevation units off against the
   test's tolerance of 53. The large build's test passes.
 
-Both are named in ``dv/known_failures.txt``.
+* ``top_track_profiles_large`` fails. The block reports two sources of the
+  search dwell seq 3 in the other order of a code order that the model leaves
+  open, which it accepts. The track dwell seq 4 is seeded from the block's
+  record, so its seeds differ from the model's and its record is not
+  callable. The test requires every track record to be callable and gets 3
+  of 4.
+
+The three are named in ``dv/known_failures.txt``.
 
 Not built
 ---------
