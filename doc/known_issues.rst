@@ -18,7 +18,6 @@ Failing tests
   under which the test passed. It passes with a widening of ``2^-22`` and
   fails with ``2^-23`` or less, so the difference between the two
   eigensolvers' columns, not the fold's rounding, sets the widening it needs.
-  The test is named in ``dv/known_failures.txt``.
 * ``top_recentre_two_windows_large`` fails in its generator. The test needs a
   low emitter whose valley lies at one point of a fine window and at another
   point of a re-centre window, within the merge separation, and it tries 91
@@ -33,7 +32,6 @@ Failing tests
   reports the first emitter, moved to azimuth 123.60 and elevation 11.57
   degrees, at 123.40 and 11.00, which is 57 elevation units off against the
   test's tolerance of 53. The large build's test passes.
-
 * ``top_track_profiles_large`` fails. The block reports two sources of the
   search dwell seq 3 in the other order of a code order that the model leaves
   open, which it accepts. The track dwell seq 4 is seeded from the block's
@@ -41,7 +39,8 @@ Failing tests
   callable. The test requires every track record to be callable and gets 3
   of 4.
 
-The three are named in ``dv/known_failures.txt``.
+The four tests were first run on the 25-bit fold and fail since it. They run
+in ``make test`` and are named in ``dv/known_failures.txt``.
 
 Not built
 ---------
