@@ -39,8 +39,8 @@ Failing tests
   callable. The test requires every track record to be callable and gets 3
   of 4.
 
-The four tests were first run on the 25-bit fold and fail since it. They run
-in ``make test`` and are named in ``dv/known_failures.txt``.
+None of the four was listed as failing with the 23-bit fold. They run in
+``make test`` and are named in ``dv/known_failures.txt``.
 
 Not built
 ---------
