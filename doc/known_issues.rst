@@ -9,47 +9,38 @@ reports them without failing.
 Failing tests
 -------------
 
-* ``top_floor_sweep`` and ``top_floor_sweep_large`` fail where the floor of
-  the 23-bit fold (guard ``2^-17``) still decides the minimum. They hold every
-  source to within one fine step of the float64 model over single emitters at
-  elevations from 3 to 60 degrees and the four emitters of
-  ``top_reset_thresholds_large``, at 25, 35 and 45 dB with 1,024 and 8,192
-  snapshots. The large build adds two emitters at 45 dB with 1,024 snapshots
-  that the fold still misses. The misses are listed below, and in each of them
-  the block reports the specification model's position exactly. Both tests
-  run in ``make test`` and are named in ``dv/known_failures.txt``.
+* ``top_polar_noise_large`` fails. Its source at azimuth 25 and elevation
+  20.1 degrees, in the noise form, reads the ``mu2`` code 0xc74e, one code
+  above the range 0xc744 to 0xc74d that the model allows there. The model
+  widens its bounds for folded columns off by half an LSB (``COLUMN_ERROR``),
+  because the block's columns come from its own eigensolver. With the 25-bit
+  fold half an LSB is ``2^-25``, a quarter of the widening of the 23-bit fold,
+  under which the test passed. It passes with a widening of ``2^-22`` and
+  fails with ``2^-23`` or less, so the difference between the two
+  eigensolvers' columns, not the fold's rounding, sets the widening it needs.
+* ``top_recentre_two_windows_large`` fails in its generator. The test needs a
+  low emitter whose valley lies at one point of a fine window and at another
+  point of a re-centre window, within the merge separation, and it tries 91
+  candidate directions. With the 25-bit fold and the guard of ``2^-19`` every
+  candidate gives a single valley near the emitter, in one kind of window
+  only, and so did 386 further directions and polarizations that we tried
+  at elevations up to 10 degrees. The floor of the earlier folds spread
+  such a valley over both windows. The small build's test still finds its
+  cases and passes.
+* ``top_track_follow`` fails in its generator, which holds the model's own
+  records to the true emitters before it writes them. In seq 2 the model
+  reports the first emitter, moved to azimuth 123.60 and elevation 11.57
+  degrees, at 123.40 and 11.00, which is 57 elevation units off against the
+  test's tolerance of 53. The large build's test passes.
+* ``top_track_profiles_large`` fails. The block reports two sources of the
+  search dwell seq 3 in the other order of a code order that the model leaves
+  open, which it accepts. The track dwell seq 4 is seeded from the block's
+  record, so its seeds differ from the model's and its record is not
+  callable. The test requires every track record to be callable and gets 3
+  of 4.
 
-  .. list-table::
-     :header-rows: 1
-
-     * - test
-       - SNR, snapshots
-       - emitter (az, el)
-       - reported elevation
-       - float64 elevation
-       - error (fine steps)
-     * - ``top_floor_sweep``
-       - 35 dB, 8,192
-       - (17, 3)
-       - 2.60
-       - 3.00
-       - 2
-     * - ``top_floor_sweep_large``
-       - 45 dB, 1,024
-       - (15.26, 4)
-       - 3.30
-       - 4.30
-       - 10
-     * - ``top_floor_sweep_large``
-       - 45 dB, 1,024
-       - (284, 3)
-       - 2.80
-       - 3.00
-       - 2
-
-  With the 18-bit fold and its guard of ``2^-13`` the same sweep missed in 4
-  of the small build's 30 results and 10 of the large build's 36, by up to
-  8 fine steps.
+None of the four was listed as failing with the 23-bit fold. They run in
+``make test`` and are named in ``dv/known_failures.txt``.
 
 Not built
 ---------
@@ -211,6 +202,17 @@ Weaknesses
   3e-5), so the spread mark of any source with a spread below about 2e-4 is
   open. The tests of circular and strongly elliptical emitters therefore hold
   the mark only through its agreement with the block's ``mu`` codes.
+* The guard of ``2^-19`` keeps ``G - H`` positive semidefinite only for
+  pointing angles with ``lambda_min(G0)`` of at least 3.42 (large build) and
+  1.29 (small build), once the measured departure of the Jacobi unit's
+  columns from orthonormal is counted (see the specification, "Guard"). That
+  departure is measured over the Jacobi testbench's 200 random covariances per
+  build, not bounded. Pointing angles below these limits, or a covariance
+  whose columns depart further, can give a signal-form spectrum of 0 at a deep
+  valley.
+* The half-LSB widening of the folded columns for the block's own eigensolver
+  (``COLUMN_ERROR``) rests on the top-level tests that ran with it, not on a
+  derivation.
 * The tilt of a near-linear emitter is held to its truth only at the
   emitter's own grid point. One fine step away, (30, 6) at 30 dB and 8,192
   snapshots reads 46 degrees, inside the specification's bound there.

@@ -96,7 +96,7 @@ large build and 135 in the small.
 Per-dwell setup
 ---------------
 
-``fg_polar_setup`` sums the ``g`` terms into ``a``, ``b`` and ``d`` (19
+``fg_polar_setup`` sums the ``g`` terms into ``a``, ``b`` and ``d`` (21
 fraction bits) in the clock of ``sub.start`` and then runs a fixed schedule on
 one shared multiplier of 37 x 37 bits:
 
@@ -110,11 +110,11 @@ one shared multiplier of 37 x 37 bits:
    * - 2 to 35
      - ``1/a`` by restoring division of ``a`` normalized to 33 bits
    * - 7
-     - ``Delta = ad - b^2``, exact with 38 fraction bits
+     - ``Delta = ad - b^2``, exact with 42 fraction bits
    * - 8 to 36
-     - ``r = floor(sqrt(Delta 2^10))`` (24 fraction bits), one bit a clock
+     - ``r = floor(sqrt(Delta 2^6))`` (24 fraction bits), one bit a clock
    * - 10 to 15
-     - spread floor ``K (a + d) recip 2^(25 - recip_shift)`` with 62 fraction
+     - spread floor ``K (a + d) recip 2^(21 - recip_shift)`` with 62 fraction
        bits, saturated to 64 bits
    * - 36 to 41
      - scale ``recip * (1/a)``, cut to a 33-bit mantissa and its shift
@@ -129,8 +129,8 @@ point of the polarization pass must reach the unit after that. On the smallest
 valid profile (one coarse column of two rows, 3x3 fine windows) it comes about
 290 clocks after ``sub.start``, and the checker asserts the order.
 
-The products of ``a``, ``b`` and ``d`` carry 38 fraction bits and are cut
-by 4 bits before they form the coefficients. With ``det G0 >= 1/16`` the
+The products of ``a``, ``b`` and ``d`` carry 42 fraction bits and are cut
+by 8 bits before they form the coefficients. With ``det G0 >= 1/16`` the
 largest coefficient is at least ``2^30`` at 35 fraction bits, so the common
 shift below drops at least 5 more bits and the cut costs the 27-bit words no
 precision. The coefficients are, with 35 fraction bits,
@@ -175,7 +175,7 @@ stage numbers of the two branches overlap.
    * - 39, 40
      - alignment to 62 fraction bits, saturated to 66 bits
    * - 41
-     - offset ``2^-16 - 2^-34`` removed in the signal form, spread
+     - offset ``2^-18 - 2^-38`` removed in the signal form, spread
    * - 42
      - spread mark, eigenvalue codes, leading one of ``mu2``
    * - 43 to 46
@@ -290,14 +290,15 @@ vectoring, a 40-bit add whose direction comes from the sign of the stage
 before. The static timing of that netlist reads -312 ps, on the partial
 products of the ``sin el`` multiplier behind the output register of the
 elevation's CORDIC, which drives them with a fan-out of about 40 before
-placement buffers it. ``make synth-polar`` has not been run on the 19-bit
+placement buffers it. ``make synth-polar`` has not been run on the wider
 ``g`` terms.
 
-The layout of the unit whole (``make pnr UNIT=polar``) with the 19-bit ``g``
-terms starts from a synthesis of 109,514 cells (25,053 registers, 17,018 um^2)
-whose estimate meets the clock by 6 ps. It routes every net with no violation
-in 118,232 cells and 17,636 um^2. The worst setup and hold slacks are +84.9 ps
-and +31.2 ps at the slow corner and +629.2 ps and +15.5 ps at the fast corner,
+The layout of the unit whole (``make pnr UNIT=polar``) with the ``g`` terms at
+21 fraction bits, the offset of the guard ``2^-19`` and the spread floor
+``2^-20 K tr(G0^-1)`` starts from a synthesis of 109,511 cells (25,095 registers, 17,071 um^2)
+whose estimate meets the clock by 9 ps. It routes every net with no violation
+in 117,472 cells and 17,658 um^2. The worst setup and hold slacks are +92.5 ps
+and +32.6 ps at the slow corner and +642.7 ps and +16.3 ps at the fast corner,
 and the routed netlist is proved equal to the RTL.
 
 Verification
