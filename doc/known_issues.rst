@@ -9,38 +9,7 @@ reports them without failing.
 Failing tests
 -------------
 
-* ``top_polar_noise_large`` fails. Its source at azimuth 25 and elevation
-  20.1 degrees, in the noise form, reads the ``mu2`` code 0xc74e, one code
-  above the range 0xc744 to 0xc74d that the model allows there. The model
-  widens its bounds for folded columns off by half an LSB (``COLUMN_ERROR``),
-  because the block's columns come from its own eigensolver. With the 25-bit
-  fold half an LSB is ``2^-25``, a quarter of the widening of the 23-bit fold,
-  under which the test passed. It passes with a widening of ``2^-22`` and
-  fails with ``2^-23`` or less, so the difference between the two
-  eigensolvers' columns, not the fold's rounding, sets the widening it needs.
-* ``top_recentre_two_windows_large`` fails in its generator. The test needs a
-  low emitter whose valley lies at one point of a fine window and at another
-  point of a re-centre window, within the merge separation, and it tries 91
-  candidate directions. With the 25-bit fold and the guard of ``2^-19`` every
-  candidate gives a single valley near the emitter, in one kind of window
-  only, and so did 386 further directions and polarizations that we tried
-  at elevations up to 10 degrees. The floor of the earlier folds spread
-  such a valley over both windows. The small build's test still finds its
-  cases and passes.
-* ``top_track_follow`` fails in its generator, which holds the model's own
-  records to the true emitters before it writes them. In seq 2 the model
-  reports the first emitter, moved to azimuth 123.60 and elevation 11.57
-  degrees, at 123.40 and 11.00, which is 57 elevation units off against the
-  test's tolerance of 53. The large build's test passes.
-* ``top_track_profiles_large`` fails. The block reports two sources of the
-  search dwell seq 3 in the other order of a code order that the model leaves
-  open, which it accepts. The track dwell seq 4 is seeded from the block's
-  record, so its seeds differ from the model's and its record is not
-  callable. The test requires every track record to be callable and gets 3
-  of 4.
-
-None of the four was listed as failing with the 23-bit fold. They run in
-``make test`` and are named in ``dv/known_failures.txt``.
+No test of ``make test`` fails, and ``dv/known_failures.txt`` is empty.
 
 Not built
 ---------

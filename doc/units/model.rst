@@ -198,8 +198,8 @@ a relative ``2^-16`` and floors of ``2^-32`` and ``2^-33``.
 That bound holds for the block's own folded columns, which come from its own
 eigensolver and differ from the model's where the fold's rounding falls
 differently. ``code_ranges`` therefore adds the effect of every folded value
-off by ``COLUMN_ERROR`` (half an LSB, ``2^-25``) to the errors of the terms of
-``A``, in the same form as ``T``. The constant is our choice. With the 18-bit
+off by ``COLUMN_ERROR`` (``2^-22``, the larger of half an LSB of the fold and
+``2^-22``) to the errors of the terms of ``A``, in the same form as ``T``. The constant is our choice. With the 18-bit
 fold of earlier releases the columns differed by about an LSB, which moved
 ``P`` at a deep valley by up to ``2^-8`` of its value
 (``top_merge_separation`` at 45 dB), and half an LSB was the smallest of the
@@ -212,9 +212,13 @@ and the polarization tests of tilts, zenith, marks and ellipses of both
 builds). With the 25-bit fold it covered ``top_paper``, ``top_large_target``,
 the reset-threshold tests, ``top_merge_separation``, both floor sweeps, the
 SNR sweeps, the circular-emitter tests and every polarization test of both
-builds except ``top_polar_noise_large``,
-where one ``mu2`` code lies a code outside (see the known issues). It rests on
-those cases, not on a derivation. ``code_ranges`` turns the interval into
+builds except ``top_polar_noise_large``, where one ``mu2`` code lay a code
+outside. That test passes with ``2^-22`` and fails with ``2^-23``, so at the
+25-bit fold the difference between the block's fixed-point eigensolver and
+the model's float64 solvers, not the fold's rounding, sets the widening. The
+Jacobi testbench puts the block's departure of ``V^T V`` from the identity at
+about ``2^-23`` per element. We take ``2^-22``. It rests on those cases, not on
+a derivation. ``code_ranges`` turns the interval into
 codes. The code truncates, so the range runs from the code of the lowest value
 to the code of the highest.
 

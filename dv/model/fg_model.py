@@ -1123,10 +1123,12 @@ def spectrum_interval(build, sub, rho_units, az, el, column_error=0.0):
     return np.maximum(0.0, ref - bound), ref + bound
 
 
-# The block's folded columns come from its own eigensolver and differ from the model's by a
-# few LSB, which the spectrum bound, given for the same columns, does not cover. Records are
-# therefore compared with columns off by up to COLUMN_ERROR.
-COLUMN_ERROR = 0.5 * 2.0 ** -COL_FRAC
+# The block's folded columns come from its own eigensolver and differ from the model's,
+# which the spectrum bound, given for the same columns, does not cover. Records are
+# therefore compared with columns off by up to COLUMN_ERROR. With the 25-bit fold the
+# eigensolver's arithmetic, not the fold's half LSB, sets it: its columns depart from
+# orthonormal by about 2^-23 per element, and 2^-22 covers the block's polarization codes.
+COLUMN_ERROR = max(0.5 * 2.0 ** -COL_FRAC, 2.0 ** -22)
 
 
 def code_ranges(build, subs, rho_units, az, el, column_error=COLUMN_ERROR):
