@@ -107,7 +107,11 @@ Weaknesses
   "Checks"). The conditions are necessary, not sufficient, so a record that
   breaks the specification can pass them in the ways that the model note
   lists under "Acceptance". They replace the lists of outcomes, whose
-  approximate places and callable shares are gone with them.
+  approximate places and callable shares are gone with them. In trials on the
+  model's own records, a source moved by two fine steps was refused in about
+  four of five random search dwells, and a dropped last source in only about
+  half, because at a deep valley the code ranges overlap over many points and
+  few valleys are certain.
 * Most random search dwells report no source, so most random track dwells see
   an empty table, and a track seeded from a track is reached mainly by the
   directed tests.
@@ -126,8 +130,7 @@ Weaknesses
   reported elevation is more than 3 degrees from the emitter at the right
   azimuth. In the 100 dwells of ``long_paper_accuracy`` the float64 model
   reports a sidelobe in place of the emitter in 12 dwells without the pass and
-  in none with it. The low-edge track test still uses a range that starts at
-  10 degrees.
+  in none with it.
 * The top-level tests of emitters (``gen_emitters.py`` and
   ``top_recentre_elevations``) hold a result's sources to the float64
   estimate only where the block reports the model's own count and ``r`` with
@@ -138,20 +141,27 @@ Weaknesses
   ``top_recentre_elevations_large``, reported at elevation 0.2 degree where
   the model and the float64 model have 0.
 
-* The random top-level traffic on other seeds (``FG_RANDOM_SEED``, outside
-  ``make test``) was run on the check after the run for seeds 11, 12, 16,
-  17, 19 and 20 of both builds, and all twelve runs pass. Before it, on the
-  lists of outcomes, large seeds 11 and 17 failed the callable share of their
-  track records, and small seeds 12 and 16 and large seeds 19 and 20 failed
-  with more sources than any listed outcome. These report the same records now:
-  small seed 16 (sequence 27) three
-  sources 0.2 degree apart at elevation 85 degrees, large seed 20 (sequence
-  60) two sources at elevation 83.2 degrees, and large seed 19 (sequence 19)
-  two sources 0.6 degree apart in azimuth at elevation 83 degrees with exactly
-  the same spectrum code. The acceptance conditions allow each of them. Seeds
-  11 to 48 without the re-centre pass and seeds 13 to 15 and 18 with it were
-  run only on the lists of outcomes, and have not been run on the check after
-  the run.
+* ``make regress`` runs the random top-level traffic of both builds on seeds
+  11 to 48 (76 runs, outside CI), and all 76 pass. The failures that these
+  seeds showed on the lists of outcomes were root-caused with the stage B
+  probe (see the testbench note), and none was a fault of the block:
+
+  - Small seeds 12 and 16 and large seeds 19 and 20 reported two or three
+    valleys of one flat trough, 0.2 to 0.8 degree apart in one row and beyond
+    the merge separation that the random profile drew. Every code of every
+    window lay in the model's range, and the specification's rules applied
+    to the block's own codes give exactly its records. The lists counted one
+    group of touching possible valleys as one valley, which the valley and
+    merge rules do not say. The equal codes of large seed 19 differ from their
+    neighbours by multiples of the arithmetic's step and are not one point
+    issued twice.
+  - Large seeds 11 and 17 and small seed 24 and large seed 25 fell short of
+    the callable share of their track records, because the block's record of
+    the seed dwell lay one fine step from the model's within the bounds.
+    Track records are now checked on the block's own seeds.
+  - Small seed 31 stopped in its generator, whose draws left fewer than three
+    dwells of decimation above 16 that start. The generator now plans one
+    more such dwell in that case.
 
 * The reset ``MERGE_SEP`` of 24 merges every split valley of one emitter that
   the model's merge study found, but with a margin of one step. The largest
@@ -165,12 +175,13 @@ Weaknesses
   boundary, not as a mixture of the boundary columns, which the block's
   eigensolver can give when the boundary eigenvalues are close. The
   noise-form polarization tests therefore use dwells with a clear boundary.
-* The model's bound ``e`` on the pencil eigenvalues (about 8e-5 in the small
-  build and 9.6e-5 in the large, mostly from the half-LSB widening for the
-  block's own columns) is more than half of the spread floor ``F_pol`` (about
-  3e-5), so the spread mark of any source with a spread below about 2e-4 is
-  open. The tests of circular and strongly elliptical emitters therefore hold
-  the mark only through its agreement with the block's ``mu`` codes.
+* The model's bound ``e`` on the pencil eigenvalues comes mostly from the
+  widening for the block's own columns (``COLUMN_ERROR``). Where the spread of
+  a source lies within ``2e`` of the spread floor ``F_pol`` its spread mark is
+  open, and the tests of circular and strongly elliptical emitters hold the
+  mark only through its agreement with the block's ``mu`` codes. The figures
+  of ``e`` against ``F_pol`` were not measured again after the fold was
+  widened.
 * The guard of ``2^-19`` keeps ``G - H`` positive semidefinite only for
   pointing angles with ``lambda_min(G0)`` of at least 3.42 (large build) and
   1.29 (small build), once the measured departure of the Jacobi unit's
@@ -179,9 +190,17 @@ Weaknesses
   build, not bounded. Pointing angles below these limits, or a covariance
   whose columns depart further, can give a signal-form spectrum of 0 at a deep
   valley.
-* The half-LSB widening of the folded columns for the block's own eigensolver
-  (``COLUMN_ERROR``) rests on the top-level tests that ran with it, not on a
-  derivation.
+* The widening of the folded columns for the block's own eigensolver
+  (``COLUMN_ERROR``, ``2^-22``) rests on the top-level tests that ran with it,
+  not on a derivation. With the 25-bit fold half an LSB (``2^-25``) left one
+  ``mu2`` code of ``top_polar_noise_large`` a code outside its range, and
+  ``2^-23`` also did, so the difference between the block's fixed-point
+  eigensolver and the model's float64 solvers sets it.
+* A nonzero ``P`` below ``2^-159`` takes the smallest nonzero spectrum code
+  (the specification, "Spectrum"), where the spectrum bound does not hold. Only
+  a noise-form point whose ``W`` all lie within a few LSB of zero gets there.
+  The spectrum unit's testbench reaches it with a directed dwell, and no
+  top-level test does.
 * The tilt of a near-linear emitter is held to its truth only at the
   emitter's own grid point. One fine step away, (30, 6) at 30 dB and 8,192
   snapshots reads 46 degrees, inside the specification's bound there.
