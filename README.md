@@ -49,7 +49,10 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
   subspace form, and two subspace banks.
 - Reduced-dimension polarization spectrum at one grid point per clock (one per
   two clocks in the small build), as a floating-point code that orders as an
-  unsigned integer, so deep valleys never tie at zero.
+  unsigned integer, so deep valleys never tie at zero. The subspace columns are
+  folded to 25 bits from a 26-bit eigenvector read, and the signal form's
+  guard against indefinite rounding is a derived 2^-19, so its floor under the
+  spectrum (about 2^-36) lies below the valleys of strong, long dwells.
 - A coarse, optional middle, and fine valley search with azimuth wrap, and a
   fixed-time merge that reports one emitter once (programmable separation,
   24 fine steps at reset).
@@ -91,10 +94,12 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| latency, large build, target configuration | 32,597 clocks with the re-centre pass at its reset sizes, identical over 200 random dwells and equal to the specification's formula; counts, sources and polarization states checked on the 184 that the model can call | at most 36,000, identical | `make test` (`long_large_latency`, `top_large_target`) |
+| latency, large build, target configuration | 32,597 clocks with the re-centre pass at its reset sizes, identical over 200 random dwells and equal to the specification's formula; counts, sources and polarization states of all 200 checked by the acceptance conditions | at most 36,000, identical | `make test` (`long_large_latency`, `top_large_target`) |
 | track dwells, large build, target configuration | 24,155 clocks, identical over 20 back-to-back track dwells of 4,096 snapshots and equal to the specification's formula; none lost, each seeded from the one before | identical, the specification's formula | `make test` (`top_track_back_to_back_large`) |
 | 20 back-to-back dwells of 8,192 snapshots, large build | no lost snapshot or record | none lost | `make test` (`long_large_back_to_back`) |
 | paper scenario, small build, 100 trials | 100 of 100 within one fine step of the float64 model; with the re-centre pass the float64 model reports a sidelobe in place of the emitter in none of them, against 12 without it (`dv/model/recentre_study.py`) | at least 98 | `make test` (`long_paper_accuracy`) |
+| spectrum floor, single emitters at 3 to 60 degrees elevation and four emitters at once, 25, 35 and 45 dB, 1,024 and 8,192 snapshots, both builds | every source within one fine step of the float64 model (30 results small, 38 large); the model's study puts all 132 emitters of each condition within one fine step (`dv/model/floor_study.py`) | within one fine step | `make test` (`top_floor_sweep`, `top_floor_sweep_large`) |
+| random top-level traffic, seeds 11 to 48 of both builds | 76 of 76 runs pass | every run passes | `make regress` |
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
 | polarization state, linear emitters at tilts 0 to 170 degrees, elevations 30 to 85 degrees and the zenith, both builds | every tilt within 1 degree of the emitter and within the specification's bound of the model | within the bound of the model | `make test` (`top_polar_tilts`, `top_polar_zenith` and their large versions) |
 | line and branch coverage of the RTL | 99.8% of lines (946 of 948) and 99.7% of branches (1,141 of 1,144), every unit at least 95.5%, `fg_polar` 98.1% and 97.2%, `fg_valley`, `fg_csr`, `fg_dma` and `fg_cov` 100%; all cover points of the test plan hit | 90% | `make coverage` |
@@ -102,7 +107,7 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
 | synthesis, whole large build, slow corner | 1,163,716 cells, 178,698 um^2, +7 ps by the estimate, -445 ps by netlist timing, on the RTL before the re-centre pass | 1,667 ps | `make synth-top` |
 | gate-level, synthesized large build | `top_large_target` passes on the netlist, and from unknown state every control output is known from the first clock after a reset of one or two clocks, on the RTL before the re-centre pass | passes | `make gl` |
-| layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +64.2 ps (`fg_dwell`, WC) and worst hold +15.9 ps (`fg_rank`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
+| layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +64.2 ps (`fg_dwell`, WC) and worst hold +16.0 ps (`fg_cov` and `fg_spec_n6`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
 | routed netlist equal to the RTL | all 14 layout units proved, the RTL against the synthesized netlist and that against the routed one (`fg_dma` and `fg_dwell` through their netlists without register copies) | every unit | `make pnr` (`make pnr-equiv`) |
 
 Cells, area and worst slack of every unit from `make pnr`: after its synthesis
@@ -120,13 +125,13 @@ row comes from a run of `make pnr UNIT=...` on the RTL as it stands.
 | `fg_dwell` | 24,878 | 3,416 | 30,949 | 3,806 | +64.2 | +55.0 | +423.5 | +30.0 |
 | `fg_valley` | 50,539 | 7,629 | 58,061 | 8,198 | +150.6 | +46.8 | +714.1 | +17.9 |
 | `fg_cov` | 107,448 | 15,754 | 123,144 | 16,296 | +112.8 | +49.4 | +534.4 | +16.0 |
-| `fg_rank` | 85,613 | 12,792 | 106,016 | 13,615 | +104.9 | +56.1 | +611.9 | +15.9 |
-| `fg_steer` | 72,277 | 10,953 | 78,038 | 11,327 | +91.0 | +40.0 | +635.3 | +18.9 |
-| `fg_polar` | 108,363 | 16,909 | 117,017 | 17,520 | +95.3 | +31.4 | +630.2 | +17.3 |
-| `fg_jacobi_n6` | 67,576 | 9,864 | 74,259 | 10,333 | +109.9 | +49.1 | +733.0 | +19.2 |
-| `fg_spec_n6` | 74,705 | 11,338 | 81,103 | 11,796 | +94.1 | +30.0 | +632.3 | +17.5 |
+| `fg_rank` | 102,568 | 15,237 | 125,355 | 16,334 | +118.1 | +48.9 | +733.9 | +17.4 |
+| `fg_steer` | 71,975 | 10,938 | 77,426 | 11,308 | +99.4 | +38.7 | +636.3 | +16.1 |
+| `fg_polar` | 109,511 | 17,071 | 117,472 | 17,658 | +92.5 | +32.6 | +642.7 | +16.3 |
+| `fg_jacobi_n6` | 67,002 | 9,825 | 73,597 | 10,279 | +95.8 | +50.0 | +756.9 | +21.0 |
+| `fg_spec_n6` | 86,121 | 13,096 | 93,797 | 13,634 | +72.0 | +25.0 | +605.3 | +16.0 |
 | `fg_jacobi_rot16` | 31,951 | 4,785 | 39,275 | 5,326 | +92.9 | +30.2 | +866.3 | +22.1 |
-| `fg_spec_wcol16` | 33,010 | 5,123 | 36,687 | 5,372 | +105.1 | +27.9 | +876.4 | +19.3 |
+| `fg_spec_wcol16` | 45,510 | 7,013 | 50,308 | 7,328 | +73.1 | +33.4 | +860.9 | +22.5 |
 
 `jacobi_n6` and `spec_n6` are the Jacobi and spectrum units at six elements,
 laid out in place of the full units (218,446 and 407,201 cells after
