@@ -1550,8 +1550,8 @@ spectrum codes within the spectrum bound.
 
 The block is held to the model within the model's bounds: the eigenvalue bound
 for ``q`` and ``q_c``, and for codes the spectrum bound, widened for folded
-columns that differ by up to half an LSB, because the block's columns come from
-its own eigensolver. A count is open when moving every eigenvalue field by the
+columns that differ by up to ``2^-22`` in each value, because the block's
+columns come from its own fixed-point eigensolver. A count is open when moving every eigenvalue field by the
 bound changes ``q`` or ``q_c``, and two columns on either side of ``r`` may swap
 when their eigenvalues are within twice the bound. Each such count and order
 gives a subspace of its own, with its own code range at every point. Rather
@@ -1578,7 +1578,9 @@ its ``r``.
 * A zero, dead or det G low record has ``M = 0`` and ``r = 0``, and a track
   dwell with ``C = 0`` has ``M = 0``.
 * Every reported source meets the bounds of "Polarization state" at its own
-  point, and the fields of the sources beyond ``M`` are zero.
+  point, with the reference of either the converged subspace or that of a
+  float64 Jacobi solver at the dwell's sweep count, and the fields of the
+  sources beyond ``M`` are zero.
 
 The plan can place a fine window on any coarse point that can be a valley and
 that fewer than ``M_MAX`` certain coarse valleys lie certainly below, or with
