@@ -562,7 +562,7 @@ failed against the float64 model, and is kept here in the same form.
      - severity
      - fix
      - covered by
-   * - S1
+   * - D1
      - Large build, reset thresholds, four emitters, 25 dB and 1,024
        snapshots. The signal form's guard of ``2^-13`` put a floor of about
        ``2^-24`` under ``P``, above the float64 valley of the emitter at
