@@ -44,7 +44,7 @@ Formal
 Mutants that survive
 --------------------
 
-Five of the 56 rows of the mutation table are not caught by a test.
+Six of the 62 rows of the mutation table are not caught by a test.
 ``rtl/steer/fg_steer.sv:221`` and ``rtl/valley/fg_valley_list.sv:46`` are
 proved equivalent by ``dv/mutants/equiv/run_equiv.py``, which runs outside CI
 (``dv/mutants/survivors.txt``). The second ties low the first valid bit of the

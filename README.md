@@ -102,8 +102,8 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | random top-level traffic, seeds 11 to 48 of both builds | 76 of 76 runs pass | every run passes | `make regress` |
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
 | polarization state, linear emitters at tilts 0 to 170 degrees, elevations 30 to 85 degrees and the zenith, both builds | every tilt within 1 degree of the emitter and within the specification's bound of the model | within the bound of the model | `make test` (`top_polar_tilts`, `top_polar_zenith` and their large versions) |
-| line and branch coverage of the RTL | 99.8% of lines (946 of 948) and 99.7% of branches (1,141 of 1,144), every unit at least 95.5%, `fg_polar` 98.1% and 97.2%, `fg_valley`, `fg_csr`, `fg_dma` and `fg_cov` 100%; all cover points of the test plan hit | 90% | `make coverage` |
-| mutants | 51 of 56 caught, two proved equivalent and one shown equivalent by identical elaborated netlists (all outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
+| line and branch coverage of the RTL | 99.7% of lines (946 of 949) and 99.7% of branches (1,141 of 1,144), every unit at least 95.5%, `fg_polar` 98.1% and 97.2%, `fg_rank` 99.1% of lines, `fg_valley`, `fg_csr`, `fg_dma`, `fg_cov` and `fg_spec` 100%; all cover points of the test plan hit | 90% | `make coverage` |
+| mutants | 56 of 62 caught, two proved equivalent and two shown equivalent by identical netlists (all outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
 | formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
 | synthesis, whole large build, slow corner | 1,163,716 cells, 178,698 um^2, +7 ps by the estimate, -445 ps by netlist timing, on the RTL before the re-centre pass | 1,667 ps | `make synth-top` |
 | gate-level, synthesized large build | `top_large_target` passes on the netlist, and from unknown state every control output is known from the first clock after a reset of one or two clocks, on the RTL before the re-centre pass | passes | `make gl` |
@@ -151,19 +151,19 @@ and that a queued head starts or is rejected on time. At the design size the
 queue properties are a bounded check of depth 8.
 
 This is release 1.0 with the polarization state of each source, the
-covariance export, track mode and the re-centre pass added. `make ci` passed
-through `.ci/run` on a clean clone of the code of this release. Later commits
-change documents, and share one helper between two window functions of the
-reference model, after which the model's self-test and four top-level tests
-were run and pass. It runs lint and elab first, then formal, mutants,
-test and coverage side by side: lint 14 s, elab 1 s, formal 121 s (9 of 9),
-mutants 92 s, coverage 1,038 s and test 1,387 s (296 passed, 0 failed, one
-listed known failure), 23 minutes in all on eight cores. `make pnr` was run
-on every layout unit that the re-centre pass or its wider grid profile
-changed (`fg_valley`, `fg_csr`, `fg_dwell`, `fg_cov`, `fg_rank`,
-`jacobi_n6`) and earlier on the others, and passes for each, all on the RTL
-as it stands. `make synth-top` and `make gl` were run on the RTL before the
-re-centre pass.
+covariance export, track mode, the re-centre pass and the wider fold of the
+subspace columns added. The top-level tests check the counts, sources and
+polarization states of every result after the run by the acceptance
+conditions of the reference model, on the block's own record. `make ci`
+passed through `.ci/run` on a clean clone of the code of this release, and
+later commits change documents only. It runs lint and elab first, then formal,
+mutants, test and coverage side by side: lint 18 s, elab 2 s, formal 135 s
+(9 of 9), mutants 77 s, test 757 s (302 passed, 0 failed, no listed known
+failure) and coverage 766 s, 13 minutes in all on eight cores. `make pnr` was
+run on every layout unit that the wider fold changed (`jacobi_rot16`,
+`jacobi_n6`, `fg_rank`, `spec_n6`, `spec_wcol16`, `fg_polar`, `fg_steer`) and
+earlier on the others, and passes for each, all on the RTL as it stands.
+`make gl` was run on the RTL before the re-centre pass.
 
 The known issues, including checks not run yet, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
