@@ -20,7 +20,7 @@ the test's work folder together with the snapshot stimulus and the expected
 records. The testbench reads the folder from ``+work=``. The generators call
 the reference model in ``dv/model`` for every expected record, so no expected
 value comes from the design. ``gen_registers.py``, ``gen_dwells.py``,
-``gen_emitters.py``, ``gen_ring.py``, ``gen_handoff.py``, ``gen_commits.py``, ``gen_polar.py``, ``gen_track.py``, ``gen_recentre.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
+``gen_emitters.py``, ``gen_ring.py``, ``gen_handoff.py``, ``gen_commits.py``, ``gen_polar.py``, ``gen_track.py``, ``gen_recentre.py``, ``gen_floor.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
 the name of the work folder, which the test runner sets to the test name.
 
 Components
@@ -630,6 +630,8 @@ fine step from its direction) is held to the acceptance conditions only.
      - two emitters one fine step beyond the merge separation (both reported) and one step inside it (one reported)
    * - ``top_reset_thresholds``, ``top_reset_thresholds_large``
      - automatic count with ``NOISE_FLOOR``, ``DEPTH_THRESH`` and ``MERGE_SEP`` at their reset values
+   * - ``top_floor_sweep``, ``top_floor_sweep_large``
+     - single emitters at 3 to 60 degrees elevation and, in the large build, the four emitters of ``top_reset_thresholds_large``, at 25, 35 and 45 dB with 1,024 and 8,192 snapshots, every source held to the float64 model within one fine step whatever record the block reports
    * - ``top_cal_pps_running``, ``top_cal_late_head``, ``top_cal_commit_race``
      - calibration sets around a PPS load inside a running dwell, a late head with the next descriptor on the loaded beat, and a commit a few clocks before and after a dwell's first beat
    * - ``top_zenith_two_windows``
