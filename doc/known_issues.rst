@@ -85,11 +85,18 @@ Layout and equivalence
   run.
 * The register-file macros have a typical-corner Liberty only, so paths
   through them are timed at typical conditions at both corners.
-* Synthesis's netlist timing of the whole large build reads -445 ps (``make
-  synth-top``), on the operand select of a multiplier in the polarization
-  unit's setup stage, whose select lines drive 36 to 38 pins unbuffered. The
-  units' layouts close their own such paths (``fg_polar`` +95.3 ps), but the
-  block as a whole is not timed after layout.
+* The whole large build misses the clock in synthesis (``make synth-top``):
+  by 25 ps by the estimate and by 459 ps by netlist timing. The estimate's
+  path runs from the steering register of one W column of the spectrum unit
+  into a W multiplier of another column. Each column holds its own copy, but
+  synthesis merges the equal registers of the eight columns, and their fanout
+  grew with the 25-bit fold's wider W products (+7 ps before). The netlist
+  path runs from the bypass flag of one Jacobi vectoring stage, which every
+  rotation unit reads, through nets that layout would buffer. The units'
+  layouts close their own paths (``fg_spec_wcol16`` +73.1 ps and
+  ``fg_jacobi_rot16`` +92.9 ps at the large build's widths), but the block
+  as a whole is not timed after layout, and keeping the column copies apart
+  in synthesis was not tried.
 
 Weaknesses
 ----------

@@ -208,15 +208,19 @@ machine.
      - 62
 
 The whole large build (``make synth-top``) on the RTL as it stands has
-1,163,716 cells, 227,681 of them registers, and 178,698 square micrometres of
-cell area, macros included. It meets the clock with 7 ps by the estimate,
-and the netlist timing reads -445 ps. The latest path by the estimate runs
-from a column register of the spectrum unit's W bank into the partial
-products of a W multiplier. The latest netlist path runs from the step
-counter of the polarization unit's setup stage through the operand select of
-its split multiplier, whose select lines drive 36 to 38 pins before layout
-buffers them. The run took 41 minutes on three threads, with other jobs
-sharing the machine. At the release the whole build had 1,027,051 cells.
+1,366,409 cells, 248,318 of them registers, and 205,685 square micrometres of
+cell area, macros included. It misses the clock by 25 ps by the estimate,
+and the netlist timing reads -459 ps. The latest path by the estimate runs
+from a steering register of one W column of the spectrum unit into the
+partial products of a W multiplier of another column. Each column holds its
+own copy of the steering terms, but synthesis merges the equal registers of
+the eight columns, so one register drives the multipliers of several columns.
+The latest netlist path runs from the bypass flag of one Jacobi rotation
+unit's vectoring stage, which every unit reads, into the rotation stage of
+another, through nets that layout would buffer. The run took 19 minutes on
+four threads, with other jobs sharing the machine. Before the folded columns
+were widened to 25 bits the whole build had 1,163,716 cells, +7 ps by the
+estimate and -445 ps by netlist timing, and at the release 1,027,051 cells.
 
 Paths near the limit
 --------------------

@@ -105,7 +105,7 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | line and branch coverage of the RTL | 99.7% of lines (946 of 949) and 99.7% of branches (1,141 of 1,144), every unit at least 95.5%, `fg_polar` 98.1% and 97.2%, `fg_rank` 99.1% of lines, `fg_valley`, `fg_csr`, `fg_dma`, `fg_cov` and `fg_spec` 100%; all cover points of the test plan hit | 90% | `make coverage` |
 | mutants | 56 of 62 caught, two proved equivalent and two shown equivalent by identical netlists (all outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
 | formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
-| synthesis, whole large build, slow corner | 1,163,716 cells, 178,698 um^2, +7 ps by the estimate, -445 ps by netlist timing, on the RTL before the re-centre pass | 1,667 ps | `make synth-top` |
+| synthesis, whole large build, slow corner | 1,366,409 cells, 205,685 um^2, -25 ps by the estimate (a W column's steering register that synthesis merges across columns) and -459 ps by netlist timing (a Jacobi bypass flag read by every rotation unit, before layout buffers it); listed in the known issues | 1,667 ps | `make synth-top` |
 | gate-level, synthesized large build | `top_large_target` passes on the netlist, and from unknown state every control output is known from the first clock after a reset of one or two clocks, on the RTL before the re-centre pass | passes | `make gl` |
 | layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +64.2 ps (`fg_dwell`, WC) and worst hold +16.0 ps (`fg_cov` and `fg_spec_n6`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
 | routed netlist equal to the RTL | all 14 layout units proved, the RTL against the synthesized netlist and that against the routed one (`fg_dma` and `fg_dwell` through their netlists without register copies) | every unit | `make pnr` (`make pnr-equiv`) |
