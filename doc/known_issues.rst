@@ -122,10 +122,10 @@ Weaknesses
 * Most random search dwells report no source, so most random track dwells see
   an empty table, and a track seeded from a track is reached mainly by the
   directed tests.
-* The polarization unit forms its whitening factor in stage B, not in stage A
- . It is ready 46 clocks after the stage B
-  start, 171 clocks (small) and 180 (large) before a track dwell with windows
-  of three points needs it, and an assertion checks it on every dwell.
+* The polarization unit forms its whitening factor in stage B, not in stage
+  A. It is ready 46 clocks after the stage B start, 171 clocks (small) and 180
+  (large) before a track dwell with windows of three points needs it, and an
+  assertion checks it on every dwell.
 * Near the array plane the spectrum is long in elevation, and with the
   dipoles at 45 degrees to the radius its valley is skewed, so the fine window
   on a coarse valley can end short of the emitter. The re-centre pass follows
