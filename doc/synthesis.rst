@@ -384,10 +384,10 @@ clocks per second on a shared machine.
 generator, testbench and model checks of the RTL run and the port checker
 bound to ``fg_doa_large``. The unit checkers are left out, because they read
 signals that synthesis removes. The dwell of 1,024 snapshots, four sources and
-six sweeps on the target grid is checked in full in 34,296 clocks. On the
-netlist of the RTL as it stands (1,163,694 standard cells and 22 register
-files) it passed in 405 s (84 clocks per second), and both reset runs of
-``make gl-reset`` passed in 11 s.
+six sweeps on the target grid is checked in full. On the netlist of the RTL
+as it stands (1,366,387 standard cells and 22 register files) it passed in
+138 s over 37,022 clocks (268 clocks per second), and both reset runs of
+``make gl-reset`` passed in 3 s.
 
 ``make gl-reset`` starts the netlist with every register and register-file
 word unknown, holds ``rst_ni`` low for one clock, and in a second run for two,

@@ -106,7 +106,7 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | mutants | 56 of 62 caught, two proved equivalent and two shown equivalent by identical netlists (all outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
 | formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
 | synthesis, whole large build, slow corner | 1,366,409 cells, 205,685 um^2, -25 ps by the estimate (a W column's steering register that synthesis merges across columns) and -459 ps by netlist timing (a Jacobi bypass flag read by every rotation unit, before layout buffers it); listed in the known issues | 1,667 ps | `make synth-top` |
-| gate-level, synthesized large build | `top_large_target` passes on the netlist, and from unknown state every control output is known from the first clock after a reset of one or two clocks, on the RTL before the re-centre pass | passes | `make gl` |
+| gate-level, synthesized large build | `top_large_target` passes on the netlist, and from unknown state every control output is known from the first clock after a reset of one or two clocks | passes | `make gl` |
 | layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +64.2 ps (`fg_dwell`, WC) and worst hold +16.0 ps (`fg_cov` and `fg_spec_n6`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
 | routed netlist equal to the RTL | all 14 layout units proved, the RTL against the synthesized netlist and that against the routed one (`fg_dma` and `fg_dwell` through their netlists without register copies) | every unit | `make pnr` (`make pnr-equiv`) |
 
@@ -163,7 +163,7 @@ failure) and coverage 766 s, 13 minutes in all on eight cores. `make pnr` was
 run on every layout unit that the wider fold changed (`jacobi_rot16`,
 `jacobi_n6`, `fg_rank`, `spec_n6`, `spec_wcol16`, `fg_polar`, `fg_steer`) and
 earlier on the others, and passes for each, all on the RTL as it stands.
-`make gl` was run on the RTL before the re-centre pass.
+`make synth-top` and `make gl` were run on the RTL as it stands.
 
 The known issues, including checks not run yet, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
