@@ -10,12 +10,6 @@ import scipy.ndimage
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fg_model as fm  # noqa: E402
 
-# Sweeps from which the specification's eigenvalue bound holds, and the fewest sweeps of the
-# model's float64 Jacobi schedule that meet it (the model's accuracy run).
-CONVERGED_SWEEPS = 6
-SCHEDULE_SWEEPS = {'small': 4, 'large': 5}
-
-
 @dataclass
 class Context:
     build: str
@@ -72,7 +66,7 @@ def subspace_variants(build, desc, thresh, a, jac, no_source):
 def result_context(build, dwell, cfg, a, jac):
     build = fm.BUILDS[build] if isinstance(build, str) else build
     desc = dwell.desc
-    sweeps_ok = desc.sweeps >= CONVERGED_SWEEPS
+    sweeps_ok = desc.sweeps >= fm.CONVERGED_SWEEPS
 
     # Below six sweeps the whole result follows the Jacobi solver at the dwell's sweep count.
     stage = a if sweeps_ok else jac
@@ -80,7 +74,7 @@ def result_context(build, dwell, cfg, a, jac):
         bool(stage.sub.flags & (1 << fm.FLAG_DETG_LOW))
     variants = subspace_variants(build, desc, cfg.thresh, stage, jac, no_source)
     return Context(build.name, cfg.grids[desc.profile], desc, cfg.thresh, variants, sweeps_ok,
-                   desc.sweeps >= SCHEDULE_SWEEPS[build.name])
+                   desc.sweeps >= fm.SCHEDULE_SWEEPS[build.name])
 
 
 # CODE RANGES

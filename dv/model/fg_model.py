@@ -2483,8 +2483,25 @@ def error_expected(dwell, kind, flag):
                     end_clock=dwell.end_clock, end_line=dwell.end_line)
 
 
+# Sweeps from which the eigenvalues meet the specification's bound, and the fewest sweeps
+# whose float64 Jacobi schedule meets it (the model's accuracy run). Below the latter a
+# result's polarization has no reference.
+CONVERGED_SWEEPS = 6
+SCHEDULE_SWEEPS = {'small': 4, 'large': 5}
+
 # Results of a case are searched in worker processes once there are this many of them.
 PARALLEL_RESULTS = 8
+
+
+def map_results(function, jobs):
+    """function of every job, in FG_MODEL_JOBS worker processes for a long case."""
+    if len(jobs) < PARALLEL_RESULTS:
+        return [function(job) for job in jobs]
+    workers = int(os.environ.get('FG_MODEL_JOBS', os.cpu_count() or 1))
+    context = multiprocessing.get_context('fork')
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, workers),
+                                                mp_context=context) as pool:
+        return list(pool.map(function, jobs))
 
 
 def _process_dwell(job):
@@ -2494,13 +2511,7 @@ def _process_dwell(job):
 
 def process_results(build, jobs):
     """process_result of every job, in worker processes for a long case."""
-    if len(jobs) < PARALLEL_RESULTS:
-        return [_process_dwell(job) for job in jobs]
-    workers = int(os.environ.get('FG_MODEL_JOBS', os.cpu_count() or 1))
-    context = multiprocessing.get_context('fork')
-    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, workers),
-                                                mp_context=context) as pool:
-        return list(pool.map(_process_dwell, jobs))
+    return map_results(_process_dwell, jobs)
 
 
 def run_case(build, beats, descriptors, cfg, events=(), timing=None, mode='ref', table=None,

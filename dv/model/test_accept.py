@@ -33,7 +33,7 @@ def model_record(build, dwell, cfg, seeds=None):
     grid = cfg.grids[desc.profile]
     a = fm.stage_a(build, dwell, cfg)
     jac = fm.stage_a(build, dwell, cfg, solver='jacobi')
-    stage = a if desc.sweeps >= fa.CONVERGED_SWEEPS else jac
+    stage = a if desc.sweeps >= fm.CONVERGED_SWEEPS else jac
     sub = stage.sub
     search = fm.run_search(build, grid, lambda az, el: fm.pcode(fm.spectrum(
         build, sub, desc.rho, az, el)), cfg.thresh.merge_sep, seeds=seeds)

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-import concurrent.futures
-import multiprocessing
 import os
 import pickle
 import sys
@@ -62,17 +60,6 @@ def result_problems(job):
     return found, missed, applied
 
 
-def check_all(jobs):
-    """result_problems of every job, in worker processes as the model runs its results."""
-    if len(jobs) < fm.PARALLEL_RESULTS:
-        return [result_problems(job) for job in jobs]
-    workers = int(os.environ.get('FG_MODEL_JOBS', os.cpu_count() or 1))
-    context = multiprocessing.get_context('fork')
-    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, workers),
-                                                mp_context=context) as pool:
-        return list(pool.map(result_problems, jobs))
-
-
 def check(work):
     with open(os.path.join(work, ft.CONTEXT_FILE), 'rb') as handle:
         saved = pickle.load(handle)
@@ -93,7 +80,7 @@ def check(work):
         earlier[seq] = record
     held = 0
     misses = []
-    for job, (found, missed, applied) in zip(jobs, check_all(jobs)):
+    for job, (found, missed, applied) in zip(jobs, fm.map_results(result_problems, jobs)):
         seq = job[2]['seq']
         problems += ['seq %d: %s' % (seq, text) for text in found]
         misses += ['seq %d: %s' % (seq, text) for text in missed]

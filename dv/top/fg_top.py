@@ -97,13 +97,6 @@ DUMP_BASE = 0x12_4000_0000
 EXPORT_BASE = 0x20_0000_0000
 EXPORT_STRIDE = 0x1000
 
-# Sweeps from which the eigenvalues meet the specification's bound.
-CONVERGED_SWEEPS = 6
-
-# Fewest sweeps whose float64 Jacobi schedule meets the eigenvalue bound (the model's
-# accuracy run). Below them a result's polarization has no reference.
-SCHEDULE_SWEEPS = {'small': 4, 'large': 5}
-
 
 def build_of(work):
     """Build of a test, from the name of its work folder."""
@@ -375,7 +368,7 @@ class TopTest:
             if record.kind == fm.CMPL_RESULT:
                 dwell = details[record.seq][0]
                 dwell_cfg = fm.config_of(cfg, dwell) if cfg is not None else None
-                if dwell.desc.sweeps < CONVERGED_SWEEPS and cfg is not None and \
+                if dwell.desc.sweeps < fm.CONVERGED_SWEEPS and cfg is not None and \
                         not record.refined:
                     # Below six sweeps the specification's eigenvalue bound does
                     # not hold, so the whole result is taken from the model run
@@ -729,7 +722,7 @@ def refine_result(build):
     """Hook of the model's run: a result below six sweeps follows the Jacobi solver before
     it updates the seed table."""
     def refine(record, dwell, cfg):
-        if dwell.desc.sweeps < CONVERGED_SWEEPS:
+        if dwell.desc.sweeps < fm.CONVERGED_SWEEPS:
             follow_jacobi(build, record, dwell, cfg)
             record.refined = True
     return refine

@@ -157,7 +157,7 @@ def check(build, sets, record, detail, probe, seeds, verbose):
     rules = fm.run_search(build, grid, lookup(codes, missing), cfg.thresh.merge_sep,
                           seeds=seeds.get(seq) if probe.track[seq] else None)
     # below six sweeps the record follows the model's Jacobi solver
-    ranked = jac.ranked if dwell.desc.sweeps < ft.CONVERGED_SWEEPS else a.ranked
+    ranked = jac.ranked if dwell.desc.sweeps < fm.CONVERGED_SWEEPS else a.ranked
     count = fm.report_count(dwell.desc, ranked, rules.fine, cfg.thresh.depth_thresh)
     expected = [(v.az, v.el, int(v.value)) for v in rules.fine[:count]]
     agree = expected == sources and not missing and not clashes
