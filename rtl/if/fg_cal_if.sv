@@ -1,4 +1,4 @@
-// Start announcement to ingest and the calibrated beats it returns.
+// Start announcement to ingest, and the coupled beats that reach the sequencer.
 interface fg_cal_if
   import fg_pkg::*;
 #(
@@ -6,14 +6,17 @@ interface fg_cal_if
 );
   logic                       start_ready;  // a dwell starts on a presented beat that matches
   logic [TIME_W-1:0]          start_time;
-  logic                       valid;  // calibrated beat, a fixed delay after snap.valid
+  logic                       valid;  // coupled beat, a fixed delay after snap.valid
   logic [N-1:0][SAMPLE_W-1:0] re;
   logic [N-1:0][SAMPLE_W-1:0] im;
-  logic                       saturated;
+  logic                       saturated;  // calibration or coupling saturated
 
   modport src(
-    input  start_ready,
-    input  start_time,
+    input start_ready,
+    input start_time
+  );
+
+  modport couple(
     output valid,
     output re,
     output im,

@@ -64,6 +64,10 @@ package fg_pkg;
   // PIPELINE
   localparam int unsigned INGEST_LATENCY = 4;  // beat on s_axis to snap.valid
   localparam int unsigned STEER_LATENCY = 32;  // point to steering terms
+  localparam int unsigned CAL_LATENCY = 7;  // presented beat to calibrated beat
+  localparam int unsigned COUPLE_LATENCY = 13;  // calibrated beat to coupled beat
+  localparam int unsigned COUPLE_READ_LATENCY = 2;  // coefficient read to read data
+  localparam int unsigned COUPLE_INDEX_W = $clog2(N_MAX * N_MAX);  // coefficient N m + n
   localparam int unsigned SPEC_SINGLE_W = 23;  // widest spectrum multiplier operand without digits
   localparam int unsigned SPEC_COLUMN_SINGLE_W = 25;  // the same for the W products of the columns
 
