@@ -278,6 +278,25 @@ the pending set in full and disarms it. A dwell therefore uses one complete set,
 old or new, even when software updates the set while dwells run back to back.
 Registers of the working set read back the working value.
 
+The coupling coefficients (see "Coupling correction") are armed by the same
+``CFG_COMMIT`` but are not copied. Software writes them straight into the
+pending coupling set, and the commit freezes that set instead. A start that
+applies an armed set claims the coupling set with it, and the coupling set is
+loaded into the active coupling set when that dwell's first beat reaches the
+correction. From the commit until that load, a write of a coupling
+coefficient is refused with SLVERR and changes nothing. A new calibration and
+a new coupling matrix therefore always reach the same dwell.
+
+A write of ``CFG_COMMIT`` with bit 1 set and bit 0 clear cancels: it disarms a
+commit that no start has claimed and leaves the pending set unapplied. A
+cancel with nothing armed, or after a start has claimed the set, has no
+effect, and the claimed coupling set is still loaded. A write with both bits
+set arms.
+
+``COUPLE_STATUS`` shows whether a commit is armed and whether a claimed
+coupling set is waiting for its load, and ``COUPLE_SEQ`` holds the sequence
+number of the dwell that last claimed a set.
+
 Record path
 ~~~~~~~~~~~
 
@@ -432,7 +451,7 @@ beats in the large build, two of 16 and 14 in the small).
 
 The export is decided in the clock in which stage A takes the dwell's
 covariance bank, the take, which comes ``T_front - 3`` clocks after the
-dwell's last beat on ``s_axis`` (26 clocks in both builds). The handoff of
+dwell's last beat on ``s_axis`` (39 clocks in both builds). The handoff of
 "Latency" follows three clocks later. A dwell that stage A refuses has no
 export. For a dwell that stage A takes and whose descriptor asked for an
 export, the export is written only when all of the following hold for the
@@ -703,7 +722,7 @@ register is ignored with OKAY. Fields not listed read as zero.
      - ``CFG_COMMIT``
      - RW
      - 0
-     - write ``[0]`` = 1: arm the working set; read ``[0]``: a set is pending
+     - write ``[0]`` = 1: arm the working set; write ``[1]`` = 1 with ``[0]`` = 0: cancel an unclaimed commit; read ``[0]``: a set is pending
    * - 0x08C
      - ``MERGE_SEP``
      - RW, set
@@ -834,6 +853,16 @@ register is ignored with OKAY. Fields not listed read as zero.
      - RW, set
      - 500
      - ``[15:0]`` lowest elevation of a determined polarization, in 0.01 degree (reset 5 degrees)
+   * - 0x0F8
+     - ``COUPLE_STATUS``
+     - RO
+     - 0
+     - ``[0]`` a commit is armed, ``[1]`` a claimed coupling set is not yet loaded, ``[2]`` coupling writes are refused (``[0]`` or ``[1]``), ``[8]`` a start has claimed a set since reset
+   * - 0x0FC
+     - ``COUPLE_SEQ``
+     - RO
+     - 0
+     - sequence number of the dwell that last claimed a set
    * - 0x100 + 0x20p
      - ``AZ_START[p]``
      - RW, set
@@ -894,10 +923,23 @@ register is ignored with OKAY. Fields not listed read as zero.
      - RW, set
      - 0
      - ``[17:0]`` imaginary part
+   * - 0x800 + 8(N m + n)
+     - ``COUPLE_RE[m][n]``
+     - RW, coupling
+     - 0x10000 for ``m = n``, else 0
+     - ``[17:0]`` real part of ``c_mn``, pending set
+   * - 0x804 + 8(N m + n)
+     - ``COUPLE_IM[m][n]``
+     - RW, coupling
+     - 0
+     - ``[17:0]`` imaginary part of ``c_mn``, pending set
 
 Access ``RC`` reads the counter, and a write of any value clears it. Counters
-wrap at 2^32. "set" marks a register of the configuration set. Addresses of the
-elements beyond ``K`` or ``N`` in the small build are unmapped.
+wrap at 2^32. "set" marks a register of the configuration set, and "coupling"
+one of the pending coupling set. Addresses of the elements beyond ``K`` or
+``N`` in the small build are unmapped. The coupling window fills 0x800 to
+0xFFF in the large build. In the small build it ends at 0xB1F, and reads and
+writes from 0xB20 to 0xFFF get SLVERR.
 
 Records
 -------
@@ -1045,8 +1087,9 @@ codes are still reported.
      - a track dwell found the seed table empty
 
 The gap and overrange flags look at every accepted beat from the dwell's first
-snapshot to its last, taken or not, including a saturation in calibration. The
-dead-channel test looks at the beats that the dwell takes.
+snapshot to its last, taken or not, including a saturation in calibration or
+in the coupling correction. The dead-channel test looks at the received
+samples of the beats that the dwell takes.
 
 Late, overrun and profile records carry the sequence number, dwell ID, flags,
 ``L`` and the start time. An overrun record also carries the end time. Their
@@ -1094,7 +1137,55 @@ Every beat of a dwell, taken or not, is calibrated with the coefficients of
 that dwell's configuration set, so a committed set takes effect exactly at the
 first beat of the next dwell that starts. Beats between dwells use the set of
 the last dwell started. The dead-channel test looks at the received samples,
-before calibration.
+before calibration and coupling correction.
+
+Coupling correction
+~~~~~~~~~~~~~~~~~~~
+
+The elements of a compact circular array couple, so each channel carries part
+of its neighbours' fields. The calibrated beat ``x`` is corrected by a full
+complex ``N x N`` matrix ``C`` before the transform, ``x' = C x``. Calibration
+undoes the receivers and coupling acts between the antennas, so calibration
+comes first.
+
+The coefficient ``c_mn = cr + j ci`` is held in ``COUPLE_RE[m][n]`` and
+``COUPLE_IM[m][n]``, two signed 18-bit values with 16 fraction bits. With the
+calibrated values ``re_n`` and ``im_n`` of the beat, output channel ``m`` is
+
+* ``re'_m = sat16(floor((sum_n (cr_mn re_n - ci_mn im_n) + 2^15) / 2^16))``;
+* ``im'_m = sat16(floor((sum_n (cr_mn im_n + ci_mn re_n) + 2^15) / 2^16))``,
+
+with exact products and sums over ``n = 0 .. N-1`` and the rounding and
+``sat16`` of calibration. A beat on which either part of any output channel
+saturates counts as overrange, as a calibration saturation does. The
+transform uses ``re'`` and ``im'`` as ``Re x`` and ``Im x``, so the
+covariance, its exponent, the export and every later result are those of the
+corrected beats. The reset set is the identity (``COUPLE_RE[m][m] = 1.0``,
+every other coefficient 0), which passes every beat unchanged.
+
+The correction holds two sets. Software writes the pending set, and reads of
+the window return it. The beats use the active set. When the first beat of a
+dwell whose start claimed a set reaches the correction, the active set is
+loaded from the pending set in one clock, and that beat and every later one
+use it until the next load. Every beat of a dwell therefore uses one complete
+set, and beats between dwells use the set of the last load.
+
+Counted from the clock ``a`` in which a dwell's first beat is accepted on
+``s_axis``, the dwell starts in ``a + 4``, the first beat reaches the
+correction and the set is loaded at the end of ``a + 11``, and the freeze
+ends at the end of ``a + 12``. A coupling write that takes effect in
+``a + 12`` or earlier is refused, and one that takes effect in ``a + 13`` or
+later is accepted when no commit is armed then. A second commit before the
+load arms again and keeps the freeze. The refused writes left the pending
+set as it was, so a later start that claims it loads the same coefficients
+once more.
+
+A coupling write takes effect, or is refused, at the end of the clock after
+the later of its handshakes, as any register write does, and its response
+comes one clock later. A read of the window answers ``COUPLE_READ_LATENCY``
+(2) clocks later than a read of another register. The correction adds
+``COUPLE_LATENCY = 13`` clocks to the front end in both builds, whatever the
+set, so no latency depends on it.
 
 Real-valued transform and covariance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1804,9 +1895,9 @@ count ``S`` and its grid profile:
      - span
      - clocks
    * - ``T_front``
-     - last beat to the covariance handoff (ingest 4, calibration 7, dwell 1,
-       transform 2, covariance ``11 + ceil(log2 N)``)
-     - 29 in both builds
+     - last beat to the covariance handoff (ingest 4, calibration 7, coupling
+       13, dwell 1, transform 2, covariance ``11 + ceil(log2 N)``)
+     - 42 in both builds
    * - ``T_A``
      - handoff to the start of stage B (Jacobi, then ranking)
      - ``N(N+1)/2 + S (N-1)(N+98) + 1 + 72K + 78``
@@ -1843,10 +1934,10 @@ of its fine windows, so for a track dwell
 In the large build's target configuration (six sweeps, azimuth 0 to 358 degrees
 and elevation 0 to 90 degrees at 2 degrees, six 41x41 fine windows, no middle
 pass, the re-centre pass at its reset size of 63 x 7) this gives
-``T_front = 29``, ``T_A = 11,051``, ``T_R = 2,727`` and ``T_B = 21,516``, so
-``T = 32,597`` clocks. A track dwell of the same configuration has
-``T_B = 13,074`` and ``T = 24,155``. With the re-centre pass off the same
-configuration gives ``T = 29,870``, and a track dwell ``T = 21,428``. ``LATENCY`` reads ``T`` for the most recent result. No
+``T_front = 42``, ``T_A = 11,051``, ``T_R = 2,727`` and ``T_B = 21,516``, so
+``T = 32,610`` clocks. A track dwell of the same configuration has
+``T_B = 13,074`` and ``T = 24,168``. With the re-centre pass off the same
+configuration gives ``T = 29,883``, and a track dwell ``T = 21,441``. ``LATENCY`` reads ``T`` for the most recent result. No
 stage ever waits: a handoff that finds the next stage busy ends the dwell with
 an overrun record. Late, overrun and profile records are not at a fixed
 latency from their dwell's beats. Their commit clocks are given under "Error
@@ -1950,7 +2041,15 @@ Events that meet
    * - a counter read and its increment
      - the read returns the value before the increment
    * - ``CFG_COMMIT`` and a dwell start
-     - the dwell uses the set that was pending before the write; the new set waits for the next start
+     - the dwell uses the set that was pending before the write and claims that coupling set; the new set waits for the next start
+   * - a ``CFG_COMMIT`` cancel and a dwell start
+     - the start claims the armed set; the cancel finds nothing armed
+   * - ``CFG_COMMIT`` and a claimed coupling set not yet loaded
+     - the commit arms; the claimed set is loaded as planned, and writes stay refused until a start claims the new commit and its set is loaded
+   * - a coupling write and a ``CFG_COMMIT``
+     - writes take effect one at a time in the order of their handshakes, so a coupling write before the commit is in the armed set and one after it is refused
+   * - a coupling write and the load of a claimed set
+     - the write is refused; the first write accepted takes effect in the clock after the freeze ends
    * - a counter write (clear) and its event
      - the counter reads as the event's count, usually 1
    * - ``PPS_ARM`` written with both bits set
