@@ -547,6 +547,47 @@ and the specification as it stood after track mode.
        commits that make a queued profile invalid before its start);
        ``csr_small_all``, ``csr_large_all``
 
+Review of the coupling correction
+---------------------------------
+
+The plan of the coupling correction was reviewed in the same way, by one
+reviewer with the requirements, the plan and the specification as it stood
+after the re-centred fine windows. The label K1 keeps the review's case apart
+from the C rows above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - K1
+     - Software loads a new calibration with ``CFG_COMMIT`` at clock t and a
+       separate coupling commit at t + 40. With back-to-back dwells of 64
+       snapshots a start falls every 256 clocks, so about one update in six
+       is split, and one dwell runs with the new calibration and the old
+       coupling matrix with nothing in its record to say so.
+     - medium
+     - One ``CFG_COMMIT`` arms both. The coupling set is not copied: writes
+       to it are refused with SLVERR from the commit until the claimed set
+       is loaded at the dwell's first beat in ``fg_couple``. A cancel bit
+       disarms an unclaimed commit, and ``COUPLE_STATUS`` and ``COUPLE_SEQ``
+       show the state and the dwell that last claimed a set.
+     - ``top_couple_commit_boundary``, ``top_couple_commit_running``,
+       ``top_couple_frozen_writes``, ``top_couple_cancel``,
+       ``top_couple_profile_start`` and ``top_couple_alternate``, each with
+       its ``_large`` version
+
+The reviewer also recomputed, and found sound, the target configuration's
+latency with the longer front end, the back-to-back spacings of search and
+track dwells, the multiplier count and storage of ``fg_couple``, the register
+window in the 12-bit map, the claim and load rules across back-to-back
+dwells, a profile record start, a cancel and a reset, the exact identity set,
+and the overrange flag of a saturating correction.
+
 Found in simulation
 -------------------
 
