@@ -6,11 +6,13 @@ UNIT       ?= rvt
 # A unit past 40,000 cells is laid out as a reduced wrapper; PNR_SOURCE_<unit>
 # names the folder of its RTL where that differs from the unit's name.
 PNR_UNITS  := rvt csr dma ingest dwell valley cov rank steer jacobi_n6 spec_n6 \
-	jacobi_rot16 spec_wcol16 polar
+	jacobi_rot16 spec_wcol16 polar couple_n6 couple_ch16
 PNR_SOURCE_jacobi_n6    := jacobi
 PNR_SOURCE_spec_n6      := spec
 PNR_SOURCE_jacobi_rot16 := jacobi
 PNR_SOURCE_spec_wcol16  := spec
+PNR_SOURCE_couple_n6    := couple
+PNR_SOURCE_couple_ch16  := couple
 PNR_SRC     = $(or $(PNR_SOURCE_$(UNIT)),$(UNIT))
 # Units synthesized for layout with every register paired to one of the RTL,
 # because the equivalence proof gave no answer on registers that synthesis

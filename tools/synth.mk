@@ -4,7 +4,7 @@ SYNTH_SAVED_GOAL := $(.DEFAULT_GOAL)
 
 BUILD_DIR     ?= build
 SYNTH_DIR     := $(BUILD_DIR)/syn
-SYNTH_UNITS   := ingest dwell rvt cov jacobi rank steer spec polar valley dma csr
+SYNTH_UNITS   := ingest couple dwell rvt cov jacobi rank steer spec polar valley dma csr
 SYNTH_SDC     := syn/fg_doa.sdc
 SYNTH_SCRIPT  := tools/synth.tcl
 SYNTH_THREADS ?= 4
