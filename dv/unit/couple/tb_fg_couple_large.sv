@@ -1,0 +1,4 @@
+// Coupling correction testbench at the large build's size.
+module tb_fg_couple_large;
+  tb_fg_couple #(.N(16)) tb ();
+endmodule
