@@ -436,12 +436,12 @@ module tb_fg_couple
   endtask
 
   task automatic case_random();
-    for (int round = 0; round < 10; round++) begin
+    for (int round = 0; round < 16; round++) begin
       int coef_width = (round % 3 == 0) ? COEF_W : $urandom_range(8, COEF_W);
       write_set(coef_width);
       stage_beat(1'b1, SAMPLE_W);
       step();
-      traffic(400, 30, 10, 20, coef_width, (round % 2 == 0) ? SAMPLE_W : $urandom_range(4, 16));
+      traffic(1000, 30, 10, 20, coef_width, (round % 2 == 0) ? SAMPLE_W : $urandom_range(4, 16));
     end
     drain();
   endtask
