@@ -6,6 +6,8 @@ interface fg_cfg_if
   dwell_cfg_t            active_set;  // set of the dwell last started
   logic [PROFILES-1:0]   next_profile_ok;  // profiles of next_set that pass the profile check
   logic                  apply;  // pulse from the dwell sequencer at each dwell start
+  logic [SEQ_W-1:0]      start_seq;  // sequence number of the dwell starting now
+  logic                  set_armed;  // a start now applies the pending set and claims coupling
   logic [31:0]           cycle;  // free-running clock count
   logic                  ring_enable;
   logic [AXI_ADDR_W-1:0] ring_base;
@@ -21,6 +23,8 @@ interface fg_cfg_if
     output active_set,
     output next_profile_ok,
     input  apply,
+    input  start_seq,
+    output set_armed,
     output cycle,
     output ring_enable,
     output ring_base,
@@ -37,6 +41,8 @@ interface fg_cfg_if
     input  active_set,
     input  next_profile_ok,
     output apply,
+    output start_seq,
+    input  set_armed,
     input  cycle,
     input  ring_enable,
     input  ring_base,
@@ -53,6 +59,8 @@ interface fg_cfg_if
     input active_set,
     input next_profile_ok,
     input apply,
+    input start_seq,
+    input set_armed,
     input cycle,
     input ring_enable,
     input ring_base,
