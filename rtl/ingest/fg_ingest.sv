@@ -14,6 +14,7 @@ module fg_ingest
         fg_cfg_if.reader             cfg,
         fg_snap_if.src               snap,
         fg_cal_if.src                cal,
+        fg_beat_if.src               beat,
         fg_stat_if.ingest            stat
 );
 
@@ -25,7 +26,6 @@ module fg_ingest
   localparam int unsigned HOLD_W = $clog2(BEAT_SPACING);
 
   localparam int unsigned LATE_CHECK_DEPTH = 3;
-  localparam int unsigned CAL_LATENCY = 7;  // snap.valid to cal.valid
 
   // The dwell sequencer retires late descriptors three clocks after
   // snap.next_time moves, so a beat must stay inside at least that long.
@@ -211,9 +211,11 @@ module fg_ingest
   // of cfg.next_set, and later products the set that cfg.active_set holds
   // from the next clock on.
   logic                     switch_now;
+  logic                     claim_now;  // the start applies an armed commit
   logic [N-1:0][COEF_W-1:0] switch_real;
 
   assign switch_now = out_tag_q.valid & cal.start_ready & (out_tag_q.stamp == cal.start_time);
+  assign claim_now  = switch_now & cfg.set_armed;
 
   always_comb begin
     for (int n = 0; n < N; n++) begin
@@ -233,11 +235,24 @@ module fg_ingest
     .apply_i    (switch_now),
     .set_real_i (switch_real),
     .coef_i     (cfg.active_set.cal[N-1:0]),
-    .valid_o    (cal.valid),
-    .re_o       (cal.re),
-    .im_o       (cal.im),
-    .saturated_o(cal.saturated)
+    .valid_o    (beat.valid),
+    .re_o       (beat.re),
+    .im_o       (beat.im),
+    .saturated_o(beat.saturated)
   );
+
+  // COUPLING LOAD MARK
+  logic [CAL_LATENCY-1:0] claim_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      claim_q <= '0;
+    end else begin
+      claim_q <= {claim_q[CAL_LATENCY-2:0], claim_now};
+    end
+  end
+
+  assign beat.load = claim_q[CAL_LATENCY-1];
 
   assign time_port.armed = armed_q;
   assign time_port.now   = counter_q;

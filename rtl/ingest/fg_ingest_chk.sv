@@ -22,7 +22,10 @@ module fg_ingest_chk
   input logic              snap_rate_drop,
   input logic              snap_time_load,
   input logic              cal_switch,
-  input logic              cfg_apply
+  input logic              cfg_apply,
+  input logic              set_armed,
+  input logic              beat_valid,
+  input logic              beat_load
 );
 
   localparam int unsigned SPACING = 4;
@@ -164,11 +167,31 @@ module fg_ingest_chk
   a_next_time :
   assert property (@(posedge clk_i) !rst_ni || !snap_valid || snap_stamp == next_seen_q);
 
+  // COUPLING LOAD
+  // The load mark rides on a calibrated beat and on nothing else.
+  a_load_on_beat :
+  assert property (@(posedge clk_i) !rst_ni || !beat_load || beat_valid);
+
 `ifndef FORMAL
   // The calibration switches on the beat on which the sequencer starts a
   // dwell, and on no other. The ingest proof leaves the start free.
   a_switch_on_start :
   assert property (@(posedge clk_i) !rst_ni || cal_switch == cfg_apply);
+
+  // A start that applies an armed commit marks its beat for the coupling
+  // load when that beat leaves the calibration, and no other start does.
+  logic [CAL_LATENCY-1:0] claim_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      claim_q <= '0;
+    end else begin
+      claim_q <= {claim_q[CAL_LATENCY-2:0], cfg_apply & set_armed};
+    end
+  end
+
+  a_load_after_claim :
+  assert property (@(posedge clk_i) !rst_ni || beat_load == claim_q[CAL_LATENCY-1]);
 `endif
 
 endmodule
@@ -194,5 +217,8 @@ bind fg_ingest fg_ingest_chk #(
   .snap_rate_drop(snap.rate_drop),
   .snap_time_load(snap.time_load),
   .cal_switch    (switch_now),
-  .cfg_apply     (cfg.apply)
+  .cfg_apply     (cfg.apply),
+  .set_armed     (cfg.set_armed),
+  .beat_valid    (beat.valid),
+  .beat_load     (beat.load)
 );
