@@ -26,7 +26,7 @@ module fg_dwell
   localparam int unsigned PART_W = SPLIT + DECIM_W;
   localparam int unsigned SPAN_W = COUNT_W + DECIM_W;
   localparam int unsigned MAG_W = SAMPLE_W + 1;
-  localparam int unsigned CAL_LATENCY = 7;  // snap.valid to cal.valid in ingest, take one later
+  localparam int unsigned MARK_DELAY = CAL_LATENCY + COUPLE_LATENCY;  // snap.valid to cal.valid
 
   // DESCRIPTOR LIMITS
   localparam int unsigned MIN_SNAPSHOTS = 64;
@@ -42,7 +42,7 @@ module fg_dwell
 
   typedef logic signed [SAMPLE_W-1:0] sample_t;
 
-  // Marks that travel with a beat through the calibration
+  // Marks that wait with a beat for its calibration and coupling correction
   typedef struct packed {
     logic take;
     logic first;
@@ -440,8 +440,11 @@ module fg_dwell
   end
 
   // CLOSING
-  // Everything but the calibration saturation is known at the last take. The
-  // context is parked here until that take leaves the calibration.
+  // Everything but the saturation of calibration and coupling is known at
+  // the last take. The context is parked here until that take leaves the
+  // coupling correction. The next dwell can start on the following beat, but
+  // its own last take is at least MIN_SNAPSHOTS beats later, long after this
+  // context has been read.
   ctx_t closing_ctx;
   ctx_t closing_q;
 
@@ -464,13 +467,14 @@ module fg_dwell
     end
   end
 
-  // CALIBRATION
-  // Ingest calibrates every presented beat. The head's start time and
-  // whether it can start are announced to it, and it switches to the set in
-  // cfg.next_set on the presented beat whose stamp matches, which is the beat
-  // of start_now. The marks of each beat wait here for its calibrated samples.
+  // CALIBRATION AND COUPLING
+  // Ingest calibrates every presented beat and the coupling correction
+  // follows. The head's start time and whether it can start are announced to
+  // ingest, and it switches to the set in cfg.next_set on the presented beat
+  // whose stamp matches, which is the beat of start_now. The marks of each
+  // beat wait here for its coupled samples.
   mark_t                      beat_mark;
-  mark_t [CAL_LATENCY-1:0]    mark_q;
+  mark_t [MARK_DELAY-1:0]     mark_q;
   logic                       cal_valid;
   mark_t                      cal_mark;
   logic [N-1:0][SAMPLE_W-1:0] cal_re;
@@ -489,14 +493,14 @@ module fg_dwell
     if (!rst_ni) begin
       mark_q <= '0;
     end else begin
-      mark_q <= {mark_q[CAL_LATENCY-2:0], beat_mark};
+      mark_q <= {mark_q[MARK_DELAY-2:0], beat_mark};
     end
   end
 
   assign cal.start_ready = start_ready;
   assign cal.start_time  = head_entry.desc.start_time;
   assign cal_valid       = cal.valid;
-  assign cal_mark        = mark_q[CAL_LATENCY-1];
+  assign cal_mark        = mark_q[MARK_DELAY-1];
   assign cal_re          = cal.re;
   assign cal_im          = cal.im;
   assign cal_saturated   = cal.saturated;
@@ -567,6 +571,7 @@ module fg_dwell
   assign push.level         = tail_q - drain_q;
   assign slot.alloc         = alloc_q;
   assign cfg.apply          = start_now;
+  assign cfg.start_seq      = head_entry.seq;
   assign take.valid         = take_valid_q;
   assign take.re            = take_re_q;
   assign take.im            = take_im_q;

@@ -105,7 +105,7 @@ module fg_dwell_chk
 
   // DWELL BOOKKEEPING
   // The stamps of a dwell are parked at its last take, because the next dwell
-  // can start before that take leaves the calibration.
+  // can start before that take leaves the coupling correction.
   logic [TIME_W-1:0] first_stamp_q;
   logic [TIME_W-1:0] closing_first_q;
   logic [TIME_W-1:0] closing_last_q;
@@ -231,9 +231,20 @@ module fg_dwell_chk
     !rst_ni || (take_valid == select_q[TAKE_LATENCY-1] && take_first == first_q[TAKE_LATENCY-1]
                 && take_last == last_q[TAKE_LATENCY-1]));
 
-  // Ingest returns every presented beat calibrated, one clock ahead of the take.
+  // Every presented beat returns calibrated and coupled, one clock ahead of
+  // the take.
   a_cal_aligned :
   assert property (@(posedge clk_i) !rst_ni || cal_valid == valid_q[TAKE_LATENCY-2]);
+
+  // The closing context has one place, so no last take may be marked while
+  // another still waits for its coupled beat.
+  logic [TAKE_LATENCY-1:0] lasts_waiting;
+
+  assign lasts_waiting = {last_q[TAKE_LATENCY-2:0], model_last};
+
+  a_one_closing :
+  assert property (@(posedge clk_i)
+    !rst_ni || (lasts_waiting & (lasts_waiting - 1'b1)) == '0);
 
   a_closed_with_last :
   assert property (@(posedge clk_i) !rst_ni || closed_valid == (take_valid && take_last));
@@ -315,7 +326,7 @@ endmodule
 
 bind fg_dwell fg_dwell_chk #(
   .PTR_W       (PTR_W),
-  .TAKE_LATENCY(CAL_LATENCY + 1)
+  .TAKE_LATENCY(MARK_DELAY + 1)
 ) u_dwell_chk (
   .clk_i           (clk_i),
   .rst_ni          (rst_ni),
