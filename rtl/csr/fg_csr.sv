@@ -14,11 +14,13 @@ module fg_csr
          fg_push_if.src   push,
          fg_time_if.src   time_port,
          fg_cfg_if.csr    cfg,
+         fg_couple_if.csr couple,
          fg_stat_if.csr   stat,
   output logic            irq_o
 );
 
   localparam int unsigned K = N / 2;
+  localparam int unsigned COEFS = N * N;  // coupling coefficients of one part
   localparam int unsigned ERROR_W = 8;
   localparam int unsigned IRQ_W = 7;
   localparam int unsigned COUNTERS = 8;
@@ -56,7 +58,9 @@ module fg_csr
   // Mapped registers
   function automatic logic reg_mapped(input logic [AXIL_ADDR_W-1:2] word);
     logic mapped;
-    if (word[11:7] == GRID_PAGE) begin
+    if (word[11] == COUPLE_PAGE) begin
+      mapped = ({1'b0, word[10:3]} < 9'(COEFS));
+    end else if (word[11:7] == GRID_PAGE) begin
       mapped = 1'b1;
     end else if (word[11:4] == RECENTRE_PAGE) begin
       mapped = 1'b1;
@@ -79,7 +83,8 @@ module fg_csr
         REG_BUS_ERR_ADDR_LO, REG_BUS_ERR_ADDR_HI, REG_BUS_ERR_INFO, REG_CNT_FIRST + 12'h000,
         REG_CNT_FIRST + 12'h004, REG_CNT_FIRST + 12'h008, REG_CNT_FIRST + 12'h00C,
         REG_CNT_FIRST + 12'h010, REG_CNT_FIRST + 12'h014, REG_CNT_FIRST + 12'h018,
-        REG_CNT_FIRST + 12'h01C, REG_POL_RATIO, REG_POL_EL_MIN:
+        REG_CNT_FIRST + 12'h01C, REG_POL_RATIO, REG_POL_EL_MIN, REG_COUPLE_STATUS,
+        REG_COUPLE_SEQ:
         mapped = 1'b1;
         default: mapped = 1'b0;
       endcase
@@ -109,6 +114,9 @@ module fg_csr
   logic write_exec;
   logic write_hit;
   logic write_any_lane;
+  logic write_couple;  // address in the coupling window
+  logic couple_frozen;  // coupling writes are refused
+  logic write_refused;
   logic aw_take;
   logic w_take;
   logic b_done;
@@ -124,6 +132,8 @@ module fg_csr
   assign write_exec = aw_have_q && w_have_q;
   assign write_any_lane = (wr_strb_q != '0);
   assign write_hit = reg_mapped(wr_addr_q[AXIL_ADDR_W-1:2]);
+  assign write_couple = wr_addr_q[11] == COUPLE_PAGE;
+  assign write_refused = write_couple && couple_frozen;
 
   always_comb begin
     aw_have_d = (aw_have_q && !write_exec) || aw_take;
@@ -162,7 +172,7 @@ module fg_csr
         wr_strb_q <= axil.wstrb;
       end
       if (write_exec) begin
-        bresp_q <= write_hit ? RESP_OKAY : RESP_SLVERR;
+        bresp_q <= (write_hit && !write_refused) ? RESP_OKAY : RESP_SLVERR;
       end
     end
   end
@@ -174,6 +184,9 @@ module fg_csr
   assign axil.bresp   = bresp_q;
 
   // READ CHANNEL
+  // A read of the coupling window is answered by the coupling correction
+  // COUPLE_READ_LATENCY clocks after its read pulse, and arready stays low
+  // until that answer has been taken.
   logic arready_q;
   logic ar_have_q;
   logic rvalid_q;
@@ -183,6 +196,10 @@ module fg_csr
   logic r_done;
   logic read_exec;
   logic read_hit;
+  logic read_couple;
+  logic [COUPLE_READ_LATENCY-1:0] couple_wait_q;
+  logic couple_done;
+  logic couple_busy_d;
   word_t read_data;
   logic ar_have_d;
   logic rvalid_d;
@@ -190,27 +207,36 @@ module fg_csr
   assign ar_take = axil.arvalid && axil.arready;
   assign r_done = axil.rvalid && axil.rready;
   assign read_exec = ar_have_q;
+  assign read_couple = read_exec && read_hit && (rd_addr_q[11] == COUPLE_PAGE);
+  assign couple_done = couple_wait_q[COUPLE_READ_LATENCY-1];
+  assign couple_busy_d = read_couple || (|couple_wait_q[COUPLE_READ_LATENCY-2:0]);
   assign ar_have_d = ar_take;
-  assign rvalid_d = (rvalid_q && !r_done) || read_exec;
+  assign rvalid_d = (rvalid_q && !r_done) || (read_exec && !read_couple) || couple_done;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      arready_q <= 1'b0;
-      ar_have_q <= 1'b0;
-      rd_addr_q <= '0;
-      rvalid_q  <= 1'b0;
-      rdata_q   <= '0;
-      rresp_q   <= RESP_OKAY;
+      arready_q     <= 1'b0;
+      ar_have_q     <= 1'b0;
+      rd_addr_q     <= '0;
+      rvalid_q      <= 1'b0;
+      rdata_q       <= '0;
+      rresp_q       <= RESP_OKAY;
+      couple_wait_q <= '0;
     end else begin
-      ar_have_q <= ar_have_d;
-      rvalid_q  <= rvalid_d;
-      arready_q <= !ar_have_d && !rvalid_d;
+      ar_have_q     <= ar_have_d;
+      rvalid_q      <= rvalid_d;
+      arready_q     <= !ar_have_d && !rvalid_d && !couple_busy_d;
+      couple_wait_q <= {couple_wait_q[COUPLE_READ_LATENCY-2:0], read_couple};
       if (ar_take) begin
         rd_addr_q <= axil.araddr;
       end
-      if (read_exec) begin
+      if (read_exec && !read_couple) begin
         rdata_q <= read_hit ? read_data : '0;
         rresp_q <= read_hit ? RESP_OKAY : RESP_SLVERR;
+      end
+      if (couple_done) begin
+        rdata_q <= word_t'(couple.read_data);
+        rresp_q <= RESP_OKAY;
       end
     end
   end
@@ -435,6 +461,9 @@ module fg_csr
   dwell_cfg_t pending;
   dwell_cfg_t active;
   logic pending_armed;
+  logic couple_claimed;
+  logic couple_claimed_ever;
+  logic [SEQ_W-1:0] couple_seq;
   logic [PROFILES-1:0] next_profile_ok;
 
   fg_csr_sets #(
@@ -450,10 +479,15 @@ module fg_csr
     .write_data_i   (wr_data_q),
     .write_strb_i   (wr_strb_q),
     .apply_i        (cfg.apply),
+    .start_seq_i    (cfg.start_seq),
     .next_set_i     (cfg.next_set),
+    .loaded_i       (couple.loaded),
     .working_o      (working),
     .pending_o      (pending),
     .pending_armed_o(pending_armed),
+    .claimed_o      (couple_claimed),
+    .claimed_ever_o (couple_claimed_ever),
+    .claim_seq_o    (couple_seq),
     .active_o       (active),
     .next_ok_o      (next_profile_ok)
   );
@@ -461,6 +495,22 @@ module fg_csr
   assign cfg.next_set   = pending_armed ? pending : active;
   assign cfg.active_set = active;
   assign cfg.next_profile_ok = next_profile_ok;
+  assign cfg.set_armed = pending_armed;
+
+  // COUPLING WINDOW
+  // A write is passed on only when no commit is armed and no claimed set
+  // waits for its load. A refused write gets SLVERR and sends no pulse.
+  assign couple_frozen = pending_armed || couple_claimed;
+
+  assign couple.write       = write_exec && write_hit && write_couple && !couple_frozen
+                              && write_any_lane;
+  assign couple.write_index = wr_addr_q[10:3];
+  assign couple.write_imag  = wr_addr_q[2];
+  assign couple.write_data  = wr_data_q[COEF_W-1:0];
+  assign couple.write_strb  = wr_strb_q[2:0];
+  assign couple.read        = read_couple;
+  assign couple.read_index  = rd_addr_q[10:3];
+  assign couple.read_imag   = rd_addr_q[2];
 
   // ERROR AND INTERRUPT STATUS
   // A hardware set in the clock of a write-one-to-clear keeps the bit set.
@@ -672,6 +722,12 @@ module fg_csr
         REG_CNT_FIRST + 12'h01C: read_data = count_q[CNT_EXPORT_SKIP];
         REG_POL_RATIO: read_data = word_t'(working.thresh.pol_ratio);
         REG_POL_EL_MIN: read_data = word_t'(working.thresh.pol_el_min);
+        REG_COUPLE_STATUS: begin
+          read_data = word_t'({
+            couple_claimed_ever, 5'd0, couple_frozen, couple_claimed, pending_armed
+          });
+        end
+        REG_COUPLE_SEQ: read_data = couple_seq;
         default: read_data = '0;
       endcase
     end

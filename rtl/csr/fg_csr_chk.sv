@@ -1,7 +1,9 @@
 // Assertions on the AXI4-Lite slave and the descriptor push.
 module fg_csr_chk
   import fg_pkg::*;
-(
+#(
+  parameter int unsigned N = 16
+) (
   input logic                   clk_i,
   input logic                   rst_ni,
   input logic                   awvalid,
@@ -25,7 +27,15 @@ module fg_csr_chk
   input dwell_cfg_t             next_set,
   input logic   [PROFILES-1:0]  next_profile_ok,
   input logic   [11:0]          export_base_low,
-  input logic   [11:0]          export_stride_low
+  input logic   [11:0]          export_stride_low,
+  input logic                   apply,
+  input logic                   set_armed,
+  input logic                   claimed,
+  input logic                   loaded,
+  input logic                   couple_write,
+  input logic   [COUPLE_INDEX_W-1:0] couple_write_index,
+  input logic                   couple_read,
+  input logic   [COUPLE_INDEX_W-1:0] couple_read_index
 );
 
   // REQUEST AND RESPONSE COUNTS
@@ -137,9 +147,52 @@ module fg_csr_chk
   a_profile_ok :
   assert property (@(posedge clk_i) !rst_ni || next_profile_ok == profiles_valid(next_set));
 
+  // COUPLING CLAIM AND FREEZE
+  // A set is claimed only by a start that applies an armed commit, and the
+  // claim ends only with the load of that set.
+  logic claim;
+
+  assign claim = apply && set_armed;
+
+  a_claim_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |=> claimed)
+  else $error("an armed start did not claim the coupling set");
+
+  a_claim_only_by_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !claimed && !claim |=> !claimed)
+  else $error("coupling claimed without an armed start");
+
+  a_claim_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claimed && !loaded |=> claimed)
+  else $error("coupling claim ended without a load");
+
+  a_claim_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claimed && loaded && !claim |=> !claimed)
+  else $error("coupling claim held after its load");
+
+  a_load_claimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) loaded |-> claimed)
+  else $error("coupling set loaded with no claim");
+
+  a_no_write_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) couple_write |-> !set_armed && !claimed)
+  else $error("coupling write passed on while frozen");
+
+  a_write_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    couple_write |-> 32'(couple_write_index) < N * N)
+  else $error("coupling write beyond the build's coefficients");
+
+  a_read_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    couple_read |-> 32'(couple_read_index) < N * N)
+  else $error("coupling read beyond the build's coefficients");
+
 endmodule
 
-bind fg_csr fg_csr_chk u_fg_csr_chk (
+bind fg_csr fg_csr_chk #(
+    .N(N)
+) u_fg_csr_chk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .awvalid        (axil.awvalid),
@@ -163,5 +216,13 @@ bind fg_csr fg_csr_chk u_fg_csr_chk (
     .next_set       (cfg.next_set),
     .next_profile_ok(cfg.next_profile_ok),
     .export_base_low(cfg.export_base[11:0]),
-    .export_stride_low(cfg.export_stride[11:0])
+    .export_stride_low(cfg.export_stride[11:0]),
+    .apply          (cfg.apply),
+    .set_armed      (cfg.set_armed),
+    .claimed        (couple_claimed),
+    .loaded         (couple.loaded),
+    .couple_write   (couple.write),
+    .couple_write_index(couple.write_index),
+    .couple_read    (couple.read),
+    .couple_read_index(couple.read_index)
 );

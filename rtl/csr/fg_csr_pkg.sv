@@ -55,13 +55,16 @@ package fg_csr_pkg;
   localparam addr_t REG_CNT_FIRST = 12'h0D0;  // eight counters, 4 bytes apart
   localparam addr_t REG_POL_RATIO = 12'h0F0;
   localparam addr_t REG_POL_EL_MIN = 12'h0F4;
+  localparam addr_t REG_COUPLE_STATUS = 12'h0F8;
+  localparam addr_t REG_COUPLE_SEQ = 12'h0FC;
 
   // Arrays: grid profiles at 0x100 + 0x20p, RECENTRE at 0x180 + 4p, ALPHA at 0x200 + 4k,
-  // CAL at 0x300 + 8n
+  // CAL at 0x300 + 8n, COUPLE_RE and COUPLE_IM at 0x800 + 8(N m + n)
   localparam logic [4:0] GRID_PAGE = 5'b00010;
   localparam logic [7:0] RECENTRE_PAGE = 8'h18;
   localparam logic [3:0] ALPHA_PAGE = 4'h2;
   localparam logic [3:0] CAL_PAGE = 4'h3;
+  localparam logic COUPLE_PAGE = 1'b1;  // address bit 11
   localparam logic [2:0] GRID_AZ_START = 3'd0;
   localparam logic [2:0] GRID_AZ_STEP = 3'd1;
   localparam logic [2:0] GRID_AZ_COUNT = 3'd2;

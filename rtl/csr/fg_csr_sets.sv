@@ -17,10 +17,15 @@ module fg_csr_sets
   input  logic       [         3:0] write_strb_i,
   // sets
   input  logic                      apply_i,          // dwell start
+  input  logic       [   SEQ_W-1:0] start_seq_i,      // sequence number of the starting dwell
   input  dwell_cfg_t                next_set_i,       // set that the starting dwell captures
+  input  logic                      loaded_i,         // the claimed coupling set was loaded
   output dwell_cfg_t                working_o,
   output dwell_cfg_t                pending_o,
   output logic                      pending_armed_o,
+  output logic                      claimed_o,        // claimed coupling set not yet loaded
+  output logic                      claimed_ever_o,   // a start has claimed a set since reset
+  output logic       [   SEQ_W-1:0] claim_seq_o,      // dwell that last claimed a set
   output dwell_cfg_t                active_o,
   output logic       [PROFILES-1:0] next_ok_o         // profiles of the next set that pass the check
 );
@@ -79,6 +84,11 @@ module fg_csr_sets
   dwell_cfg_t active_q;
   logic pending_armed_q;
   logic commit_write;
+  logic cancel_write;
+  logic claim;
+  logic claimed_q;
+  logic claimed_ever_q;
+  logic [SEQ_W-1:0] claim_seq_q;
   logic [PROFILES-1:0] full_circle_q;
   logic grid_write;
   logic [PROFILE_W-1:0] grid_profile;
@@ -350,10 +360,17 @@ module fg_csr_sets
     end
   end
 
-  // COMMIT AND APPLY
+  // COMMIT, CANCEL AND APPLY
+  // Bit 0 arms whatever bit 1 holds. A start in the clock of a commit or a
+  // cancel sees the armed state from before the write, so it claims a set
+  // that was armed already and a cancel then finds nothing left to disarm.
   assign commit_write = write_i && word_match(
       write_addr_i, REG_CFG_COMMIT
   ) && write_strb_i[0] && write_data_i[0];
+  assign cancel_write = write_i && word_match(
+      write_addr_i, REG_CFG_COMMIT
+  ) && write_strb_i[0] && write_data_i[1] && !write_data_i[0];
+  assign claim = apply_i && pending_armed_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -369,7 +386,7 @@ module fg_csr_sets
         pending_q       <= trim_set(working_set);
         pending_ok_q    <= working_ok_q;
         pending_armed_q <= 1'b1;
-      end else if (apply_i) begin
+      end else if (apply_i || cancel_write) begin
         pending_armed_q <= 1'b0;
       end
       if (apply_i) begin
@@ -379,11 +396,34 @@ module fg_csr_sets
     end
   end
 
+  // COUPLING CLAIM
+  // The claim is set by the start that applies an armed set and cleared by
+  // the load of that set in the coupling correction. A claim in the clock of
+  // a load belongs to a later dwell, so it wins.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      claimed_q      <= 1'b0;
+      claimed_ever_q <= 1'b0;
+      claim_seq_q    <= '0;
+    end else begin
+      if (claim) begin
+        claimed_q      <= 1'b1;
+        claimed_ever_q <= 1'b1;
+        claim_seq_q    <= start_seq_i;
+      end else if (loaded_i) begin
+        claimed_q <= 1'b0;
+      end
+    end
+  end
+
   assign next_ok = pending_armed_q ? pending_ok_q : active_ok_q;
 
   assign working_o       = working_q;
   assign pending_o       = pending_q;
   assign pending_armed_o = pending_armed_q;
+  assign claimed_o       = claimed_q;
+  assign claimed_ever_o  = claimed_ever_q;
+  assign claim_seq_o     = claim_seq_q;
   assign active_o        = active_q;
   assign next_ok_o       = next_ok;
 
