@@ -3,6 +3,7 @@ rank/fg_rank_trig_pkg.sv
 steer/fg_steer_table_pkg.sv
 polar/fg_polar_pkg.sv
 if/fg_snap_if.sv
+if/fg_beat_if.sv
 if/fg_cal_if.sv
 if/fg_take_if.sv
 if/fg_vec_if.sv
@@ -20,6 +21,7 @@ if/fg_slot_if.sv
 if/fg_push_if.sv
 if/fg_time_if.sv
 if/fg_cfg_if.sv
+if/fg_couple_if.sv
 if/fg_stat_if.sv
 if/fg_axil_if.sv
 if/fg_axi_wr_if.sv
@@ -37,6 +39,9 @@ common/fg_overrun_queue.sv
 ingest/fg_ingest_cal_lane.sv
 ingest/fg_ingest_cal.sv
 ingest/fg_ingest.sv
+couple/fg_couple_channel.sv
+couple/fg_couple_sets.sv
+couple/fg_couple.sv
 dwell/fg_dwell.sv
 rvt/fg_rvt.sv
 cov/fg_cov.sv

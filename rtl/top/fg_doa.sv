@@ -65,7 +65,9 @@ module fg_doa
   fg_axil_if axil ();
   fg_axi_wr_if axi ();
   fg_snap_if #(.N(N)) snap ();
+  fg_beat_if #(.N(N)) beat ();
   fg_cal_if #(.N(N)) cal ();
+  fg_couple_if couple ();
   fg_take_if #(.N(N)) take ();
   fg_vec_if #(.N(N)) vec ();
   fg_ctx_if closed ();
@@ -140,7 +142,18 @@ module fg_doa
     .cfg            (cfg),
     .snap           (snap),
     .cal            (cal),
+    .beat           (beat),
     .stat           (stat)
+  );
+
+  fg_couple #(
+    .N(N)
+  ) u_couple (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .beat  (beat),
+    .cal   (cal),
+    .port  (couple)
   );
 
   fg_dwell #(
@@ -289,6 +302,7 @@ module fg_doa
     .push     (push),
     .time_port(time_port),
     .cfg      (cfg),
+    .couple   (couple),
     .stat     (stat),
     .irq_o    (irq_o)
   );
