@@ -57,6 +57,8 @@
 #define FG_CNT_EXPORT_SKIP      0x0ECu
 #define FG_POL_RATIO            0x0F0u
 #define FG_POL_EL_MIN           0x0F4u
+#define FG_COUPLE_STATUS        0x0F8u
+#define FG_COUPLE_SEQ           0x0FCu
 
 /* Grid profiles p = 0 to 3 */
 #define FG_PROFILES             4u
@@ -75,6 +77,15 @@
 #define FG_ALPHA(k)             (0x200u + 4u * (k))
 #define FG_CAL_RE(n)            (0x300u + 8u * (n))
 #define FG_CAL_IM(n)            (0x304u + 8u * (n))
+
+/* Coupling coefficients c_mn, m and n < N, pending set */
+#define FG_COUPLE_BASE          0x800u
+#define FG_COUPLE_RE(nb, m, n)  (FG_COUPLE_BASE + 8u * ((nb) * (m) + (n)))
+#define FG_COUPLE_IM(nb, m, n)  (FG_COUPLE_RE(nb, m, n) + 4u)
+#define FG_COUPLE_END(nb)       (FG_COUPLE_BASE + 8u * (nb) * (nb))   /* first unmapped */
+#define FG_COUPLE_MASK          0x0003FFFFu
+#define FG_COUPLE_FRAC          16
+#define FG_COUPLE_UNITY         0x00010000u
 
 /* BUILD */
 #define FG_BUILD_N_SHIFT        0
@@ -171,7 +182,14 @@
 #define FG_PCODE_FRAC_MASK      0x00FFFFFFu
 #define FG_PCODE_BIAS           160u
 #define FG_CFG_COMMIT_ARM       0x00000001u
+#define FG_CFG_COMMIT_CANCEL    0x00000002u   /* alone; with ARM it arms */
 #define FG_CFG_COMMIT_PENDING   0x00000001u
+
+/* COUPLE_STATUS */
+#define FG_COUPLE_STATUS_ARMED      0x00000001u
+#define FG_COUPLE_STATUS_CLAIMED    0x00000002u   /* claimed set not yet loaded */
+#define FG_COUPLE_STATUS_REFUSING   0x00000004u   /* coupling writes get SLVERR */
+#define FG_COUPLE_STATUS_EVER       0x00000100u   /* a set has been claimed since reset */
 #define FG_ANGLE_MASK           0x0000FFFFu
 #define FG_AZ_COUNT_MASK        0x000003FFu
 #define FG_EL_COUNT_MASK        0x0000007Fu
