@@ -43,6 +43,7 @@ module fg_dwell_formal
   assign cfg.active_set      = active_set_i;
   assign cfg.next_profile_ok = profile_ok_i;
   assign cfg.cycle           = cycle_i;
+  assign cfg.set_armed       = 1'b0;
   assign cfg.ring_enable     = 1'b0;
   assign cfg.ring_base       = '0;
   assign cfg.ring_log2_size  = '0;
@@ -115,10 +116,10 @@ module fg_dwell_formal
     .stat  (stat)
   );
 
-  // CALIBRATED BEATS
-  // Ingest returns every presented beat CAL_STAGES clocks later, and the
-  // samples and saturation are left free.
-  localparam int unsigned CAL_STAGES = 7;
+  // COUPLED BEATS
+  // Calibration and coupling return every presented beat CAL_STAGES clocks
+  // later, and the samples and saturation are left free.
+  localparam int unsigned CAL_STAGES = CAL_LATENCY + COUPLE_LATENCY;
 
   logic [CAL_STAGES-1:0] cal_age_q;  // [k] a beat was presented k + 1 clocks ago
 

@@ -17,7 +17,8 @@ module fg_ingest_formal
   input dwell_cfg_t              active_set_i,
   input logic       [      31:0] cycle_i,
   input logic                    start_ready_i,
-  input logic       [TIME_W-1:0] start_time_i
+  input logic       [TIME_W-1:0] start_time_i,
+  input logic                    set_armed_i
 );
 
   // UNIT UNDER PROOF
@@ -25,6 +26,7 @@ module fg_ingest_formal
   fg_cfg_if cfg ();
   fg_snap_if #(.N(N)) snap ();
   fg_cal_if #(.N(N)) cal ();
+  fg_beat_if #(.N(N)) beat ();
   fg_stat_if stat ();
 
   assign time_port.arm       = arm_i;
@@ -38,6 +40,7 @@ module fg_ingest_formal
   assign cfg.active_set      = active_set_i;
   assign cfg.next_profile_ok = '0;
   assign cfg.apply           = 1'b0;
+  assign cfg.set_armed       = set_armed_i;
   assign cfg.cycle           = cycle_i;
   assign cfg.ring_enable     = 1'b0;
   assign cfg.ring_base       = '0;
@@ -59,6 +62,7 @@ module fg_ingest_formal
     .cfg            (cfg),
     .snap           (snap),
     .cal            (cal),
+    .beat           (beat),
     .stat           (stat)
   );
 
