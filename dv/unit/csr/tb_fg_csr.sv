@@ -74,6 +74,9 @@ module tb_fg_csr
   fg_time_if time_port ();
   fg_cfg_if cfg ();
   fg_stat_if stat ();
+  fg_couple_if couple_port ();
+  fg_beat_if #(.N(N)) beat ();
+  fg_cal_if #(.N(N)) coupled ();
   logic irq;
 
   fg_csr #(
@@ -88,8 +91,19 @@ module tb_fg_csr
       .push     (push),
       .time_port(time_port),
       .cfg      (cfg),
+      .couple   (couple_port),
       .stat     (stat),
       .irq_o    (irq)
+  );
+
+  fg_couple #(
+      .N(N)
+  ) u_couple (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .beat  (beat),
+      .cal   (coupled),
+      .port  (couple_port)
   );
 
   fg_axil_master bfm (
@@ -136,6 +150,7 @@ module tb_fg_csr
   logic [ID_W-1:0] bus_id;
   logic apply_manual;
   logic apply_auto;
+  logic [SEQ_W-1:0] start_seq;
   logic armed;
   logic [TIME_W-1:0] time_base;
   push_resp_e next_push_resp;
@@ -164,6 +179,7 @@ module tb_fg_csr
   assign stat.bus_addr = bus_addr;
   assign stat.bus_id = bus_id;
   assign cfg.apply = apply_manual || apply_auto;
+  assign cfg.start_seq = start_seq;
   assign time_port.armed = armed;
   assign time_port.now = time_base + TIME_W'(cycle);
   assign push.level = 5'd3;
@@ -193,6 +209,58 @@ module tb_fg_csr
       end
     end
   end
+
+  // CALIBRATED BEATS
+  // As in ingest, the beat of a start that applies an armed commit reaches
+  // the coupling correction CAL_LATENCY clocks later with its load mark.
+  // With hold_load set the mark waits for release_load instead.
+  logic [CAL_LATENCY-1:0] claim_q;
+  bit hold_load;
+  bit load_waiting;
+  bit load_release;
+  int couple_writes;  // write pulses to the coupling correction
+  int couple_loads;
+  logic [31:0] loaded_cycle;
+  logic [31:0] handshake_cycle;  // clock of the last write's address and data handshake
+
+  always @(posedge clk) begin
+    beat.valid <= 1'b0;
+    beat.load <= 1'b0;
+    if (!rst_n) begin
+      claim_q <= '0;
+      load_waiting = 1'b0;
+      couple_writes = 0;
+      couple_loads = 0;
+    end else begin
+      claim_q <= {claim_q[CAL_LATENCY-2:0], cfg.apply && cfg.set_armed};
+      if (claim_q[CAL_LATENCY-1]) begin
+        load_waiting = 1'b1;
+      end
+      if (load_waiting && (!hold_load || load_release)) begin
+        beat.valid <= 1'b1;
+        beat.load <= 1'b1;
+        load_waiting = 1'b0;
+        load_release = 1'b0;
+      end
+      if (couple_port.write) couple_writes++;
+      if (couple_port.loaded) begin
+        couple_loads++;
+        loaded_cycle = cycle;
+      end
+      if (axil.awvalid && axil.awready && axil.wvalid && axil.wready) begin
+        handshake_cycle = cycle;
+      end
+    end
+  end
+
+  assign beat.re = '0;
+  assign beat.im = '0;
+  assign beat.saturated = 1'b0;
+
+  task automatic release_load();
+    load_release = 1'b1;
+    wait (!load_release);
+  endtask
 
   task automatic fail(input string message);
     $display("ERROR %0d: %s", cycle, message);
@@ -275,6 +343,8 @@ module tb_fg_csr
     add(12'h0EC, ACCESS_RC, 0, 0, "CNT_EXPORT_SKIP");
     add(12'h0F0, ACCESS_RW, 32'h4000, 32'hFFFF, "POL_RATIO");
     add(12'h0F4, ACCESS_RW, 32'd500, 32'hFFFF, "POL_EL_MIN");
+    add(12'h0F8, ACCESS_RO, 0, 0, "COUPLE_STATUS");
+    add(12'h0FC, ACCESS_RO, 0, 0, "COUPLE_SEQ");
     for (int p = 0; p < 4; p++) begin
       logic [11:0] base;
       base = 12'h100 + 12'(32 * p);
@@ -298,6 +368,17 @@ module tb_fg_csr
       add(12'h300 + 12'(8 * n), ACCESS_RW, 32'h1_0000, 32'h3_FFFF, $sformatf("CAL_RE[%0d]", n));
       add(12'h304 + 12'(8 * n), ACCESS_RW, 0, 32'h3_FFFF, $sformatf("CAL_IM[%0d]", n));
     end
+    for (int m = 0; m < int'(N); m++) begin
+      for (int n = 0; n < int'(N); n++) begin
+        add(couple_addr(m, n, 0), ACCESS_RW, (m == n) ? 32'h1_0000 : 32'h0, 32'h3_FFFF,
+            $sformatf("COUPLE_RE[%0d][%0d]", m, n));
+        add(couple_addr(m, n, 1), ACCESS_RW, 0, 32'h3_FFFF, $sformatf("COUPLE_IM[%0d][%0d]", m, n));
+      end
+    end
+  endfunction
+
+  function automatic logic [11:0] couple_addr(input int m, input int n, input bit imag);
+    return 12'h800 + 12'(8 * (int'(N) * m + n)) + (imag ? 12'h4 : 12'h0);
   endfunction
 
   function automatic bit mapped(input logic [11:0] addr);
@@ -466,7 +547,7 @@ module tb_fg_csr
 
   task automatic test_strobes();
     logic [11:0] addrs[$];
-    addrs = '{12'h020, 12'h0A0, 12'h074, 12'h058, 12'h090, 12'h118, 12'h184, 12'h300};
+    addrs = '{12'h020, 12'h0A0, 12'h074, 12'h058, 12'h090, 12'h118, 12'h184, 12'h300, 12'h80C};
     foreach (addrs[i]) begin
       logic [31:0] mask;
       logic [31:0] value;
@@ -1101,8 +1182,13 @@ module tb_fg_csr
     read_check(12'h088, 32'(model_armed), {"CFG_COMMIT ", when});
   endtask
 
+  // Dwells are at least 64 beats long, so in the block a claimed set is
+  // always loaded before the next start. The starts here keep to that.
   task automatic apply_now();
     @(posedge clk);
+    while (claim_q != '0 || beat.load || (load_waiting && !hold_load)) begin
+      @(posedge clk);
+    end
     apply_manual <= 1'b1;
     @(posedge clk);
     apply_manual <= 1'b0;
@@ -1502,6 +1588,327 @@ module tb_fg_csr
     read_check(12'h0A0, 32'h2222_2222, "RING_TAIL after the write");
   endtask
 
+  // COUPLING WINDOW
+  // The pending set is modelled from the accepted writes, and every refused
+  // write must leave it as it was and send no write pulse.
+  localparam logic [31:0] STATUS_ARMED = 32'h1;
+  localparam logic [31:0] STATUS_CLAIMED = 32'h2;
+  localparam logic [31:0] STATUS_REFUSED = 32'h4;
+  localparam logic [31:0] STATUS_EVER = 32'h100;
+
+  logic [31:0] couple_model[2][N*N];
+
+  function automatic void couple_model_reset();
+    for (int index = 0; index < int'(N * N); index++) begin
+      couple_model[0][index] = (index % int'(N) == index / int'(N)) ? 32'h1_0000 : 32'h0;
+      couple_model[1][index] = 32'h0;
+    end
+  endfunction
+
+  function automatic logic [31:0] merge_lanes(input logic [31:0] old, input logic [31:0] data,
+                                              input logic [3:0] strobe);
+    logic [31:0] merged;
+    for (int lane = 0; lane < 4; lane++) begin
+      merged[8*lane+:8] = strobe[lane] ? data[8*lane+:8] : old[8*lane+:8];
+    end
+    return merged & 32'h3_FFFF;
+  endfunction
+
+  // A coupling write with the response the model expects.
+  task automatic couple_write(input int index, input bit imag, input logic [31:0] data,
+                              input bit refused, input logic [3:0] strobe = 4'hF);
+    int pulses;
+    logic [11:0] addr;
+    addr = couple_addr(index / int'(N), index % int'(N), imag);
+    pulses = couple_writes;
+    write_check(addr, data, strobe, refused ? SLVERR : OKAY);
+    repeat (2) @(posedge clk);
+    if (refused && couple_writes != pulses) begin
+      fail($sformatf("refused coupling write 0x%03h sent a write pulse", addr));
+    end
+    if (!refused) begin
+      couple_model[imag][index] = merge_lanes(couple_model[imag][index], data, strobe);
+      if (couple_writes != pulses + (strobe != 4'h0 ? 1 : 0)) begin
+        fail($sformatf("coupling write 0x%03h sent %0d write pulses", addr,
+                       couple_writes - pulses));
+      end
+    end
+  endtask
+
+  task automatic couple_check(input int index, input bit imag, input string when);
+    read_check(couple_addr(index / int'(N), index % int'(N), imag), couple_model[imag][index],
+               when);
+  endtask
+
+  task automatic status_check(input logic [31:0] status, input logic [31:0] seq,
+                              input string when);
+    read_check(12'h0F8, status, {"COUPLE_STATUS ", when});
+    read_check(12'h0FC, seq, {"COUPLE_SEQ ", when});
+  endtask
+
+  // A start in the sequencer, with the sequence number it would announce.
+  task automatic start_dwell(input logic [SEQ_W-1:0] seq);
+    start_seq <= seq;
+    apply_now();
+  endtask
+
+  task automatic wait_load();
+    int count;
+    count = 0;
+    while (load_waiting || claim_q != '0 || beat.load) begin
+      @(posedge clk);
+      count++;
+      if (count > 100) begin
+        fail("claimed coupling set never loaded");
+        return;
+      end
+    end
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic test_couple_window();
+    logic [31:0] old_value;
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    int index;
+    do_reset(3);
+    couple_model_reset();
+    hold_load = 1'b0;
+    status_check(0, 0, "after reset");
+
+    // Random writes with random strobes, and their readback
+    for (int round = 0; round < 40; round++) begin
+      index = $urandom_range(0, N * N - 1);
+      couple_write(index, round % 2, $urandom(), 0, 4'($urandom_range(0, 15)));
+      couple_check(index, round % 2, "after a write");
+    end
+
+    // The reads answer two clocks later than other reads, and a read taken
+    // with a write of the same coefficient returns the value before it.
+    if (bfm.response_delay_max == 0) begin
+      read_value(12'h0A0, data);
+      if (bfm.read_done_clock - bfm.read_taken_clock != 2) begin
+        fail("register read not two clocks after its request");
+      end
+      read_value(couple_addr(N - 1, N - 1, 0), data);
+      if (bfm.read_done_clock - bfm.read_taken_clock != 2 + COUPLE_READ_LATENCY) begin
+        fail($sformatf("coupling read %0d clocks after its request",
+                       bfm.read_done_clock - bfm.read_taken_clock));
+      end
+    end
+    index = $urandom_range(0, N * N - 1);
+    old_value = couple_model[1][index];
+    bfm.order = 0;
+    fork
+      couple_write(index, 1, old_value ^ 32'h0002_5A5A, 0);
+      bfm.read(couple_addr(index / int'(N), index % int'(N), 1), data, resp);
+    join
+    if (bfm.write_taken_clock != bfm.read_taken_clock) begin
+      fail("coupling read and write not taken in one clock");
+    end
+    if (resp !== OKAY || data !== old_value) begin
+      fail($sformatf("coupling read with a write returned %h, expected %h", data, old_value));
+    end
+    couple_check(index, 1, "after the paired write");
+
+    // Commit and cancel without a start
+    write_check(12'h088, 32'h1);
+    status_check(STATUS_ARMED | STATUS_REFUSED, 0, "after a commit");
+    index = $urandom_range(0, N * N - 1);
+    couple_write(index, 0, $urandom(), 1);
+    couple_write(index, 1, $urandom(), 1, 4'h0);
+    couple_check(index, 0, "after a refused write");
+    write_check(12'h088, 32'h2);
+    status_check(0, 0, "after a cancel");
+    read_check(12'h088, 32'h0, "CFG_COMMIT after a cancel");
+    read_check(12'h008, 32'h2, "STATUS after a cancel");
+    couple_write(index, 0, $urandom(), 0);
+    couple_check(index, 0, "after a cancel");
+    write_check(12'h088, 32'h2);
+    status_check(0, 0, "after a cancel with nothing armed");
+    write_check(12'h088, 32'h3);
+    status_check(STATUS_ARMED | STATUS_REFUSED, 0, "after a write of both bits");
+    start_dwell(32'h1234_5678);
+    wait_load();
+    status_check(STATUS_EVER, 32'h1234_5678, "after a load");
+    start_dwell(32'h1234_5679);
+    wait_load();
+    status_check(STATUS_EVER, 32'h1234_5678, "after a start with nothing armed");
+
+    // A claimed set waits for its load, and a cancel then has no effect.
+    hold_load = 1'b1;
+    write_check(12'h088, 32'h1);
+    start_dwell(32'h0000_0042);
+    status_check(STATUS_EVER | STATUS_CLAIMED | STATUS_REFUSED, 32'h42, "after a claim");
+    couple_write(index, 1, $urandom(), 1);
+    write_check(12'h088, 32'h2);
+    status_check(STATUS_EVER | STATUS_CLAIMED | STATUS_REFUSED, 32'h42, "after a late cancel");
+    couple_write(index, 1, $urandom(), 1);
+    release_load();
+    repeat (3) @(posedge clk);
+    status_check(STATUS_EVER, 32'h42, "after the held load");
+    couple_write(index, 1, $urandom(), 0);
+    couple_check(index, 1, "after the held load");
+
+    // A commit while a claimed set waits keeps the freeze until the next
+    // start claims it and that set is loaded.
+    write_check(12'h088, 32'h1);
+    start_dwell(32'h0000_0043);
+    write_check(12'h088, 32'h1);
+    status_check(STATUS_EVER | STATUS_ARMED | STATUS_CLAIMED | STATUS_REFUSED, 32'h43,
+                 "after a commit over a claim");
+    release_load();
+    repeat (3) @(posedge clk);
+    status_check(STATUS_EVER | STATUS_ARMED | STATUS_REFUSED, 32'h43,
+                 "after the load under a commit");
+    couple_write(index, 0, $urandom(), 1);
+    start_dwell(32'h0000_0044);
+    couple_write(index, 0, $urandom(), 1);
+    release_load();
+    repeat (3) @(posedge clk);
+    status_check(STATUS_EVER, 32'h44, "after the second load");
+    couple_write(index, 0, $urandom(), 0);
+    couple_check(index, 0, "after the second load");
+    hold_load = 1'b0;
+
+    // A cancel and a start in one clock: the start claims the armed set.
+    write_check(12'h088, 32'h1);
+    start_seq <= 32'h0000_0050;
+    bfm.order = 0;
+    apply_with_write = 1'b1;
+    write_check(12'h088, 32'h2);
+    apply_with_write = 1'b0;
+    repeat (2) @(posedge clk);
+    read_check(12'h088, 32'h0, "CFG_COMMIT after a cancel with a start");
+    wait_load();
+    status_check(STATUS_EVER, 32'h50, "after a cancel with a start");
+
+    // A commit and a start in one clock with a set armed: the start claims
+    // the older set and the new commit stays armed.
+    write_check(12'h088, 32'h1);
+    start_seq <= 32'h0000_0051;
+    apply_with_write = 1'b1;
+    write_check(12'h088, 32'h1);
+    apply_with_write = 1'b0;
+    wait_load();
+    status_check(STATUS_EVER | STATUS_ARMED | STATUS_REFUSED, 32'h51, "after a commit with a start");
+    write_check(12'h088, 32'h2);
+    status_check(STATUS_EVER, 32'h51, "after the cancel of that commit");
+
+    // A commit and a start in one clock with nothing armed: no claim.
+    start_seq <= 32'h0000_0052;
+    apply_with_write = 1'b1;
+    write_check(12'h088, 32'h1);
+    apply_with_write = 1'b0;
+    repeat (CAL_LATENCY + 4) @(posedge clk);
+    status_check(STATUS_EVER | STATUS_ARMED | STATUS_REFUSED, 32'h51,
+                 "after a commit with an unarmed start");
+    write_check(12'h088, 32'h2);
+
+    // A coupling write against the load: refused up to the clock of the
+    // load's pulse, accepted from the clock after.
+    test_couple_freeze_end();
+
+    // Every coefficient after the writes
+    for (int i = 0; i < int'(N * N); i++) begin
+      couple_check(i, 0, "in the final sweep");
+      couple_check(i, 1, "in the final sweep");
+    end
+
+    // Reset clears the claim, its sequence number and the sets.
+    hold_load = 1'b1;
+    write_check(12'h088, 32'h1);
+    start_dwell(32'h0000_0077);
+    status_check(STATUS_EVER | STATUS_CLAIMED | STATUS_REFUSED, 32'h77, "before a reset");
+    hold_load = 1'b0;
+    do_reset(3);
+    couple_model_reset();
+    status_check(0, 0, "after a reset with a claim");
+    for (int i = 0; i < int'(N * N); i += 7) begin
+      couple_check(i, 0, "after a reset");
+      couple_check(i, 1, "after a reset");
+    end
+    couple_write(0, 0, 32'h0000_8000, 0);
+    couple_check(0, 0, "written after a reset");
+    do_reset(3);
+    couple_model_reset();
+  endtask
+
+  task automatic test_couple_freeze_end();
+    int refused_seen;
+    int accepted_seen;
+    int edge_refused;  // taking effect in the clock of the load pulse
+    int edge_accepted;  // taking effect in the clock after it
+    int index;
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    bit refused;
+    refused_seen = 0;
+    accepted_seen = 0;
+    edge_refused = 0;
+    edge_accepted = 0;
+    bfm.order = 0;
+    for (int delay = 0; delay < 8; delay++) begin
+      hold_load = 1'b1;
+      write_check(12'h088, 32'h1);
+      start_dwell(SEQ_W'(delay));
+      repeat (CAL_LATENCY + 1) @(posedge clk);
+      index = $urandom_range(0, N * N - 1);
+      data = $urandom();
+      fork
+        begin
+          repeat (delay) @(posedge clk);
+          bfm.write(couple_addr(index / int'(N), index % int'(N), 0), data, resp);
+        end
+        begin
+          repeat (3) @(posedge clk);
+          release_load();
+        end
+      join
+      repeat (3) @(posedge clk);
+      refused = (handshake_cycle + 1 <= loaded_cycle);
+      if (handshake_cycle + 1 == loaded_cycle) edge_refused++;
+      if (handshake_cycle == loaded_cycle) edge_accepted++;
+      if (resp !== (refused ? SLVERR : OKAY)) begin
+        fail($sformatf("write in the clock %0d after the load pulse: response %b",
+                       int'(handshake_cycle + 1) - int'(loaded_cycle), resp));
+      end
+      if (!refused) begin
+        couple_model[0][index] = data & 32'h3_FFFF;
+        accepted_seen++;
+      end else begin
+        refused_seen++;
+      end
+      couple_check(index, 0, "after a write against the load");
+    end
+    hold_load = 1'b0;
+    if (edge_refused == 0 || edge_accepted == 0) begin
+      fail($sformatf("freeze end sweep missed an edge: %0d refused, %0d accepted, %0d at the load, %0d after it",
+                     refused_seen, accepted_seen, edge_refused, edge_accepted));
+    end
+    status_check(STATUS_EVER, 32'h7, "after the freeze end sweep");
+  endtask
+
+  // The small build's window ends at N * N coefficients.
+  task automatic test_couple_unmapped();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    int checked;
+    checked = 0;
+    for (int addr = 'h800 + 8 * N * N; addr < 'h1000; addr += 4) begin
+      bfm.read(12'(addr), data, resp);
+      if (resp !== SLVERR || data !== 32'h0) begin
+        fail($sformatf("read of unmapped 0x%03h: %b %h", addr, resp, data));
+      end
+      write_check(12'(addr), $urandom(), 4'hF, SLVERR);
+      checked++;
+    end
+    if (checked != 0 && couple_writes != 0) begin
+      fail("write pulse on an unmapped coupling address");
+    end
+    $display("unmapped coupling addresses checked: %0d", checked);
+  endtask
+
   // The record path is reset with the block, so its head returns to zero.
   task automatic do_reset(input int clocks);
     rst_n <= 1'b0;
@@ -1555,6 +1962,9 @@ module tb_fg_csr
     time_base = '0;
     apply_with_write = 1'b0;
     apply_manual = 1'b0;
+    start_seq = '0;
+    hold_load = 1'b0;
+    load_release = 1'b0;
     event_with_write = EVENT_NONE;
     commit_train = 1'b0;
     event_manual = '0;
@@ -1605,6 +2015,10 @@ module tb_fg_csr
       test_profile_check();
       test_profile_edges();
       test_same_register();
+    end
+    if (test_case == "all" || test_case == "couple") begin
+      test_couple_window();
+      test_couple_unmapped();
     end
     if (test_case == "all" || test_case == "reset") begin
       test_reset_access();
