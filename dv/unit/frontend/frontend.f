@@ -1,6 +1,8 @@
 ../../../rtl/pkg/fg_pkg.sv
 ../../../rtl/if/fg_snap_if.sv
+../../../rtl/if/fg_beat_if.sv
 ../../../rtl/if/fg_cal_if.sv
+../../../rtl/if/fg_couple_if.sv
 ../../../rtl/if/fg_take_if.sv
 ../../../rtl/if/fg_vec_if.sv
 ../../../rtl/if/fg_ctx_if.sv
@@ -13,6 +15,9 @@
 ../../../rtl/ingest/fg_ingest_cal_lane.sv
 ../../../rtl/ingest/fg_ingest_cal.sv
 ../../../rtl/ingest/fg_ingest.sv
+../../../rtl/couple/fg_couple_channel.sv
+../../../rtl/couple/fg_couple_sets.sv
+../../../rtl/couple/fg_couple.sv
 ../../../rtl/dwell/fg_dwell.sv
 ../../../rtl/rvt/fg_rvt.sv
 ../../../rtl/ingest/fg_ingest_chk.sv

@@ -4,8 +4,9 @@
 The golden model follows the interface specification: beat spacing, the
 snapshot time counter and its PPS load, the descriptor queue with its range
 checks and late rejection, decimated takes, per-dwell flags, the calibration
-with its configuration-set commit rule, and the real-valued transform. The work folder's name selects the scenario and the
-build, for example frontend_late_four_small.
+with its configuration-set commit rule, the coupling correction at its
+identity reset set, and the real-valued transform. The work folder's name
+selects the scenario and the build, for example frontend_late_four_small.
 """
 import os
 import random
@@ -16,7 +17,9 @@ BUILDS = {'small': (10, 3), 'large': (16, 6)}
 
 SPACING = 4
 LATENCY = 4          # beat on s_axis to the dwell sequencer
-TAKE_DELAY = 8       # dwell sequencer to the take and the closed context
+CAL_LATENCY = 7      # presented beat to calibrated beat
+COUPLE_LATENCY = 13  # calibrated beat to coupled beat
+TAKE_DELAY = CAL_LATENCY + COUPLE_LATENCY + 1  # dwell sequencer to the take and the closed context
 VEC_DELAY = TAKE_DELAY + 2
 DEPTH = 16
 SLOTS = 32
@@ -74,6 +77,25 @@ def calibrate(samples, coefs):
     return out, saturated
 
 
+def identity_matrix(n):
+    return [[(1 << COEF_FRAC, 0) if m == col else (0, 0) for col in range(n)] for m in range(n)]
+
+
+def couple(samples, matrix):
+    """Coupled samples x' = C x of a beat and whether any part saturated."""
+    out = []
+    saturated = False
+    half = 1 << (COEF_FRAC - 1)
+    for row in matrix:
+        acc_re = sum(cr * i - ci * q for (cr, ci), (i, q) in zip(row, samples))
+        acc_im = sum(cr * q + ci * i for (cr, ci), (i, q) in zip(row, samples))
+        re, sat_re = sat16((acc_re + half) >> COEF_FRAC)
+        im, sat_im = sat16((acc_im + half) >> COEF_FRAC)
+        saturated = saturated or sat_re or sat_im
+        out.append((re, im))
+    return out, saturated
+
+
 class Ambiguous(Exception):
     """The scenario leaves an outcome to timing the specification leaves free."""
 
@@ -123,6 +145,9 @@ class Stimulus:
 
     def commit(self, cycle):
         self.add(cycle, 'M')
+
+    def couple(self, cycle, index, imag, value):
+        self.add(cycle, 'K', index, imag, value & 0x3FFFF)
 
     def reset(self, cycle, length):
         self.add(cycle, 'Z', length)
@@ -203,6 +228,9 @@ class Golden:
         self.cal_pending = unity_set(self.n)
         self.cal_active = unity_set(self.n)
         self.cal_armed = False
+        self.couple_pending = identity_matrix(self.n)
+        self.couple_active = identity_matrix(self.n)
+        self.claim_cycle = None
 
     # CONFIGURATION SETS
     # Calibration and grids share the commit rule. The next set is the
@@ -291,6 +319,10 @@ class Golden:
             self.cal_active = list(self.cal_pending)
             self.grids = [dict(g) for g in self.grids_pending]
             self.cal_armed = False
+            # The claimed coupling set is frozen until its load, so the set
+            # the start beat meets in the correction is the pending one now.
+            self.couple_active = [list(row) for row in self.couple_pending]
+            self.claim_cycle = cycle
 
     def dwell_clock(self, cycle):
         beat = None
@@ -316,6 +348,8 @@ class Golden:
             if starting:
                 self.apply_set(cycle)
             samples, saturated = calibrate(raw, self.cal_active)
+            samples, coupled_saturated = couple(samples, self.couple_active)
+            saturated = saturated or coupled_saturated
             if saturated:
                 flags_now |= 1 << FLAG_OVERRANGE
             self.calibrated += 1
@@ -392,6 +426,23 @@ class Golden:
             self.time_loads_at.append(cycle + LATENCY)
         self.armed = arm or (self.armed and not pps and not disarm)
 
+    # COUPLING SET
+    # The testbench writes the correction directly, so a write while the
+    # register block would refuse it is a fault of the scenario. A claim
+    # loads COUPLE_LOAD clocks after its start and the freeze ends then.
+    COUPLE_LOAD = CAL_LATENCY + 1
+
+    def couple_write(self, cycle, index, imag, value):
+        claimed = self.claim_cycle is not None and cycle <= self.claim_cycle + self.COUPLE_LOAD
+        if self.cal_armed or claimed:
+            raise SystemExit('coupling write while the set is frozen at %d' % cycle)
+        if value & 0x20000:
+            value -= 0x40000
+        row, col = divmod(index, self.n)
+        entry = list(self.couple_pending[row][col])
+        entry[imag] = value
+        self.couple_pending[row][col] = tuple(entry)
+
     def next_time(self, cycle):
         ahead = [b for b in self.inflight if b[0] >= cycle - (LATENCY - 1)]
         return ahead[0][1] if ahead else self.counter
@@ -431,6 +482,9 @@ class Golden:
                 elif kind == 'S':
                     self.free = fields[0]
             self.dwell_clock(cycle)
+            for kind, fields in events:
+                if kind == 'K':
+                    self.couple_write(cycle, *fields)
             for kind, fields in events:
                 if kind == 'Q':
                     self.push(cycle, fields[0])
@@ -953,6 +1007,91 @@ def sc_cal_switch(stim, rng):
     stim.end(port_clock(total) + 60)
 
 
+def random_matrix(rng, n, diagonal=0.9, spread=0.12):
+    """A coupling matrix near the identity, as a compact array measures."""
+    unit = 1 << COEF_FRAC
+    matrix = []
+    for m in range(n):
+        row = []
+        for col in range(n):
+            limit = int(spread * unit)
+            cr = rng.randint(-limit, limit)
+            ci = rng.randint(-limit, limit)
+            if m == col:
+                cr += int(diagonal * unit)
+            row.append((cr, ci))
+        matrix.append(row)
+    return matrix
+
+
+def write_matrix(stim, cycle, matrix, changed_only=None):
+    """One coefficient part a clock, from cycle on; returns the next free clock."""
+    n = len(matrix)
+    for index in range(n * n):
+        row, col = divmod(index, n)
+        for imag in (0, 1):
+            value = matrix[row][col][imag]
+            if changed_only is not None and changed_only[row][col][imag] == value:
+                continue
+            stim.couple(cycle, index, imag, value)
+            cycle += 1
+    return cycle
+
+
+def sc_couple_commit(stim, rng):
+    n = stim.n
+    unit = 1 << COEF_FRAC
+    amplitude = 9000
+    first = 40 + 2 * n * n
+    stamp = 10
+    starts = []
+    # Back-to-back dwells: each starts on the beat after the previous one's
+    # last, and each is long enough for a whole matrix to be written in it.
+    plan = [160] * 6
+    for index, length in enumerate(plan):
+        stim.push(6 + 3 * index, descriptor(stamp, snapshots=length, ident=1700 + index))
+        starts.append(stamp)
+        stamp += length
+    total = stamp + 10
+
+    def port_clock(beat_stamp):
+        return first + SPACING * beat_stamp
+
+    def decision(beat_stamp):
+        return port_clock(beat_stamp) + LATENCY
+
+    identity = identity_matrix(n)
+    matrices = [random_matrix(rng, n) for _ in range(3)]
+    # a strong matrix that saturates at full scale
+    strong = [[(unit + unit // 2, unit // 2) for _ in range(n)] for _ in range(n)]
+
+    # dwell 0 runs with the reset set; matrix 0 and a calibration set are
+    # committed before dwell 1 and reach it together
+    write_matrix(stim, 1, matrices[0], identity)
+    write_set(stim, port_clock(starts[0] + 5), random_set(rng, n, spread=1.1))
+    stim.commit(port_clock(starts[0] + 40))
+    # matrix 1 is written once dwell 1's set is loaded and committed in the
+    # clock after dwell 2 starts, so it reaches dwell 3; dwell 2 keeps
+    # matrix 0 with nothing committed
+    after_load = decision(starts[1]) + Golden.COUPLE_LOAD + 1
+    write_matrix(stim, after_load, matrices[1], matrices[0])
+    stim.commit(decision(starts[2]) + 1)
+    # the strong matrix saturates dwell 4 at full scale; dwell 5 returns to
+    # matrix 2
+    after_load = decision(starts[3]) + Golden.COUPLE_LOAD + 1
+    cycle = write_matrix(stim, after_load, strong, matrices[1])
+    stim.commit(max(cycle, decision(starts[3] + 30)))
+    after_load = decision(starts[4]) + Golden.COUPLE_LOAD + 1
+    cycle = write_matrix(stim, after_load, matrices[2], strong)
+    stim.commit(max(cycle, decision(starts[4] + 40)))
+    for index in range(total):
+        level = amplitude
+        if starts[4] <= index < starts[5]:
+            level = 30000
+        stim.beat(port_clock(index), scaled_samples(rng, n, level))
+    stim.end(port_clock(total) + 60)
+
+
 def sc_cal_reset(stim, rng):
     n = stim.n
     write_set(stim, 1, random_set(rng, n))
@@ -1120,6 +1259,7 @@ SCENARIOS = {
     'cal_saturation': sc_cal_saturation,
     'cal_switch': sc_cal_switch,
     'cal_reset': sc_cal_reset,
+    'couple_commit': sc_couple_commit,
     'profile_commit': sc_profile_commit,
     'profile_window': sc_profile_window,
 }

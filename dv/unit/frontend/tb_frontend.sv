@@ -7,7 +7,7 @@ module tb_frontend
 ) ();
 
   localparam int unsigned DRAIN_CLOCKS = 400;
-  localparam int unsigned CLOSE_LATENCY = INGEST_LATENCY + 8;  // last beat on s_axis to closed.valid
+  localparam int unsigned CLOSE_LATENCY = INGEST_LATENCY + CAL_LATENCY + COUPLE_LATENCY + 1;  // last beat on s_axis to closed.valid
 
   // CLOCK AND RESET
   logic clk_i;
@@ -51,7 +51,9 @@ module tb_frontend
   int               stub_allocs;
 
   fg_snap_if #(.N(N)) snap ();
+  fg_beat_if #(.N(N)) beat ();
   fg_cal_if #(.N(N)) cal ();
+  fg_couple_if couple_port ();
   fg_take_if #(.N(N)) take ();
   fg_vec_if #(.N(N)) vec ();
   fg_ctx_if closed ();
@@ -101,8 +103,25 @@ module tb_frontend
     .cfg            (cfg),
     .snap           (snap),
     .cal            (cal),
+    .beat           (beat),
     .stat           (stat)
   );
+
+  // The stimulus writes the pending coupling set directly, and the start
+  // that applies a commit claims it, as in the register block.
+  fg_couple #(
+    .N(N)
+  ) u_couple (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .beat  (beat),
+    .cal   (cal),
+    .port  (couple_port)
+  );
+
+  assign couple_port.read       = 1'b0;
+  assign couple_port.read_index = '0;
+  assign couple_port.read_imag  = 1'b0;
 
   fg_dwell #(
     .N    (N),
@@ -382,6 +401,7 @@ module tb_frontend
   end
 
   assign cfg.active_set     = active_set_q;
+  assign cfg.set_armed      = cal_armed;
   assign cfg.cycle          = 32'(cycle);
   assign cfg.ring_enable    = 1'b0;
   assign cfg.ring_base      = '0;
@@ -399,6 +419,7 @@ module tb_frontend
     push.valid       = 1'b0;
     cal_commit       = 1'b0;
     grid_load        = '0;
+    couple_port.write = 1'b0;
   endtask
 
   // Apply one stimulus line. Returns 0 at the end marker.
@@ -531,6 +552,15 @@ module tb_frontend
         cal_working[values[0]][1] = COEF_W'(values[2]);
       end
       "M":     cal_commit = 1'b1;
+      "K": begin
+        code = $sscanf(line, "%s %d %d %d %d", kind, at, values[0], values[1], values[2]);
+        expected = 5;
+        couple_port.write = 1'b1;
+        couple_port.write_index = COUPLE_INDEX_W'(values[0]);
+        couple_port.write_imag = values[1][0];
+        couple_port.write_data = COEF_W'(values[2]);
+        couple_port.write_strb = 3'b111;
+      end
       "S": begin
         code = $sscanf(line, "%s %d %d", kind, at, values[0]);
         expected = 3;
