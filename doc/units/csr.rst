@@ -8,8 +8,9 @@ The unit is the AXI4-Lite slave of the register map in the interface
 specification. It holds the descriptor staging registers, the three
 configuration sets, the ring, dump and export settings, the PPS pending time, the
 error and interrupt status, the counters and the free-running cycle count
-``cfg.cycle``. Registers are word-addressed, and the two low address bits are
-ignored.
+``cfg.cycle``, and it decodes the coupling window, whose coefficients are
+stored in the coupling correction. Registers are word-addressed, and the two
+low address bits are ignored.
 
 The unit is split over three files. ``fg_csr`` holds the bus channels, the
 registers outside the configuration sets, the status, the counters and the
@@ -48,9 +49,19 @@ handshakes of a write occurs, or the address handshake of a read.
    * - read
      - data sampled in ``h + 1``
      - ``h + 2``
+   * - write of the coupling window
+     - ``couple.write`` in ``h + 1``, stored at its end
+     - ``h + 2``
+   * - read of the coupling window
+     - ``couple.read`` in ``h + 1``, answer captured at the end of ``h + 3``
+     - ``h + 4``
 
 A write and a read taken in the same clock are both performed in ``h + 1``, so
-the read returns the value before the write. The write response of a push is
+the read returns the value before the write. This holds for the coupling
+window too, because the correction samples its pending set in the clock of the
+read pulse and only answers ``COUPLE_READ_LATENCY`` clocks later. The read
+channel stays busy until that answer has been taken. The write response of a
+push is
 held back until the queue has answered, so a read that starts after the write
 response always sees the new ``DESC_PUSH`` and ``PUSH_SEQ``.
 
@@ -71,7 +82,14 @@ following details are not fixed by the register map and are decided here.
        with both bits set disarms only.
    * - ``CFG_COMMIT``
      - bit 0 written as 1 copies the working set into the pending set and arms
-       it at the end of ``h + 1``
+       it at the end of ``h + 1``, whatever bit 1 holds. Bit 1 with bit 0
+       clear disarms at the end of ``h + 1``, unless a start in that clock
+       has already claimed the set.
+   * - coupling window
+     - a write while refused gets SLVERR, also without strobes, and sends no
+       pulse. A write with no strobe while accepted gets OKAY and sends no
+       pulse. A window address at or beyond ``N * N`` coefficients gets SLVERR
+       at the timing of an ordinary read or write.
    * - ``RING_LOG2_SIZE``
      - stores five bits. Values above 16 are outside the specification and
        are passed to the record unit unchanged.
@@ -160,6 +178,36 @@ copied into the pending set on a commit and into the active set on
 bits of ``cfg.next_set``. The queue reads only these bits, at a push and at a
 start.
 
+Coupling claim
+--------------
+
+The coupling coefficients are not copied by a commit. ``cfg.set_armed`` shows
+the armed state to ingest and the sequencer. A start (``cfg.apply``) while a
+commit is armed claims the coupling set: the claim is set, ``COUPLE_SEQ``
+takes ``cfg.start_seq`` and ``COUPLE_STATUS[8]`` is set until reset. The claim
+is cleared by ``couple.loaded``, which the correction pulses in the clock
+after it loaded the set on the start beat. A claim and a load in the same
+clock would belong to two dwells, so the claim wins. Coupling writes are
+refused while a commit is armed or a claim waits for its load.
+
+Counted from the clock ``a`` in which the start beat is accepted on
+``s_axis``, the clocks as built are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - event
+   * - ``a + 4``
+     - ``cfg.apply`` with ``cfg.set_armed``, the claim is set at the end
+   * - ``a + 11``
+     - ``beat.load`` with the start beat, the active set loaded at the end
+   * - ``a + 12``
+     - ``couple.loaded``, the claim cleared at the end
+   * - ``a + 13``
+     - the first clock in which a coupling write takes effect, if no commit
+       is armed
+
 Calibration entries beyond ``N`` and pointing angles beyond ``K`` are tied to
 zero in every set, so the small build carries no registers for them, and
 their addresses answer SLVERR.
@@ -232,13 +280,35 @@ register table written from the register map of the interface specification.
   in the pending and active sets through commit and apply.
 * A read and a write of one register taken in the same clock, and the response
   delays of the table above.
+* The coupling window against the correction itself: random writes with random
+  strobes read back, a read and a write of one coefficient taken in the same
+  clock, and the read answering two clocks later than other reads.
+* Commit, cancel, a cancel with nothing armed and a write of both bits, with
+  ``COUPLE_STATUS``, ``COUPLE_SEQ``, ``CFG_COMMIT`` and ``STATUS`` read at
+  each step. Coupling writes while armed or claimed get SLVERR, send no pulse
+  and leave the coefficient unchanged, also without strobes.
+* A claim whose load is held back: a cancel then has no effect, a commit over
+  it keeps the freeze through its load and the next claim.
+* A cancel and a commit in the clock of a start, with and without a set armed.
+* A coupling write swept against the load, which is refused when it takes
+  effect in the clock of ``couple.loaded`` and accepted one clock later.
+* Reset with a claim waiting, which clears the claim, ``COUPLE_SEQ`` and the
+  window, and in the small build SLVERR for every address from 0xB20 to 0xFFF.
 * An access in the first clock after reset ends.
 
 ``csr_small_all`` and ``csr_large_all`` run everything with address and data
-together, and ``csr_large_random`` with random ordering and delays. The bound
+together, and ``csr_large_random`` with random ordering and delays. The
+testbench holds the real coupling correction and feeds it the load mark
+``CAL_LATENCY`` clocks after each claiming start, as ingest does, and keeps
+starts far enough apart that each claim is loaded before the next, as dwells
+of at least 64 beats do in the block. The bound
 checker ``fg_csr_chk`` asserts the AXI4-Lite handshake rules, one response
 per request, closed channels in reset, a one-clock push answered in the next
 clock, that arm and disarm never pulse together, that bits ``[11:0]`` of the
 export base and stride are zero, and that
 ``cfg.next_profile_ok`` always equals the profile check of ``cfg.next_set``
-computed with whole products.
+computed with whole products. It also asserts that a claim is set by every
+start with a commit armed and by nothing else, that it ends only with
+``couple.loaded``, that ``couple.loaded`` comes only while a claim waits, that
+no coupling write pulse is sent while a commit is armed or a claim waits, and
+that the write and read indices stay below ``N * N``.

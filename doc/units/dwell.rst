@@ -118,7 +118,9 @@ the dwell in the clock it is presented, if the head's profile passes the
 profile check in ``cfg.next_set``. ``cfg.apply`` pulses in that clock, and the
 unit keeps the descriptor and its sequence number. The selected grid profile,
 the thresholds and the pointing angles are read from ``cfg.active_set``, which
-holds the set applied at the start until the next start.
+holds the set applied at the start until the next start. ``cfg.start_seq``
+shows the head's sequence number, which the register block keeps in
+``COUPLE_SEQ`` when the start claims a coupling set.
 
 The profile check (see the interface specification) is evaluated by the
 register block when a set is written, including its 7 x 16 products, and
@@ -126,7 +128,8 @@ register block when a set is written, including its 7 x 16 products, and
 now would use. The start only selects the head's bit, so the decision keeps
 its timing. A head whose bit is clear is refused on that beat instead: it
 leaves the live queue in that clock, ``cfg.apply`` stays low, no pending set is
-applied, the calibration does not switch and the beat is taken by no dwell.
+applied, the calibration does not switch, no coupling set is claimed and the
+beat is taken by no dwell.
 ``stat.profile_event`` pulses one clock later, and the entry completes as a
 profile record through the drain.
 
@@ -141,7 +144,8 @@ beats. The next dwell can start on the beat right after the last take.
    * - output
      - timing
    * - ``take.valid``, ``re``, ``im``
-     - eight clocks after the beat is presented, calibrated
+     - ``CAL_LATENCY + COUPLE_LATENCY + 1`` = 21 clocks after the beat is
+       presented, calibrated and coupled
    * - ``take.first``
      - with the first take
    * - ``take.last``, ``closed.valid``
@@ -158,7 +162,8 @@ Flags and end of dwell
 From the start beat to the last take, inclusive, the unit collects:
 
 * ``FLAG_GAP`` and ``FLAG_OVERRANGE`` from any presented beat, taken or not,
-  where ``FLAG_OVERRANGE`` also comes from a saturation in the calibration;
+  where ``FLAG_OVERRANGE`` also comes from a saturation in the calibration or
+  in the coupling correction;
 * ``FLAG_RATE`` and ``FLAG_TIME_LOAD`` from the events of ``snap``, which the
   ingest pipeline keeps in order with the beats;
 * ``FLAG_DEAD`` when some channel has ``max(|I|, |Q|) <= dead_floor`` on every
@@ -171,7 +176,8 @@ so far, ``end_time`` (the stamp of the last take) and
 ``end_cycle = cfg.cycle - INGEST_LATENCY``, the value of ``cfg.cycle`` in the
 clock the last take's beat was on ``s_axis``. It is parked in a register,
 because the next dwell can start four clocks later, before the last take has
-left the calibration. ``closed.ctx`` is loaded from it in the clock the last
+left the coupling correction. That dwell has at least 64 beats, so its own
+last take comes long after the parked context has been read. ``closed.ctx`` is loaded from it in the clock the last
 take leaves, with the saturation of the dwell's beats added, and
 ``closed.valid`` pulses with ``take.last``.
 
@@ -184,17 +190,21 @@ A track dwell is sequenced and taken like any other. Its track bit only
 travels in ``closed.ctx.desc`` to stage B, and the unit sets neither the track
 nor the seeds-empty flag.
 
-Calibration
------------
+Calibration and coupling
+------------------------
 
-Every presented beat is calibrated in ingest (see the ingest note). The unit
-announces the head's start time and ``cal.start_ready``, which is
-``start_now`` without the stamp comparison, and ingest switches the
-coefficients on the presented beat whose stamp matches. The marks of each
-beat (take, first, last, bank, and whether it lies inside the dwell) wait seven
-clocks in a shift register for its calibrated samples on ``cal``. A saturation
-of either part on any channel of a beat inside the dwell, taken or not, sets
-``FLAG_OVERRANGE``.
+Every presented beat is calibrated in ingest (see the ingest note) and then
+corrected for mutual coupling (see the coupling note). The unit announces the
+head's start time and ``cal.start_ready``, which is ``start_now`` without the
+stamp comparison, and ingest switches the coefficients on the presented beat
+whose stamp matches. The marks of each beat (take, first, last, bank, and
+whether it lies inside the dwell) wait ``MARK_DELAY = CAL_LATENCY +
+COUPLE_LATENCY`` (20) clocks in a shift register for its coupled samples on
+``cal``. ``cal.saturated`` covers both the calibration and the coupling
+correction, and a saturation on any beat inside the dwell, taken or not, sets
+``FLAG_OVERRANGE``. The saturation of a dwell is collected in the delayed
+domain and restarted by the first mark, so a dwell that starts on the beat
+after the previous one's last take keeps its own flag.
 
 Fixed timing
 ------------
@@ -209,25 +219,30 @@ last snapshot is on ``s_axis``:
      - clocks
    * - ``snap.valid`` of the last beat
      - ``INGEST_LATENCY`` = 4
-   * - ``cal.valid`` of the last beat, from ingest
-     - ``INGEST_LATENCY + 7`` = 11
+   * - ``beat.valid`` of the last beat, from ingest
+     - ``INGEST_LATENCY + CAL_LATENCY`` = 11
+   * - ``cal.valid`` of the last beat, from the coupling correction
+     - ``INGEST_LATENCY + CAL_LATENCY + COUPLE_LATENCY`` = 24
    * - ``take.last`` and ``closed.valid``
-     - ``INGEST_LATENCY + 8`` = 12
+     - 25
    * - ``vec.last`` at the transform output
-     - ``INGEST_LATENCY + 10`` = 14
+     - 27
 
 Verification
 ------------
 
 The front-end testbench (``dv/unit/frontend``) drives ``fg_ingest``,
-``fg_dwell`` and ``fg_rvt`` together, with stubs for the register block and
-the record buffer, in both builds. The register stub applies threshold and angle
+``fg_couple``, ``fg_dwell`` and ``fg_rvt`` together, with stubs for the
+register block and the record buffer, in both builds. The stimulus writes the
+pending coupling set on the unit's own port, only where the register block
+would accept the write, and the stub's armed state claims it at a start. The register stub applies threshold and angle
 writes at once and grid writes from the next clock, and follows the commit
 rule of the configuration sets for the calibration coefficients and for grids
 written to the working set only. It forms the profile bits with its own profile
 check. A Python golden model written from the
 interface specification (``gen_frontend.py``) produces the stimulus and the
-expected push responses, calibrated and transformed takes with their marks,
+expected push responses, calibrated, coupled and transformed takes with their
+marks,
 closed contexts, late and profile records, and rate-drop, time-load,
 profile-event and start counts. The testbench compares them
 in order, holds ``late.ready`` low at random, and ends with an empty queue.
@@ -291,6 +306,12 @@ Both checkers are bound in every run.
      - a pending set dropped by reset, after which a dwell runs at unit gain,
        and a reset in the middle of a calibrated dwell with beats inside the
        calibration
+   * - ``couple_commit``
+     - six dwells back to back, the first at the identity; a coupling matrix
+       and a calibration set committed together reach the dwell after, a
+       dwell with nothing committed keeps the loaded matrix, a matrix written
+       after a load reaches a later dwell, and a strong matrix saturates one
+       dwell at full scale while the dwell after it keeps its flag clear
    * - ``profile_commit``
      - a commit between push and start that puts the fine window one step
        outside the elevation range: a profile record, no start, the set stays
@@ -316,7 +337,10 @@ expression where it can be proved:
   ``stat.profile_event`` follows a refusal by one clock;
 * a record on the late port is a late record or a profile record, with the
   matching flag;
-* ``cal.valid`` follows every ``snap.valid`` by exactly seven clocks;
+* ``cal.valid`` follows every ``snap.valid`` by exactly ``MARK_DELAY`` (20)
+  clocks;
+* no last take is marked while another still waits for its coupled beat, so
+  the parked closing context is never overwritten;
 * exactly one take per selected beat, with ``first`` and ``last`` where an
   independent phase model puts them, and ``L`` takes per dwell;
 * ``closed.valid`` with the last take, and the closed start and end times

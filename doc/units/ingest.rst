@@ -7,8 +7,8 @@ Design
 The unit takes snapshot beats from ``s_axis``, drops beats that come too soon,
 stamps every accepted beat with the 64-bit time counter and presents it to the
 dwell sequencer on ``snap`` a fixed number of clocks later. It then calibrates
-every presented beat and returns the calibrated samples on ``cal`` a fixed
-number of clocks after that. It has no backpressure and never stalls. All
+every presented beat and passes the calibrated samples on ``beat`` to the
+coupling correction a fixed number of clocks after that. It has no backpressure and never stalls. All
 outputs come from registers.
 
 A down counter holds the clocks until the next beat may be accepted. It is
@@ -102,6 +102,15 @@ first operand of the start beat (the real part) is taken from
 new set from the next clock. The operand registers also keep the wires from
 the register block out of the multiplier paths.
 
+The start beat of a dwell that applies an armed commit also claims the
+coupling set (see the register unit note). ``cfg.set_armed`` shows that a
+commit is armed, so the unit marks such a start as ``switch_now`` with
+``cfg.set_armed`` set, and the mark travels in a shift register of
+``CAL_LATENCY`` stages beside the calibration. It leaves as ``beat.load`` with
+the calibrated start beat, so the coupling correction loads its active set
+from the pending set exactly on the first beat of that dwell. A start without
+an armed commit, a refused head and any beat outside a start carry no mark.
+
 Per channel, ``re = sat16(floor((I cr - Q ci + 2^15) / 2^16))`` and
 ``im = sat16(floor((I ci + Q cr + 2^15) / 2^16))``. Each channel has one
 18 x 16 multiplier, time-shared over the four clocks that separate two beats
@@ -132,10 +141,10 @@ first product of each part.
    * - 6
      - ``imag = imag + Q cr``
    * - 7
-     - imaginary part rounded and saturated, ``cal.valid``
+     - imaginary part rounded and saturated, ``beat.valid``
 
 Two beats are at least four clocks apart, so their steps never use a register
-in the same clock. ``cal.saturated`` is set when either part of any channel
+in the same clock. ``beat.saturated`` is set when either part of any channel
 saturated. The calibration holds about 260 registers per channel, including
 the operand registers.
 
@@ -168,8 +177,12 @@ Ports
      - the received samples, not calibrated
    * - ``cal.start_ready``, ``cal.start_time``
      - from the sequencer: the head can start, and its start time
-   * - ``cal.valid``, ``re``, ``im``, ``saturated``
-     - the calibrated beat, seven clocks after ``snap.valid``
+   * - ``beat.valid``, ``re``, ``im``, ``saturated``
+     - the calibrated beat, ``CAL_LATENCY`` = 7 clocks after ``snap.valid``
+   * - ``beat.load``
+     - with ``beat.valid`` of a start beat whose start claimed a coupling set
+   * - ``cfg.set_armed``
+     - from the register block: a commit is armed
    * - ``snap.gap``, ``snap.overrange``
      - ``tuser[0]`` and ``tuser[1]`` of that beat
    * - ``snap.rate_drop``, ``stat.rate_drop``
@@ -197,8 +210,10 @@ single clocked expression:
 * a presented beat carries the ``snap.next_time`` of the clock before.
 
 It also checks the flags and the rate-drop and time-load pulses against the
-model, and in simulation that the coefficients switch in exactly the clocks in
-which ``cfg.apply`` pulses.
+model, and proves that ``beat.load`` comes only with ``beat.valid``. In
+simulation it checks that the coefficients switch in exactly the clocks in
+which ``cfg.apply`` pulses, and that ``beat.load`` follows exactly the starts
+with ``cfg.set_armed`` set, ``CAL_LATENCY`` clocks later.
 
 The bound checker ``fg_ingest_cal_chk`` asserts that beats enter the
 calibration at least four clocks apart, that the coefficients are constant over
