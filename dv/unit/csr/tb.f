@@ -14,6 +14,7 @@
 ../../../rtl/csr/fg_csr_sets.sv
 ../../../rtl/csr/fg_csr.sv
 ../../../rtl/csr/fg_csr_chk.sv
+../../../rtl/couple/fg_couple_chk.sv
 fg_axil_master.sv
 tb_fg_csr.sv
 tb_fg_csr_small.sv

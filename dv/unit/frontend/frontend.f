@@ -23,6 +23,7 @@
 ../../../rtl/ingest/fg_ingest_chk.sv
 ../../../rtl/ingest/fg_ingest_time_chk.sv
 ../../../rtl/dwell/fg_dwell_chk.sv
+../../../rtl/couple/fg_couple_chk.sv
 ../../../rtl/dwell/fg_dwell_queue_chk.sv
 ../../../rtl/ingest/fg_ingest_cal_chk.sv
 tb_frontend.sv
