@@ -3,6 +3,7 @@
 ../../rtl/top/fg_doa_large.sv
 ../../rtl/ingest/fg_ingest_chk.sv
 ../../rtl/dwell/fg_dwell_chk.sv
+../../rtl/couple/fg_couple_chk.sv
 ../../rtl/ingest/fg_ingest_cal_chk.sv
 ../../rtl/cov/fg_cov_chk.sv
 ../../rtl/jacobi/fg_jacobi_chk.sv
