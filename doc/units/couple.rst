@@ -199,6 +199,16 @@ The counts are those of the RTL. Registers of lanes that carry constant zero
 Every channel registers its own copy of the lane samples, so that it can be
 placed alone. This costs ``N L x 32`` registers (2,048 at ``N = 16``).
 
+Synthesis
+---------
+
+``make synth-couple`` (the whole unit at ``N = 16``, slow corner, 1,667 ps)
+gives 304,928 cells and 44,774 um^2. The clock is missed by 4 ps by the
+estimate of the layout. The latest path is the first tree level of a channel,
+a 36-bit adder that synthesis built as a ripple chain to save area. Netlist
+timing reads -369 ps, on the phase select of the coefficient multiplexers
+before placement buffers it. We have not yet run the layout of the unit.
+
 Verification
 ------------
 
