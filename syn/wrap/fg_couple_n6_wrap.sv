@@ -91,6 +91,15 @@ module fg_couple_n6_wrap
   assign port.read_index = port_read_index_q;
   assign port.read_imag = port_read_imag_q;
 
+  // Every result leaves the unit from a register, so the outputs go straight
+  // to the ports.
+  assign cal_valid_o = cal.valid;
+  assign cal_re_o = cal.re;
+  assign cal_im_o = cal.im;
+  assign cal_saturated_o = cal.saturated;
+  assign port_read_data_o = port.read_data;
+  assign port_loaded_o = port.loaded;
+
   // UNIT
   fg_couple #(
       .N(N)
@@ -101,23 +110,5 @@ module fg_couple_n6_wrap
       .cal(cal),
       .port(port)
   );
-
-  // OUTPUT REGISTERS
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      cal_valid_o   <= 1'b0;
-      port_loaded_o <= 1'b0;
-    end else begin
-      cal_valid_o   <= cal.valid;
-      port_loaded_o <= port.loaded;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    cal_re_o         <= cal.re;
-    cal_im_o         <= cal.im;
-    cal_saturated_o  <= cal.saturated;
-    port_read_data_o <= port.read_data;
-  end
 
 endmodule
