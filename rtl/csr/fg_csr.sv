@@ -83,8 +83,9 @@ module fg_csr
         REG_BUS_ERR_ADDR_LO, REG_BUS_ERR_ADDR_HI, REG_BUS_ERR_INFO, REG_CNT_FIRST + 12'h000,
         REG_CNT_FIRST + 12'h004, REG_CNT_FIRST + 12'h008, REG_CNT_FIRST + 12'h00C,
         REG_CNT_FIRST + 12'h010, REG_CNT_FIRST + 12'h014, REG_CNT_FIRST + 12'h018,
-        REG_CNT_FIRST + 12'h01C, REG_POL_RATIO, REG_POL_EL_MIN, REG_COUPLE_STATUS,
-        REG_COUPLE_SEQ:
+        REG_CNT_FIRST + 12'h01C, REG_POL_RATIO, REG_POL_EL_MIN:
+        mapped = 1'b1;
+        REG_COUPLE_STATUS, REG_COUPLE_SEQ:
         mapped = 1'b1;
         default: mapped = 1'b0;
       endcase
