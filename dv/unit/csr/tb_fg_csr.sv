@@ -1679,8 +1679,8 @@ module tb_fg_csr
     // Random writes with random strobes, and their readback
     for (int round = 0; round < 40; round++) begin
       index = $urandom_range(0, N * N - 1);
-      couple_write(index, round % 2, $urandom(), 0, 4'($urandom_range(0, 15)));
-      couple_check(index, round % 2, "after a write");
+      couple_write(index, bit'(round % 2), $urandom(), 0, 4'($urandom_range(0, 15)));
+      couple_check(index, bit'(round % 2), "after a write");
     end
 
     // The reads answer two clocks later than other reads, and a read taken
