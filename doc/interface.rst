@@ -1182,8 +1182,11 @@ once more.
 
 A coupling write takes effect, or is refused, at the end of the clock after
 the later of its handshakes, as any register write does, and its response
-comes one clock later. A read of the window answers ``COUPLE_READ_LATENCY``
-(2) clocks later than a read of another register. The correction adds
+comes one clock later. A refused write gets SLVERR even when it has no byte
+strobes. A read of the window answers ``COUPLE_READ_LATENCY`` (2) clocks later
+than a read of another register, and the register block takes no new read
+address until it has answered. An unmapped address in the window answers at
+the timing of other registers. The correction adds
 ``COUPLE_LATENCY = 13`` clocks to the front end in both builds, whatever the
 set, so no latency depends on it.
 
