@@ -64,16 +64,29 @@ module fg_couple_n6_wrap
     end
   end
 
+  // The write port's registers are reset because synthesis copies them for
+  // the fan-out of the pending set, and the equivalence proof takes copies
+  // of reset registers only.
   always_ff @(posedge clk_i) begin
-    beat_re_q          <= beat_re_i;
-    beat_im_q          <= beat_im_i;
-    beat_saturated_q   <= beat_saturated_i;
-    port_write_index_q <= port_write_index_i;
-    port_write_imag_q  <= port_write_imag_i;
-    port_write_data_q  <= port_write_data_i;
-    port_write_strb_q  <= port_write_strb_i;
-    port_read_index_q  <= port_read_index_i;
-    port_read_imag_q   <= port_read_imag_i;
+    if (!rst_ni) begin
+      port_write_index_q <= '0;
+      port_write_imag_q  <= 1'b0;
+      port_write_data_q  <= '0;
+      port_write_strb_q  <= '0;
+    end else begin
+      port_write_index_q <= port_write_index_i;
+      port_write_imag_q  <= port_write_imag_i;
+      port_write_data_q  <= port_write_data_i;
+      port_write_strb_q  <= port_write_strb_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    beat_re_q         <= beat_re_i;
+    beat_im_q         <= beat_im_i;
+    beat_saturated_q  <= beat_saturated_i;
+    port_read_index_q <= port_read_index_i;
+    port_read_imag_q  <= port_read_imag_i;
   end
 
   assign beat.valid = beat_valid_q;
