@@ -25,7 +25,7 @@ PNR_KEEP_REGISTERS := dwell
 # related none of them on the record writer and gave no answer. The split
 # holds only while synthesis copies no register without a reset, so
 # set_register_policy must not take -unreset for these units.
-PNR_COPY_HINTS := dma dwell
+PNR_COPY_HINTS := dma dwell couple_n6
 PNR_DIR    := $(BUILD_DIR)/pnr/$(UNIT)
 PNR_CONFIG := syn/pnr/config.mk
 PNR_CORES  ?= 4
