@@ -5,12 +5,13 @@ We lay out the units of the large build one by one with the stock OpenROAD
 flow scripts on the ASAP7 platform. A unit is laid out alone, inside its
 synthesis wrapper, from the netlist of synthesis and with the constraints of
 synthesis (see "Synthesis", section "Constraints"). Ten units, ``fg_polar``
-among them, are laid out whole. The Jacobi unit (218,446 cells) and the
-spectrum unit (407,201 cells)
+among them, are laid out whole. The Jacobi unit (218,446 cells), the
+spectrum unit (407,201 cells) and the coupling correction (304,928 cells)
 are past 40,000 cells by far and are laid out at a reduced size, with six
 elements in place of 16 (see "Reduced units"). One rotation unit of the
-Jacobi unit and one W column of the spectrum unit are laid out at 16 elements
-as well (see "Partial units"). The whole block has not been laid out.
+Jacobi unit, one W column of the spectrum unit and one output channel of the
+coupling correction are laid out at 16 elements as well (see "Partial
+units"). The whole block has not been laid out.
 
 Targets
 -------
@@ -1066,6 +1067,59 @@ path of the estimate of ``fg_spec_wcol16`` runs through a ``W`` product of the
 whole 25-bit column value, from a partial-product register to the product
 register, and that of ``fg_rank`` into a partial product of the fold.
 
+Coupling correction
+~~~~~~~~~~~~~~~~~~~
+
+The coupling correction ``fg_couple`` is new. We laid out its output channel
+at 16 elements and the whole unit at six (see "Reduced units" and "Partial
+units") with ``make pnr UNIT=couple_ch16`` and ``make pnr UNIT=couple_n6``,
+one after the other, on four threads of a shared machine. Both layouts route
+every net with no router violation and meet the clock at both corners, and
+both routed netlists were proved equal to their RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - synthesis cells
+     - synthesis um2
+     - layout cells
+     - layout um2
+     - setup WC (ps)
+     - hold WC (ps)
+     - setup BC (ps)
+     - hold BC (ps)
+   * - ``fg_couple_ch16``
+     - 14,690
+     - 2,332.1
+     - 16,848
+     - 2,483.5
+     - +115.9
+     - +35.6
+     - +886.0
+     - +18.0
+   * - ``fg_couple_n6``
+     - 54,742
+     - 8,165.1
+     - 59,868
+     - 8,516.7
+     - +97.8
+     - +31.3
+     - +801.7
+     - +16.5
+
+``fg_couple_ch16`` routes 19,452 nets and ``fg_couple_n6`` 66,270, and the
+flow took 58 s and 96 s. The synthesis estimate of the channel meets the
+clock with 7 ps to spare, on a path from an operand register into a partial
+product, and its netlist timing reads -74.9 ps. That of the reduced unit
+misses by 7 ps, from a product register into a complex term (``product_q`` to
+``term_q``), and its netlist timing reads -272.6 ps. The repair after global
+routing closed both. After layout
+the latest setup path at the slow corner of both units is that same sum of
+two products into a complex term. The closest hold path at the fast corner
+runs in both from a partial product into the product register of a
+multiplier (``low_q`` to ``product_q``).
+
 Reduced units
 -------------
 
@@ -1079,13 +1133,25 @@ synthesis counted 66,606 and 74,780 cells. Eight and ten elements gave 92,984 an
 121,311 cells for the Jacobi unit, and the spectrum unit at eight elements or
 at one clock per point was past 98,000.
 
-Six elements is not a build of the specification, so these parameters are
-not simulated, and the proofs tie the layouts to the RTL at six elements
-only. The reduced units also test the latest paths of the full units only in
-part: the direction bits reach three rotators in place of eight, the die is
-smaller, and the spectrum unit at two clocks per point puts an operand select
-ahead of each multiplier, which the large build does not have, but lacks the
-large build's spread of the W bank.
+``couple_n6`` is ``fg_couple`` with ``N = 6``: six output channels of two
+complex multipliers each, the held beat, and the pending and active sets of
+36 coefficients with their register port. Its wrapper,
+``syn/wrap/fg_couple_n6_wrap.sv``, puts a register on every input, and every
+output leaves the unit from a register. The registers of the write port are
+reset (see "Equivalence").
+
+Six elements is not a build of the specification. The Jacobi and spectrum
+units are not simulated at six elements, and the coupling correction is
+simulated there by its unit testbench only (``couple_reduced_*``). The proofs
+tie the layouts to the RTL at six elements only. The reduced units also test
+the latest paths of the full units only in part: the direction bits reach
+three rotators in place of eight, the die is smaller, and the spectrum unit at
+two clocks per point puts an operand select ahead of each multiplier, which
+the large build does not have, but lacks the large build's spread of the W
+bank. In the coupling correction the lane
+operands reach six channels in place of 16, a write reaches 72 coefficient
+words in place of 512, a load reaches 2,592 register bits in place of 18,432,
+and half of each channel's adder tree is constant zero.
 
 Partial units
 -------------
@@ -1093,7 +1159,8 @@ Partial units
 The reduced units do not hold the widest paths of the large build, so we also
 lay out one part of each full unit at 16 elements, with the settings and
 constraints of the other units. Their wrappers are
-``syn/wrap/fg_jacobi_rot16_wrap.sv`` and ``fg_spec_wcol16_wrap.sv``.
+``syn/wrap/fg_jacobi_rot16_wrap.sv``, ``fg_spec_wcol16_wrap.sv`` and
+``fg_couple_ch16_wrap.sv``.
 
 * ``jacobi_rot16`` is one ``fg_jacobi_unit`` as ``fg_jacobi`` instantiates it
   at ``N = 16``. It holds the vectoring CORDIC, the rotator with its 28
@@ -1108,8 +1175,13 @@ constraints of the other units. Their wrappers are
   ``fg_spec_sum`` trees of 16 terms that reduce them to W0 and W1, and the
   valid strobe. The c and s registers load on valid as the column's own copy
   does in ``fg_spec``.
+* ``couple_ch16`` is one ``fg_couple_channel`` at ``N = 16``. It holds the
+  channel's four complex multipliers, each of four real products whose
+  partial products and sum take two stages, the adder tree, the accumulation
+  over the four phases of a beat, and the rounding and saturation. Its
+  coefficient row, lane operands, phase and start come from input registers.
 
-Every input of both wrappers goes to a register. Outputs that leave the unit
+Every input of these wrappers goes to a register. Outputs that leave the unit
 from a register go straight to a port, and the direction bits, which pass a
 select on the turn count, have an output register. At the release synthesis
 counted 32,244 cells (4,814 um2) for ``jacobi_rot16`` and 33,010 cells
@@ -1125,6 +1197,11 @@ The wrappers leave out the parts around these paths in the full units:
   reach all eight rotators across a far larger die.
 * In the spectrum unit, the other seven W columns, the W block shift that
   takes the sums, the H, G and determinant stages and the tag store.
+* In the coupling correction, the other 15 channels, the coefficient sets and
+  the held beat. There the row comes from the active set and the lane
+  operands from the held beat, which every channel reads. Synthesis merges
+  the channels' equal operand registers, so in the full unit one set of them
+  drives the multipliers of all 16 channels (see "Synthesis").
 
 Synthesis's netlist timing read -98.7 ps on the direction bits from the
 vectoring CORDIC's turn count into the last micro-rotation, and -128.2 ps from
@@ -1194,6 +1271,12 @@ otherwise.
    * - ``fg_spec_wcol16``
      - equal
      - equal
+   * - ``fg_couple_n6``
+     - equal
+     - equal
+   * - ``fg_couple_ch16``
+     - equal
+     - equal
 
 ``fg_dwell`` is synthesized for layout with every register paired to one of
 the RTL (``PNR_KEEP_REGISTERS`` in ``tools/pnr.mk``). Otherwise synthesis
@@ -1221,10 +1304,22 @@ and one with unset registers taken as chosen after reset). One run on the RTL
 with the export decided it unsplit in 452 s on a loaded machine. The split
 decides in seconds with and without the reset of the notes.
 
+Synthesis copies the write port's registers of ``fg_couple_n6_wrap`` for
+the fan-out of the pending set (36 copies of the write data and seven of the
+strobes). With these copies in the netlist the proof of the RTL against it
+gave no answer within 900 s, both under the default register policy and with
+every register paired to the RTL. ``couple_n6`` is therefore synthesized for
+layout with its hints as well (``PNR_COPY_HINTS``), and its first proof is
+split at the netlist without the copies, as for ``fg_dma``. The split holds
+only for copies of reset registers, so the wrapper resets the registers of
+the write port. The three proofs took 21 s, 2 s and 2 s, and the two proofs
+of ``couple_ch16`` 9 s and 1 s.
+
 Not run
 -------
 
-* The whole block, and ``fg_jacobi`` and ``fg_spec`` at their full size.
+* The whole block, and ``fg_jacobi``, ``fg_spec`` and ``fg_couple`` at their
+  full size.
 * DRC and LVS of the merged GDS in KLayout, IR drop and a comparison of
   several placement seeds.
 * Timing of the register files at the slow and fast corners. Their Liberty

@@ -371,6 +371,47 @@ The latest path of ``fg_dwell`` by the estimate runs from the earliest start
 time into the late flags of the queue, and its latest netlist path from the
 queue's head pointer back into the pointer through the removal logic.
 
+Coupling correction
+~~~~~~~~~~~~~~~~~~~
+
+``fg_couple`` is new. ``make synth-couple`` synthesized it at ``N = 16`` in
+147 s on four threads, with other jobs sharing the machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area
+     - slack, estimate (ps)
+     - slack, netlist (ps)
+   * - ``fg_couple``
+     - 304,928
+     - 44,774
+     - -4
+     - -369
+
+54,061 of the cells are registers, among them the pending and the active
+coefficient set of 9,216 bits each. Each set is read whole (the active set
+by the channels, the pending set by the load), so both stay registers and no
+memory is inferred. The unit is past 40,000 cells and is laid out as one
+output channel at 16 elements and as the whole unit at six (see "Layout").
+
+The estimate misses the clock by 4 ps. The latest path runs in channel 0 from
+a complex term (``term_q``) into the first sum of the adder tree
+(``pair_q``), a 36-bit addition that synthesis builds as a chain of full
+adders. The next path (-1.3 ps) runs from an operand register of channel 0
+(``sample_q``) into a partial product of channel 1. Every channel registers
+the same lane operands, and synthesis merges these equal registers, so the
+operand registers of channel 0 drive the multipliers of all 16 channels.
+The netlist timing reads
+-369 ps, from a coefficient operand register (``coef_q``) into a partial
+product of its multiplier, on nets that synthesis leaves to layout to buffer.
+
+The first path lies inside one channel and meets the clock in the layout of
+the channel at 16 elements (see "Layout"), on a far smaller die. Neither
+layout has the second at the fan-out of the large build.
+
 Gate-level simulation
 ---------------------
 
