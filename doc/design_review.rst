@@ -502,7 +502,7 @@ and the specification as it stood after track mode.
        away from the fine window and ``RECENTRE_ACROSS`` wide. The reset
        sizes come from the model's measurement of the largest offset (33 x 5
        small, 63 x 7 large), and the target configuration takes 32,597
-       clocks.
+       clocks (32,610 with the coupling correction's longer front end).
      - ``top_recentre_elevations`` and ``_large`` (elevations 1, 3 and 5
        degrees at eight azimuths); ``top_recentre_edges`` and ``_large``;
        ``long_paper_accuracy``; ``long_large_latency``;

@@ -1578,10 +1578,10 @@ float64 model in all 100. The emitter's valley lay up to 30 fine steps beyond
 the edge of its fine window in the small build and up to 60 in the large
 build, in both cases from a lowest row near 6 degrees down to the horizon, and
 at most 1 and 2 fine steps across. This gives 33 x 5 and 63 x 7. The latency
-target of the large build's target configuration is 36,000 clocks, 13 of
-which are kept for a later front-end unit, and this leaves
+target of the large build's target configuration is 36,000 clocks with the
+coupling correction's 13 clocks in the front end, and this leaves
 ``RECENTRE_ALONG x RECENTRE_ACROSS <= 1,006``. At the reset sizes the pass adds
-``T_R = 2,727`` clocks, and ``T = 32,597``.
+``T_R = 2,727`` clocks, and ``T = 32,610``.
 
 Merge
 ^^^^^
