@@ -197,7 +197,10 @@ The counts are those of the RTL. Registers of lanes that carry constant zero
      - 11,037
 
 Every channel registers its own copy of the lane samples, so that it can be
-placed alone. This costs ``N L x 32`` registers (2,048 at ``N = 16``).
+placed alone. This costs ``N L x 32`` registers (2,048 at ``N = 16``) in the
+RTL, but synthesis of the whole unit merges the identical copies, so one
+channel's operand registers drive the multipliers of all 16. The layout of one
+channel does not see that fan-out.
 
 Synthesis
 ---------
@@ -207,7 +210,10 @@ gives 304,928 cells and 44,774 um^2. The clock is missed by 4 ps by the
 estimate of the layout. The latest path is the first tree level of a channel,
 a 36-bit adder that synthesis built as a ripple chain to save area. Netlist
 timing reads -369 ps, on the phase select of the coefficient multiplexers
-before placement buffers it. We have not yet run the layout of the unit.
+before placement buffers it. The unit is laid out as one channel at
+``N = 16`` and as the whole unit at ``N = 6`` (see the layout note), and both
+meet the clock at both corners. The estimate's miss of the whole unit is in
+the known issues.
 
 Verification
 ------------
@@ -236,6 +242,9 @@ are compared with it in every clock. The cases are:
        signs, real and imaginary, and ``beat.saturated`` passed through
    * - ``reset``
      - reset in the middle of traffic, then the identity by reads and beats
+   * - ``all``
+     - the five cases above in one run (``N = 16`` only), the test that the
+       mutation rows of the unit name
 
 Every case starts with a read of the whole reset set and beats through the
 identity. The bound checker ``fg_couple_chk`` asserts the beat spacing, the

@@ -572,6 +572,13 @@ module tb_fg_couple
       "strobe": case_strobe();
       "saturation": case_saturation();
       "reset": case_reset();
+      "all": begin
+        case_spacing();
+        case_strobe();
+        case_saturation();
+        case_random();
+        case_reset();
+      end
       default: begin
         $error("unknown case %s", test_case);
         failures++;
