@@ -595,7 +595,7 @@ module fg_tb
 
   task automatic write_at(input string what, input logic [11:0] address, input logic [31:0] data,
                           input int unsigned line, input int unsigned rel, input int aw_offset,
-                          input int w_offset);
+                          input int w_offset, input logic [1:0] expected_resp = 2'b00);
     longint unsigned beat;
     longint unsigned now;
     longint          aw_wait;
@@ -626,7 +626,10 @@ module fg_tb
       w_wait = longint'(beat) + w_offset - longint'(now) - 1;
     end
     u_axil.write_timed(address, data, int'(aw_wait), int'(w_wait), aw_at, w_at, resp);
-    check_okay($sformatf("%s write", what), resp);
+    if (resp !== expected_resp) begin
+      $display("TB_ERROR %s write: response %0d, expected %0d", what, resp, expected_resp);
+      u_axil.errors++;
+    end
     waited = 0;
     while (!u_snap.beat_cycle.exists(line) && waited < WAIT_LIMIT) begin
       @(posedge clk);
@@ -645,6 +648,61 @@ module fg_tb
     end else begin
       $display("TB_INFO %s at beat %0d: address %0d, data %0d clocks after it", what, line,
                aw_offset, w_offset);
+    end
+  endtask
+
+  // A register read with its address handshake at an offset from the clock in
+  // which a beat is sampled, checked as write_at checks its handshakes.
+  task automatic read_at(input logic [11:0] address, input logic [31:0] expected,
+                         input logic [31:0] mask, input logic [1:0] expected_resp,
+                         input int unsigned line, input int unsigned rel, input int ar_offset);
+    longint unsigned beat;
+    longint unsigned now;
+    longint          ar_wait;
+    int unsigned     ar_at;
+    int unsigned     waited;
+    logic [31:0]     data;
+    logic [1:0]      resp;
+    beat = stream_cycle + rel;
+    now = cycle;
+    ar_wait = longint'(beat) + ar_offset - longint'(now) - 1;
+    if (ar_wait < 0) begin
+      $display("TB_ERROR read 0x%03h at beat %0d: clock %0d has passed", address, line,
+               ar_offset);
+      u_records.errors++;
+      return;
+    end
+    if (ar_wait > TIMED_LEAD) begin
+      repeat (ar_wait - TIMED_LEAD) @(posedge clk);
+      now = cycle;
+      ar_wait = longint'(beat) + ar_offset - longint'(now) - 1;
+    end
+    u_axil.read_timed(address, int'(ar_wait), ar_at, data, resp);
+    if (resp !== expected_resp) begin
+      $display("TB_ERROR read 0x%03h at beat %0d: response %0d, expected %0d", address, line,
+               resp, expected_resp);
+      u_axil.errors++;
+    end else if (((data ^ expected) & mask) !== 32'h0) begin
+      $display("TB_ERROR read 0x%03h at beat %0d: 0x%08h, expected 0x%08h under mask 0x%08h",
+               address, line, data, expected, mask);
+      u_axil.errors++;
+    end
+    waited = 0;
+    while (!u_snap.beat_cycle.exists(line) && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!u_snap.beat_cycle.exists(line) || u_snap.beat_cycle[line] != beat) begin
+      $display("TB_ERROR read 0x%03h at beat %0d: the beat came in clock %0d, not %0d", address,
+               line, u_snap.beat_cycle.exists(line) ? u_snap.beat_cycle[line] : 0, beat);
+      u_records.errors++;
+    end else if (longint'(now + ar_at) != longint'(beat) + ar_offset) begin
+      $display("TB_ERROR read 0x%03h at beat %0d: handshake %0d clocks after it, not %0d",
+               address, line, longint'(now + ar_at) - longint'(beat), ar_offset);
+      u_records.errors++;
+    end else begin
+      $display("TB_INFO read 0x%03h at beat %0d: address %0d clocks after it", address, line,
+               ar_offset);
     end
   endtask
 
@@ -889,6 +947,17 @@ module fg_tb
         "commit_at": begin
           void'($fscanf(handle, "%d %d %d %d", arg, count, offset, second));
           write_at("commit", REG_CFG_COMMIT, 32'd1, arg, count, offset, second);
+        end
+        "wr_at": begin
+          void'($fscanf(handle, "%d %d %d %d %h %h %h", arg, count, offset, second, address, data,
+                        exp_resp));
+          write_at($sformatf("0x%03h", address[11:0]), address[11:0], data, arg, count, offset,
+                   second, exp_resp);
+        end
+        "rd_at": begin
+          void'($fscanf(handle, "%d %d %d %h %h %h %h", arg, count, offset, address, data, mask,
+                        exp_resp));
+          read_at(address[11:0], data, mask, exp_resp, arg, count, offset);
         end
         "tail_at": begin
           void'($fscanf(handle, "%d %d %d %h", arg, count, offset, data));

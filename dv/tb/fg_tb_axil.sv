@@ -214,6 +214,52 @@ module fg_tb_axil
     release_bus();
   endtask
 
+  // TIMED READ
+  // The address valid is raised so that the slave first samples it ar_wait + 1
+  // clocks after the call, and the handshake clock is returned in that count.
+  task automatic read_timed(input logic [AXIL_ADDR_W-1:0] addr, input int unsigned ar_wait,
+                            output int unsigned ar_at, output logic [31:0] data,
+                            output logic [1:0] resp);
+    int unsigned clock;
+    int unsigned wait_count;
+    acquire();
+    ar_at = 0;
+    clock = 0;
+    while (ar_at == 0 && clock <= ar_wait + TIMEOUT) begin
+      if (clock == ar_wait) begin
+        arvalid_o <= 1'b1;
+        araddr_o  <= addr;
+      end
+      @(posedge clk_i);
+      clock++;
+      if (arvalid_o && arready_i) begin
+        ar_at = clock;
+        arvalid_o <= 1'b0;
+      end
+    end
+    arvalid_o <= 1'b0;
+    if (ar_at == 0) begin
+      $display("TB_ERROR axil timed read 0x%03h: no address handshake", addr);
+      errors++;
+    end
+    rready_o <= 1'b1;
+    wait_count = 0;
+    do begin
+      @(posedge clk_i);
+      wait_count++;
+    end while (!(rvalid_i && rready_o) && wait_count <= TIMEOUT);
+    data = rdata_i;
+    resp = rresp_i;
+    if (wait_count > TIMEOUT) begin
+      $display("TB_ERROR axil timed read 0x%03h: no read data", addr);
+      errors++;
+      data = 'x;
+      resp = 2'bxx;
+    end
+    rready_o <= 1'b0;
+    release_bus();
+  endtask
+
   // READ AND COMPARE
   task automatic read_check(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] expected,
                             input logic [31:0] mask, input logic [1:0] expected_resp);
