@@ -44,6 +44,8 @@ COEF_FRAC = 16
 FULL_CIRCLE = 36000
 ZENITH = 9000
 BEAT_SPACING = 4
+CAL_LATENCY = 7
+COUPLE_LATENCY = 13
 N_LIMIT = 16
 M_LIMIT = 6
 
@@ -152,6 +154,7 @@ class Config:
     thresh: Thresh = field(default_factory=Thresh)
     grids: List[Grid] = field(default_factory=lambda: [Grid() for _ in range(4)])
     cal: Optional[List[tuple]] = None  # (real, imaginary) per channel, 16 fraction bits
+    couple: Optional[List[List[tuple]]] = None  # c_mn as (real, imaginary), None is the identity
 
 
 @dataclass
@@ -245,7 +248,7 @@ def clog2(value):
 def latency_terms(build, grid, sweeps, track=False):
     """Terms of the specification's latency, last beat to result strobe. Without a grid
     only the front end and stage A are given."""
-    front = 4 + 7 + 1 + 2 + 11 + clog2(build.n)
+    front = 4 + CAL_LATENCY + COUPLE_LATENCY + 1 + 2 + 11 + clog2(build.n)
     stage_a = (build.n * (build.n + 1) // 2 + sweeps * (build.n - 1) * (build.n + 98) + 1
                + 72 * build.k + 78)
     if grid is None:
@@ -513,6 +516,44 @@ def calibrate(re, im, cal):
     return np.clip(out_re, low, high), np.clip(out_im, low, high), saturated
 
 
+# COUPLING CORRECTION
+def couple_identity(n):
+    return [[(1 << COEF_FRAC if m == k else 0, 0) for k in range(n)] for m in range(n)]
+
+
+def couple(re, im, coefs):
+    """Coupled samples x' = C x of calibrated ones and, per beat, whether any part of any
+    output channel saturated. Products and sums are exact in int64, since every term is
+    below 2^35."""
+    re = np.asarray(re, dtype=np.int64)
+    im = np.asarray(im, dtype=np.int64)
+    if coefs is None:
+        return re, im, np.zeros(re.shape[0], dtype=bool)
+    n = re.shape[-1]
+    if len(coefs) != n or any(len(row) != n for row in coefs):
+        raise ValueError('a coupling set must be %d x %d' % (n, n))
+    coef_re = np.array([[c[0] for c in row] for row in coefs], dtype=np.int64)
+    coef_im = np.array([[c[1] for c in row] for row in coefs], dtype=np.int64)
+    limit = 1 << (COEF_W - 1)
+    if (coef_re < -limit).any() or (coef_re >= limit).any() or \
+            (coef_im < -limit).any() or (coef_im >= limit).any():
+        raise ValueError('a coupling coefficient is outside 18 bits')
+    half = 1 << (COEF_FRAC - 1)
+    out_re = (re @ coef_re.T - im @ coef_im.T + half) >> COEF_FRAC
+    out_im = (im @ coef_re.T + re @ coef_im.T + half) >> COEF_FRAC
+    low, high = SAMPLE_MIN, SAMPLE_MAX
+    saturated = ((out_re < low) | (out_re > high) | (out_im < low) | (out_im > high)).any(axis=1)
+    return np.clip(out_re, low, high), np.clip(out_im, low, high), saturated
+
+
+def front_end(re, im, cfg):
+    """Calibrated and coupled samples of received ones under a configuration set, and per
+    beat whether either step saturated."""
+    re, im, cal_saturated = calibrate(re, im, cfg.cal)
+    re, im, couple_saturated = couple(re, im, cfg.couple)
+    return re, im, cal_saturated | couple_saturated
+
+
 # DWELL SEQUENCER
 @dataclass
 class Dwell:
@@ -526,13 +567,14 @@ class Dwell:
     end_time: int = 0
     end_clock: int = 0
     end_line: int = 0
-    re: Optional[np.ndarray] = None  # calibrated takes
+    re: Optional[np.ndarray] = None  # calibrated and coupled takes
     im: Optional[np.ndarray] = None
 
 
-def dwell_flags(takes, trace, thresh, n, cal):
+def dwell_flags(takes, trace, thresh, n, cfg):
     """Gap and overrange look at every accepted beat of the dwell's span, taken or not, and
-    a PPS load in the clock of the first beat counts as a load during the dwell."""
+    a PPS load in the clock of the first beat counts as a load during the dwell. The dead
+    test looks at the received samples of the takes."""
     flags = 0
     start_clock, end_clock = takes[0].clock, takes[-1].clock
     span = [b for b in trace.accepted if start_clock <= b.clock <= end_clock]
@@ -541,7 +583,7 @@ def dwell_flags(takes, trace, thresh, n, cal):
             flags |= 1 << FLAG_GAP
         if beat.tuser & TUSER_OVERRANGE:
             flags |= 1 << FLAG_OVERRANGE
-    _, _, saturated = calibrate([b.re for b in span], [b.im for b in span], cal)
+    _, _, saturated = front_end([b.re for b in span], [b.im for b in span], cfg)
     if saturated.any():
         flags |= 1 << FLAG_OVERRANGE
     if any(start_clock <= c <= end_clock for c in trace.drops):
@@ -617,10 +659,10 @@ def run_dwells(build, trace, descriptors, cfg, first_seq=0):
             position += 1
             if len(active.takes) == active.desc.snapshots:
                 dwell_cfg = config_of(cfg, active)
-                active.re, active.im, _ = calibrate(
-                    [b.re for b in active.takes], [b.im for b in active.takes], dwell_cfg.cal)
+                active.re, active.im, _ = front_end(
+                    [b.re for b in active.takes], [b.im for b in active.takes], dwell_cfg)
                 active.flags = dwell_flags(active.takes, trace, dwell_cfg.thresh, build.n,
-                                           dwell_cfg.cal)
+                                           dwell_cfg)
                 active.end_time = active.takes[-1].stamp
                 active.end_clock = active.takes[-1].clock
                 active.end_line = active.takes[-1].line
@@ -2713,6 +2755,14 @@ REG_RECENTRE = 0x180
 REG_ALPHA = 0x200
 REG_CAL = 0x300
 REG_CAL_PITCH = 8
+REG_COUPLE_STATUS = 0x0F8
+REG_COUPLE_SEQ = 0x0FC
+REG_COUPLE = 0x800  # COUPLE_RE[m][n], COUPLE_IM[m][n] four bytes on
+REG_COUPLE_PITCH = 8
+COUPLE_ARMED = 1 << 0
+COUPLE_WAITING = 1 << 1
+COUPLE_FROZEN = 1 << 2
+COUPLE_CLAIMED = 1 << 8
 
 # Checks selected in an expected record
 CHECK_HEADER = 0
@@ -2763,7 +2813,29 @@ def register_writes(build, cfg):
     for channel, (real, imaginary) in enumerate(cfg.cal or []):
         writes.append((REG_CAL + REG_CAL_PITCH * channel, real & ((1 << COEF_W) - 1)))
         writes.append((REG_CAL + REG_CAL_PITCH * channel + 4, imaginary & ((1 << COEF_W) - 1)))
+    writes += couple_writes(build, cfg.couple)
     writes.append((REG_CFG_COMMIT, 1))
+    return writes
+
+
+def couple_address(build, m, n, imaginary=False):
+    return REG_COUPLE + REG_COUPLE_PITCH * (build.n * m + n) + (4 if imaginary else 0)
+
+
+def couple_writes(build, coefs, pending=None):
+    """Writes of a coupling set into the pending set, leaving out the coefficients that
+    already hold their value. The pending set starts as the identity at reset, and None is
+    the identity."""
+    target = couple_identity(build.n) if coefs is None else coefs
+    pending = couple_identity(build.n) if pending is None else pending
+    writes = []
+    mask = (1 << COEF_W) - 1
+    for m in range(build.n):
+        for n in range(build.n):
+            for part in (0, 1):
+                if target[m][n][part] != pending[m][n][part]:
+                    writes.append((couple_address(build, m, n, part == 1),
+                                   target[m][n][part] & mask))
     return writes
 
 
@@ -2824,6 +2896,11 @@ def write_case(path_base, build, beats, descriptors, cfg, records, events=(), de
         for channel, (real, imaginary) in enumerate(cfg.cal or []):
             handle.write('cal%d %s %s\n' % (channel, to_hex(real, COEF_W),
                                              to_hex(imaginary, COEF_W)))
+        if cfg.couple is not None:
+            for m, row in enumerate(cfg.couple):
+                for n, (real, imaginary) in enumerate(row):
+                    handle.write('couple%d.%d %s %s\n' % (m, n, to_hex(real, COEF_W),
+                                                           to_hex(imaginary, COEF_W)))
     # Descriptors pushed during the stream have no place in a command list ahead of it.
     if all(desc.push_at == 0 for desc in descriptors):
         with open(path_base + '.regs.txt', 'w') as handle:

@@ -470,18 +470,18 @@ def test_thresholds_follow_the_reset_values():
 def test_latency_of_the_target_configuration():
     grid = gen_cases.large_grids()[0]
     terms = fm.latency_terms(LARGE, grid, 6)
-    assert (terms['front'], terms['stage_a'], terms['stage_b']) == (29, 11051, 21516)
+    assert (terms['front'], terms['stage_a'], terms['stage_b']) == (42, 11051, 21516)
     assert fm.recentre_pass(LARGE, grid) == 2727
-    assert fm.latency(LARGE, grid, 6) == 32597
+    assert fm.latency(LARGE, grid, 6) == 32610
     wide = dataclasses.replace(grid, recentre_along=45, recentre_across=21)
     assert fm.recentre_pass(LARGE, wide) == 5751
     assert fm.latency_terms(LARGE, wide, 6)['stage_b'] == 24540
-    assert fm.latency(LARGE, wide, 6) == 35621
+    assert fm.latency(LARGE, wide, 6) == 35634
     assert fm.latency_terms(LARGE, wide, 6, track=True)['stage_b'] == 16098
-    assert fm.latency(LARGE, wide, 6, track=True) == 27179
+    assert fm.latency(LARGE, wide, 6, track=True) == 27192
     off = dataclasses.replace(grid, recentre_along=0, recentre_across=63)
-    assert fm.latency(LARGE, off, 6) == 29870
-    assert fm.latency(LARGE, off, 6, track=True) == 21428
+    assert fm.latency(LARGE, off, 6) == 29883
+    assert fm.latency(LARGE, off, 6, track=True) == 21441
 
 
 # SEARCH
@@ -1283,7 +1283,7 @@ def test_export_goes_with_the_stage_a_take():
              fm.Descriptor(2, 64, 64, sources=1, export=1),
              fm.Descriptor(3, 248, 64, sources=1, export=1),
              fm.Descriptor(4, 10, 64, sources=1, export=1, push_at=350)]
-    timing = fm.StageTiming(handoff=29, stage_a=1000, stage_b=3000)
+    timing = fm.StageTiming(handoff=42, stage_a=1000, stage_b=3000)
     records, details, _ = fm.run_case(SMALL, beats, descs, dwell_config(), timing=timing)
     assert [(r.kind, r.stages.get('refused')) for r in records] == [
         (fm.CMPL_RESULT, None), (fm.CMPL_OVERRUN, 'a'), (fm.CMPL_OVERRUN, 'b'),
@@ -1318,6 +1318,110 @@ def test_calibration_case_finds_the_emitter():
     uncalibrated.cfg.cal = None
     records, _, _ = fm.run_case(SMALL, case.beats, case.descriptors, uncalibrated.cfg)
     assert records[0].eig != record.eig
+
+
+# COUPLING CORRECTION
+def test_identity_coupling_is_exact():
+    rng = np.random.default_rng(5)
+    for build in (SMALL, LARGE):
+        re = rng.integers(-32768, 32768, size=(50, build.n))
+        im = rng.integers(-32768, 32768, size=(50, build.n))
+        re[0], im[0] = -32768, 32767
+        for coefs in (None, fm.couple_identity(build.n)):
+            out_re, out_im, saturated = fm.couple(re, im, coefs)
+            assert (out_re == re).all() and (out_im == im).all() and not saturated.any()
+
+
+def test_coupling_of_a_small_case_by_hand():
+    # C = [[1, 0.5j], [-0.25, 0.75 - 0.5j]] and x = (3 + 1j, -5 + 2j) give
+    # C x = (2 - 1.5j, -3.5 + 3.75j), rounded half up to (2 - 1j, -3 + 4j).
+    coefs = [[(65536, 0), (0, 32768)], [(-16384, 0), (49152, -32768)]]
+    out_re, out_im, saturated = fm.couple([[3, -5]], [[1, 2]], coefs)
+    assert out_re.tolist() == [[2, -3]] and out_im.tolist() == [[-1, 4]]
+    assert saturated.tolist() == [False]
+
+
+def test_coupling_saturates_either_part():
+    double = [[(1 << 17) - 1, 0], [0, 0]]
+    coefs = [[tuple(double[0]), (0, 0)], [(0, 0), (1 << 16, 0)]]
+    re = [[20000, 0], [0, 0], [-20000, 0], [16383, 0]]
+    im = [[0, 0], [20000, 0], [0, 0], [0, 0]]
+    out_re, out_im, saturated = fm.couple(re, im, coefs)
+    assert out_re[:, 0].tolist() == [32767, 0, -32768, 32766]
+    assert out_im[:, 0].tolist() == [0, 32767, 0, 0]
+    assert saturated.tolist() == [True, True, True, False]
+    # a sum of two parts in range overflows, and -32768 itself is in range
+    both = [[(1 << 16, 0), (0, 1 << 16)], [(0, 0), (1 << 16, 0)]]
+    out_re, out_im, saturated = fm.couple([[20000, 0], [-32768, 0]],
+                                          [[0, -20000], [0, 0]], both)
+    assert out_re[0, 0] == 32767 and saturated.tolist() == [True, False]
+    assert out_re[1, 0] == -32768
+    with pytest.raises(ValueError):
+        fm.couple([[0, 0]], [[0, 0]], [[(1 << 17, 0), (0, 0)], [(0, 0), (0, 0)]])
+
+
+def test_coupling_follows_calibration():
+    cfg = dwell_config()
+    cfg.cal = [(1 << 17, 0)] + [(1 << 16, 0)] * 9
+    cfg.couple = fm.couple_identity(10)
+    cfg.couple[1][0] = (1 << 15, 0)
+    re = np.zeros((2, 10), dtype=np.int64)
+    im = np.zeros((2, 10), dtype=np.int64)
+    re[0, 0] = 1001  # 2002 after calibration, 1001 of it to channel 1
+    re[1, 0] = 20000  # saturates in calibration, coupling gets 32767
+    out_re, _, saturated = fm.front_end(re, im, cfg)
+    assert out_re[0, :2].tolist() == [2002, 1001]
+    assert out_re[1, :2].tolist() == [32767, 16384]
+    assert saturated.tolist() == [False, True]
+
+
+def test_coupling_saturation_sets_overrange_and_dead_sees_the_received_beat():
+    beats = beats_at([4 * (i + 1) for i in range(80)])
+    for beat in beats:
+        beat.re[:] = 100
+        beat.im[:] = 0
+        beat.re[2] = 0  # dead as received, live after the correction
+    beats[70].re[0] = 30000  # beyond the dwell's last take of 64
+    beats[40].re[0:2] = 20000  # channel 0 gets 20000 + 20000
+    cfg = dwell_config()
+    cfg.thresh.dead_floor = 3
+    cfg.couple = fm.couple_identity(10)
+    cfg.couple[0][1] = (1 << 16, 0)
+    cfg.couple[2][3] = (1 << 16, 0)
+    dwell = fm.run_dwells(SMALL, fm.run_ingest(beats), [fm.Descriptor(1, 0, 64)], cfg)[0]
+    assert dwell.flags == (1 << fm.FLAG_OVERRANGE) | (1 << fm.FLAG_DEAD)
+    assert dwell.re[0, 2] == 100 and dwell.re[40, 0] == 32767
+    cfg.couple = None
+    dwell = fm.run_dwells(SMALL, fm.run_ingest(beats), [fm.Descriptor(1, 0, 64)], cfg)[0]
+    assert dwell.flags == 1 << fm.FLAG_DEAD
+
+
+def test_coupled_covariance_and_export_come_from_the_corrected_beats():
+    beats = beats_at([4 * (i + 1) for i in range(80)])
+    cfg = dwell_config()
+    cfg.couple = fm.couple_identity(10)
+    cfg.couple[0][5] = (-(1 << 15), 1 << 14)
+    desc = fm.Descriptor(1, 0, 64, sources=1, export=1)
+    timing = fm.StageTiming(handoff=42, stage_a=1000, stage_b=3000)
+    coupled, details, _ = fm.run_case(SMALL, beats, [desc], cfg, timing=timing)
+    dwell = details[0][0]
+    takes = np.array([b.re for b in dwell.takes]), np.array([b.im for b in dwell.takes])
+    re, im, _ = fm.couple(takes[0], takes[1], cfg.couple)
+    r = fm.covariance(SMALL, fm.real_transform(SMALL, re, im))
+    assert details[0][1].r == r
+    plain = fm.run_case(SMALL, beats, [desc], dwell_config(), timing=timing)[0]
+    assert coupled[0].export != plain[0].export
+
+
+def test_coupling_writes_and_front_latency():
+    assert fm.couple_writes(SMALL, None) == []
+    coefs = fm.couple_identity(10)
+    coefs[9][8] = (-1, 3)
+    assert fm.couple_writes(SMALL, coefs) == [(0x800 + 8 * 98, 0x3FFFF), (0x804 + 8 * 98, 3)]
+    assert fm.couple_writes(SMALL, None, coefs) == [(0x800 + 8 * 98, 0), (0x804 + 8 * 98, 0)]
+    assert fm.couple_address(LARGE, 15, 15, True) == 0xFFC
+    for build in (SMALL, LARGE):
+        assert fm.latency_terms(build, None, 6)['front'] == 42
 
 
 if __name__ == '__main__':
@@ -1397,8 +1501,8 @@ def test_track_window_across_the_seam():
 def test_track_stage_b_of_the_target_configuration():
     grid = gen_cases.large_grids()[0]
     terms = fm.latency_terms(LARGE, grid, 6, track=True)
-    assert (terms['stage_a'], terms['stage_b'], terms['total']) == (11051, 13074, 24155)
-    assert fm.latency(LARGE, grid, 6) == 32597
+    assert (terms['stage_a'], terms['stage_b'], terms['total']) == (11051, 13074, 24168)
+    assert fm.latency(LARGE, grid, 6) == 32610
     search_b = fm.latency_terms(LARGE, grid, 6)['stage_b']
     assert search_b + fm.STAGE_B_GAP == 21518
     assert terms['stage_a'] - fm.stage_a_early(LARGE) == 11002
