@@ -267,10 +267,11 @@ def overrun_from_formula(work):
         raise SystemExit('stage durations leave no room for both overruns')
     first = 64
     first_end = 1 + 4 * (first - 1)
-    search_start = first_end + 29 + stage_a
+    front = timing(probe).handoff
+    search_start = first_end + front + stage_a
     # the second dwell hands off after the first has left the eigen stage
     second_handoff = search_start + margin + 500
-    second = (second_handoff - 29 - first_end) // 4
+    second = (second_handoff - front - first_end) // 4
     # the third hands off in the middle of the second's eigen stage
     third = stage_a // 8
     fourth = 256

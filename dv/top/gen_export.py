@@ -17,7 +17,8 @@ LENGTH = 256
 # Clocks from a dwell's last beat to its stage A handoff and to the take three clocks
 # before it, and from a register handshake to the clock from which the register holds
 # the new value.
-T_FRONT = 29
+T_FRONT = fm.latency_terms(fm.BUILDS['small'], None, 2)['front']
+assert T_FRONT == fm.latency_terms(fm.BUILDS['large'], None, 2)['front']
 T_TAKE = T_FRONT - 3
 WRITE_CLOCKS = 2
 

@@ -385,7 +385,8 @@ def error_dump(work):
     # first is searched, the third while the second is in the eigen stage.
     first = 64
     first_end = 1 + 4 * (first - 1)
-    second = (first_end + 29 + stage_a + margin + 500 - 29 - first_end) // 4
+    front = timing(probe).handoff
+    second = (first_end + front + stage_a + margin + 500 - front - first_end) // 4
     third = stage_a // 8
     fourth = 256
     fifth = 256
