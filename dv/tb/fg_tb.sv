@@ -835,6 +835,19 @@ module fg_tb
           void'($fscanf(handle, "%h %h %h %h", address, data, mask, exp_resp));
           u_axil.read_check(address[11:0], data, mask, exp_resp);
         end
+        "poll": begin
+          longint unsigned deadline;
+          void'($fscanf(handle, "%h %h %h %d", address, data, mask, count));
+          deadline = cycle + 64'(count);
+          do begin
+            u_axil.read(address[11:0], value, resp);
+          end while (((value & mask) !== (data & mask) || resp !== 2'b00) && cycle < deadline);
+          if ((value & mask) !== (data & mask) || resp !== 2'b00) begin
+            $display("TB_ERROR poll 0x%03h: 0x%08h, response %0d after %0d clocks, expected 0x%08h",
+                     address[11:0], value & mask, resp, count, data & mask);
+            u_axil.errors++;
+          end
+        end
         "rdp": begin
           void'($fscanf(handle, "%h", address));
           u_axil.read(address[11:0], value, resp);
