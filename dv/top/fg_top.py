@@ -27,7 +27,8 @@ REG = dict(
     EXPORT_STRIDE=0x0BC, BUS_ERR_ADDR_LO=0x0C0, BUS_ERR_ADDR_HI=0x0C4,
     BUS_ERR_INFO=0x0C8, CNT_PUSH_REFUSED=0x0D0, CNT_LATE=0x0D4, CNT_OVERRUN=0x0D8,
     CNT_RATE_DROP=0x0DC, CNT_RECORDS=0x0E0, CNT_BUS_ERR=0x0E4, CNT_PROFILE=0x0E8,
-    CNT_EXPORT_SKIP=0x0EC, POL_RATIO=0x0F0, POL_EL_MIN=0x0F4)
+    CNT_EXPORT_SKIP=0x0EC, POL_RATIO=0x0F0, POL_EL_MIN=0x0F4, COUPLE_STATUS=0x0F8,
+    COUPLE_SEQ=0x0FC)
 GRID_BASE = 0x100
 GRID_PITCH = 0x20
 GRID_REGS = ['AZ_START', 'AZ_STEP', 'AZ_COUNT', 'EL_START', 'EL_STEP', 'EL_COUNT', 'FINE',
@@ -35,6 +36,15 @@ GRID_REGS = ['AZ_START', 'AZ_STEP', 'AZ_COUNT', 'EL_START', 'EL_STEP', 'EL_COUNT
 RECENTRE_BASE = 0x180
 ALPHA_BASE = 0x200
 CAL_BASE = 0x300
+COUPLE_BASE = 0x800
+
+# COUPLE_STATUS
+COUPLE_ARMED = 1 << 0
+COUPLE_WAITING = 1 << 1
+COUPLE_FROZEN = 1 << 2
+COUPLE_CLAIMED = 1 << 8
+COMMIT_ARM = 1
+COMMIT_CANCEL = 2
 
 ERROR_BITS = dict(PUSH_FULL=0, PUSH_NO_SLOT=1, PUSH_RANGE=2, LATE=3, OVERRUN=4, BUS=5, RATE=6,
                   PROFILE=7)
@@ -88,6 +98,11 @@ TAG_EL_EDGE = 1 << 2
 # never accesses them.
 SPARSE_RESET = {name: getattr(fm.Thresh(), name) for name in ('merge_sep', 'pol_ratio',
                                                                  'pol_el_min')}
+
+# Clocks a poll of COUPLE_STATUS may take before the freeze counts as stuck. A claimed set
+# is loaded 12 clocks after the first beat of its dwell, so only an armed commit that no
+# dwell claims holds the freeze this long.
+FREEZE_CLOCKS = 20000
 
 # Clock budget of one result, generous, for the watchdog.
 RESULT_CLOCKS = {'small': 60000, 'large': 90000}
@@ -204,6 +219,7 @@ class TopTest:
         self.exports_written = 0  # export lines of mode 0 in every file saved
         self.exports_saved = False
         self.positions = {}  # id of a result -> (azimuth and elevation tolerance, true points)
+        self.couple_pending = None  # pending coupling set as software wrote it, None for reset
 
     def reset(self, clocks, scramble=False):
         """Reset in mid-traffic: what was expected before it is dropped."""
@@ -221,12 +237,15 @@ class TopTest:
         self.contexts = {}
         self.claims = {}
         self.holds = {}
+        self.couple_pending = None
         self.expect_at = len(self.script.lines)
 
     # SOFTWARE MODEL
-    def program(self, cfg, commit=True, keep_reset=()):
+    def program(self, cfg, commit=True, keep_reset=(), couple_wait=True):
         """Write the configuration set. Registers named in keep_reset are left at their
-        reset values, which cfg must then hold."""
+        reset values, which cfg must then hold. The coupling coefficients that differ from
+        the pending set are written last, after a wait for the end of any freeze unless
+        couple_wait is cleared."""
         s = self.script
         for profile, grid in enumerate(cfg.grids):
             for index, value in enumerate(grid_words(grid)):
@@ -251,8 +270,44 @@ class TopTest:
                     self.working[name] = getattr(t, name)
                 continue
             s.wr(REG[name.upper()], getattr(t, name))
+        self.write_couple(cfg.couple, wait=couple_wait)
         if commit:
-            s.wr(REG['CFG_COMMIT'], 1)
+            s.wr(REG['CFG_COMMIT'], COMMIT_ARM)
+
+    # COUPLING SET
+    def wait_unfrozen(self, clocks=FREEZE_CLOCKS):
+        """Poll COUPLE_STATUS until coupling writes are accepted again."""
+        self.script.add('poll', '%03x' % REG['COUPLE_STATUS'], 0, '%x' % COUPLE_FROZEN, clocks)
+
+    def write_couple(self, coefs, wait=True, resp=RESP_OKAY):
+        """Write the coefficients of a coupling set (None is the identity) that differ from
+        the pending set. Writes expected to be refused (SLVERR) leave the pending set as it
+        was, and no wait is made for them."""
+        writes = fm.couple_writes(self.build, coefs, self.couple_pending)
+        if not writes:
+            return 0
+        if wait and resp == RESP_OKAY:
+            self.wait_unfrozen()
+        for address, value in writes:
+            if resp == RESP_OKAY:
+                self.script.wr(address, value)
+            else:
+                self.script.wrx(address, value, 0xF, resp)
+        if resp == RESP_OKAY:
+            self.couple_pending = fm.couple_identity(self.build.n) if coefs is None else \
+                [list(row) for row in coefs]
+        return len(writes)
+
+    def read_couple(self, coefs=None, entries=None):
+        """Read back the pending coupling set, or the listed (m, n) entries of it."""
+        coefs = self.couple_pending if coefs is None else coefs
+        coefs = fm.couple_identity(self.build.n) if coefs is None else coefs
+        n = self.build.n
+        entries = entries or [(m, k) for m in range(n) for k in range(n)]
+        for m, k in entries:
+            for part in (0, 1):
+                self.script.rd(fm.couple_address(self.build, m, k, part == 1),
+                               coefs[m][k][part] & 0x3FFFF, 0x3FFFF)
 
     def write_recentre(self, profile, grid):
         """RECENTRE[p] is written only when it changes, so that a test on the reset sizes
