@@ -64,6 +64,10 @@ ACCESS = {
     'POL_RATIO': ('RW', 0x4000, 0xFFFF),
     'POL_EL_MIN': ('RW', 500, 0xFFFF),
 }
+# registers that fg_top does not name
+COUPLE_REGS = {'COUPLE_STATUS': (ft.fm.REG_COUPLE_STATUS, 'RO', 0, 0x107),
+               'COUPLE_SEQ': (ft.fm.REG_COUPLE_SEQ, 'RO', 0, 0xFFFFFFFF)}
+COUPLE_MASK = 0x3FFFF
 GRID_MASKS = [0xFFFF, 0xFFFF, 0x3FF, 0xFFFF, 0xFFFF, 0x7F, 0x7FFFFF, 0x7FFFFF]
 PATTERNS = [0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 0x00000000]
 
@@ -89,7 +93,19 @@ def mapped(build):
     for n in range(build.n):
         table[ft.CAL_BASE + 8 * n] = ('CAL_RE[%d]' % n, 'RW', 0x10000, 0x3FFFF)
         table[ft.CAL_BASE + 8 * n + 4] = ('CAL_IM[%d]' % n, 'RW', 0, 0x3FFFF)
+    for name, (addr, access, reset, mask) in COUPLE_REGS.items():
+        table[addr] = (name, access, reset, mask)
+    for m in range(build.n):
+        for n in range(build.n):
+            table[couple_address(build, m, n)] = ('COUPLE_RE[%d][%d]' % (m, n), 'RW',
+                                                  0x10000 if m == n else 0, COUPLE_MASK)
+            table[couple_address(build, m, n, True)] = ('COUPLE_IM[%d][%d]' % (m, n), 'RW', 0,
+                                                        COUPLE_MASK)
     return table
+
+
+def couple_address(build, m, n, imaginary=False):
+    return ft.fm.couple_address(build, m, n, imaginary)
 
 
 def unmapped(build):
@@ -128,6 +144,28 @@ def access_types(s, build):
     s.rd(addr, 0xA3A2A1A0)
     s.wrx(addr, 0x55667788, 0xC, RESP_OKAY)
     s.rd(addr, 0x5566A1A0)
+    s.wr(addr, 0)
+    # byte strobes on a coupling coefficient, whose lanes hold bits 7:0, 15:8 and 17:16
+    addr = couple_address(build, 1, 2)
+    s.wr(addr, 0x12345)
+    s.rd(addr, 0x12345)
+    s.wrx(addr, 0xFFFFFFAB, 0x1, RESP_OKAY)
+    s.rd(addr, 0x123AB)
+    s.wrx(addr, 0xFFFFCDFF, 0x2, RESP_OKAY)
+    s.rd(addr, 0x1CDAB)
+    s.wrx(addr, 0xFFFEFFFF, 0x4, RESP_OKAY)
+    s.rd(addr, 0x2CDAB)
+    s.wrx(addr, 0xFFFFFFFF, 0x8, RESP_OKAY)
+    s.rd(addr, 0x2CDAB)
+    s.wrx(addr, 0xFFFFFFFF, 0x0, RESP_OKAY)
+    s.rd(addr, 0x2CDAB)
+    s.wrx(addr, 0x00015500, 0x6, RESP_OKAY)
+    s.rd(addr, 0x155AB)
+    s.wr(addr, 0)
+    s.rd(addr, 0)
+    addr = couple_address(build, build.n - 1, build.n - 1, True)
+    s.wrx(addr, 0x0003C3A5, 0x5, RESP_OKAY)
+    s.rd(addr, 0x300A5)
     s.wr(addr, 0)
     # read-only registers ignore writes with OKAY
     for addr, (name, access, reset, mask) in sorted(table.items()):
@@ -202,15 +240,49 @@ def access_types(s, build):
     s.wr(REG['CFG_COMMIT'], 1)
     s.rd(REG['CFG_COMMIT'], 1)
     s.rd(REG['STATUS'], 1 << 4, 1 << 4)
+    # the commit freezes the pending coupling set, and a cancel before any start frees it
+    status = ft.fm.REG_COUPLE_STATUS
+    frozen = ft.fm.COUPLE_ARMED | ft.fm.COUPLE_FROZEN
+    addr = couple_address(build, 0, 1)
+    s.rd(status, frozen)
+    s.wrx(addr, 0x1234, 0xF, RESP_SLVERR)
+    s.rd(addr, 0)
+    s.wr(REG['CFG_COMMIT'], 2)
+    s.rd(REG['CFG_COMMIT'], 0)
+    s.rd(REG['STATUS'], 0, 1 << 4)
+    s.rd(status, 0)
+    s.wr(addr, 0x1234)
+    s.rd(addr, 0x1234)
+    s.wr(addr, 0)
+    # a cancel with nothing armed does nothing, and both bits arm
+    s.wr(REG['CFG_COMMIT'], 2)
+    s.rd(status, 0)
+    s.wr(REG['CFG_COMMIT'], 3)
+    s.rd(REG['CFG_COMMIT'], 1)
+    s.rd(status, frozen)
+    s.rd(ft.fm.REG_COUPLE_SEQ, 0)
+    s.wrx(addr, 0x1234, 0xF, RESP_SLVERR)
+    s.rd(addr, 0)
     # the time counter holds still without beats
     s.rd(REG['TIME_LO'], 0)
     s.rd(REG['TIME_HI'], 0)
 
 
 def unmapped_accesses(s, build):
+    beyond = [a for a in range(0x800, 0x1000, 4) if a in unmapped(build)]
+    if beyond != (list(range(0xB20, 0x1000, 4)) if build.name == 'small' else []):
+        raise SystemExit('the coupling window leaves 0x%03x to 0x%03x unmapped'
+                         % (beyond[0], beyond[-1]) if beyond else 'the window fills 0x800 to 0xFFF')
     for addr in unmapped(build):
         s.rdx(addr, 0, 0, RESP_SLVERR)
         s.wrx(addr, 0xFFFFFFFF, 0xF, RESP_SLVERR)
+    # the coupling window ends at the last word of the large build
+    last = couple_address(build, build.n - 1, build.n - 1, True)
+    if build.name == 'large' and last != 0xFFC:
+        raise SystemExit('the large build\'s window ends at 0x%03x' % last)
+    s.wrx(last, 0x2AAAA, 0xF, RESP_OKAY)
+    s.rdx(last, 0x2AAAA, 0xFFFFFFFF, RESP_OKAY)
+    s.wr(last, 0)
     # nothing changed behind the refused writes
     reset_values(s, build)
 
