@@ -18,8 +18,9 @@ The model follows the data path of the block, one function per stage:
 * ``run_dwells`` queues the descriptors, compares every queued start time with
   the time counter plus the beats still to come in the running dwell, rejects
   late descriptors, starts dwells on the exact beat, applies the decimation,
-  calibrates the snapshots with the dwell's coefficients (``calibrate``) and
-  collects the dwell flags.
+  calibrates the snapshots with the dwell's coefficients (``calibrate``),
+  corrects them with the dwell's coupling set (``couple``) and collects the
+  dwell flags.
 * ``real_transform``, ``covariance`` and ``normalize`` give ``y``, the exact
   50-bit covariance, the exponent, the 24-bit mantissas and the zero flag.
 * ``eigen``, ``rank`` and ``fold`` give the eigenvalue fields, the sorted order,
@@ -49,6 +50,24 @@ The model follows the data path of the block, one function per stage:
 
 A case has one configuration set, or one per descriptor in push order when a
 test changes the set between dwells.
+
+Coupling correction
+~~~~~~~~~~~~~~~~~~~
+
+The coupling set of a configuration (``Config.couple``) is an ``N x N`` list
+of ``(real, imaginary)`` codes with 16 fraction bits, and ``None`` stands for
+the identity of reset. ``front_end`` calibrates the received beats and then
+applies ``couple``, which forms every output channel from exact int64 products
+and sums, rounds half up and saturates as calibration does. Each term is below
+``2^35``, so int64 holds every sum. A beat is overrange when either step
+saturates on any channel.
+
+The model gives each dwell the coupling set of its own configuration. In the
+block a set reaches the beats only through a commit that a start claims, so a
+test that changes the coupling set commits it with the rest of the
+configuration and gives the model one configuration per descriptor. The tests
+write only the coefficients that differ from the pending set
+(``couple_writes``).
 
 Everything up to and including the mantissas and the zero flag is integer
 arithmetic and bit-exact. The eigendecomposition is ``scipy.linalg.eigh`` of
@@ -955,6 +974,12 @@ Self-tests
   at its boundaries, rounding half up of negative mantissas and the exact zero
   product;
 * the calibration rounding and saturation, and a case that needs it;
+* the coupling correction: the identity set is exact, a two-channel case is
+  worked by hand, either part saturates, a sum of parts in range saturates,
+  the correction follows calibration, its saturation sets the overrange flag
+  while the dead-channel test sees the received samples, the covariance and
+  export come from the corrected beats, and the window writes leave out the
+  coefficients that already hold their value;
 * the spacing rule, PPS loads with and without a beat, the armed state at the
   clock of the pulse, and disarm;
 * decimation, back-to-back starts, late rejection (together, inside a running
@@ -1050,9 +1075,11 @@ Interpretations
 
 Where the specification leaves room, the model decides as follows:
 
-* The gap, overrange and dead-channel flags come from the beats a dwell takes,
-  and so does a calibration saturation. With decimation, a flagged beat that
-  the dwell skips does not flag it.
+* The gap and overrange flags come from every accepted beat from the dwell's
+  first take to its last, taken or not, and so does a saturation in
+  calibration or in the coupling correction. Those beats are corrected with
+  the dwell's own sets. The dead-channel test looks at the received samples of
+  the beats the dwell takes.
 * Inside a fine window the key that breaks ties in the valley rule is the window
   coordinate, ``az_offset * SIZE + el_offset``, counted from the window's first
   azimuth and lowest elevation.

@@ -20,7 +20,7 @@ the test's work folder together with the snapshot stimulus and the expected
 records. The testbench reads the folder from ``+work=``. The generators call
 the reference model in ``dv/model`` for every expected record, so no expected
 value comes from the design. ``gen_registers.py``, ``gen_dwells.py``,
-``gen_emitters.py``, ``gen_ring.py``, ``gen_handoff.py``, ``gen_commits.py``, ``gen_polar.py``, ``gen_track.py``, ``gen_recentre.py``, ``gen_floor.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
+``gen_emitters.py``, ``gen_ring.py``, ``gen_handoff.py``, ``gen_commits.py``, ``gen_polar.py``, ``gen_track.py``, ``gen_recentre.py``, ``gen_floor.py``, ``gen_couple.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
 the name of the work folder, which the test runner sets to the test name.
 
 Components
@@ -82,6 +82,9 @@ it can fall in the clock of a beat.
    * - ``rdp``
      - address
      - register read, printed
+   * - ``poll``
+     - address, value, mask, clocks
+     - read a register until it matches under the mask, failing if it does not within that many clocks
    * - ``ring``
      - base, log2 of the size, tail
      - ring registers, and the same ring for the memory monitor and the reader
@@ -157,6 +160,9 @@ it can fall in the clock of a beat.
    * - ``commit_at``, ``tail_at``
      - line, clocks, offsets [, tail]
      - ``CFG_COMMIT`` with its address and data handshakes at offsets from the clock of a stimulus line, given as clocks after the stream's launch, or a ``RING_TAIL`` write with both handshakes at one offset. A handshake off its clock fails the test. ``tail_at`` moves neither the reader's tail nor the memory monitor
+   * - ``wr_at``, ``rd_at``
+     - line, clocks, offsets, address, data or expected value [, mask], response
+     - any register write, or a read, with its handshakes at offsets from the clock of a stimulus line as for ``commit_at``, and its response (and read data under the mask) checked
 
 The software model is split between the generator and the testbench. The
 generator writes the register sequences (grid profiles, pointing angles,
@@ -546,6 +552,8 @@ fine step from its direction) is held to the acceptance conditions only.
      - SLVERR on every unmapped word address, read and write, with random bus delays, and no register changed by them
    * - ``top_reg_first_access``
      - a read and a write in the first clock after reset, reset values after a reset that follows writes, random inputs during reset
+   * - ``top_reg_access``, ``top_reg_unmapped`` (coupling)
+     - the coupling window reads the identity at reset in both builds, its coefficients take byte strobes on bits 7:0, 15:8 and 17:16, a commit freezes it (SLVERR, value kept) until a cancel, and ``CFG_COMMIT`` written with both bits arms; the small build's 0xB20 to 0xFFF answer SLVERR, and the large build's window reaches 0xFFC
    * - ``top_late_records``, ``top_late_records_large``
      - 16 late descriptors of varied fields, ring of four, slow tail, backpressure, in the record layout of each build
    * - ``top_paper``
@@ -650,6 +658,22 @@ fine step from its direction) is held to the acceptance conditions only.
      - random dwell 60 of ``long_large_latency`` replayed alone: six emitters at 28 dB, one of them on a shallow azimuth ridge near elevation 76 degrees, where the block may report one valley where the model finds two
    * - ``top_commit_boundary``
      - the later handshake of ``CFG_COMMIT`` from three clocks before to three clocks after the last clock that still reaches a dwell, one offset per dwell, and four dwells with the two handshakes in different clocks; the testbench checks that each handshake landed on its planned clock
+   * - ``top_couple_commit_boundary`` (+ ``_large``)
+     - a new calibration and coupling set committed with the later handshake at the last clock that reaches a dwell, one clock later and with the handshakes apart; a commit that misses stays armed, keeps the window frozen and is claimed by the next dwell
+   * - ``top_couple_commit_running`` (+ ``_large``)
+     - a set written and committed while a dwell runs reaches only the next dwell, and coupling writes without a commit reach no dwell
+   * - ``top_couple_frozen_writes`` (+ ``_large``)
+     - coupling writes while armed and while a claimed set waits are refused and read back unchanged; a write that takes effect 12 clocks after the first beat is refused and one at 13 is taken; ``COUPLE_STATUS`` read at set clocks; a second commit before the load keeps the freeze until the next dwell claims it
+   * - ``top_couple_cancel`` (+ ``_large``)
+     - a cancel before a claim (old sets used, writes taken again), after a claim (no effect), in the clock of the start (the start claims) and one clock earlier (disarmed)
+   * - ``top_couple_profile_start`` (+ ``_large``)
+     - a start refused for its profile claims nothing, before and after the first claim since reset, and the next valid start claims
+   * - ``top_couple_alternate`` (+ ``_large``)
+     - six back-to-back dwells on two coupling sets in turn, each set written and committed inside the dwell before, with ``COUPLE_SEQ`` read after each claim
+   * - ``top_couple_reset`` (+ ``_large``)
+     - accesses to the window, ``COUPLE_STATUS`` and ``CFG_COMMIT`` in the first clock after reset, then a reset while a dwell runs with one set active and another pending: the window reads the identity and the next dwell's export is that of the identity
+
+   Every export of these tests is checked bit-exact, and the generator checks that it differs from the export the dwell would have under each other coupling set of the test.
    * - ``top_error_clocks``, ``top_error_clocks_large``
      - exact strobe clocks of profile records on consecutive beats, of late records of PPS loads in the clock of a beat and in the clock before the next, of late records held behind an open result, and of overruns at each stage behind the result ahead
    * - ``top_late_load_phase``
@@ -722,6 +746,28 @@ the model's latency with the pass off plus ``T_R``.
      - ``RECENTRE_ALONG = 0`` with a nonzero ``RECENTRE_ACROSS`` beside the same stimulus with the pass on, on the target and the seven-point profile: the latency of the release without the pass, and at least one result that the pass changes
    * - ``top_recentre_track``, ``top_recentre_track_large``
      - track dwells behind a search on two emitters while one moves one and a half window reaches in azimuth between dwells, each time followed by its re-centre window
+
+The coupling tests (``gen_couple.py``) program a coupling set with the rest of
+the configuration, writing only the coefficients that differ from the pending
+set after polling ``COUPLE_STATUS`` for the end of any freeze. The generator
+plans the saturation of every dwell of the export test with the model's
+calibration and coupling arithmetic and stops if the beats of a dwell do not
+give it. In the array test the coupling matrix is symmetric and circulant,
+with neighbours at -10 dB and the next elements at -22 dB, and is applied to
+the float field before quantization. The corrected dwells are held to the
+float64 model of the same field without coupling, and the generator prints the
+float64 estimate of the coupled field without correction beside it, which is
+the bias that the correction removes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - ``top_couple_export``, ``top_couple_export_large``
+     - six dwells with exports over two random full complex coupling sets (the second with the two end codes of 18 bits in one coefficient) and random calibration, random full-scale beats; every covariance word through the export, and the overrange flag on exactly the dwells with a beat that saturates in coupling only, in calibration only, in both, or in coupling on a beat that a dwell of decimation 2 does not take, with a coupling saturation after each dwell's last take; the pending set read back, ``COUPLE_SEQ`` and ``COUPLE_STATUS`` at the end
+   * - ``top_couple_array``, ``top_couple_array_large``
+     - one and two emitters (small), two and three (large) at 20 dB and 1,024 snapshots on a coupled ring, first with the identity set, then with the quantized inverse of the coupling matrix committed; every corrected source within one fine step of the float64 model of the uncoupled array and within 1 degree of its emitter
 
 Random traffic
 ~~~~~~~~~~~~~~
