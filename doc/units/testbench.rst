@@ -659,7 +659,7 @@ fine step from its direction) is held to the acceptance conditions only.
    * - ``top_commit_boundary``
      - the later handshake of ``CFG_COMMIT`` from three clocks before to three clocks after the last clock that still reaches a dwell, one offset per dwell, and four dwells with the two handshakes in different clocks; the testbench checks that each handshake landed on its planned clock
    * - ``top_couple_commit_boundary`` (+ ``_large``)
-     - a new calibration and coupling set committed with the later handshake at the last clock that reaches a dwell, one clock later and with the handshakes apart; a commit that misses stays armed, keeps the window frozen and is claimed by the next dwell
+     - a new calibration and coupling set committed with the later handshake at the last clock that reaches a dwell, one clock later and with the handshakes apart; a commit that misses stays armed, keeps the window frozen and is claimed by the next dwell. In this and the next six rows every export is checked bit-exact, and the generator checks that it differs from the export under each other coupling set of the test
    * - ``top_couple_commit_running`` (+ ``_large``)
      - a set written and committed while a dwell runs reaches only the next dwell, and coupling writes without a commit reach no dwell
    * - ``top_couple_frozen_writes`` (+ ``_large``)
@@ -672,8 +672,6 @@ fine step from its direction) is held to the acceptance conditions only.
      - six back-to-back dwells on two coupling sets in turn, each set written and committed inside the dwell before, with ``COUPLE_SEQ`` read after each claim
    * - ``top_couple_reset`` (+ ``_large``)
      - accesses to the window, ``COUPLE_STATUS`` and ``CFG_COMMIT`` in the first clock after reset, then a reset while a dwell runs with one set active and another pending: the window reads the identity and the next dwell's export is that of the identity
-
-   Every export of these tests is checked bit-exact, and the generator checks that it differs from the export the dwell would have under each other coupling set of the test.
    * - ``top_error_clocks``, ``top_error_clocks_large``
      - exact strobe clocks of profile records on consecutive beats, of late records of PPS loads in the clock of a beat and in the clock before the next, of late records held behind an open result, and of overruns at each stage behind the result ahead
    * - ``top_late_load_phase``
