@@ -37,6 +37,9 @@ def random_emitters(rng, build, grid):
 # Results whose counts and sources must be checked, of 200
 CHECKED_TARGET = 180
 
+# Latency limit of the large build's target configuration, in clocks
+LATENCY_LIMIT = 36000
+
 
 def random_dwells(build, cfg, dwells=200):
     """Emitters, SNR and fixed count of each random dwell of the latency run, in order."""
@@ -68,6 +71,13 @@ def large_latency(work, dwells=200):
                      1 if index == 0 else SPACING['large'])
     test = run(work, build, cfg, stream, save=False)
     require_checked(test, CHECKED_TARGET)
+    # Every result shares one latency, and LATENCY must read the formula's figure for it.
+    latency = fm.latency(build, cfg.grids[0], 6)
+    print('latency of the target configuration by the formula: %d clocks, limit %d'
+          % (latency, LATENCY_LIMIT))
+    if latency > LATENCY_LIMIT:
+        raise SystemExit('the formula gives %d clocks, above the limit' % latency)
+    test.script.rd(ft.REG['LATENCY'], latency)
     test.save()
 
 
