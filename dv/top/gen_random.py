@@ -22,6 +22,10 @@ MARK_SEED = 1  # seed offset of the flag placement's own generator
 EXPORT_SEED = 2  # seed offset of the export bits' own generator
 TRACK_SEED = 3  # seed offset of the track bits and the track dwells' own generator
 RECENTRE_SEED = 4  # seed word of the re-centre sizes' own generator
+COUPLE_SEED = 5  # seed offset of the coupling sets' own generator
+MID_COMMIT_SHARE = 0.4  # episodes with a push inside a dwell that commit a coupling set there
+WRITE_CLOCKS = 24  # most clocks of one coupling write while the stream plays
+FREEZE_CLEAR = 24  # clocks from a claiming start beat to the first coupling write after it
 TRACK_SHARE = 0.45  # track dwells among the dwells without a dump
 READ_CLOCKS = 1500  # a record from its commit to the reader's tail write past it
 DRAIN_CLOCKS = 4000  # an export from its handoff to its last write response
@@ -108,6 +112,74 @@ def random_set(rng, build):
     return cfg
 
 
+# COUPLING SETS
+def coefficient(value):
+    """A complex coefficient as two signed 18-bit parts with 16 fraction bits."""
+    limit = 1 << (fm.COEF_W - 1)
+    parts = [int(round(part * (1 << fm.COEF_FRAC))) for part in (value.real, value.imag)]
+    return tuple(min(max(part, -limit), limit - 1) for part in parts)
+
+
+def full_couple(rng, build):
+    """A random full complex set: every coefficient nonzero, the diagonal near 1, and now and
+    then one coefficient at an end of the 18-bit range."""
+    n = build.n
+    rows = []
+    for m in range(n):
+        row = []
+        for k in range(n):
+            if m == k:
+                value = rng.uniform(0.8, 1.2) * np.exp(1j * np.radians(rng.uniform(-20, 20)))
+            else:
+                value = rng.uniform(0.005, 0.3) * np.exp(1j * rng.uniform(0, 2 * np.pi))
+            row.append(coefficient(value))
+        rows.append(row)
+    if rng.random() < 0.3:
+        m, k = (int(v) for v in rng.integers(0, n, 2))
+        limit = 1 << (fm.COEF_W - 1)
+        rows[m][k] = (int(rng.choice([-limit, limit - 1])), int(rng.integers(-64, 65)))
+    return rows
+
+
+def near_couple(rng, build):
+    """The identity moved by a few units of the last place on every coefficient."""
+    n = build.n
+    rows = []
+    for m in range(n):
+        row = []
+        for k in range(n):
+            re, im = (int(v) for v in rng.integers(-512, 513, 2))
+            if re == 0 and im == 0:
+                re = 1
+            row.append(((1 << fm.COEF_FRAC) + re if m == k else re, im))
+        rows.append(row)
+    return rows
+
+
+def partial_couple(rng, build, pending, count):
+    """The pending set with count coefficients drawn again, for a commit whose writes have
+    little time."""
+    rows = [list(row) for row in (pending or fm.couple_identity(build.n))]
+    for _ in range(count):
+        m, k = (int(v) for v in rng.integers(0, build.n, 2))
+        value = rng.uniform(0.8, 1.2) if m == k else rng.uniform(0.005, 0.3)
+        rows[m][k] = coefficient(value * np.exp(1j * rng.uniform(0, 2 * np.pi)))
+    return rows
+
+
+def draw_couple(rng, build, pending):
+    """A coupling set for a commit: a full complex set, a near-identity set, the identity,
+    or the pending set kept."""
+    roll = rng.random()
+    if roll < 0.4:
+        return full_couple(rng, build)
+    if roll < 0.75:
+        return near_couple(rng, build)
+    if roll < 0.85:
+        return None
+    return pending
+
+
 def outside_variant(cfg, profile, rng, build):
     """The set with one window of a profile one step past the elevation range."""
     broken = copy.deepcopy(cfg)
@@ -139,6 +211,15 @@ class Action:
 
 
 @dataclass
+class CouplePlan:
+    mode: str  # 'pause', 'during', 'refused' or 'none'
+    coefs: list = None  # coupling set written, or refused
+    wait: int = 0  # clocks before the writes: after the launch ('during') or the stream
+    claim: object = None  # dwell that claimed the commit ahead, or None
+    segment: int = 0  # first line of the segment that carries 'during' writes
+
+
+@dataclass
 class Plan:
     build: fm.Build
     rng: np.random.Generator
@@ -157,6 +238,9 @@ class Plan:
     exports: np.random.Generator = None  # export bits
     tracks: np.random.Generator = None  # track bits and the stimulus of track dwells
     last_emitters: list = field(default_factory=list)  # emitters of the last dwell with any
+    couples: np.random.Generator = None  # coupling sets and the commits that carry them
+    couple_commits: dict = field(default_factory=dict)  # set index -> 'episode' or 'inside'
+    couple_plan: dict = field(default_factory=dict)  # (line, order) -> CouplePlan of a commit
 
     def act(self, line, kind, *args):
         self.order += 1
@@ -178,12 +262,10 @@ class Plan:
         return {a.line: a.stamp for a in trace.accepted}, trace
 
     def set_at(self, line, order):
-        """Configuration set of a dwell starting, or a push, at a line."""
-        index = 0
-        for commit_line, commit_order, set_index in self.commits:
-            if (commit_line, commit_order) < (line, order):
-                index = set_index
-        return index
+        """Configuration set of a dwell starting, or a push, at a line: that of the latest
+        commit ahead of it, whatever the order in which the commits were planned."""
+        ahead = [c for c in self.commits if (c[0], c[1]) < (line, order)]
+        return max(ahead)[2] if ahead else 0
 
     def pause_clocks(self, line):
         clocks = 0
@@ -346,13 +428,20 @@ def idle_clocks(build, cfg):
     return stage_a_clocks(build, 8) + max(stage_b_clocks(build, g) for g in cfg.grids) + MARGIN
 
 
+def idle_after_any(plan):
+    """Clocks after which every stage is idle, whatever set the dwells ahead used."""
+    return max(idle_clocks(plan.build, cfg) for cfg in plan.sets)
+
+
 def plan_traffic(name, build, directed):
     rng = np.random.default_rng(SEEDS[name])
     plan = Plan(build, rng)
     plan.marks = np.random.default_rng(SEEDS[name] + MARK_SEED)
     plan.exports = np.random.default_rng(SEEDS[name] + EXPORT_SEED)
     plan.tracks = np.random.default_rng(SEEDS[name] + TRACK_SEED)
+    plan.couples = np.random.default_rng(SEEDS[name] + COUPLE_SEED)
     plan.sets.append(random_set(rng, build))
+    plan.couple_commits[0] = 'episode'
     current = 0
     dwell_id = 0x1000
     kinds = ['normal'] * 10 + ['gap', 'rate', 'overrange', 'dead', 'zero']
@@ -365,11 +454,16 @@ def plan_traffic(name, build, directed):
         # A new set for the episode, committed ahead of its pushes. The commits between
         # push and start can leave the current set without a valid profile.
         stale = not any(fm.profile_valid(g, build) for g in plan.sets[current].grids)
+        # The commit may carry a coupling set, whose writes make the pause longer than
+        # planned. The episode's first beat therefore comes after every stage is idle.
+        lengthen = 0
         if made and (stale or rng.random() < 0.35):
             plan.sets.append(random_set(rng, build))
             current = len(plan.sets) - 1
             plan.act(first, 'commit', current)
             plan.commits.append((first, plan.order, current))
+            plan.couple_commits[current] = 'episode'
+            lengthen = max(0, idle_after_any(plan) - idle_clocks(build, plan.sets[current]))
         cfg = plan.sets[current]
         # A backward or forward load on an idle beat ahead of the episode, while the
         # queue is empty. The episode's descriptors are pushed after it.
@@ -383,7 +477,8 @@ def plan_traffic(name, build, directed):
             plan.arms.append((first, pending))
             plan.pulses.append((first, 0))
             zero = np.zeros(build.n, dtype=np.int64)
-            idle = fm.Beat(idle_clocks(build, cfg), 0, zero, zero.copy())
+            idle = fm.Beat(idle_clocks(build, cfg) + lengthen, 0, zero, zero.copy())
+            lengthen = 0
             if plan.marks.random() < 0.5:
                 mark(cfg, idle, str(plan.marks.choice(['gap', 'overrange', 'saturate'])),
                      plan.marks)
@@ -399,7 +494,8 @@ def plan_traffic(name, build, directed):
             if index == 0 and loaded:
                 delay = int(rng.integers(100, 3000))
             elif index == 0:
-                delay = idle_clocks(build, cfg) + int(rng.integers(0, 3000)) if made else 1
+                delay = idle_clocks(build, cfg) + int(rng.integers(0, 3000)) + lengthen \
+                    if made else 1
             else:
                 roll = rng.random()
                 delay = fm.BEAT_SPACING if roll < 0.25 else int(rng.integers(4, 1500)) \
@@ -457,13 +553,25 @@ def plan_traffic(name, build, directed):
             plan.act(first, 'commit', current)
             plan.commits.append((first, plan.order, current))
         # a commit between push and start that makes one dwell's profile invalid
-        if rng.random() < 0.2 and steady:
+        invalidated = rng.random() < 0.2 and steady
+        if invalidated:
             desc, line, _ = episode[-1]
             plan.sets.append(outside_variant(plan.sets[current], desc.profile, rng, build))
             current = len(plan.sets) - 1
             commit_line = max(p for p, _, d in plan.pushes if d is desc)
             plan.act(commit_line, 'commit', current)
             plan.commits.append((commit_line, plan.order, current))
+        # A coupling set committed at a push inside a dwell, which the next dwell claims.
+        # Its writes go out while the dwell streams, so that the pause stays as planned.
+        inside = sorted({p for p, _, d in plan.pushes
+                         if p > first and any(d is e[0] for e in episode)})
+        if inside and not invalidated and plan.couples.random() < MID_COMMIT_SHARE:
+            commit_line = inside[int(plan.couples.integers(0, len(inside)))]
+            plan.sets.append(copy.deepcopy(plan.sets[current]))
+            current = len(plan.sets) - 1
+            plan.act(commit_line, 'commit', current)
+            plan.commits.append((commit_line, plan.order, current))
+            plan.couple_commits[current] = 'inside'
         # a late push: its start passed before it is queued
         if rng.random() < 0.25:
             desc, line, _ = episode[-1]
@@ -601,11 +709,79 @@ def settle_handoffs(plan, descriptors, sets):
     raise SystemExit('stage handoffs stay close to their decisions')
 
 
+def segment_starts(plan):
+    return sorted(set(plan.actions) | set(plan.concurrent) | {0})
+
+
+def assign_couples(plan, dwells):
+    """Give every commit the coupling set that is pending when it arms, and plan its writes.
+    A commit's writes are accepted once the commit ahead of it has been claimed by a start
+    and that start's first beat has loaded the set. Where no start has claimed it, the
+    writes are refused with SLVERR and the pending set stays as it was."""
+    build, rng = plan.build, plan.couples
+    clocks = fm.line_clocks(plan.beats)
+    starts = sorted((d.takes[0].line, d.seq, d) for d in dwells if not d.late and not d.refused)
+    splits = segment_starts(plan)
+    during_lines = set()
+    pending = None
+    before = None  # (line, order) of the commit ahead
+    last_claim = None
+    for line, order, index in [(0, 0, 0)] + sorted(plan.commits):
+        claim = None
+        if before is not None:
+            claim = next((d for start, _, d in starts if before[0] <= start < line), None)
+        last_claim = claim or last_claim
+        kind = plan.couple_commits.get(index)
+        if kind is None:
+            couple_plan = CouplePlan('none')
+        elif before is not None and claim is None and kind == 'inside':
+            couple_plan = CouplePlan('none')
+        elif before is not None and claim is None:
+            coefs = draw_couple(rng, build, pending)
+            couple_plan = CouplePlan('refused', coefs, claim=last_claim)
+        else:
+            segment = max(s for s in splits if s < line) if line else 0
+            origin = clocks[segment] - plan.beats[segment].delay
+            wait = 0
+            if claim is not None and claim.takes[0].line >= segment:
+                wait = clocks[claim.takes[0].line] - origin + FREEZE_CLEAR
+            room = (clocks[line - 1] - origin - wait) // WRITE_CLOCKS if line else 0
+            if segment in plan.concurrent:
+                room -= 100 // WRITE_CLOCKS  # reads of the same segment
+            room = room if segment not in during_lines else 0
+            if kind == 'inside':
+                coefs = draw_couple(rng, build, pending)
+                if len(fm.couple_writes(build, coefs, pending)) > room:
+                    coefs = partial_couple(rng, build, pending, max(0, room // 2)) \
+                        if room >= 2 else pending
+                couple_plan = CouplePlan('during', coefs, wait, last_claim, segment)
+            else:
+                coefs = draw_couple(rng, build, pending)
+                writes = len(fm.couple_writes(build, coefs, pending))
+                if line and writes <= room and rng.random() < 0.5:
+                    couple_plan = CouplePlan('during', coefs, wait, last_claim, segment)
+                else:
+                    # The stream stops at the pause, so the claim can only be late in it
+                    # when its beat is among the last few.
+                    late = 0 if claim is None else \
+                        clocks[claim.takes[0].line] + FREEZE_CLEAR - clocks[line - 1]
+                    couple_plan = CouplePlan('pause', coefs, max(0, late), last_claim)
+            if couple_plan.mode == 'during':
+                during_lines.add(segment)
+            pending = couple_plan.coefs
+        plan.sets[index].couple = pending
+        plan.couple_plan[(line, order)] = couple_plan
+        before = (line, order)
+    claim = next((d for start, _, d in starts if start >= before[0]), None)
+    return claim or last_claim, claim is None
+
+
 def emit(work, plan):
     build = plan.build
     descriptors, pushes = descriptors_in_order(plan)
     sets = set_list(plan, descriptors, pushes)
-    records, details, trace, events, flush, dwells = model_run(plan, descriptors, sets)
+    records, details, trace, events, flush, dwells, couple_end = \
+        model_run(plan, descriptors, sets)
     for record in records:
         if 'stage timing' in record.margins:
             raise SystemExit('seq %d: stage handoff close to its decision' % record.seq)
@@ -617,7 +793,8 @@ def emit(work, plan):
     rng = plan.rng
     s.add('jitter', 20)
     s.add('bp', 20, 20, 20)
-    test.program(plan.sets[0])
+    couple_writes = len(fm.couple_writes(build, plan.sets[0].couple))
+    test.program(plan.sets[0], couple_wait=False)
     ring_log2 = 2 if build.name == 'small' else 3
     test.ring(ring_log2)
     points = max(g.az_count * g.el_count for c in plan.sets for g in c.grids)
@@ -636,7 +813,8 @@ def emit(work, plan):
         for action in sorted(plan.actions.get(line, []), key=lambda a: a.order):
             if action.kind == 'commit':
                 s.note('set %d' % action.args[0])
-                test.program(plan.sets[action.args[0]])
+                couple_writes += commit(test, plan, plan.couple_plan[(line, action.order)],
+                                        plan.sets[action.args[0]])
             elif action.kind == 'push' and action.args[0] in plan.refused:
                 test.push(action.args[0], resp=ft.PUSH_RANGE)
             elif action.kind == 'push':
@@ -658,14 +836,22 @@ def emit(work, plan):
         end = splits[index + 1] if index + 1 < len(splits) else len(plan.beats)
         if end <= line:
             continue
-        if line in plan.concurrent:
+        during = [c for c in plan.couple_plan.values() if c.mode == 'during' and c.segment == line]
+        if line in plan.concurrent or during:
             test.stream(plan.beats[line:end], wait=False)
-            s.rd(REG['BUILD'], 0x46470000 | (build.m_max << 8) | build.n)
-            s.rd(REG['IRQ_ENABLE'], 0x7F)
-            s.rd(REG['CTRL'], 1)
-            s.wr(REG['DESC_ID'], 0x5A5A)
-            s.rd(REG['DESC_ID'], 0x5A5A)
-            s.rd(REG['PUSH_SEQ'], test.pushed - 1)
+            if line in plan.concurrent:
+                s.rd(REG['BUILD'], 0x46470000 | (build.m_max << 8) | build.n)
+                s.rd(REG['IRQ_ENABLE'], 0x7F)
+                s.rd(REG['CTRL'], 1)
+                s.wr(REG['DESC_ID'], 0x5A5A)
+                s.rd(REG['DESC_ID'], 0x5A5A)
+                s.rd(REG['PUSH_SEQ'], test.pushed - 1)
+            for couple_plan in during:
+                # coupling writes while the dwell streams, once the freeze has ended
+                if couple_plan.wait:
+                    s.add('wait', couple_plan.wait)
+                couple_status(test, couple_plan.claim, armed=False)
+                couple_writes += test.write_couple(couple_plan.coefs, wait=False)
             s.add('wait_stream')
         else:
             test.stream(plan.beats[line:end])
@@ -691,6 +877,11 @@ def emit(work, plan):
          ((1 << ft.ERROR_BITS['PUSH_RANGE']) if plan.refused else 0), bits)
     s.add('check_bus_error')
     s.add('irq', 1)
+    last_claim, armed = couple_end
+    couple_status(test, last_claim, armed)
+    n = build.n
+    test.read_couple(entries=[(0, 0), (n - 1, n - 1), (0, n - 1), (n - 1, 0), (n // 2, 1)])
+    test.clock_budget += WRITE_CLOCKS * couple_writes
     print('dwells flagged by beats they skip: %d, flagged beats outside every dwell: %d'
           % skipped_flags(dwells, trace, sets))
     reach(build, records, details)
@@ -700,7 +891,78 @@ def emit(work, plan):
         summary[record.kind] = summary.get(record.kind, 0) + 1
     print('records by kind (result, late, overrun, profile): %s, refused pushes %d, sets %d'
           % ([summary.get(k, 0) for k in range(4)], len(plan.refused), len(plan.sets)))
+    couple_summary(plan, sets, records, dwells, trace, couple_writes)
     test.save()
+
+
+def couple_status(test, claim, armed):
+    """COUPLE_STATUS and COUPLE_SEQ where the generator knows them: a commit armed or not,
+    no claimed set waiting for its load, and the dwell that claimed last."""
+    s = test.script
+    frozen = ft.COUPLE_ARMED | ft.COUPLE_FROZEN
+    mask = frozen | ft.COUPLE_WAITING | ft.COUPLE_CLAIMED
+    s.rd(REG['COUPLE_STATUS'], (frozen if armed else 0) |
+         (ft.COUPLE_CLAIMED if claim is not None else 0), mask)
+    s.rd(REG['COUPLE_SEQ'], claim.seq if claim is not None else 0)
+
+
+def commit(test, plan, couple_plan, cfg):
+    """A commit with its coupling writes: in the pause ahead of it, already written while
+    the stream played, refused in a freeze, or none. Returns the writes made."""
+    s = test.script
+    build = test.build
+    writes = 0
+    if couple_plan.mode == 'pause':
+        if couple_plan.wait:
+            s.add('wait', couple_plan.wait)
+        couple_status(test, couple_plan.claim, armed=False)
+    elif couple_plan.mode == 'refused':
+        couple_status(test, couple_plan.claim, armed=True)
+        refused = fm.couple_writes(build, couple_plan.coefs, test.couple_pending)[:3]
+        pending = test.couple_pending or fm.couple_identity(build.n)
+        for address, value in refused:
+            s.wrx(address, value, 0xF, ft.RESP_SLVERR)
+            m, k = divmod((address - ft.COUPLE_BASE) // 8, build.n)
+            s.rd(address, pending[m][k][1 if address & 4 else 0] & 0x3FFFF)
+        writes += len(refused)
+    planned = len(fm.couple_writes(build, cfg.couple, test.couple_pending))
+    if couple_plan.mode != 'pause' and planned:
+        raise SystemExit('a commit outside a pause would write coupling coefficients')
+    test.program(cfg, couple_wait=False)
+    return writes + planned
+
+
+def couple_summary(plan, sets, records, dwells, trace, writes):
+    """How the commits carried their coupling sets, and the results of each kind of set."""
+    modes = {}
+    for couple_plan in plan.couple_plan.values():
+        modes[couple_plan.mode] = modes.get(couple_plan.mode, 0) + 1
+    kinds = {}
+    for record in records:
+        if record.kind != fm.CMPL_RESULT:
+            continue
+        coefs = sets[record.seq].couple
+        kind = 'identity' if not fm.couple_writes(plan.build, coefs, None) else 'coupled'
+        kinds[kind] = kinds.get(kind, 0) + 1
+    # dwells whose overrange flag only the coupling correction sets
+    coupled_only = 0
+    for dwell in dwells:
+        if dwell.late or dwell.refused or not dwell.takes:
+            continue
+        cfg = sets[dwell.seq]
+        span = [b for b in trace.accepted
+                if dwell.takes[0].clock <= b.clock <= dwell.takes[-1].clock]
+        if any(b.tuser & fm.TUSER_OVERRANGE for b in span):
+            continue
+        re, im = [b.re for b in span], [b.im for b in span]
+        calibrated = fm.calibrate(re, im, cfg.cal)
+        if not calibrated[2].any() and fm.front_end(re, im, cfg)[2].any():
+            coupled_only += 1
+    print('coupling commits (pause, during, refused, none): %s, %d coupling writes; results '
+          'with the identity %d, with a coupled set %d; dwells flagged overrange by the '
+          'coupling alone %d'
+          % ([modes.get(m, 0) for m in ('pause', 'during', 'refused', 'none')], writes,
+             kinds.get('identity', 0), kinds.get('coupled', 0), coupled_only))
 
 
 def export_plan(test, records, details, sets, ring_log2, errors):
@@ -773,11 +1035,12 @@ def model_run(plan, descriptors, sets):
         flush = max(d.start_time for d in descriptors) + 1000
         events = events + [fm.Event(fm.line_clocks(plan.beats)[-1] + 20, fm.EVENT_ARM, flush),
                            fm.Event(fm.line_clocks(plan.beats)[-1] + 40, fm.EVENT_PPS)]
+    couple_end = assign_couples(plan, dwells)
     records, details, trace = fm.run_case(build, plan.beats, descriptors, sets, events,
                                           timing=timing, refine=ft.refine_result(build))
     if len(records) != len(descriptors):
         raise SystemExit('%d records for %d descriptors' % (len(records), len(descriptors)))
-    return records, details, trace, events, flush, dwells
+    return records, details, trace, events, flush, dwells, couple_end
 
 
 def track_summary(records):
@@ -847,12 +1110,11 @@ def skipped_flags(dwells, trace, sets):
     for dwell in dwells:
         if dwell.late or dwell.refused:
             continue
-        cal = sets[dwell.seq].cal
         span = [b for b in trace.accepted
                 if dwell.takes[0].clock <= b.clock <= dwell.takes[-1].clock]
         inside |= {b.line for b in span}
         taken = {b.line for b in dwell.takes}
-        saturated = fm.calibrate([b.re for b in span], [b.im for b in span], cal)[2]
+        saturated = fm.front_end([b.re for b in span], [b.im for b in span], sets[dwell.seq])[2]
         marked = [b.line for b, hot in zip(span, saturated)
                   if hot or b.tuser & (fm.TUSER_GAP | fm.TUSER_OVERRANGE)]
         if marked and not taken & set(marked):
