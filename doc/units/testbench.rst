@@ -793,6 +793,39 @@ seed, in episodes of one to four dwells. Each draws:
 * write backpressure, reader speed, reads of ``TIME_LO`` and ``TIME_HI`` at a
   pause, and register reads and writes while the stream plays.
 
+The first set and every new set of an episode also carry a coupling set,
+drawn by a generator of its own:
+
+* a full complex set, with the diagonal of magnitude 0.8 to 1.2 within 20
+  degrees of zero phase, every other coefficient of magnitude 0.005 to 0.3 at
+  any phase, and now and then one real part at an end of the 18-bit range;
+* a near-identity set, every part within 512 units of the identity's;
+* the identity, or the pending set kept.
+
+Some episodes also commit a copy of their set at a push inside a dwell, with a
+coupling set that the next dwell claims. We follow the freeze of the
+specification with the model's own starts. Where a start has claimed the
+commit ahead, the coefficients that differ from the pending set are written in
+the pause before the commit, or while the stream ahead of it plays, at least 24
+clocks after the claiming start's first beat. A commit inside a dwell writes
+only while the stream plays, and only as many coefficients as fit at 24 clocks
+each, so that its pause keeps the planned length. Where no start has claimed
+the commit ahead, the commit is still armed, so up to three writes of the drawn
+set must get SLVERR and read back the pending value, and the new set keeps the
+pending coupling set. Each set thus carries the coupling set that is pending
+when it is committed, and the model runs every dwell with the set it claimed.
+Before the writes ``COUPLE_STATUS`` must show the armed and refused bits as
+planned, no set waiting for its load and the claimed bit, and ``COUPLE_SEQ``
+the sequence number of the last dwell that claimed. Both are read again at the
+end, with five entries of the window.
+
+The handoff plan leaves coupling writes out of the pauses it counts. They come
+only at an episode start, whose first beat is placed after every stage is idle
+for any set committed so far, or while the stream plays, so a longer pause
+there changes no decision. The generator prints how the commits carried their
+sets, how many results ran with a coupled set, and how many dwells only the
+coupling correction flagged as overrange.
+
 Three dwells of each build are directed: one of 65,536 snapshots (the
 specification's maximum ``L``) at decimation 1, and two of 64 or 80 snapshots
 at decimation 256 and 200 (180 in the large build). A directed dwell is pushed
@@ -811,16 +844,22 @@ decimation above 16 or none has 256. The seeds give:
      - ``L`` = 65,536
      - decimations above 16
      - automatic, then fixed 1 to ``M_MAX``
+     - coupling writes in a pause, while streaming, refused
+     - results with a coupled set
    * - small
-     - 45 of 73 records
+     - 46 of 73 records
      - 1
      - 37, 115, 200, 256
-     - 26, 5, 7, 7
+     - 26, 5, 8, 7
+     - 6, 4, 0
+     - 45
    * - large
      - 59 of 91 records
      - 1
      - 164, 180, 187, 197, 256
      - 37, 2, 7, 4, 2, 3, 4
+     - 7, 7, 3
+     - 53
 
 Four bursts get SLVERR or DECERR. The ring has four records (eight in the
 large build), and the reader's delay per record changes during the run. Every
@@ -846,7 +885,7 @@ The long measurements are in ``dv/top/tests_long.txt`` (``make test-long``):
    * - test
      - measures
    * - ``long_large_latency``
-     - 200 dwells of random content in the target configuration, one latency for all, counts, sources and polarization checked after the run on every dwell (at least 180 must be checked)
+     - 200 dwells of random content in the target configuration, one latency for all, which ``LATENCY`` must read at the formula's figure (the generator stops above 36,000 clocks), counts, sources and polarization checked after the run on every dwell (at least 180 must be checked)
    * - ``long_large_back_to_back``
      - 20 back-to-back dwells of 8,192 snapshots, no lost snapshot or record
    * - ``long_paper_accuracy``
