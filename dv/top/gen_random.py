@@ -745,7 +745,8 @@ def assign_couples(plan, dwells):
             wait = 0
             if claim is not None and claim.takes[0].line >= segment:
                 wait = clocks[claim.takes[0].line] - origin + FREEZE_CLEAR
-            room = (clocks[line - 1] - origin - wait) // WRITE_CLOCKS if line else 0
+            # accesses that fit in the segment after the wait, less the two status reads
+            room = (clocks[line - 1] - origin - wait) // WRITE_CLOCKS - 2 if line else 0
             if segment in plan.concurrent:
                 room -= 100 // WRITE_CLOCKS  # reads of the same segment
             room = room if segment not in during_lines else 0
@@ -754,7 +755,9 @@ def assign_couples(plan, dwells):
                 if len(fm.couple_writes(build, coefs, pending)) > room:
                     coefs = partial_couple(rng, build, pending, max(0, room // 2)) \
                         if room >= 2 else pending
-                couple_plan = CouplePlan('during', coefs, wait, last_claim, segment)
+                changed = fm.couple_writes(build, coefs, pending)
+                couple_plan = CouplePlan('during' if changed else 'none', coefs, wait,
+                                         last_claim, segment)
             else:
                 coefs = draw_couple(rng, build, pending)
                 writes = len(fm.couple_writes(build, coefs, pending))
