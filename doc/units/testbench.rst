@@ -851,15 +851,15 @@ decimation above 16 or none has 256. The seeds give:
      - 1
      - 37, 115, 200, 256
      - 26, 5, 8, 7
-     - 6, 4, 0
-     - 45
+     - 7, 2, 0
+     - 40
    * - large
      - 59 of 91 records
      - 1
      - 164, 180, 187, 197, 256
      - 37, 2, 7, 4, 2, 3, 4
-     - 7, 7, 3
-     - 53
+     - 7, 6, 3
+     - 51
 
 Four bursts get SLVERR or DECERR. The ring has four records (eight in the
 large build), and the reader's delay per record changes during the run. Every
