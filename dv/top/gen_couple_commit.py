@@ -349,19 +349,22 @@ def frozen_writes(work):
     test.read_entry(0, 1, 0)
     test.read_entry(last, last, 1)
 
-    # claimed and waiting for the load
+    # armed before the start, claimed and waiting for the load, then loaded
     def waiting(first):
+        test.read_at(first, 0, STATUS, ARMED | FROZEN, STATUS_MASK)
         test.read_at(first, 7, STATUS, WAITING | FROZEN | CLAIMED, STATUS_MASK)
+        test.read_at(first, 16, STATUS, CLAIMED, STATUS_MASK)
     test.dwell(with_couple(cfg, a_set), waiting)
     test.status(CLAIMED)
     s.rd(SEQ, 0)
     s.rd(REG['CFG_COMMIT'], 0)
 
-    # refused after the claim, in the middle and at the last clock of the freeze
+    # refused after the claim, in the middle, in the clock of the load and in the last
+    # clock of the freeze
     test.write_couple(b_set, wait=False)
     entry = (2, 3, 0)
     value = 0x0ABCD
-    for offset in (6, FREE_CLOCKS - 2):
+    for offset in (6, LOAD_CLOCKS - 1, FREE_CLOCKS - 2):
         s.wr(REG['CFG_COMMIT'], ft.COMMIT_ARM)
         test.dwell(with_couple(cfg, b_set),
                    lambda first, offset=offset: test.entry_at(first, offset, *entry, value,
@@ -375,12 +378,12 @@ def frozen_writes(work):
                lambda first: test.entry_at(first, FREE_CLOCKS - 1, *entry, value, RESP_OKAY))
     test.read_entry(*entry)
     test.status(CLAIMED)
-    s.rd(SEQ, 3)
+    s.rd(SEQ, test.last_claim)
     b_written = test.pending()
 
     # the written value reaches no dwell until a commit
     test.dwell(with_couple(cfg, b_set), claims=False)
-    s.rd(SEQ, 3)
+    s.rd(SEQ, test.last_claim)
 
     # a second commit before the load arms again: the writes stay refused after the load,
     # and the next dwell loads the same set once more
@@ -392,11 +395,11 @@ def frozen_writes(work):
     test.dwell(with_couple(cfg, b_written), second)
     s.rd(REG['CFG_COMMIT'], 1)
     test.status(ARMED | FROZEN | CLAIMED)
-    s.rd(SEQ, 5)
+    s.rd(SEQ, test.last_claim)
     test.read_entry(*entry)
     test.dwell(with_couple(cfg, b_written))
     test.status(CLAIMED)
-    s.rd(SEQ, 6)
+    s.rd(SEQ, test.last_claim)
 
     # a write just before a commit is in the armed set, and one just after is refused
     test.write_couple(c_set, wait=False)
@@ -404,7 +407,7 @@ def frozen_writes(work):
     s.wr(REG['CFG_COMMIT'], ft.COMMIT_ARM)
     test.write_entry(0, 0, 0, 0x0D000, RESP_SLVERR)
     test.dwell(with_couple(cfg, test.pending()))
-    s.rd(SEQ, 7)
+    s.rd(SEQ, test.last_claim)
     test.read_couple()
     test.close()
 
@@ -651,6 +654,7 @@ def reset(work):
     test.descriptors = []
     test.dwell_sets = []
     test.rivals = [a_set, b_set, c_set]
+    s.rd(window, 1 << fm.COEF_FRAC)
     test.status(0)
     s.rd(SEQ, 0)
     s.rd(REG['CFG_COMMIT'], 0)
