@@ -119,6 +119,17 @@ Weaknesses
   four of five random search dwells, and a dropped last source in only about
   half, because at a deep valley the code ranges overlap over many points and
   few valleys are certain.
+* The coupling commit tests hold the freeze to its clocks through the
+  responses of timed writes (a coupling write that takes effect 12 clocks
+  after a dwell's first beat is refused, one at 13 is taken). The
+  specification does not say in which clock a register read samples its
+  value, so ``COUPLE_STATUS`` is read only at clocks well inside each state,
+  and the clock in which its bit 1 clears is not checked by a read.
+* The active coupling set's reset value is seen only through the pending set.
+  The grid profiles reset to values that are not valid, so every dwell after a
+  reset follows a commit and loads the pending set first. The response to a
+  coupling write without byte strobes during a freeze is not specified and is
+  not tested.
 * Most random search dwells report no source, so most random track dwells see
   an empty table, and a track seeded from a track is reached mainly by the
   directed tests.
