@@ -822,9 +822,12 @@ end, with five entries of the window.
 The handoff plan leaves coupling writes out of the pauses it counts. They come
 only at an episode start, whose first beat is placed after every stage is idle
 for any set committed so far, or while the stream plays, so a longer pause
-there changes no decision. The generator prints how the commits carried their
-sets, how many results ran with a coupled set, and how many dwells only the
-coupling correction flagged as overrange.
+there changes no decision. Nothing in the run checks that the writes made
+while the stream plays end before it does. In a run of the large build's fixed
+seed with ``+trace`` a coupling write took 3 to 8 clocks, and the last write of
+each stream came at least 108 clocks before its end. The generator prints how
+the commits carried their sets, how many results ran with a coupled set, and
+how many dwells only the coupling correction flagged as overrange.
 
 Three dwells of each build are directed: one of 65,536 snapshots (the
 specification's maximum ``L``) at decimation 1, and two of 64 or 80 snapshots
