@@ -59,14 +59,16 @@ listed as equivalent on the identical netlists. Two rows are waived
 (``dv/mutants/waived.txt``), which is the most the project allows.
 ``rtl/jacobi/fg_jacobi.sv:127`` by reading drives nothing, but two
 equivalence attempts did not finish, the second covering 98,887 of 105,533
-signal pairs of the small build in one hour. ``rtl/polar/fg_polar.sv:631``
+signal pairs of the small build in one hour. ``rtl/polar/fg_polar.sv:619``
 by reading gives the same state for every input (a rounded tilt of 0 becomes
 18000, which the field step maps back to 0), and no equivalence run was made.
-``rtl/polar/fg_polar_setup.sv:314`` ORs an out-of-range coefficient into the
-mask of the word shift. The simulator reads it as unknown, and the bit-length
-test takes an unknown bit as false, so no test can tell the mutant from the
-design. Synthesis of the setup alone at the large build gives the same netlist
-for both, but the equivalence run, which lets the unknown take any value,
+``rtl/polar/fg_polar_setup.sv:304`` ORs an out-of-range coefficient into the
+mask of the word shift. The simulator reads it as unknown, and the
+leading-zero search takes an unknown bit as false, so no test can tell the
+mutant from the design. Synthesis of the setup alone at the large build gave
+the same netlist for both while the setup had its own bit-length search, which
+the package's search has since replaced, but the equivalence run, which lets
+the unknown take any value,
 fails on the coefficient shift. The row is listed as equivalent on the
 identical netlists (``dv/mutants/survivors.txt``).
 The two ranking rows are caught only by assertions on internal state, because

@@ -251,10 +251,11 @@ package fg_pkg;
   endfunction
 
   // Leading zeros of the low width bits of a word, width when they are all zero.
-  function automatic int unsigned leading_zeros(input logic [63:0] value, input int unsigned width);
+  function automatic int unsigned leading_zeros(input logic [127:0] value,
+                                                input int unsigned width);
     int unsigned count;
     count = width;
-    for (int index = 0; index < 64; index++) begin
+    for (int index = 0; index < 128; index++) begin
       if (index < width && value[index]) begin
         count = width - 1 - index;
       end

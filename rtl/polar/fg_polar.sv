@@ -82,18 +82,6 @@ module fg_polar
   localparam logic signed [FIX_W+52:0] FIX_MAX = (FIX_W + 53)'({1'b0, {(FIX_W - 1) {1'b1}}});
   localparam logic signed [FIX_W+52:0] FIX_MIN = -FIX_MAX - 1;
 
-  // Position of the leading one of the low WIDTH bits, -1 when they are all zero.
-  function automatic int leading_one(input logic [127:0] value, input int unsigned width);
-    int position;
-    position = -1;
-    for (int index = 0; index < 128; index++) begin
-      if (index < width && value[index]) begin
-        position = index;
-      end
-    end
-    return position;
-  endfunction
-
   // Eigenvalue code of a value with 62 fraction bits: the ten bits below the leading one.
   function automatic logic [CODE_W-1:0] mu_code(input logic signed [FIX_W:0] value);
     logic [CODE_W-1:0] code;
@@ -103,7 +91,7 @@ module fg_polar
     end else if (value >= ((FIX_W + 1)'(1) <<< 63)) begin
       code = '1;
     end else begin
-      position = leading_one(128'(value), 63);
+      position = 62 - int'(leading_zeros(128'(value), 63));
       code = {6'(position + 1), 10'({value[62:0], 10'd0} >> position)};
     end
     return code;
@@ -363,7 +351,7 @@ module fg_polar
 
   always_ff @(posedge clk_i) begin
     int position;
-    position = leading_one(128'(mu_fixed_q[1]), FIX_W);
+    position = int'(FIX_W) - 1 - int'(leading_zeros(128'(mu_fixed_q[1]), FIX_W));
     spread_mark_q <= spread_fixed_q < $signed({3'b000, spread_floor});
     mu1_positive_q <= mu_fixed_q[0] > 0;
     window_right_q <= position >= int'(WINDOW_W) - 1;
@@ -423,7 +411,7 @@ module fg_polar
     for (int index = 0; index < 2; index++) begin
       mask = mask | (null_q[index][MU_W-2:0] ^ {(MU_W - 1) {null_q[index][MU_W-1]}});
     end
-    null_count_q <= 6'(int'(MU_W) - 2 - leading_one(128'(mask), MU_W - 1));
+    null_count_q <= 6'(leading_zeros(128'(mask), MU_W - 1));
     null_hold_q  <= null_q;
   end
 
@@ -585,7 +573,7 @@ module fg_polar
     logic [P_W-2:0] mask;
     mask = (p_horizontal[P_W-2:0] ^ {(P_W - 1) {p_horizontal[P_W-1]}}) |
         ((P_W - 1)'(p_vertical) ^ {(P_W - 1) {p_vertical[XR_W-1]}});
-    p_count_q   <= 6'(int'(P_W) - 2 - leading_one(128'(mask), P_W - 1));
+    p_count_q   <= 6'(leading_zeros(128'(mask), P_W - 1));
     p_hold_q[0] <= p_horizontal;
     p_hold_q[1] <= P_W'(p_vertical);
   end

@@ -63,18 +63,6 @@ module fg_polar_setup
     $error("fg_polar_setup: the scale or floor finishes after the coefficients");
   end
 
-  // Bit length of a magnitude.
-  function automatic logic [6:0] bit_length(input logic [63:0] value);
-    logic [6:0] length;
-    length = '0;
-    for (int index = 0; index < 64; index++) begin
-      if (value[index]) begin
-        length = 7'(index + 1);
-      end
-    end
-    return length;
-  endfunction
-
   logic [STEP_W-1:0] step_q;
   logic signed [SUM_W-1:0] a_q;
   logic signed [SUM_W-1:0] b_q;
@@ -147,10 +135,12 @@ module fg_polar_setup
   // g00 is normalized for its reciprocal. A zero g00 only comes with det G low, where the
   // results are never used.
   always_ff @(posedge clk_i) begin
+    logic [6:0] a_length;
     if (step_q == STEP_W'(1)) begin
+      a_length = 7'(64 - leading_zeros(128'(a_q), 64));
       trace_q    <= (SUM_W + 1)'(a_q) + (SUM_W + 1)'(d_q);
-      a_length_q <= bit_length(64'(a_q));
-      a_norm_q   <= DIV_W'(64'(a_q) << (7'(DIV_W) - bit_length(64'(a_q))));
+      a_length_q <= a_length;
+      a_norm_q   <= DIV_W'(64'(a_q) << (7'(DIV_W) - a_length));
     end
   end
 
@@ -317,8 +307,8 @@ module fg_polar_setup
       for (int index = 0; index < 3; index++) begin
         back_mask = back_mask | (back_q[index] ^ {BACK_W{back_q[index][BACK_W-1]}});
       end
-      coef_length = bit_length(64'(coef_mask));
-      back_length = bit_length(64'(back_mask));
+      coef_length = 7'(C_W - leading_zeros(128'(coef_mask), C_W));
+      back_length = 7'(BACK_W - leading_zeros(128'(back_mask), BACK_W));
       coef_shift_q <= (coef_length > 7'(WORD_TOP)) ? 5'(coef_length - 7'(WORD_TOP)) : '0;
       back_shift_q <= (back_length > 7'(WORD_TOP)) ? 5'(back_length - 7'(WORD_TOP)) : '0;
     end
