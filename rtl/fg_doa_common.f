@@ -34,6 +34,7 @@ common/fakeregfile_model.sv
 common/fg_ram_1r1w_tile.sv
 common/fg_ram_1r1w.sv
 common/fg_overrun_queue.sv
+common/fg_recip.sv
 ingest/fg_ingest_cal_lane.sv
 ingest/fg_ingest_cal.sv
 ingest/fg_ingest.sv
@@ -63,7 +64,6 @@ spec/fg_spec.sv
 polar/fg_polar_vector.sv
 polar/fg_polar_trig.sv
 polar/fg_polar_sqrt.sv
-polar/fg_polar_recip.sv
 polar/fg_polar_setup.sv
 polar/fg_polar.sv
 valley/fg_valley_list.sv

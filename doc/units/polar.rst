@@ -109,6 +109,7 @@ one shared multiplier of 37 x 37 bits:
      - products ``ad``, ``b^2``, ``a^2``, ``ab``, ``K (a + d)``
    * - 2 to 35
      - ``1/a`` by restoring division of ``a`` normalized to 33 bits
+       (``fg_recip``, with a dividend of ``2^65 - 1``)
    * - 7
      - ``Delta = ad - b^2``, exact with 42 fraction bits
    * - 8 to 36
@@ -123,6 +124,11 @@ one shared multiplier of 37 x 37 bits:
    * - 44, 45
      - a common shift that brings the largest coefficient to 27 bits, and the
        same for ``(r, b, a)``
+
+The setup's divider subtracts its 34 bits whole and takes one quotient bit a
+clock, while the ranking unit's divider splits its 53-bit subtraction and takes
+two. Both are ``fg_recip``, with the split as a parameter, because the split
+here would move the scale, and with it clock 46, by 33 clocks.
 
 The per-dwell terms hold from clock 46 until the next ``sub.start``. The first
 point of the polarization pass must reach the unit after that. On the smallest

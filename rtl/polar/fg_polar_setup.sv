@@ -237,7 +237,7 @@ module fg_polar_setup
   );
 
   // RECIPROCAL OF g00
-  fg_polar_recip #(
+  fg_recip #(
       .DIV_W(DIV_W)
   ) u_recip (
       .clk_i     (clk_i),

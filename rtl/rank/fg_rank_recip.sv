@@ -193,7 +193,6 @@ module fg_rank_recip
   logic [LENGTH_W-1:0] length;
   logic [LENGTH_W-1:0] length_q;
   logic [   DET_W-2:0] det_normal;
-  logic [   DET_W-2:0] divisor_q;
   logic                power_q;  // det G0 is a power of two
 
   always_comb begin
@@ -218,8 +217,7 @@ module fg_rank_recip
       length_q <= length;
     end
     if (run_q && step_q == STEP_W'(NORM_AT)) begin
-      divisor_q <= det_normal;
-      power_q   <= det_normal[DET_W-3:0] == '0;
+      power_q <= det_normal[DET_W-3:0] == '0;
     end
     if (run_q && step_q == STEP_W'(DIVIDE_AT)) begin
       if (small_q) begin
@@ -235,42 +233,22 @@ module fg_rank_recip
   // LONG DIVISION
   // The quotient floor(2^(DET_W + 30) / divisor) takes one bit per two clocks,
   // because the wide subtraction is split into halves.
-  logic                half_q;
-  logic [   DET_W-1:0] remainder_q;
-  logic [   DET_W-1:0] doubled;
-  logic [ RECIP_W-1:0] quotient_q;
-  logic [  DET_LO_W:0] low_difference;
-  logic [DET_LO_W-1:0] low_q;
-  logic                borrow_low_q;
-  logic [  DET_HI_W:0] high_difference;
-  logic                dividing;
+  logic [RECIP_W-1:0] quotient;
+  logic               unused_divide_busy;
 
-  assign dividing = run_q && step_q >= STEP_W'(DIVIDE_AT)
-      && step_q < STEP_W'(DIVIDE_AT + 2 * RECIP_W);
-  assign doubled = remainder_q << 1;
-  assign low_difference = {1'b0, doubled[DET_LO_W-1:0]} - {1'b0, divisor_q[DET_LO_W-1:0]};
-  assign high_difference = {1'b0, doubled[DET_W-1:DET_LO_W]}
-      - {2'b0, divisor_q[DET_W-2:DET_LO_W]} - (DET_HI_W + 1)'(borrow_low_q);
-
-  always_ff @(posedge clk_i) begin
-    if (run_q && step_q == STEP_W'(NORM_AT)) begin
-      remainder_q <= DET_W'(1) << (DET_W - 2);
-      quotient_q  <= '0;
-      half_q      <= 1'b0;
-    end else if (dividing) begin
-      half_q <= !half_q;
-      if (!half_q) begin
-        low_q        <= low_difference[DET_LO_W-1:0];
-        borrow_low_q <= low_difference[DET_LO_W];
-      end else if (!high_difference[DET_HI_W]) begin
-        remainder_q <= {high_difference[DET_HI_W-1:0], low_q};
-        quotient_q  <= {quotient_q[RECIP_W-2:0], 1'b1};
-      end else begin
-        remainder_q <= doubled;
-        quotient_q  <= {quotient_q[RECIP_W-2:0], 1'b0};
-      end
-    end
-  end
+  fg_recip #(
+      .DIV_W     (DET_W - 1),
+      .QUOTIENT_W(RECIP_W),
+      .ONES      (1'b0),
+      .HALVES    (1'b1)
+  ) u_divide (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (run_q && step_q == STEP_W'(NORM_AT)),
+      .divisor_i (det_normal),
+      .quotient_o(quotient),
+      .busy_o    (unused_divide_busy)
+  );
 
   // A power of two divides exactly to 2^32, so it takes 2^31 with one shift less.
   always_comb begin
@@ -279,7 +257,7 @@ module fg_rank_recip
     end else if (power_q) begin
       recip_o = RECIP_W'(1) << (RECIP_W - 1);
     end else begin
-      recip_o = quotient_q;
+      recip_o = quotient;
     end
   end
 

@@ -7,10 +7,10 @@
 ../../../rtl/spec/fg_spec_strobe.sv
 ../../../rtl/spec/fg_spec_mul.sv
 ../../../rtl/spec/fg_spec_mul_wide.sv
+../../../rtl/common/fg_recip.sv
 ../../../rtl/polar/fg_polar_vector.sv
 ../../../rtl/polar/fg_polar_trig.sv
 ../../../rtl/polar/fg_polar_sqrt.sv
-../../../rtl/polar/fg_polar_recip.sv
 ../../../rtl/polar/fg_polar_setup.sv
 ../../../rtl/polar/fg_polar.sv
 ../../../rtl/polar/fg_polar_chk.sv

@@ -10,6 +10,7 @@
 ../../../rtl/common/fg_ram_1r1w_tile.sv
 ../../../rtl/common/fg_ram_1r1w.sv
 ../../../rtl/common/fg_overrun_queue.sv
+../../../rtl/common/fg_recip.sv
 ../../../rtl/rank/fg_rank_trig.sv
 ../../../rtl/rank/fg_rank_recip.sv
 ../../../rtl/rank/fg_rank.sv
