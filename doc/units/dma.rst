@@ -297,12 +297,19 @@ RING_LOG2_SIZE`` is zero, ``RING_ISSUE - RING_TAIL`` is at most the ring size
 and the previous dump has ended. A dump that is requested and not accepted
 sets the cut flag at once.
 
-The issue term compares the difference above the index bits with zero and
-with the ring size, which is the lowest clear bit of the registered mask. It
-needs no adder after the subtraction, so it runs beside the slot term and
-does not lengthen the path from the tail port into the acceptance. It must be
-taken in the clock of ``dump.start``, so it cannot be registered without
-moving the clock the interface specification gives.
+The issue term holds when ``RING_ISSUE`` equals ``RING_TAIL`` or when
+``RING_ISSUE + ~RING_TAIL``, the difference less one, has no bit above the
+index bits. The adder has no carry in and the equal compare of the two
+registers runs beside it, so the term is no deeper than the slot term beside
+it and does not lengthen the path from the tail port into the acceptance. It
+must be taken in the clock of ``dump.start``, so it cannot be registered
+without moving the clock the interface specification gives.
+
+The dump and export checks once accepted any difference below twice the ring
+size. A dwell's own number is never behind ``RING_ISSUE``, because its record
+is not yet issued, so a difference above the ring size already fails the slot
+term, and the exact issue term changes no decision at the ports. It follows
+the rule of the interface specification so that the term is right on its own.
 
 On acceptance ``fg_dma_slot_addr`` forms the slot's page number
 ``DUMP_BASE[39:12] + (seq mod 2^RING_LOG2_SIZE) * DUMP_STRIDE[31:12]`` by
@@ -362,14 +369,19 @@ order, one a clock with no gap.
 Acceptance
 ~~~~~~~~~~
 
-``fg_dma_export`` loads copies of ``RING_TAIL``, ``CTRL.RING_EN`` and
-``RING_ISSUE`` in every clock. In the clock of ``ahead`` (``T - 1`` for a
-take at ``T``) the copies hold the values of clock ``T - 2``, and the check
-is evaluated from them with the writer's registered mask and registered:
+``fg_dma_export`` loads copies of ``RING_TAIL`` and ``CTRL.RING_EN`` in every
+clock, and with them the difference less one ``RING_ISSUE + ~RING_TAIL`` and
+whether ``RING_ISSUE`` equals ``RING_TAIL``. Both are formed ahead of their
+copies, so the issue term starts from registers. In the
+clock of ``ahead`` (``T - 1`` for a take at ``T``) the copies hold the values
+of clock ``T - 2``, and the check is evaluated from them with the writer's
+registered mask and registered:
 
 * the enable copy is set;
 * ``(ahead_seq - tail copy) >> RING_LOG2_SIZE`` is zero;
-* ``issue copy - tail copy`` is at most the ring size;
+* the equal copy is set, or the difference copy has no bit above the index
+  bits, which together mean that ``RING_ISSUE - RING_TAIL`` is at most the
+  ring size;
 * the buffer is idle.
 
 At the take the export is accepted when ``ahead_request`` and the registered

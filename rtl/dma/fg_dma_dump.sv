@@ -37,9 +37,7 @@ module fg_dma_dump
   // A dump starts when its ring slot is free, no tail beyond RING_ISSUE makes
   // the ring look emptier than it is, and the previous dump has received its
   // last response. Otherwise it is skipped and flagged.
-  logic [SEQ_W-1:0] issue_distance;
-  logic [SEQ_W-1:0] issue_excess;  // distance bits at or above the ring size
-  logic [SEQ_W-1:0] ring_size;
+  logic [SEQ_W-1:0] issue_before;  // RING_ISSUE - RING_TAIL - 1
   logic             issue_room;
   logic             slot_free;
   logic             accept;
@@ -52,11 +50,11 @@ module fg_dma_dump
   logic [SEQ_W-1:0] start_seq_q;
   logic             overflow;
 
-  // The size is the lowest clear bit of the mask, so no adder follows it.
-  assign ring_size      = ~ring_mask_i & {ring_mask_i[SEQ_W-2:0], 1'b1};
-  assign issue_distance = ring_issue_i - ring_tail_i;
-  assign issue_excess   = issue_distance & ~ring_mask_i;
-  assign issue_room     = (issue_excess == '0) || (issue_excess == ring_size);
+  // RING_ISSUE - RING_TAIL <= 2^RING_LOG2_SIZE is taken as a difference of 0 or
+  // a difference less one below the ring size. The adder has no carry in, and
+  // the equal compare of the two registers runs beside it.
+  assign issue_before   = ring_issue_i + ~ring_tail_i;
+  assign issue_room     = (ring_issue_i == ring_tail_i) || ((issue_before & ~ring_mask_i) == '0);
   assign slot_free      = ring_enable_i && issue_room
                        && (((dump.seq - ring_tail_i) & ~ring_mask_i) == '0);
   assign accept         = dump.start && dump.request && slot_free && !busy_q;

@@ -38,10 +38,13 @@ module fg_dma_export
 
   // REGISTER COPIES
   // Loaded every clock, so in the clock of ahead they hold the values of the
-  // clock before, which are those held two clocks before the take.
+  // clock before, which are those held two clocks before the take. The issue
+  // room is taken from RING_ISSUE - RING_TAIL - 1 and an equal compare, both
+  // formed ahead of their copies, so the room term starts from registers.
   logic             ring_enable_q;
   logic [SEQ_W-1:0] tail_q;
-  logic [SEQ_W-1:0] issue_q;
+  logic [SEQ_W-1:0] issue_before_q;  // RING_ISSUE - RING_TAIL - 1
+  logic             issue_same_q;  // RING_ISSUE == RING_TAIL
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -52,8 +55,9 @@ module fg_dma_export
   end
 
   always_ff @(posedge clk_i) begin
-    tail_q  <= ring_tail_i;
-    issue_q <= ring_issue_i;
+    tail_q         <= ring_tail_i;
+    issue_before_q <= ring_issue_i + ~ring_tail_i;
+    issue_same_q   <= ring_issue_i == ring_tail_i;
   end
 
   // ACCEPTANCE CHECK
@@ -64,8 +68,6 @@ module fg_dma_export
   logic             busy_late_q;  // busy_q one clock later
   logic             accept;
   logic             refused;  // asked for and not accepted
-  logic [SEQ_W-1:0] ring_size;
-  logic [SEQ_W-1:0] issue_excess;
   logic             issue_room;
   logic             slot_room;
   logic             check;
@@ -73,9 +75,8 @@ module fg_dma_export
   logic             request_q;
   logic [SEQ_W-1:0] ahead_seq_q;
 
-  assign ring_size = ~ring_mask_i & {ring_mask_i[SEQ_W-2:0], 1'b1};
-  assign issue_excess = (issue_q - tail_q) & ~ring_mask_i;
-  assign issue_room = (issue_excess == '0) || (issue_excess == ring_size);
+  // RING_ISSUE - RING_TAIL <= 2^RING_LOG2_SIZE
+  assign issue_room = issue_same_q || ((issue_before_q & ~ring_mask_i) == '0);
   assign slot_room = ((cov_export.ahead_seq - tail_q) & ~ring_mask_i) == '0;
   assign check = ring_enable_q && slot_room && issue_room && !accept && !busy_q && !busy_late_q;
 
