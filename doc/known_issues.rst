@@ -59,7 +59,7 @@ listed as equivalent on the identical netlists. Two rows are waived
 (``dv/mutants/waived.txt``), which is the most the project allows.
 ``rtl/jacobi/fg_jacobi.sv:127`` by reading drives nothing, but two
 equivalence attempts did not finish, the second covering 98,887 of 105,533
-signal pairs of the small build in one hour. ``rtl/polar/fg_polar.sv:619``
+signal pairs of the small build in one hour. ``rtl/polar/fg_polar.sv:623``
 by reading gives the same state for every input (a rounded tilt of 0 becomes
 18000, which the field step maps back to 0), and no equivalence run was made.
 ``rtl/polar/fg_polar_setup.sv:304`` ORs an out-of-range coefficient into the

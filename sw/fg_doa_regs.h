@@ -237,11 +237,13 @@
 #define FG_REC_SEED_SEQ(n, m)   (FG_RECORD_BEAT_BYTES * (FG_RECORD_BEATS(n, m) - 1u))   /* 32 bits */
 
 /* Polarization field of a source, 64 bits */
-#define FG_POL_TILT_MASK        0x000000000000FFFFull   /* 0.01 degree, 0 to 17999 */
-#define FG_POL_MARK_RATIO       0x0000000000010000ull
-#define FG_POL_MARK_SPREAD      0x0000000000020000ull
-#define FG_POL_MARK_ELEVATION   0x0000000000040000ull
-#define FG_POL_MARKS_MASK       0x0000000000070000ull
+#define FG_POL_TILT_SHIFT       0
+#define FG_POL_TILT_MASK        (0xFFFFull << FG_POL_TILT_SHIFT)   /* 0.01 degree, 0 to 17999 */
+#define FG_POL_MARKS_SHIFT      16
+#define FG_POL_MARK_RATIO       (0x1ull << FG_POL_MARKS_SHIFT)
+#define FG_POL_MARK_SPREAD      (0x2ull << FG_POL_MARKS_SHIFT)
+#define FG_POL_MARK_ELEVATION   (0x4ull << FG_POL_MARKS_SHIFT)
+#define FG_POL_MARKS_MASK       (0x7ull << FG_POL_MARKS_SHIFT)
 #define FG_POL_MU1_SHIFT        32
 #define FG_POL_MU2_SHIFT        48
 #define FG_POL_MU_MASK          0xFFFFull
@@ -277,12 +279,13 @@
 #define FG_EXP_SEQ              0x00u   /* 32 bits */
 #define FG_EXP_DWELL_ID         0x04u   /* 16 bits */
 #define FG_EXP_FLAGS            0x06u   /* 16 bits, gap to zero */
-#define FG_EXP_FLAGS_MASK       0x00FCu
+#define FG_EXP_FLAGS_MASK       (FG_FLAG_GAP | FG_FLAG_OVERRANGE | FG_FLAG_TIME_LOAD | \
+                                 FG_FLAG_RATE | FG_FLAG_DEAD | FG_FLAG_ZERO)
 #define FG_EXP_SCALE            0x08u   /* 64 bits, fields below */
 #define FG_EXP_EXPONENT_SHIFT   8
-#define FG_EXP_EXPONENT_MASK    0x3F00ull
+#define FG_EXP_EXPONENT_MASK    (0x3Full << FG_EXP_EXPONENT_SHIFT)
 #define FG_EXP_SNAPSHOTS_SHIFT  16
-#define FG_EXP_SNAPSHOTS_MASK   0x1FFFF0000ull
+#define FG_EXP_SNAPSHOTS_MASK   (0x1FFFFull << FG_EXP_SNAPSHOTS_SHIFT)
 #define FG_EXP_START_TIME       0x10u   /* 64 bits */
 #define FG_EXP_END_TIME         0x18u   /* 64 bits */
 #define FG_EXP_ENTRY(k)         (0x20u + 8u * (k))   /* 64 bits, sign-extended R_ij */

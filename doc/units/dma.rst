@@ -413,8 +413,9 @@ is enough because the stream never offers two beats in a clock:
   half, and a last entry of even index (small build) writes its beat with a
   zero upper half.
 
-Entries are sign-extended from 50 to 64 bits. The header flags keep bits 2 to
-7. Writes pass one register stage and enter the RAM in address order, and
+Beat 0 takes the layout of the package's ``export_header_t``. Entries are
+sign-extended from 50 to 64 bits. The header flags keep bits 2 to 7
+(``EXPORT_HEADER_FLAGS``). Writes pass one register stage and enter the RAM in address order, and
 the count of beats in the RAM is taken from the write counter one clock
 later, so a burst reads only beats written in earlier clocks. The write port
 of the small build's register array therefore never meets a read of the same

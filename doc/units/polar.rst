@@ -7,7 +7,8 @@ Design
 The unit turns the pencil terms of each point of the polarization pass into
 the record field of its source: the tilt, the three marks and the codes of
 ``mu1`` and ``mu2``, as the interface specification defines them under
-"Polarization state". The spectrum unit passes the terms on ``pencil``, and the
+"Polarization state", in the layout of the package's ``pol_state_t``. The
+spectrum unit passes the terms on ``pencil``, and the
 unit returns one field on ``pol`` for every point of the pass, 80 clocks later,
 in the order of the points. It never stalls and nothing in it depends on the
 data.

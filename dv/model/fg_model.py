@@ -692,7 +692,23 @@ def upper_stream(build, mant):
 # COVARIANCE EXPORT
 EXPORT_BURST = 16  # beats of a full export burst
 EXPORT_HEADER_FLAGS = 0xFC  # flags 2 to 7 of the record
+EXPORT_HEADER = dict(seq=(0, 32), dwell_id=(32, 16), flags=(48, 16), exponent=(72, 6),
+                     snapshots=(80, 17))  # beat 0: low bit and width of each field
 EXPORT_ENTRY_W = 64
+
+
+def pack_fields(layout, **values):
+    """One word from named fields of a layout of (low bit, width) pairs."""
+    word = 0
+    for name, value in values.items():
+        low, width = layout[name]
+        word |= (value & ((1 << width) - 1)) << low
+    return word
+
+
+def unpack_field(layout, name, word):
+    low, width = layout[name]
+    return (word >> low) & ((1 << width) - 1)
 
 
 def export_beats(build):
@@ -716,8 +732,8 @@ def export_words(build, dwell, r, norm):
     triangle of the accumulators, two to a beat."""
     desc = dwell.desc
     flags = (dwell.flags | (int(norm.zero) << FLAG_ZERO)) & EXPORT_HEADER_FLAGS
-    header = (dwell.seq & 0xFFFFFFFF) | (desc.dwell_id << 32) | (flags << 48) | \
-        (norm.exponent << 72) | (desc.snapshots << 80)
+    header = pack_fields(EXPORT_HEADER, seq=dwell.seq, dwell_id=desc.dwell_id, flags=flags,
+                         exponent=norm.exponent, snapshots=desc.snapshots)
     times = (desc.start_time & ((1 << 64) - 1)) | ((dwell.end_time & ((1 << 64) - 1)) << 64)
     words = [header, times] + [0] * (export_beats(build) - 2)
     mask = (1 << EXPORT_ENTRY_W) - 1
@@ -1154,6 +1170,8 @@ MARK_RATIO = 0
 MARK_SPREAD = 1
 MARK_ELEVATION = 2
 MARKS_ALL = 7
+POL_FIELD = dict(tilt=(0, 16), marks=(16, 3), zero=(19, 13), mu1=(32, 16),
+                 mu2=(48, 16))  # polarization field of a source: low bit and width
 MUCODE_FRAC = 10
 MUCODE_BIAS = 63
 MUCODE_MAX = 0xFFFF
@@ -1408,7 +1426,7 @@ def polar_fields(ref):
 
 def polar_word(fields):
     tilt, marks, mu1, mu2 = fields
-    return tilt | marks << 16 | mu1 << 32 | mu2 << 48
+    return pack_fields(POL_FIELD, tilt=tilt, marks=marks, mu1=mu1, mu2=mu2)
 
 
 def unite(first, second):
@@ -1492,11 +1510,10 @@ def polar_problems(table, dim, az, el, word):
     if ref is None:
         return ['no polarization reference at (%d, %d) with r %d' % (az, el, dim)]
     problems = []
-    tilt, marks, mu1, mu2 = word & 0xFFFF, (word >> 16) & 0xFFFF, (word >> 32) & 0xFFFF, \
-        word >> 48
-    if marks & ~MARKS_ALL:
-        problems.append('polarization bits [31:19] 0x%x' % (marks >> 3))
-    marks &= MARKS_ALL
+    tilt, marks, zero, mu1, mu2 = (unpack_field(POL_FIELD, name, word)
+                                   for name in ('tilt', 'marks', 'zero', 'mu1', 'mu2'))
+    if zero:
+        problems.append('polarization bits [31:19] 0x%x' % zero)
     if (marks ^ ref.marks) & ~ref.open:
         problems.append('marks %d, expected %d (open %d)' % (marks, ref.marks, ref.open))
     forced_set, forced_clear = coded_marks(mu1, mu2, ref.ratio, ref.floor)

@@ -1,6 +1,7 @@
 import dataclasses
 import math
 import os
+import re
 import sys
 
 import numpy as np
@@ -1265,6 +1266,49 @@ def test_export_exponent_and_sign_extension():
     header = fm.dwell_export(SMALL, zero, dwell_config())[0]
     assert (header >> 48) & 0xFFFF == 0x44 | (1 << fm.FLAG_ZERO)
     assert (header >> 72) & 0x3F == 0
+
+
+def header_macros():
+    """Values of the register header's macros, evaluated in order."""
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'sw',
+                        'fg_doa_regs.h')
+    with open(path) as handle:
+        text = re.sub(r'\\\n', ' ', re.sub(r'/\*.*?\*/', '', handle.read()))
+    values = {}
+    for name, body in re.findall(r'^#define\s+(FG_\w+)\s+(.+)$', text, re.MULTILINE):
+        if '(' in name or not body.strip():
+            continue
+        body = re.sub(r'\b(0x[0-9A-Fa-f]+|\d+)(?:ull|u)\b', r'\1', body)
+        body = re.sub(r'\bFG_\w+\b', lambda m: str(values.get(m.group(0), 'FG')), body)
+        if re.fullmatch(r'[0-9A-Fa-fx()|<>&~+*\s-]+', body):
+            values[name] = eval(body)
+    return values
+
+
+def test_register_header_matches_the_model_layouts():
+    macros = header_macros()
+
+    def mask(layout, name):
+        low, width = layout[name]
+        return ((1 << width) - 1) << low
+
+    pol = fm.POL_FIELD
+    assert macros['FG_POL_TILT_MASK'] == mask(pol, 'tilt')
+    assert macros['FG_POL_MARKS_MASK'] == mask(pol, 'marks')
+    assert macros['FG_POL_MARK_RATIO'] == 1 << (pol['marks'][0] + fm.MARK_RATIO)
+    assert macros['FG_POL_MARK_SPREAD'] == 1 << (pol['marks'][0] + fm.MARK_SPREAD)
+    assert macros['FG_POL_MARK_ELEVATION'] == 1 << (pol['marks'][0] + fm.MARK_ELEVATION)
+    for name in ('mu1', 'mu2'):
+        assert macros['FG_POL_%s_SHIFT' % name.upper()] == pol[name][0]
+        assert macros['FG_POL_MU_MASK'] == mask(pol, name) >> pol[name][0]
+    head = fm.EXPORT_HEADER
+    assert 8 * macros['FG_EXP_SEQ'] == head['seq'][0]
+    assert 8 * macros['FG_EXP_DWELL_ID'] == head['dwell_id'][0]
+    assert 8 * macros['FG_EXP_FLAGS'] == head['flags'][0]
+    assert macros['FG_EXP_FLAGS_MASK'] == fm.EXPORT_HEADER_FLAGS
+    for name in ('exponent', 'snapshots'):
+        assert macros['FG_EXP_%s_MASK' % name.upper()] << (8 * macros['FG_EXP_SCALE']) == \
+            mask(head, name)
 
 
 def test_export_bursts_and_slots():

@@ -34,7 +34,10 @@ module fg_dma_export
   localparam int unsigned PAGE_SHIFT = 12;  // export slots are 4 KB aligned
   localparam int unsigned PAGE_W = AXI_ADDR_W - PAGE_SHIFT;
   localparam int unsigned INDEX_W = 16;  // ring index, RING_LOG2_SIZE <= 16
-  localparam logic [FLAG_W-1:0] HEADER_FLAGS = FLAG_W'(8'hFC);  // gap to zero
+
+  if ($bits(export_header_t) != AXI_DATA_W) begin : g_header_width
+    $error("fg_dma_export: the export header is not one beat");
+  end
 
   // REGISTER COPIES
   // Loaded every clock, so in the clock of ahead they hold the values of the
@@ -144,14 +147,21 @@ module fg_dma_export
   assign write      = header_in || (entry_in && (first_q || odd_q || cov_export.entry_last));
   assign entry_wide = ENTRY_BITS'(signed'(cov_export.entry));
 
+  export_header_t header;
+
+  always_comb begin
+    header           = '0;
+    header.seq       = cov_export.seq;
+    header.dwell_id  = cov_export.dwell_id;
+    header.flags     = cov_export.flags & EXPORT_HEADER_FLAGS;
+    header.exponent  = cov_export.exponent;
+    header.snapshots = cov_export.snapshots;
+  end
+
   always_comb begin
     write_data = '0;
     if (header_in) begin
-      write_data[31:0]  = cov_export.seq;
-      write_data[47:32] = cov_export.dwell_id;
-      write_data[63:48] = cov_export.flags & HEADER_FLAGS;
-      write_data[77:72] = cov_export.exponent;
-      write_data[96:80] = cov_export.snapshots;
+      write_data = header;
     end else if (first_q) begin
       write_data = times_q;
     end else if (odd_q) begin
@@ -364,6 +374,6 @@ module fg_dma_export
   // The header flags keep bits 2 to 7, and the slot settings their page bits.
   logic unused;
   assign unused = ^{export_stride_i[PAGE_SHIFT-1:0], export_base_i[PAGE_SHIFT-1:0],
-                    cov_export.flags & ~HEADER_FLAGS};
+                    cov_export.flags & ~EXPORT_HEADER_FLAGS};
 
 endmodule

@@ -179,6 +179,33 @@ package fg_pkg;
     logic [SEQ_W-1:0]                seq;
   } record_t;
 
+  // POLARIZATION FIELD OF A SOURCE
+  localparam int unsigned MU_CODE_W = 16;  // pencil eigenvalue code
+
+  typedef struct packed {
+    logic [MU_CODE_W-1:0] mu2;
+    logic [MU_CODE_W-1:0] mu1;
+    logic [12:0]          zero;
+    logic                 el_mark;
+    logic                 spread_mark;
+    logic                 ratio_mark;
+    logic [ANGLE_W-1:0]   tilt;  // 0.01 degree, 0 when a mark is set
+  } pol_state_t;
+
+  // COVARIANCE EXPORT HEADER, BEAT 0
+  localparam logic [FLAG_W-1:0] EXPORT_HEADER_FLAGS = FLAG_W'(8'hFC);  // gap to zero
+
+  typedef struct packed {
+    logic [30:0]       zero_top;
+    logic [LEN_W-1:0]  snapshots;
+    logic [1:0]        zero_exponent;
+    logic [EXP_W-1:0]  exponent;
+    logic [7:0]        zero_counts;  // source count and r in the record
+    logic [FLAG_W-1:0] flags;
+    logic [ID_W-1:0]   dwell_id;
+    logic [SEQ_W-1:0]  seq;
+  } export_header_t;
+
   // CONFIGURATION SET APPLIED AT DWELL START
   typedef struct packed {
     logic [N_MAX-1:0][1:0][COEF_W-1:0] cal;  // [n][0] real, [n][1] imaginary

@@ -44,6 +44,10 @@ module fg_polar
     $error("fg_polar: the pipeline does not take LATENCY clocks");
   end
 
+  if ($bits(pol_state_t) != POL_W) begin : g_field_width
+    $error("fg_polar: the polarization field is not POL_W bits");
+  end
+
   // FORMATS
   localparam int unsigned IN_W = pencil.TERM_W;
   localparam int unsigned TERM_DROP = 9;
@@ -74,7 +78,7 @@ module fg_polar
   localparam int unsigned P_W = XR_W + TRIG_W - TRIG_DROP;
   localparam int unsigned TILT_W = 34;  // magnitude below 2^27 with 3 guard bits and the CORDIC gain
   localparam int unsigned Z_W = 28;
-  localparam int unsigned CODE_W = 16;
+  localparam int unsigned CODE_W = MU_CODE_W;
   localparam logic [1:0] POL_PASS = 2'd3;  // search tag bits [15:14] of the polarization pass
   localparam logic signed [FIX_W:0] OFFSET = ((FIX_W + 1)'(1) <<< (FIX_FRAC + 1 - GUARD_SHIFT)) -
       ((FIX_W + 1)'(1) <<< (FIX_FRAC - 2 * GUARD_SHIFT));  // 2 eps - eps^2
@@ -628,7 +632,7 @@ module fg_polar
   logic spread_mark_late;
   logic low_el_late;
   logic [CODE_W-1:0] code_late[2];
-  logic [POL_W-1:0] field_q;
+  pol_state_t field_q;
   logic field_valid;
 
   fg_spec_delay #(
@@ -660,14 +664,16 @@ module fg_polar
 
   always_ff @(posedge clk_i) begin
     logic [ANGLE_W-1:0] tilt;
+    pol_state_t field;
     tilt = (tilt_round_q == (ANGLE_W + 1)'(HALF_TURN)) ? '0 : ANGLE_W'(tilt_round_q);
-    field_q <= '0;
-    field_q[63:48] <= code_late[1];
-    field_q[47:32] <= code_late[0];
-    field_q[16] <= ratio_mark_late;
-    field_q[17] <= spread_mark_late;
-    field_q[18] <= low_el_late;
-    field_q[15:0] <= (ratio_mark_late || spread_mark_late || low_el_late) ? '0 : tilt;
+    field = '0;
+    field.mu2 = code_late[1];
+    field.mu1 = code_late[0];
+    field.ratio_mark = ratio_mark_late;
+    field.spread_mark = spread_mark_late;
+    field.el_mark = low_el_late;
+    field.tilt = (ratio_mark_late || spread_mark_late || low_el_late) ? '0 : tilt;
+    field_q <= field;
   end
 
   fg_spec_strobe #(
