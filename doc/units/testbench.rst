@@ -56,6 +56,38 @@ every input toggles randomly while reset is low. Drivers change their outputs
 after a rising edge and the monitors sample at the rising edge, so every model
 sees the values that the block samples.
 
+Writes in one time step
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A driver process that waits on the clock must write each driven signal at
+most once in a time step. Two nonblocking writes to one variable in one time
+step, for example a valid dropped after a beat and raised again for the next
+beat before the clock, are ordered by the language, but the coverage build's
+simulator lost the second of them in the polarization testbench. Clocked
+processes without a wait inside, such as the memory models, are not affected.
+
+We read the drivers of the cov, csr and dma unit testbenches for the pattern,
+that is ``tb_fg_cov.sv``, ``tb_fg_csr.sv``, ``fg_axil_master.sv``,
+``tb_fg_dma.sv``, ``tb_fg_dma_export.sv``, ``fg_dma_harness.sv`` and
+``fg_axi_mem_model.sv``:
+
+* ``tb_fg_dma_export.sv`` dropped ``alloc`` at the end of each reservation
+  and raised it again for the next one in the same time step, in every case
+  with two reservations in a row. A reservation that another follows now keeps
+  ``alloc`` raised.
+* ``tb_fg_cov.sv`` dropped the beat strobes after every beat, which a beat
+  spacing of 1 would have raised again in the same time step, and a reset of
+  0 clocks would have lowered and raised reset in one. The generator writes
+  neither. The strobes now drop only ahead of a clock without a beat, a reset
+  of 0 clocks stops the test, and so do two hold lines in one clock.
+* ``fg_axil_master.sv`` dropped a request on reset or on a time-out and
+  returned at once, so that a request started right after it would have
+  written the same valid again. No test starts one there. The task now
+  returns one clock after the drop.
+* ``tb_fg_csr.sv``, ``tb_fg_dma.sv``, ``fg_dma_harness.sv`` and
+  ``fg_axi_mem_model.sv`` drive from clocked processes without a wait, or
+  leave a clock between two writes of a signal, and were left as they are.
+
 Stimulus and commands
 ---------------------
 

@@ -73,6 +73,7 @@ module tb_fg_cov
   int busy_count;
   int force_until;
   int hold_until;
+  int hold_cycle = -1;  // clock of the last hold line
   bit overrun_coin;
 
   assign mat.ready     = (busy_count == 0) && (cycle >= force_until);
@@ -410,6 +411,15 @@ module tb_fg_cov
     end
   endtask
 
+  // The beat strobes stay set after a beat and drop only ahead of a clock
+  // without one, so back-to-back beats never put two writes on one strobe in a
+  // time step.
+  task automatic drop_strobes();
+    vec.valid <= 1'b0;
+    vec.first <= 1'b0;
+    vec.last  <= 1'b0;
+  endtask
+
   task automatic drive_beats();
     int repeat_count;
     int spacing;
@@ -424,6 +434,7 @@ module tb_fg_cov
     for (int r = 0; r < repeat_count; r++) begin
       closing = (beat_count == dwell_length - 1);
       for (int gap = 1; gap < spacing; gap++) begin
+        drop_strobes();
         if (closing && gap == spacing - 2) begin
           closed.valid <= 1'b1;
           closed.ctx   <= dwell_ctx;
@@ -447,9 +458,6 @@ module tb_fg_cov
       end
       beat_count++;
       @(posedge clk);
-      vec.valid <= 1'b0;
-      vec.first <= 1'b0;
-      vec.last  <= 1'b0;
     end
   endtask
 
@@ -490,10 +498,15 @@ module tb_fg_cov
         end
         5: begin
           read_int(value);
-          repeat (value) @(posedge clk);
+          if (value > 0) begin
+            drop_strobes();
+            repeat (value) @(posedge clk);
+          end
         end
         6: begin
           read_int(value);
+          if (value <= 0) $fatal(1, "reset of %0d clocks", value);
+          drop_strobes();
           rst_n <= 1'b0;
           repeat (value) @(posedge clk);
           rst_n <= 1'b1;
@@ -503,6 +516,8 @@ module tb_fg_cov
         end
         7: begin
           read_int(value);
+          if (hold_cycle == cycle) $fatal(1, "two holds in one clock");
+          hold_cycle = cycle;
           hold_until <= cycle + value;
         end
         8: read_accumulators();
@@ -511,6 +526,7 @@ module tb_fg_cov
     end
     $fclose(fd);
 
+    drop_strobes();
     repeat (DRAIN_CLOCKS) @(posedge clk);
     if (start_ctx_q.size() != 0 || mant_q.size() != 0 || overrun_q.size() != 0) begin
       fail($sformatf(

@@ -30,7 +30,8 @@ module fg_axil_master
   localparam int unsigned WAIT_LIMIT = 1000;
 
   // A task that sees reset drops its request and returns with an unknown
-  // response.
+  // response one clock later, so that a request that follows at once does not
+  // write the same valid in the clock of the drop.
 
   // Timing of the next transfers: 0 sends address and data together, 1
   // sends the address first, 2 the data first. Delays are in clocks.
@@ -100,6 +101,7 @@ module fg_axil_master
       if (!rst_ni) begin
         awvalid <= 1'b0;
         wvalid  <= 1'b0;
+        @(posedge clk_i);
         return;
       end
       if (awvalid && awready) begin
@@ -120,6 +122,7 @@ module fg_axil_master
       errors++;
       awvalid <= 1'b0;
       wvalid  <= 1'b0;
+      @(posedge clk_i);
       return;
     end
     repeat ($urandom_range(
@@ -167,6 +170,7 @@ module fg_axil_master
       count++;
       if (!rst_ni) begin
         arvalid <= 1'b0;
+        @(posedge clk_i);
         return;
       end
     end while (!(arvalid && arready) && count < int'(WAIT_LIMIT));
@@ -175,6 +179,7 @@ module fg_axil_master
     if (count >= int'(WAIT_LIMIT)) begin
       $display("AXIL ERROR: read 0x%03h not taken", addr);
       errors++;
+      @(posedge clk_i);
       return;
     end
     repeat ($urandom_range(

@@ -182,10 +182,14 @@ module tb_fg_dma_export
 
   assign slot.alloc = alloc;
 
-  task automatic reserve(output int seq);
+  // With more set, alloc stays raised for a reservation that follows at once,
+  // so that it is not written twice in one time step.
+  task automatic reserve(output int seq, input bit more = 1'b0);
     alloc <= 1'b1;
     @(posedge clk);
-    alloc <= 1'b0;
+    if (!more) begin
+      alloc <= 1'b0;
+    end
     seq = alloc_count;
     if (slot.next_seq != SEQ_W'(alloc_count)) begin
       fail($sformatf("next_seq %0d, expected %0d", slot.next_seq, alloc_count));
@@ -647,7 +651,7 @@ module tb_fg_dma_export
   int middle;
 
   task automatic case_alone();
-    reserve(seq_a);
+    reserve(seq_a, 1'b1);
     reserve(seq_b);
     stream(seq_a, 1'b1, -1, '0);
     expect_outcome(seq_a, 1'b1);
@@ -681,7 +685,7 @@ module tb_fg_dma_export
 
   task automatic case_ring_full();
     auto_tail = 1'b0;
-    reserve(seq_a);
+    reserve(seq_a, 1'b1);
     reserve(seq_b);
     complete_result(seq_a);
     complete_result(seq_b);
@@ -692,7 +696,7 @@ module tb_fg_dma_export
     complete_overrun(seq_c);
     tail <= SEQ_W'(2);
     wait_checked(3);
-    reserve(seq_d);
+    reserve(seq_d, 1'b1);
     reserve(seq_e);
     tail <= SEQ_W'(seq_e);
     repeat (3) @(posedge clk);
@@ -706,7 +710,7 @@ module tb_fg_dma_export
 
   // The first export cannot drain, so the second finds the buffer busy.
   task automatic case_busy();
-    reserve(seq_a);
+    reserve(seq_a, 1'b1);
     reserve(seq_b);
     stall <= 1'b1;
     stream(seq_a, 1'b1, -1, '0);
@@ -724,9 +728,9 @@ module tb_fg_dma_export
   // A take two clocks after the last response is refused, three clocks after
   // it is accepted.
   task automatic case_busy_edge();
-    reserve(seq_a);
-    reserve(seq_b);
-    reserve(seq_c);
+    reserve(seq_a, 1'b1);
+    reserve(seq_b, 1'b1);
+    reserve(seq_c, 1'b1);
     reserve(seq_d);
     stream(seq_a, 1'b1, -1, '0);
     wait_final(seq_a);
@@ -757,7 +761,7 @@ module tb_fg_dma_export
   // SLVERR on a middle burst of a result's export and of a stage B overrun's
   task automatic case_error();
     middle = BURSTS / 2;
-    reserve(seq_a);
+    reserve(seq_a, 1'b1);
     reserve(seq_b);
     error_at   <= 1'b1;
     error_addr <= export_slot(seq_a) + AXI_ADDR_W'(256 * middle);
@@ -781,7 +785,7 @@ module tb_fg_dma_export
     auto_tail = 1'b0;
     for (int lead = 0; lead < 3; lead++) begin
       int first;
-      reserve(first);
+      reserve(first, 1'b1);
       reserve(seq_b);
       complete_result(first);
       complete_result(seq_b);
