@@ -1005,6 +1005,7 @@ def test_record_round_trips():
     assert fm.decode_memory(SMALL, fm.encode_memory(SMALL, fields).split()) == fields
     packed = fm.decode_packed(fm.encode_packed(fields))
     assert packed['eig'][:10] == fields['eig']
+    assert packed['polar'][:3] == fields['polar'] and packed['seed_seq'] == fields['seed_seq']
     line = fm.expected_line(SMALL, record)
     again = fm.parse_expected_line(SMALL, line)
     assert (again.az, again.el, again.eig) == (record.az, record.el, record.eig)
