@@ -1066,6 +1066,72 @@ path of the estimate of ``fg_spec_wcol16`` runs through a ``W`` product of the
 whole 25-bit column value, from a partial-product register to the product
 register, and that of ``fg_rank`` into a partial product of the fold.
 
+Shared divider and exact issue room
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ranking unit and the polarization setup now share one divider
+(``fg_recip``), the polarization unit takes the package's leading-zero search
+and builds its field from the package's type, and the record writer checks
+the issue room of the export and the dump exactly and builds the export
+header from the package's type. We laid out the three units again with
+``make pnr UNIT=dma``, ``make pnr UNIT=rank`` and ``make pnr UNIT=polar``, one
+after the other, on two threads (``PNR_CORES=2``, ``SYNTH_THREADS=2``), with
+the settings above unchanged. Each routes every net with no router
+violation, meets the clock at both corners, and its routed netlist was proved
+equal to its RTL in every step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - synthesis cells
+     - synthesis um2
+     - layout cells
+     - layout um2
+     - setup WC (ps)
+     - hold WC (ps)
+     - setup BC (ps)
+     - hold BC (ps)
+     - run time (s)
+   * - ``fg_dma``
+     - 20,815
+     - 6,238.9
+     - 35,804
+     - 3,948.5
+     - +105.4
+     - +46.7
+     - +385.9
+     - +27.3
+     - 163
+   * - ``fg_rank``
+     - 102,049
+     - 15,201.6
+     - 125,193
+     - 16,307.4
+     - +101.4
+     - +47.0
+     - +669.5
+     - +16.6
+     - 203
+   * - ``fg_polar``
+     - 109,085
+     - 17,038.6
+     - 117,734
+     - 17,638.4
+     - +66.5
+     - +27.4
+     - +609.6
+     - +20.3
+     - 172
+
+The synthesis estimates met the clock by 23 ps (``fg_dma``) and 3 ps
+(``fg_polar``), and missed it by 2 ps in ``fg_rank``, whose latest path still
+runs into a partial product of the fold. The worst setup path of ``fg_dma``
+at the slow corner runs from the input ``overrun_a_valid_i`` into the commit
+pointer, and no longer into the export's check register.
+That of ``fg_polar`` runs from the input ``sub_gcoef_i`` into the setup's sum
+``a_q``, which the divider does not touch, with 26 ps less than before.
+
 Reduced units
 -------------
 

@@ -276,7 +276,9 @@ with track mode, measured by ``make synth-dma`` and ``make synth-dwell`` in
 143 s and 106 s on two threads, one after the other, while a layout ran
 beside them. The rows of ``fg_valley`` and ``fg_csr`` are from their RTL with
 the re-centre pass, measured by ``make synth-valley`` and ``make synth-csr``
-in 29 s and 39 s on four threads, one after the other.
+in 29 s and 39 s on four threads, one after the other. The row of ``fg_dma``
+is from its RTL with the exact issue room of the export and the dump,
+measured by ``make synth-dma`` in 72 s on two threads.
 
 .. list-table::
    :header-rows: 1
@@ -292,10 +294,10 @@ in 29 s and 39 s on four threads, one after the other.
      - +1
      - -102
    * - ``fg_dma``
-     - 21,163
-     - 6,292
-     - +13
-     - -9.8
+     - 20,849
+     - 6,238
+     - +16
+     - +3.7
    * - ``fg_cov``
      - 107,531
      - 15,769
@@ -360,12 +362,15 @@ clock at both corners, with +125.6 ps of setup slack at the slow corner.
 
 The area of ``fg_dma`` includes its twelve register files: eight for the
 record buffer of 416 words, two for the export buffer and two for the dump
-FIFO. Its latest path by the estimate runs from the input ``cfg_cycle_i`` into
-bit 31 of the record latency register, and its latest netlist path from the
-input ``slot_alloc_i`` into bit 31 of the allocation pointer. Its layout meets
-the clock at both corners. At the slow corner the worst path of the unit runs
-from the input ``cov_export_ahead_seq_i`` into the export's check register,
-with +77.0 ps.
+FIFO. Its latest path by the estimate runs from the input ``result_valid_i``
+into the commit registers of the record buffer, and its latest netlist path
+from the input ``cfg_ring_tail_i`` into the writer's address register. Before
+the exact issue room the same command gave 20,968 cells, +2 ps by the estimate
+and -28.6 ps by netlist timing, whose latest path ran from the export's copy
+of ``RING_TAIL`` through the issue subtraction into its check register. Its layout meets
+the clock at both corners. At the slow corner the worst path of the unit now
+runs from the input ``overrun_a_valid_i`` into the commit pointer, with
++105.4 ps (see the layout note).
 
 The latest path of ``fg_dwell`` by the estimate runs from the earliest start
 time into the late flags of the queue, and its latest netlist path from the

@@ -310,6 +310,10 @@ size. A dwell's own number is never behind ``RING_ISSUE``, because its record
 is not yet issued, so a difference above the ring size already fails the slot
 term, and the exact issue term changes no decision at the ports. It follows
 the rule of the interface specification so that the term is right on its own.
+Before the change the latest netlist path of the unit ran through the export's
+issue subtraction into its check register (-28.6 ps by ``make synth-dma``),
+and after it the unit reads +3.7 ps, on a path of the writer (see the
+synthesis note, "Units changed since the release").
 
 On acceptance ``fg_dma_slot_addr`` forms the slot's page number
 ``DUMP_BASE[39:12] + (seq mod 2^RING_LOG2_SIZE) * DUMP_STRIDE[31:12]`` by

@@ -114,20 +114,23 @@ Cells, area and worst slack of every unit from `make pnr`: after its synthesis
 step (slow corner, area with macros) and after layout (cell area without
 macros, worst slack at each corner in ps). The synthesis of each unit alone
 is in [doc/synthesis.rst](doc/synthesis.rst) (`make synth-<unit>`). Every
-row comes from a run of `make pnr UNIT=...` on the RTL as it stands.
+row comes from a run of `make pnr UNIT=...`, those of `fg_dma`, `fg_rank` and
+`fg_polar` on the RTL as it stands and the others on the RTL before the later
+commits described below, which change them only through the package's wider
+leading-zero search and its two new types.
 
 | unit | synthesis cells | synthesis area (um^2) | layout cells | layout area (um^2) | setup WC | hold WC | setup BC | hold BC |
 |---|---|---|---|---|---|---|---|---|
 | `fg_rvt` | 2,390 | 339 | 3,479 | 412 | +160.1 | +65.1 | +646.8 | +29.6 |
 | `fg_csr` | 27,989 | 4,039 | 33,920 | 4,468 | +125.6 | +56.1 | +410.4 | +28.4 |
-| `fg_dma` | 21,213 | 6,290 | 36,360 | 4,025 | +74.9 | +29.0 | +367.0 | +30.9 |
+| `fg_dma` | 20,815 | 6,239 | 35,804 | 3,949 | +105.4 | +46.7 | +385.9 | +27.3 |
 | `fg_ingest` | 30,823 | 4,571 | 35,747 | 4,934 | +104.0 | +43.5 | +650.8 | +19.5 |
 | `fg_dwell` | 24,878 | 3,416 | 30,949 | 3,806 | +64.2 | +55.0 | +423.5 | +30.0 |
 | `fg_valley` | 50,539 | 7,629 | 58,061 | 8,198 | +150.6 | +46.8 | +714.1 | +17.9 |
 | `fg_cov` | 107,448 | 15,754 | 123,144 | 16,296 | +112.8 | +49.4 | +534.4 | +16.0 |
-| `fg_rank` | 102,568 | 15,237 | 125,355 | 16,334 | +118.1 | +48.9 | +733.9 | +17.4 |
+| `fg_rank` | 102,049 | 15,202 | 125,193 | 16,307 | +101.4 | +47.0 | +669.5 | +16.6 |
 | `fg_steer` | 71,975 | 10,938 | 77,426 | 11,308 | +99.4 | +38.7 | +636.3 | +16.1 |
-| `fg_polar` | 109,511 | 17,071 | 117,472 | 17,658 | +92.5 | +32.6 | +642.7 | +16.3 |
+| `fg_polar` | 109,085 | 17,039 | 117,734 | 17,638 | +66.5 | +27.4 | +609.6 | +20.3 |
 | `fg_jacobi_n6` | 67,002 | 9,825 | 73,597 | 10,279 | +95.8 | +50.0 | +756.9 | +21.0 |
 | `fg_spec_n6` | 86,121 | 13,096 | 93,797 | 13,634 | +72.0 | +25.0 | +605.3 | +16.0 |
 | `fg_jacobi_rot16` | 31,951 | 4,785 | 39,275 | 5,326 | +92.9 | +30.2 | +866.3 | +22.1 |
@@ -155,15 +158,23 @@ covariance export, track mode, the re-centre pass and the wider fold of the
 subspace columns added. The top-level tests check the counts, sources and
 polarization states of every result after the run by the acceptance
 conditions of the reference model, on the block's own record. `make ci`
-passed through `.ci/run` on a clean clone of the code of this release, and
-later commits change documents only. It runs lint and elab first, then formal,
-mutants, test and coverage side by side: lint 18 s, elab 2 s, formal 135 s
-(9 of 9), mutants 77 s, test 757 s (302 passed, 0 failed, no listed known
-failure) and coverage 766 s, 13 minutes in all on eight cores. `make pnr` was
-run on every layout unit that the wider fold changed (`jacobi_rot16`,
-`jacobi_n6`, `fg_rank`, `spec_n6`, `spec_wcol16`, `fg_polar`, `fg_steer`) and
-earlier on the others, and passes for each, all on the RTL as it stands.
-`make synth-top` and `make gl` were run on the RTL as it stands.
+passed through `.ci/run` on a clean clone of the code of this release. It
+runs lint and elab first, then formal, mutants, test and coverage side by
+side: lint 18 s, elab 2 s, formal 135 s (9 of 9), mutants 77 s, test 757 s
+(302 passed, 0 failed, no listed known failure) and coverage 766 s, 13
+minutes in all on eight cores.
+
+Later commits share one leading-zero search and one divider between units,
+check the issue room of the export and the dump exactly, define the
+polarization field and the export header once in the package, and keep the
+cov, csr and dma unit testbenches to one write of a driven signal in a time
+step. They were checked by `make lint`, `make elab`, the unit and top-level
+tests of the units they touch, the record writer's formal job, the mutation
+rows of the changed files and `make pnr` of `fg_dma`, `fg_rank` and
+`fg_polar`, but `make ci` and `make coverage` were not run on them. `make pnr`
+was run on every other layout unit earlier, on the RTL that the wider fold
+left, and passes for each. `make synth-top` and `make gl` were run before
+these commits.
 
 The known issues, including checks not run yet, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
