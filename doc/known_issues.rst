@@ -85,6 +85,13 @@ Layout and equivalence
   is not laid out.
 * DRC and LVS of the merged GDS, IR drop and several placement seeds are not
   run.
+* ``make ci``, ``make coverage``, ``make synth-top`` and ``make gl`` were not
+  run again after the shared leading-zero search and divider, the exact issue
+  room and the package layouts. ``make pnr`` was run again only for
+  ``fg_dma``, ``fg_rank`` and ``fg_polar``. The synthesis estimate of
+  ``fg_rank`` for its layout misses the clock by 2 ps in the fold's partial
+  products, where the run before met it by 1 ps, and its layout meets the
+  clock with +101.4 ps.
 * The register-file macros have a typical-corner Liberty only, so paths
   through them are timed at typical conditions at both corners.
 * The whole large build misses the clock in synthesis (``make synth-top``):
