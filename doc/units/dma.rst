@@ -376,10 +376,10 @@ Acceptance
 ``fg_dma_export`` loads copies of ``RING_TAIL`` and ``CTRL.RING_EN`` in every
 clock, and with them the difference less one ``RING_ISSUE + ~RING_TAIL`` and
 whether ``RING_ISSUE`` equals ``RING_TAIL``. Both are formed ahead of their
-copies, so the issue term starts from registers. In the
-clock of ``ahead`` (``T - 1`` for a take at ``T``) the copies hold the values
-of clock ``T - 2``, and the check is evaluated from them with the writer's
-registered mask and registered:
+copies, so the issue term starts from registers. In the clock of ``ahead``
+(``T - 1`` for a take at ``T``) the copies hold the values of clock ``T - 2``,
+and the check is evaluated from them with the writer's registered mask and
+registered:
 
 * the enable copy is set;
 * ``(ahead_seq - tail copy) >> RING_LOG2_SIZE`` is zero;
@@ -419,12 +419,12 @@ is enough because the stream never offers two beats in a clock:
 
 Beat 0 takes the layout of the package's ``export_header_t``. Entries are
 sign-extended from 50 to 64 bits. The header flags keep bits 2 to 7
-(``EXPORT_HEADER_FLAGS``). Writes pass one register stage and enter the RAM in address order, and
-the count of beats in the RAM is taken from the write counter one clock
-later, so a burst reads only beats written in earlier clocks. The write port
-of the small build's register array therefore never meets a read of the same
-word, and the macros of the large build never read a word in the clock it is
-written.
+(``EXPORT_HEADER_FLAGS``). Writes pass one register stage and enter the RAM
+in address order, and the count of beats in the RAM is taken from the write
+counter one clock later, so a burst reads only beats written in earlier
+clocks. The write port of the small build's register array therefore never
+meets a read of the same word, and the macros of the large build never read a
+word in the clock it is written.
 
 Bursts
 ~~~~~~
