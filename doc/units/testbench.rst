@@ -74,7 +74,9 @@ that is ``tb_fg_cov.sv``, ``tb_fg_csr.sv``, ``fg_axil_master.sv``,
 * ``tb_fg_dma_export.sv`` dropped ``alloc`` at the end of each reservation
   and raised it again for the next one in the same time step, in every case
   with two reservations in a row. A reservation that another follows now keeps
-  ``alloc`` raised.
+  ``alloc`` raised. The large build's export cases passed in the coverage
+  build's simulator before this change as well, so the instance had not
+  shown there.
 * ``tb_fg_cov.sv`` dropped the beat strobes after every beat, which a beat
   spacing of 1 would have raised again in the same time step, and a reset of
   0 clocks would have lowered and raised reset in one. The generator writes
