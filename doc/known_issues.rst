@@ -59,14 +59,16 @@ listed as equivalent on the identical netlists. Two rows are waived
 (``dv/mutants/waived.txt``), which is the most the project allows.
 ``rtl/jacobi/fg_jacobi.sv:127`` by reading drives nothing, but two
 equivalence attempts did not finish, the second covering 98,887 of 105,533
-signal pairs of the small build in one hour. ``rtl/polar/fg_polar.sv:631``
+signal pairs of the small build in one hour. ``rtl/polar/fg_polar.sv:623``
 by reading gives the same state for every input (a rounded tilt of 0 becomes
 18000, which the field step maps back to 0), and no equivalence run was made.
-``rtl/polar/fg_polar_setup.sv:314`` ORs an out-of-range coefficient into the
-mask of the word shift. The simulator reads it as unknown, and the bit-length
-test takes an unknown bit as false, so no test can tell the mutant from the
-design. Synthesis of the setup alone at the large build gives the same netlist
-for both, but the equivalence run, which lets the unknown take any value,
+``rtl/polar/fg_polar_setup.sv:304`` ORs an out-of-range coefficient into the
+mask of the word shift. The simulator reads it as unknown, and the
+leading-zero search takes an unknown bit as false, so no test can tell the
+mutant from the design. Synthesis of the setup alone at the large build gave
+the same netlist for both while the setup had its own bit-length search, which
+the package's search has since replaced, but the equivalence run, which lets
+the unknown take any value,
 fails on the coefficient shift. The row is listed as equivalent on the
 identical netlists (``dv/mutants/survivors.txt``).
 The two ranking rows are caught only by assertions on internal state, because
@@ -83,6 +85,13 @@ Layout and equivalence
   is not laid out.
 * DRC and LVS of the merged GDS, IR drop and several placement seeds are not
   run.
+* ``make ci``, ``make coverage``, ``make synth-top`` and ``make gl`` were not
+  run again after the shared leading-zero search and divider, the exact issue
+  room and the package layouts. ``make pnr`` was run again only for
+  ``fg_dma``, ``fg_rank`` and ``fg_polar``. The synthesis estimate of
+  ``fg_rank`` for its layout misses the clock by 2 ps in the fold's partial
+  products, where the run before met it by 1 ps, and its layout meets the
+  clock with +101.4 ps.
 * The register-file macros have a typical-corner Liberty only, so paths
   through them are timed at typical conditions at both corners.
 * The whole large build misses the clock in synthesis (``make synth-top``):

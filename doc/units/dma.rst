@@ -297,12 +297,23 @@ RING_LOG2_SIZE`` is zero, ``RING_ISSUE - RING_TAIL`` is at most the ring size
 and the previous dump has ended. A dump that is requested and not accepted
 sets the cut flag at once.
 
-The issue term compares the difference above the index bits with zero and
-with the ring size, which is the lowest clear bit of the registered mask. It
-needs no adder after the subtraction, so it runs beside the slot term and
-does not lengthen the path from the tail port into the acceptance. It must be
-taken in the clock of ``dump.start``, so it cannot be registered without
-moving the clock the interface specification gives.
+The issue term holds when ``RING_ISSUE`` equals ``RING_TAIL`` or when
+``RING_ISSUE + ~RING_TAIL``, the difference less one, has no bit above the
+index bits. The adder has no carry in and the equal compare of the two
+registers runs beside it, so the term is no deeper than the slot term beside
+it and does not lengthen the path from the tail port into the acceptance. It
+must be taken in the clock of ``dump.start``, so it cannot be registered
+without moving the clock the interface specification gives.
+
+The dump and export checks once accepted any difference below twice the ring
+size. A dwell's own number is never behind ``RING_ISSUE``, because its record
+is not yet issued, so a difference above the ring size already fails the slot
+term, and the exact issue term changes no decision at the ports. It follows
+the rule of the interface specification so that the term is right on its own.
+Before the change the latest netlist path of the unit ran through the export's
+issue subtraction into its check register (-28.6 ps by ``make synth-dma``),
+and after it the unit reads +3.7 ps, on a path of the writer (see the
+synthesis note, "Units changed since the release").
 
 On acceptance ``fg_dma_slot_addr`` forms the slot's page number
 ``DUMP_BASE[39:12] + (seq mod 2^RING_LOG2_SIZE) * DUMP_STRIDE[31:12]`` by
@@ -362,14 +373,19 @@ order, one a clock with no gap.
 Acceptance
 ~~~~~~~~~~
 
-``fg_dma_export`` loads copies of ``RING_TAIL``, ``CTRL.RING_EN`` and
-``RING_ISSUE`` in every clock. In the clock of ``ahead`` (``T - 1`` for a
-take at ``T``) the copies hold the values of clock ``T - 2``, and the check
-is evaluated from them with the writer's registered mask and registered:
+``fg_dma_export`` loads copies of ``RING_TAIL`` and ``CTRL.RING_EN`` in every
+clock, and with them the difference less one ``RING_ISSUE + ~RING_TAIL`` and
+whether ``RING_ISSUE`` equals ``RING_TAIL``. Both are formed ahead of their
+copies, so the issue term starts from registers. In the clock of ``ahead``
+(``T - 1`` for a take at ``T``) the copies hold the values of clock ``T - 2``,
+and the check is evaluated from them with the writer's registered mask and
+registered:
 
 * the enable copy is set;
 * ``(ahead_seq - tail copy) >> RING_LOG2_SIZE`` is zero;
-* ``issue copy - tail copy`` is at most the ring size;
+* the equal copy is set, or the difference copy has no bit above the index
+  bits, which together mean that ``RING_ISSUE - RING_TAIL`` is at most the
+  ring size;
 * the buffer is idle.
 
 At the take the export is accepted when ``ahead_request`` and the registered
@@ -401,13 +417,14 @@ is enough because the stream never offers two beats in a clock:
   half, and a last entry of even index (small build) writes its beat with a
   zero upper half.
 
-Entries are sign-extended from 50 to 64 bits. The header flags keep bits 2 to
-7. Writes pass one register stage and enter the RAM in address order, and
-the count of beats in the RAM is taken from the write counter one clock
-later, so a burst reads only beats written in earlier clocks. The write port
-of the small build's register array therefore never meets a read of the same
-word, and the macros of the large build never read a word in the clock it is
-written.
+Beat 0 takes the layout of the package's ``export_header_t``. Entries are
+sign-extended from 50 to 64 bits. The header flags keep bits 2 to 7
+(``EXPORT_HEADER_FLAGS``). Writes pass one register stage and enter the RAM
+in address order, and the count of beats in the RAM is taken from the write
+counter one clock later, so a burst reads only beats written in earlier
+clocks. The write port of the small build's register array therefore never
+meets a read of the same word, and the macros of the large build never read a
+word in the clock it is written.
 
 Bursts
 ~~~~~~

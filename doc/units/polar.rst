@@ -7,7 +7,8 @@ Design
 The unit turns the pencil terms of each point of the polarization pass into
 the record field of its source: the tilt, the three marks and the codes of
 ``mu1`` and ``mu2``, as the interface specification defines them under
-"Polarization state". The spectrum unit passes the terms on ``pencil``, and the
+"Polarization state", in the layout of the package's ``pol_state_t``. The
+spectrum unit passes the terms on ``pencil``, and the
 unit returns one field on ``pol`` for every point of the pass, 80 clocks later,
 in the order of the points. It never stalls and nothing in it depends on the
 data.
@@ -109,6 +110,7 @@ one shared multiplier of 37 x 37 bits:
      - products ``ad``, ``b^2``, ``a^2``, ``ab``, ``K (a + d)``
    * - 2 to 35
      - ``1/a`` by restoring division of ``a`` normalized to 33 bits
+       (``fg_recip``, with a dividend of ``2^65 - 1``)
    * - 7
      - ``Delta = ad - b^2``, exact with 42 fraction bits
    * - 8 to 36
@@ -123,6 +125,11 @@ one shared multiplier of 37 x 37 bits:
    * - 44, 45
      - a common shift that brings the largest coefficient to 27 bits, and the
        same for ``(r, b, a)``
+
+The setup's divider subtracts its 34 bits whole and takes one quotient bit a
+clock, while the ranking unit's divider splits its 53-bit subtraction and takes
+two. Both are ``fg_recip``, with the split as a parameter, because the split
+here would move the scale, and with it clock 46, by 33 clocks.
 
 The per-dwell terms hold from clock 46 until the next ``sub.start``. The first
 point of the polarization pass must reach the unit after that. On the smallest

@@ -44,6 +44,10 @@ module fg_polar
     $error("fg_polar: the pipeline does not take LATENCY clocks");
   end
 
+  if ($bits(pol_state_t) != POL_W) begin : g_field_width
+    $error("fg_polar: the polarization field is not POL_W bits");
+  end
+
   // FORMATS
   localparam int unsigned IN_W = pencil.TERM_W;
   localparam int unsigned TERM_DROP = 9;
@@ -74,25 +78,13 @@ module fg_polar
   localparam int unsigned P_W = XR_W + TRIG_W - TRIG_DROP;
   localparam int unsigned TILT_W = 34;  // magnitude below 2^27 with 3 guard bits and the CORDIC gain
   localparam int unsigned Z_W = 28;
-  localparam int unsigned CODE_W = 16;
+  localparam int unsigned CODE_W = MU_CODE_W;
   localparam logic [1:0] POL_PASS = 2'd3;  // search tag bits [15:14] of the polarization pass
   localparam logic signed [FIX_W:0] OFFSET = ((FIX_W + 1)'(1) <<< (FIX_FRAC + 1 - GUARD_SHIFT)) -
       ((FIX_W + 1)'(1) <<< (FIX_FRAC - 2 * GUARD_SHIFT));  // 2 eps - eps^2
   localparam logic [ANGLE_W-1:0] HALF_TURN = ANGLE_W'(18000);
   localparam logic signed [FIX_W+52:0] FIX_MAX = (FIX_W + 53)'({1'b0, {(FIX_W - 1) {1'b1}}});
   localparam logic signed [FIX_W+52:0] FIX_MIN = -FIX_MAX - 1;
-
-  // Position of the leading one of the low WIDTH bits, -1 when they are all zero.
-  function automatic int leading_one(input logic [127:0] value, input int unsigned width);
-    int position;
-    position = -1;
-    for (int index = 0; index < 128; index++) begin
-      if (index < width && value[index]) begin
-        position = index;
-      end
-    end
-    return position;
-  endfunction
 
   // Eigenvalue code of a value with 62 fraction bits: the ten bits below the leading one.
   function automatic logic [CODE_W-1:0] mu_code(input logic signed [FIX_W:0] value);
@@ -103,7 +95,7 @@ module fg_polar
     end else if (value >= ((FIX_W + 1)'(1) <<< 63)) begin
       code = '1;
     end else begin
-      position = leading_one(128'(value), 63);
+      position = 62 - int'(leading_zeros(128'(value), 63));
       code = {6'(position + 1), 10'({value[62:0], 10'd0} >> position)};
     end
     return code;
@@ -363,7 +355,7 @@ module fg_polar
 
   always_ff @(posedge clk_i) begin
     int position;
-    position = leading_one(128'(mu_fixed_q[1]), FIX_W);
+    position = int'(FIX_W) - 1 - int'(leading_zeros(128'(mu_fixed_q[1]), FIX_W));
     spread_mark_q <= spread_fixed_q < $signed({3'b000, spread_floor});
     mu1_positive_q <= mu_fixed_q[0] > 0;
     window_right_q <= position >= int'(WINDOW_W) - 1;
@@ -423,7 +415,7 @@ module fg_polar
     for (int index = 0; index < 2; index++) begin
       mask = mask | (null_q[index][MU_W-2:0] ^ {(MU_W - 1) {null_q[index][MU_W-1]}});
     end
-    null_count_q <= 6'(int'(MU_W) - 2 - leading_one(128'(mask), MU_W - 1));
+    null_count_q <= 6'(leading_zeros(128'(mask), MU_W - 1));
     null_hold_q  <= null_q;
   end
 
@@ -585,7 +577,7 @@ module fg_polar
     logic [P_W-2:0] mask;
     mask = (p_horizontal[P_W-2:0] ^ {(P_W - 1) {p_horizontal[P_W-1]}}) |
         ((P_W - 1)'(p_vertical) ^ {(P_W - 1) {p_vertical[XR_W-1]}});
-    p_count_q   <= 6'(int'(P_W) - 2 - leading_one(128'(mask), P_W - 1));
+    p_count_q   <= 6'(leading_zeros(128'(mask), P_W - 1));
     p_hold_q[0] <= p_horizontal;
     p_hold_q[1] <= P_W'(p_vertical);
   end
@@ -640,7 +632,7 @@ module fg_polar
   logic spread_mark_late;
   logic low_el_late;
   logic [CODE_W-1:0] code_late[2];
-  logic [POL_W-1:0] field_q;
+  pol_state_t field_q;
   logic field_valid;
 
   fg_spec_delay #(
@@ -672,14 +664,16 @@ module fg_polar
 
   always_ff @(posedge clk_i) begin
     logic [ANGLE_W-1:0] tilt;
+    pol_state_t field;
     tilt = (tilt_round_q == (ANGLE_W + 1)'(HALF_TURN)) ? '0 : ANGLE_W'(tilt_round_q);
-    field_q <= '0;
-    field_q[63:48] <= code_late[1];
-    field_q[47:32] <= code_late[0];
-    field_q[16] <= ratio_mark_late;
-    field_q[17] <= spread_mark_late;
-    field_q[18] <= low_el_late;
-    field_q[15:0] <= (ratio_mark_late || spread_mark_late || low_el_late) ? '0 : tilt;
+    field = '0;
+    field.mu2 = code_late[1];
+    field.mu1 = code_late[0];
+    field.ratio_mark = ratio_mark_late;
+    field.spread_mark = spread_mark_late;
+    field.el_mark = low_el_late;
+    field.tilt = (ratio_mark_late || spread_mark_late || low_el_late) ? '0 : tilt;
+    field_q <= field;
   end
 
   fg_spec_strobe #(
