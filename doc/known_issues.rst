@@ -136,9 +136,7 @@ Weaknesses
   and the clock in which its bit 1 clears is not checked by a read.
 * The active coupling set's reset value is seen only through the pending set.
   The grid profiles reset to values that are not valid, so every dwell after a
-  reset follows a commit and loads the pending set first. The response to a
-  coupling write without byte strobes during a freeze is not specified and is
-  not tested.
+  reset follows a commit and loads the pending set first.
 * Most random search dwells report no source, so most random track dwells see
   an empty table, and a track seeded from a track is reached mainly by the
   directed tests.

@@ -247,6 +247,9 @@ def access_types(s, build):
     s.rd(status, frozen)
     s.wrx(addr, 0x1234, 0xF, RESP_SLVERR)
     s.rd(addr, 0)
+    # a refused write without byte strobes is refused all the same
+    s.wrx(addr, 0x1234, 0x0, RESP_SLVERR)
+    s.rd(addr, 0)
     s.wr(REG['CFG_COMMIT'], 2)
     s.rd(REG['CFG_COMMIT'], 0)
     s.rd(REG['STATUS'], 0, 1 << 4)
