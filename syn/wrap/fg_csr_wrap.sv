@@ -46,6 +46,8 @@ module fg_csr_wrap
   output dwell_cfg_t cfg_active_set_o,
   output logic [PROFILES-1:0] cfg_next_profile_ok_o,
   input logic cfg_apply_i,
+  input logic [SEQ_W-1:0] cfg_start_seq_i,
+  output logic cfg_set_armed_o,
   output logic [31:0] cfg_cycle_o,
   output logic cfg_ring_enable_o,
   output logic [AXI_ADDR_W-1:0] cfg_ring_base_o,
@@ -55,6 +57,17 @@ module fg_csr_wrap
   output logic [31:0] cfg_dump_stride_o,
   output logic [AXI_ADDR_W-1:0] cfg_export_base_o,
   output logic [31:0] cfg_export_stride_o,
+  // couple
+  output logic couple_write_o,
+  output logic [COUPLE_INDEX_W-1:0] couple_write_index_o,
+  output logic couple_write_imag_o,
+  output logic [COEF_W-1:0] couple_write_data_o,
+  output logic [2:0] couple_write_strb_o,
+  output logic couple_read_o,
+  output logic [COUPLE_INDEX_W-1:0] couple_read_index_o,
+  output logic couple_read_imag_o,
+  input logic [COEF_W-1:0] couple_read_data_i,
+  input logic couple_loaded_i,
   // stat
   input logic stat_dwell_active_i,
   input logic stat_late_event_i,
@@ -82,6 +95,7 @@ module fg_csr_wrap
   fg_push_if push ();
   fg_time_if time_port ();
   fg_cfg_if cfg ();
+  fg_couple_if couple ();
   fg_stat_if stat ();
 
   // PORTS
@@ -120,6 +134,8 @@ module fg_csr_wrap
   assign cfg_active_set_o = cfg.active_set;
   assign cfg_next_profile_ok_o = cfg.next_profile_ok;
   assign cfg.apply = cfg_apply_i;
+  assign cfg.start_seq = cfg_start_seq_i;
+  assign cfg_set_armed_o = cfg.set_armed;
   assign cfg_cycle_o = cfg.cycle;
   assign cfg_ring_enable_o = cfg.ring_enable;
   assign cfg_ring_base_o = cfg.ring_base;
@@ -129,6 +145,17 @@ module fg_csr_wrap
   assign cfg_dump_stride_o = cfg.dump_stride;
   assign cfg_export_base_o = cfg.export_base;
   assign cfg_export_stride_o = cfg.export_stride;
+
+  assign couple_write_o = couple.write;
+  assign couple_write_index_o = couple.write_index;
+  assign couple_write_imag_o = couple.write_imag;
+  assign couple_write_data_o = couple.write_data;
+  assign couple_write_strb_o = couple.write_strb;
+  assign couple_read_o = couple.read;
+  assign couple_read_index_o = couple.read_index;
+  assign couple_read_imag_o = couple.read_imag;
+  assign couple.read_data = couple_read_data_i;
+  assign couple.loaded = couple_loaded_i;
 
   assign stat.dwell_active = stat_dwell_active_i;
   assign stat.late_event = stat_late_event_i;
@@ -164,6 +191,7 @@ module fg_csr_wrap
     .push(push),
     .time_port(time_port),
     .cfg(cfg),
+    .couple(couple),
     .stat(stat)
   );
 

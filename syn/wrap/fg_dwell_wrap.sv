@@ -34,6 +34,8 @@ module fg_dwell_wrap
   input dwell_cfg_t cfg_active_set_i,
   input logic [PROFILES-1:0] cfg_next_profile_ok_i,
   output logic cfg_apply_o,
+  output logic [SEQ_W-1:0] cfg_start_seq_o,
+  input logic cfg_set_armed_i,
   input logic [31:0] cfg_cycle_i,
   input logic cfg_ring_enable_i,
   input logic [AXI_ADDR_W-1:0] cfg_ring_base_i,
@@ -108,6 +110,8 @@ module fg_dwell_wrap
   assign cfg.active_set = cfg_active_set_i;
   assign cfg.next_profile_ok = cfg_next_profile_ok_i;
   assign cfg_apply_o = cfg.apply;
+  assign cfg_start_seq_o = cfg.start_seq;
+  assign cfg.set_armed = cfg_set_armed_i;
   assign cfg.cycle = cfg_cycle_i;
   assign cfg.ring_enable = cfg_ring_enable_i;
   assign cfg.ring_base = cfg_ring_base_i;

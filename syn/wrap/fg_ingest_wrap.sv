@@ -21,6 +21,7 @@ module fg_ingest_wrap
   input dwell_cfg_t cfg_active_set_i,
   input logic [PROFILES-1:0] cfg_next_profile_ok_i,
   input logic cfg_apply_i,
+  input logic cfg_set_armed_i,
   input logic [31:0] cfg_cycle_i,
   input logic cfg_ring_enable_i,
   input logic [AXI_ADDR_W-1:0] cfg_ring_base_i,
@@ -41,10 +42,12 @@ module fg_ingest_wrap
   // cal
   input logic cal_start_ready_i,
   input logic [TIME_W-1:0] cal_start_time_i,
-  output logic cal_valid_o,
-  output logic [N-1:0][SAMPLE_W-1:0] cal_re_o,
-  output logic [N-1:0][SAMPLE_W-1:0] cal_im_o,
-  output logic cal_saturated_o,
+  // beat
+  output logic beat_valid_o,
+  output logic beat_load_o,
+  output logic [N-1:0][SAMPLE_W-1:0] beat_re_o,
+  output logic [N-1:0][SAMPLE_W-1:0] beat_im_o,
+  output logic beat_saturated_o,
   // stat
   output logic stat_rate_drop_o
 );
@@ -54,6 +57,7 @@ module fg_ingest_wrap
   fg_cfg_if cfg ();
   fg_snap_if #(.N(N)) snap ();
   fg_cal_if #(.N(N)) cal ();
+  fg_beat_if #(.N(N)) beat ();
   fg_stat_if stat ();
 
   // PORTS
@@ -67,6 +71,7 @@ module fg_ingest_wrap
   assign cfg.active_set = cfg_active_set_i;
   assign cfg.next_profile_ok = cfg_next_profile_ok_i;
   assign cfg.apply = cfg_apply_i;
+  assign cfg.set_armed = cfg_set_armed_i;
   assign cfg.cycle = cfg_cycle_i;
   assign cfg.ring_enable = cfg_ring_enable_i;
   assign cfg.ring_base = cfg_ring_base_i;
@@ -87,10 +92,12 @@ module fg_ingest_wrap
 
   assign cal.start_ready = cal_start_ready_i;
   assign cal.start_time = cal_start_time_i;
-  assign cal_valid_o = cal.valid;
-  assign cal_re_o = cal.re;
-  assign cal_im_o = cal.im;
-  assign cal_saturated_o = cal.saturated;
+
+  assign beat_valid_o = beat.valid;
+  assign beat_load_o = beat.load;
+  assign beat_re_o = beat.re;
+  assign beat_im_o = beat.im;
+  assign beat_saturated_o = beat.saturated;
 
   assign stat_rate_drop_o = stat.rate_drop;
 
@@ -108,6 +115,7 @@ module fg_ingest_wrap
     .cfg(cfg),
     .snap(snap),
     .cal(cal),
+    .beat(beat),
     .stat(stat)
   );
 
