@@ -1120,6 +1120,118 @@ two products into a complex term. The closest hold path at the fast corner
 runs in both from a partial product into the product register of a
 multiplier (``low_q`` to ``product_q``).
 
+Units around the coupling correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The coupling correction changed the ports of ``fg_ingest``, ``fg_dwell`` and
+``fg_csr`` (see "Synthesis"), and their wrappers with them. We laid the three
+out again with ``make pnr UNIT=ingest``, ``make pnr UNIT=dwell`` and ``make
+pnr UNIT=csr``, with the settings above unchanged. The first two ran partly
+side by side on two threads each (``PNR_CORES=2``), and ``fg_csr`` ran after
+them on four. All three meet every layout target, and every routed netlist
+was proved equal to its RTL in every step at the first attempt. The rows
+replace the earlier ones of these units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - unrouted nets
+     - router violations
+     - run time (s)
+   * - ``fg_ingest``
+     - 35,588
+     - 4,917
+     - +101.4
+     - +50.9
+     - +629.6
+     - +20.6
+     - 0 of 39,202
+     - 0
+     - 72
+   * - ``fg_dwell``
+     - 30,858
+     - 3,822
+     - +57.8
+     - +53.7
+     - +386.5
+     - +25.6
+     - 0 of 32,011
+     - 0
+     - 128
+   * - ``fg_csr``
+     - 34,951
+     - 4,565
+     - +135.3
+     - +52.0
+     - +406.5
+     - +27.9
+     - 0 of 35,443
+     - 0
+     - 52
+
+The synthesis steps of these layouts count 30,648 cells (4,560 um2) for
+``fg_ingest``, 24,815 cells (3,432 um2) for ``fg_dwell``, whose registers
+stay paired to the RTL and whose hints for the split proof are written as
+well, and 28,751 cells (4,114 um2) for ``fg_csr``. By the estimate they meet
+the clock with 10, 1 and 5 ps to spare, and the netlist timing reads -142.7,
+-28.0 and -62.4 ps. The wrapper of ``fg_dwell`` now has 7,367 ports, and its
+pins still fit the die at 40% utilization on every track.
+
+The latest setup paths at the slow corner and the closest hold paths at the
+fast corner are listed below. The setup slack of ``fg_dwell`` fell from
++64.2 ps to +57.8 ps, and its latest path now runs from the input
+``cfg_cycle_i`` into the context of the closing dwell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - check
+     - from
+     - to
+     - slack (ps)
+   * - ``fg_ingest``
+     - setup WC
+     - ``u_ingest.u_cal.g_lane[0].u_lane.product_q[0]``
+     - ``u_ingest.u_cal.g_lane[0].u_lane.imag_q[34]``
+     - +101.4
+   * - ``fg_ingest``
+     - hold BC
+     - ``u_ingest.u_cal.g_lane[3].u_lane.low_q[2]``
+     - ``u_ingest.u_cal.g_lane[3].u_lane.product_q[2]``
+     - +20.6
+   * - ``fg_dwell``
+     - setup WC
+     - input ``cfg_cycle_i[3]``
+     - ``u_dwell.closing_q[714]``
+     - +57.8
+   * - ``fg_dwell``
+     - hold BC
+     - ``u_dwell.mark_q[25]``
+     - ``u_dwell.mark_q[30]``
+     - +25.6
+   * - ``fg_csr``
+     - setup WC
+     - ``u_csr.u_sets.working_q[219]``
+     - ``u_csr.u_sets.el_span_q[43]``
+     - +135.3
+   * - ``fg_csr``
+     - hold BC
+     - ``u_csr.u_sets.working_q[1320]``
+     - ``u_csr.u_sets.pending_q[1320]``
+     - +27.9
+
+The proof of the RTL against synthesis took 144 s for ``fg_ingest`` and
+61 s for ``fg_csr``, and the proof of synthesis against layout 2 s for each.
+The split proof of ``fg_dwell`` took 5 s, 1 s and 1 s.
+
 Reduced units
 -------------
 

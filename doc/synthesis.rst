@@ -412,6 +412,58 @@ The first path lies inside one channel and meets the clock in the layout of
 the channel at 16 elements (see "Layout"), on a far smaller die. Neither
 layout has the second at the fan-out of the large build.
 
+Units around the coupling correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The coupling correction changed the ports of three units. ``fg_ingest`` now
+hands its calibrated beat to ``fg_couple`` on the beat port and reads the
+armed state of the pending set. The take marks of ``fg_dwell`` wait
+``CAL_LATENCY + COUPLE_LATENCY`` clocks, and the sequencer gives out the
+sequence number of the starting dwell. ``fg_csr`` gained the coupling port,
+``COUPLE_STATUS``, ``COUPLE_SEQ``, the commit cancel and the decode of the
+coupling window. Their wrappers follow the new modports. ``make
+synth-ingest`` synthesized the first on four threads in 26 s, and ``make
+synth-dwell`` and ``make synth-csr`` the other two on two threads in 27 s
+each, beside a layout. These rows replace the earlier ones of the three
+units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area
+     - slack, estimate (ps)
+     - slack, netlist (ps)
+   * - ``fg_ingest``
+     - 30,648
+     - 4,560
+     - +10
+     - -142.7
+   * - ``fg_dwell``
+     - 24,379
+     - 3,401
+     - +7
+     - -83.3
+   * - ``fg_csr``
+     - 28,751
+     - 4,114
+     - +5
+     - -62.4
+
+The latest path of ``fg_ingest`` by the estimate lies in a calibration lane,
+from a product register into the sum of the real part (``product_q`` to
+``real_q``). Its netlist timing reads short in the lane's first multiplier
+stage (``sample_q`` to ``middle_q``). The latest path of ``fg_dwell`` runs
+from the queue's head pointer into a late mark (``head_q`` to
+``late_mark_q``) by the estimate and by the netlist timing alike. That of
+``fg_csr`` by the estimate runs from the input ``stat_late_event_i`` into an
+event counter (``count_q``), and its netlist timing reads short from the
+working copy of a configuration set into the grid check (``working_q`` to
+``circle_low_q``). The armed flag of the pending set still has a net of 121
+register pins, which synthesis leaves to layout to buffer. The layouts of
+all three meet the clock at both corners (see "Layout").
+
 Gate-level simulation
 ---------------------
 
