@@ -9,18 +9,20 @@ gives the polarization state of each source, and writes one record per dwell,
 stamped with the timestamps of its first and last snapshot, to a ring in
 memory. On request it also writes the dwell's exact covariance next to the
 record, for stations that fuse their estimates, and a track dwell follows the
-emitters of earlier dwells with fine windows on their positions.
+emitters of earlier dwells with fine windows on their positions. A full
+complex coupling matrix, loaded by software, corrects the mutual coupling of
+the array's elements ahead of the transform.
 
 ```
- s_axis ─> fg_ingest ─> fg_dwell ─> fg_rvt ─> fg_cov ══> fg_jacobi ─> fg_rank ══> fg_valley ⇄ fg_steer ─> fg_spec
-              ^            ^                   2 banks   └──── stage A ─────┘ 2 banks  └──────── stage B ────────┘
-            pps_i     descriptors                                                   │                      │ pencil
-                                                                                    │                      v
-                                                                                    │◄──────────────── fg_polar
-                                                                                    v
- s_axil <─> fg_csr (registers, configuration sets, interrupts)        m_axi <── fg_dma (record buffer, ring, dump, export)
-                                                                                  res_strobe_o     ^
-                                                                      export tap of fg_cov ────────┘
+ s_axis ─> fg_ingest ─> fg_couple ─> fg_dwell ─> fg_rvt ─> fg_cov ══> fg_jacobi ─> fg_rank ══> fg_valley ⇄ fg_steer ─> fg_spec
+              ^                         ^                   2 banks   └──── stage A ─────┘ 2 banks  └──────── stage B ────────┘
+            pps_i                  descriptors                                                   │                      │ pencil
+                                                                                                 │                      v
+                                                                                                 │◄──────────────── fg_polar
+                                                                                                 v
+ s_axil <─> fg_csr (registers, configuration sets, interrupts)                     m_axi <── fg_dma (record buffer, ring, dump, export)
+                                                                                               res_strobe_o     ^
+                                                                                   export tap of fg_cov ────────┘
 ```
 
 The specification is [doc/interface.rst](doc/interface.rst). Unit notes are in
@@ -37,6 +39,13 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
   and a 64-bit snapshot time counter loaded on PPS.
 - Per-channel complex calibration with 18-bit coefficients in ingest, switched
   exactly at a dwell's first snapshot.
+- A full N x N complex mutual-coupling correction after calibration, exact
+  integer products with the rounding of calibration, on 64 (30) complex
+  multipliers in a four-clock rotation at one beat every four clocks. Its
+  coefficients are armed by the same commit as the rest of the configuration
+  set and frozen until the claiming dwell's first beat loads them, so a new
+  calibration never meets an old coupling matrix. It adds 13 clocks to every
+  latency, whatever the matrix.
 - A 16-entry descriptor queue. A dwell starts on exactly its programmed
   snapshot, and late descriptors are rejected in parallel with an error record.
   Grid profiles are checked at push and again at the start, against the
@@ -71,7 +80,7 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
   sources of the last result that found any, kept in a seed table that
   searches and tracks update by fixed rules. Each record names the dwell its
   seeds came from. In the large build's target configuration a track dwell's
-  latency is 24,155 clocks against 32,597 for a search, so track dwells of
+  latency is 24,168 clocks against 32,610 for a search, so track dwells of
   4,096 snapshots run back to back.
 - Records (13 beats in the large build, 10 in the small) written in dwell order
   to a ring in memory by an AXI4 master, with ring-full hold, bus-error capture
