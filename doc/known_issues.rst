@@ -14,8 +14,7 @@ No test of ``make test`` fails, and ``dv/known_failures.txt`` is empty.
 Not built
 ---------
 
-The wideband mode with per-subband covariances and the full mutual-coupling
-correction ahead of the transform are not built.
+The wideband mode with per-subband covariances is not built.
 
 Formal
 ------
@@ -85,27 +84,37 @@ Layout and equivalence
   is not laid out.
 * DRC and LVS of the merged GDS, IR drop and several placement seeds are not
   run.
-* ``make ci``, ``make coverage``, ``make synth-top`` and ``make gl`` were not
-  run again after the shared leading-zero search and divider, the exact issue
-  room and the package layouts. ``make pnr`` was run again only for
-  ``fg_dma``, ``fg_rank`` and ``fg_polar``. The synthesis estimate of
-  ``fg_rank`` for its layout misses the clock by 2 ps in the fold's partial
-  products, where the run before met it by 1 ps, and its layout meets the
-  clock with +101.4 ps.
+* After the shared leading-zero search and divider, the exact issue room and
+  the package layouts, ``make pnr`` was run again for ``fg_dma``, ``fg_rank``
+  and ``fg_polar``, and after the coupling correction for ``fg_ingest``,
+  ``fg_dwell``, ``fg_csr`` and the two coupling layouts. The other units'
+  layouts are of the RTL before the package's wider leading-zero search and
+  its two new types, which change them in no other way. The synthesis
+  estimate of ``fg_rank`` for its layout misses the clock by 2 ps in the
+  fold's partial products, where the run before met it by 1 ps, and its
+  layout meets the clock with +101.4 ps.
+* ``make synth-couple`` (the whole coupling correction at 16 elements) misses
+  the clock by 4 ps by the estimate, on the 36-bit sum of the first level of a
+  channel's adder tree, which synthesis builds as a ripple chain, and reads
+  -369 ps by netlist timing before buffering. Synthesis also merges the equal
+  operand registers of the 16 channels, so one channel's registers drive the
+  multipliers of all of them. The layouts of one channel at 16 elements
+  (+115.9 ps) and of the whole unit at six (+97.8 ps) meet the clock, but
+  neither holds that merged fan-out. Splitting the tree sum would add a
+  clock to every latency and was not tried.
 * The register-file macros have a typical-corner Liberty only, so paths
   through them are timed at typical conditions at both corners.
-* The whole large build misses the clock in synthesis (``make synth-top``):
-  by 25 ps by the estimate and by 459 ps by netlist timing. The estimate's
-  path runs from the steering register of one W column of the spectrum unit
-  into a W multiplier of another column. Each column holds its own copy, but
-  synthesis merges the equal registers of the eight columns, and their fanout
-  grew with the 25-bit fold's wider W products (+7 ps before). The netlist
-  path runs from the bypass flag of one Jacobi vectoring stage, which every
-  rotation unit reads, through nets that layout would buffer. The units'
-  layouts close their own paths (``fg_spec_wcol16`` +73.1 ps and
-  ``fg_jacobi_rot16`` +92.9 ps at the large build's widths), but the block
-  as a whole is not timed after layout, and keeping the column copies apart
-  in synthesis was not tried.
+* The whole large build misses the clock in synthesis by netlist timing
+  (``make synth-top``): 1,626,786 cells, 247,495 um^2, the estimate meets the
+  clock with 3 ps to spare, and netlist timing reads -384.3 ps. That path
+  runs from an operand select register of the spectrum unit's E bank
+  (``e_q``), which drives 32 loads unbuffered, into a partial product. The
+  next runs from a Jacobi vectoring stage into a rotation unit (-378.4 ps).
+  The run before the coupling correction and the shared divider missed by
+  25 ps by the estimate, on a W column's steering register that synthesis
+  merges across the eight columns. The units' layouts close their own paths
+  (``fg_spec_wcol16`` +73.1 ps and ``fg_jacobi_rot16`` +92.9 ps at the large
+  build's widths), but the block as a whole is not timed after layout.
 
 Weaknesses
 ----------
