@@ -114,19 +114,20 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | line and branch coverage of the RTL | 99.7% of lines (946 of 949) and 99.7% of branches (1,141 of 1,144), every unit at least 95.5%, `fg_polar` 98.1% and 97.2%, `fg_rank` 99.1% of lines, `fg_valley`, `fg_csr`, `fg_dma`, `fg_cov` and `fg_spec` 100%; all cover points of the test plan hit | 90% | `make coverage` |
 | mutants | 56 of 62 caught, two proved equivalent and two shown equivalent by identical netlists (all outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
 | formal proofs | 9 of 9 jobs pass: snapshot counting and the record buffer proved by k-induction at the design size, the descriptor queue at a reduced size and bounded to depth 8 at the design size | every job passes | `make formal` |
-| synthesis, whole large build, slow corner | 1,366,409 cells, 205,685 um^2, -25 ps by the estimate (a W column's steering register that synthesis merges across columns) and -459 ps by netlist timing (a Jacobi bypass flag read by every rotation unit, before layout buffers it); listed in the known issues | 1,667 ps | `make synth-top` |
+| synthesis, whole large build, slow corner | 1,626,786 cells, 247,495 um^2, +3 ps by the estimate and -384.3 ps by netlist timing (an operand select of the spectrum unit's E bank that drives 32 loads, before layout buffers it); listed in the known issues | 1,667 ps | `make synth-top` |
 | gate-level, synthesized large build | `top_large_target` passes on the netlist, and from unknown state every control output is known from the first clock after a reset of one or two clocks | passes | `make gl` |
-| layout, every unit at 1,667 ps | all 14 layout units: every net routed, no router violation, worst setup +64.2 ps (`fg_dwell`, WC) and worst hold +16.0 ps (`fg_cov` and `fg_spec_n6`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
-| routed netlist equal to the RTL | all 14 layout units proved, the RTL against the synthesized netlist and that against the routed one (`fg_dma` and `fg_dwell` through their netlists without register copies) | every unit | `make pnr` (`make pnr-equiv`) |
+| layout, every unit at 1,667 ps | all 16 layout units: every net routed, no router violation, worst setup +57.8 ps (`fg_dwell`, WC) and worst hold +16.0 ps (`fg_cov` and `fg_spec_n6`, BC) | every net routed, no router violation, no negative slack at both corners | `make pnr` |
+| routed netlist equal to the RTL | all 16 layout units proved, the RTL against the synthesized netlist and that against the routed one (`fg_dma`, `fg_dwell` and `fg_couple_n6` through their netlists without register copies) | every unit | `make pnr` (`make pnr-equiv`) |
 
 Cells, area and worst slack of every unit from `make pnr`: after its synthesis
 step (slow corner, area with macros) and after layout (cell area without
 macros, worst slack at each corner in ps). The synthesis of each unit alone
 is in [doc/synthesis.rst](doc/synthesis.rst) (`make synth-<unit>`). Every
-row comes from a run of `make pnr UNIT=...`, those of `fg_dma`, `fg_rank` and
-`fg_polar` on the RTL as it stands and the others on the RTL before the later
-commits described below, which change them only through the package's wider
-leading-zero search and its two new types.
+row comes from a run of `make pnr UNIT=...`. Those of `fg_dma`, `fg_rank`,
+`fg_polar`, `fg_ingest`, `fg_dwell`, `fg_csr` and the two coupling layouts are
+of their RTL as it stands, except that the last five were run before the
+package's wider leading-zero search and its two new types, which change them
+in no other way. The others are of the RTL before those changes.
 
 | unit | synthesis cells | synthesis area (um^2) | layout cells | layout area (um^2) | setup WC | hold WC | setup BC | hold BC |
 |---|---|---|---|---|---|---|---|---|
@@ -144,12 +145,16 @@ leading-zero search and its two new types.
 | `fg_spec_n6` | 86,121 | 13,096 | 93,797 | 13,634 | +72.0 | +25.0 | +605.3 | +16.0 |
 | `fg_jacobi_rot16` | 31,951 | 4,785 | 39,275 | 5,326 | +92.9 | +30.2 | +866.3 | +22.1 |
 | `fg_spec_wcol16` | 45,510 | 7,013 | 50,308 | 7,328 | +73.1 | +33.4 | +860.9 | +22.5 |
+| `fg_couple_n6` | 54,742 | 8,165 | 59,868 | 8,517 | +97.8 | +31.3 | +801.7 | +16.5 |
+| `fg_couple_ch16` | 14,690 | 2,332 | 16,848 | 2,484 | +115.9 | +35.6 | +886.0 | +18.0 |
 
 `jacobi_n6` and `spec_n6` are the Jacobi and spectrum units at six elements,
 laid out in place of the full units (218,446 and 407,201 cells after
-synthesis), which are past 40,000 cells. `jacobi_rot16` (one rotation unit)
-and `spec_wcol16` (one W column with its adder trees) hold the widest paths of
-those two units at the large build's parameters. All other units, `fg_polar`
+synthesis), which are past 40,000 cells, and `couple_n6` is the coupling
+correction at six elements in place of the whole unit (304,928 cells).
+`jacobi_rot16` (one rotation unit), `spec_wcol16` (one W column with its adder
+trees) and `couple_ch16` (one output channel) hold the widest paths of those
+three units at the large build's parameters. All other units, `fg_polar`
 (108,784 cells) among them, are laid out whole, each from the same
 configuration and constraints. The layout figures of the release and the
 equivalence proofs are described in [doc/layout.rst](doc/layout.rst), and the
