@@ -229,8 +229,8 @@ Verification
 ------------
 
 The testbench in ``dv/unit/csr`` drives the unit through the bus tasks of
-``fg_axil_master.sv``, which can send address or data first with random gaps
-and delay ``bready`` and ``rready``. Models of the other units answer pushes
+``fg_axil_master.sv``, which can send address or data first with random or
+fixed gaps and delay ``bready`` and ``rready``. Models of the other units answer pushes
 in the next clock and follow the PPS pulses. The expected values come from a
 register table written from the register map of the interface specification.
 
@@ -255,6 +255,14 @@ register table written from the register map of the interface specification.
 * Descriptor push: the staged fields, every answer, ``PUSH_SEQ`` and the
   push error bits.
 * PPS arm and disarm pulses.
+* Writes whose data is taken three clocks before the address, right after a
+  write of ``DESC_ID`` or ``PPS_TIME_LO``: a push and a write of
+  ``DESC_START_LO`` after ``DESC_ID``, and a write of ``PPS_TIME_HI`` after
+  ``PPS_TIME_LO``. The earlier register keeps its value, and the push carries
+  the staged dwell ID.
+* The pending time on ``time_port`` in the second clock after the handshake
+  of a ``PPS_TIME_LO`` write, the first clock in which a PPS pulse must load
+  the new value.
 * Coherent time read across a carry of the low half.
 * Configuration sets: commit and apply, and a commit in the clock of an apply
   with and without a set already pending. ``MERGE_SEP``, ``POL_RATIO`` and

@@ -36,6 +36,7 @@ module fg_axil_master
   // sends the address first, 2 the data first. Delays are in clocks.
   int order;
   int gap_max;  // random delay between address and data
+  int fixed_gap;  // exact delay between address and data when not negative
   int response_delay_max;  // random delay before bready or rready
   int errors;
   logic [31:0] clock_count;
@@ -47,6 +48,7 @@ module fg_axil_master
   initial begin
     order = 0;
     gap_max = 0;
+    fixed_gap = -1;
     response_delay_max = 0;
     errors = 0;
     awvalid = 1'b0;
@@ -81,8 +83,8 @@ module fg_axil_master
     w_wait = 0;
     resp = 2'bxx;
     case (order)
-      1: w_wait = $urandom_range(0, gap_max);
-      2: aw_wait = $urandom_range(0, gap_max);
+      1: w_wait = fixed_gap >= 0 ? fixed_gap : $urandom_range(0, gap_max);
+      2: aw_wait = fixed_gap >= 0 ? fixed_gap : $urandom_range(0, gap_max);
       default: ;
     endcase
     count = 0;

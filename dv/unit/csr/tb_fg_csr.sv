@@ -257,6 +257,38 @@ module tb_fg_csr
   assign beat.im = '0;
   assign beat.saturated = 1'b0;
 
+  // PENDING TIME AFTER A WRITE
+  // With pps_watch set, the pending time is compared with the data of a
+  // PPS_TIME_LO write in the second clock after its handshake, the first
+  // clock in which a pps_i pulse must load the new value.
+  bit pps_watch = 1'b0;
+  int pps_watch_seen;
+  int pps_watch_wait;
+  logic [31:0] pps_watch_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pps_watch_seen = 0;
+      pps_watch_wait = 0;
+    end else begin
+      if (pps_watch_wait > 0) begin
+        pps_watch_wait--;
+        if (pps_watch_wait == 0) begin
+          pps_watch_seen++;
+          if (time_port.pending[31:0] !== pps_watch_data) begin
+            fail($sformatf("pending time %h in the second clock after the write of %h",
+                           time_port.pending[31:0], pps_watch_data));
+          end
+        end
+      end
+      if (pps_watch && axil.awvalid && axil.awready && axil.wvalid && axil.wready
+          && axil.awaddr[11:2] == 10'(12'h058 >> 2) && axil.wstrb == 4'hF) begin
+        pps_watch_wait = 2;
+        pps_watch_data = axil.wdata;
+      end
+    end
+  end
+
   task automatic release_load();
     load_release = 1'b1;
     wait (!load_release);
@@ -783,6 +815,36 @@ module tb_fg_csr
     write_check(12'h010, 32'hFF);
   endtask
 
+  task automatic test_push_data_first();
+    // The data of a push taken before its address must leave DESC_ID, which
+    // the address held from the previous write still names, unchanged.
+    int saved_order;
+    int old_value;
+    saved_order = bfm.order;
+    next_push_resp = PUSH_OK;
+    next_push_seq = 32'h0000_0456;
+    write_check(12'h038, 32'h0000_1234);
+    bfm.order = 2;
+    bfm.fixed_gap = 3;
+    old_value = pushes;
+    write_check(12'h03C, 32'h0000_5A5A);
+    if (pushes != old_value + 1) fail("push count after a push with data first");
+    if (pushed_desc.dwell_id !== ID_W'(16'h1234)) begin
+      fail($sformatf("dwell ID %h pushed with data first, expected 1234", pushed_desc.dwell_id));
+    end
+    read_check(12'h038, 32'h0000_1234, "DESC_ID after a push with data first");
+
+    // Another register written with data first after DESC_ID
+    write_check(12'h038, 32'h0000_4321);
+    write_check(12'h020, 32'hFFFF_0F0F);
+    bfm.order = saved_order;
+    bfm.fixed_gap = -1;
+    read_check(12'h038, 32'h0000_4321, "DESC_ID after DESC_START_LO with data first");
+    read_check(12'h020, 32'hFFFF_0F0F, "DESC_START_LO with data first");
+    read_check(12'h03C, {23'd0, 1'b1, 5'd0, 3'(PUSH_OK)}, "DESC_PUSH after a push with data first");
+    read_check(12'h040, 32'h0000_0456, "PUSH_SEQ after a push with data first");
+  endtask
+
   task automatic test_export();
     logic [31:0] base_lo;
     logic [31:0] base_hi;
@@ -881,6 +943,30 @@ module tb_fg_csr
     read_check(12'h060, 32'h0, "PPS_ARM after arm and disarm");
     write_check(12'h060, 32'h0);
     if (arms != 1 || disarms != 2) fail($sformatf("%0d arm and %0d disarm pulses", arms, disarms));
+  endtask
+
+  task automatic test_pps_data_first();
+    // A write of PPS_TIME_LO must show on the pending time in the second
+    // clock after its handshake, and data taken before its address must
+    // leave PPS_TIME_LO, which the held address still names, unchanged.
+    int saved_order;
+    saved_order = bfm.order;
+    bfm.order = 0;
+    pps_watch = 1'b1;
+    write_check(12'h058, 32'h0BAD_F00D);
+    repeat (2) @(posedge clk);
+    pps_watch = 1'b0;
+    if (pps_watch_seen != 1) fail("pending time not sampled after a write of PPS_TIME_LO");
+    bfm.order = 2;
+    bfm.fixed_gap = 3;
+    write_check(12'h05C, 32'h0000_0042);
+    bfm.order = saved_order;
+    bfm.fixed_gap = -1;
+    read_check(12'h058, 32'h0BAD_F00D, "PPS_TIME_LO after PPS_TIME_HI with data first");
+    read_check(12'h05C, 32'h0000_0042, "PPS_TIME_HI with data first");
+    if (time_port.pending !== 64'h0000_0042_0BAD_F00D) begin
+      fail($sformatf("pending time %h after a write with data first", time_port.pending));
+    end
   endtask
 
   task automatic test_time();
@@ -2004,10 +2090,12 @@ module tb_fg_csr
       test_irq();
       test_counters();
       test_push();
+      test_push_data_first();
       test_latency_and_bus();
     end
     if (test_case == "all" || test_case == "time") begin
       test_pps();
+      test_pps_data_first();
       test_time();
     end
     if (test_case == "all" || test_case == "sets") begin
