@@ -288,10 +288,9 @@ Both checkers are bound in every run.
      - reset between dwells with a push and a beat in the first clock after
        it, and reset in the middle of a dwell with a beat inside the pipeline
    * - ``random``
-     - random bursts, spacing, drops, PPS loads and pushes, about 60,000 clocks.
-       About one push in ten asks for a track dwell with a dump, and the
-       first always does, so every seed sees that push refused as out of
-       range. Others carry the track or the dump bit alone
+     - random bursts, spacing, drops, PPS loads and pushes, about 60,000
+       clocks, and after each burst's pushes a track dwell with a dump, which
+       is refused as out of range
    * - ``cal_random``
      - 14 dwells back to back or apart at decimation 1 to 3, random sets near
        unit gain with some parts at the limits, commits at random points inside

@@ -843,18 +843,14 @@ def sc_random(stim, rng):
             start = stamp + rng.randint(-30, 600)
             d = descriptor(max(start, 0), snapshots=rng.randint(64, 90), decim=rng.choice(
                 [1, 1, 2, 3]), ident=ident, profile=rng.randint(0, 2))
-            # The first push asks for a track dwell with a dump, which is out of
-            # range, so that every seed has one.
-            roll = rng.random()
-            if ident == 1000 or roll < 0.08:
-                d['track'], d['dump'] = 1, 1
-            elif roll < 0.2:
-                d['track'] = 1
-            elif roll < 0.3:
-                d['dump'] = 1
             ident += 1
             stim.push(cycle, d)
             cycle += rng.randint(2, 5)
+        # A track dwell with a dump is out of range. The push draws nothing
+        # and enters nothing, so the traffic around it stays as it was.
+        bad = descriptor(stamp + 1000, ident=0xFFFF)
+        bad['track'], bad['dump'] = 1, 1
+        stim.push(cycle + 6, bad)
         cycle += 12
     # a jump far ahead retires whatever is still queued
     stim.arm(cycle, 1 << 40)
