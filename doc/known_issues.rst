@@ -44,7 +44,7 @@ Formal
 Mutants that survive
 --------------------
 
-Six of the 62 rows of the mutation table are not caught by a test.
+Seven of the 77 rows of the mutation table are not caught by a test.
 ``rtl/steer/fg_steer.sv:221`` and ``rtl/valley/fg_valley_list.sv:46`` are
 proved equivalent by ``dv/mutants/equiv/run_equiv.py``, which runs outside CI
 (``dv/mutants/survivors.txt``). The second ties low the first valid bit of the
@@ -69,6 +69,14 @@ design. Synthesis of the setup alone at the large build gives the same netlist
 for both, but the equivalence run, which lets the unknown take any value,
 fails on the coefficient shift. The row is listed as equivalent on the
 identical netlists (``dv/mutants/survivors.txt``).
+``rtl/couple/fg_couple.sv:47`` resets the phase-0 start of the coupling
+correction to 1, so the unit runs one rotation without a beat in the first
+clock after reset. ``dv/mutants/equiv/run_miter.py`` proves from reset, by
+induction over 20 clocks at six elements, that ``cal.valid``, the samples of every valid beat,
+the saturation flag, the read data and the load pulse are unchanged
+(``dv/mutants/survivors.txt``). Between beats the samples do differ, so the
+proof holds only because the sequencer reads them with ``cal.valid``. The
+proof takes every product as a free value shared by both sides.
 The two ranking rows are caught only by assertions on internal state, because
 neither fault can be seen at the ranking unit's ports.
 
