@@ -72,7 +72,7 @@ identical netlists (``dv/mutants/survivors.txt``).
 ``rtl/couple/fg_couple.sv:47`` resets the phase-0 start of the coupling
 correction to 1, so the unit runs one rotation without a beat in the first
 clock after reset. ``dv/mutants/equiv/run_miter.py`` proves from reset, by
-induction over 20 clocks at six elements, that ``cal.valid``, the samples of every valid beat,
+induction over 20 clocks at 6 and 16 elements, that ``cal.valid``, the samples of every valid beat,
 the saturation flag, the read data and the load pulse are unchanged
 (``dv/mutants/survivors.txt``). Between beats the samples do differ, so the
 proof holds only because the sequencer reads them with ``cal.valid``. The

@@ -116,8 +116,8 @@ def check(location, build, timeout, control, settings):
     copy = os.path.join(work, 'copy')
     os.makedirs(copy)
     if control:
-        for name_ in ('rtl', 'dv'):
-            shutil.copytree(os.path.join(ROOT, name_), os.path.join(copy, name_))
+        for folder in ('rtl', 'dv'):
+            shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy, folder))
     elif not run_mutants.apply(copy, rows[0]):
         print('%s: row text no longer matches the design' % location)
         return False
@@ -141,13 +141,20 @@ def check(location, build, timeout, control, settings):
               'opt_clean; setundef -zero; write_rtlil %s' % (
                   overrides, miter['top'], ' '.join(sources), miter['top'], raw))
     log = os.path.join(work, 'elaborate.log')
-    with open(log, 'w') as handle:
-        result = subprocess.run(['yosys', '-q', '-p', script], stdout=handle,
-                                stderr=subprocess.STDOUT)
+    try:
+        with open(log, 'w') as handle:
+            result = subprocess.run(['yosys', '-q', '-p', script], stdout=handle,
+                                    stderr=subprocess.STDOUT)
+    except FileNotFoundError:
+        print('%s: synthesis front end not found' % location)
+        return False
     if result.returncode != 0:
         print('%s: elaboration failed (%s)' % (location, log))
         return False
-    # The register that the faulty line writes and its forward cone
+
+    # The register that the faulty line writes and its forward cone. The row
+    # must change the assignment of one register, so that no register outside
+    # this cone differs between the two sides.
     target = re.match(r'\s*(\w+)\s*<=', rows[0]['old'])
     if not target:
         print('%s: the row writes no register' % location)
