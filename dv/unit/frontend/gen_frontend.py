@@ -846,6 +846,11 @@ def sc_random(stim, rng):
             ident += 1
             stim.push(cycle, d)
             cycle += rng.randint(2, 5)
+        # A track dwell with a dump is out of range. The push draws nothing
+        # and enters nothing, so the traffic around it stays as it was.
+        bad = descriptor(stamp + 1000, ident=0xFFFF)
+        bad['track'], bad['dump'] = 1, 1
+        stim.push(cycle + 6, bad)
         cycle += 12
     # a jump far ahead retires whatever is still queued
     stim.arm(cycle, 1 << 40)
