@@ -207,20 +207,22 @@ machine.
      - -198
      - 62
 
-The whole large build (``make synth-top``) on the RTL as it stands has
-1,366,409 cells, 248,318 of them registers, and 205,685 square micrometres of
-cell area, macros included. It misses the clock by 25 ps by the estimate,
-and the netlist timing reads -459 ps. The latest path by the estimate runs
-from a steering register of one W column of the spectrum unit into the
-partial products of a W multiplier of another column. Each column holds its
-own copy of the steering terms, but synthesis merges the equal registers of
-the eight columns, so one register drives the multipliers of several columns.
-The latest netlist path runs from the bypass flag of one Jacobi rotation
-unit's vectoring stage, which every unit reads, into the rotation stage of
-another, through nets that layout would buffer. The run took 19 minutes on
-four threads, with other jobs sharing the machine. Before the folded columns
-were widened to 25 bits the whole build had 1,163,716 cells, +7 ps by the
-estimate and -445 ps by netlist timing, and at the release 1,027,051 cells.
+The whole large build (``make synth-top``) on the RTL as it stands, with the
+coupling correction and the shared divider, has 1,626,786 cells, 304,148 of
+them registers, and 247,495 square micrometres of cell area, macros
+included. It meets the clock with 3 ps to spare by the estimate, and the
+netlist timing reads -384.3 ps. The latest path by the estimate runs from a
+steering register of one W column of the spectrum unit into the partial
+products of a W multiplier of another column, because synthesis merges the
+equal steering registers of the eight columns. The latest netlist path runs
+from an operand select register of the spectrum unit's E bank (``e_q``),
+which drives 32 loads, into a partial product, through nets that layout
+would buffer, and the next from a Jacobi vectoring stage into a rotation unit
+(-378.4 ps). The run took 21 minutes on four threads, with other jobs
+sharing the machine. Before the coupling correction the whole build had
+1,366,409 cells, -25 ps by the estimate on the same W column path and -459 ps
+by netlist timing. Before the folded columns were widened to 25 bits it had
+1,163,716 cells, and at the release 1,027,051 cells.
 
 Paths near the limit
 --------------------
@@ -483,9 +485,9 @@ generator, testbench and model checks of the RTL run and the port checker
 bound to ``fg_doa_large``. The unit checkers are left out, because they read
 signals that synthesis removes. The dwell of 1,024 snapshots, four sources and
 six sweeps on the target grid is checked in full. On the netlist of the RTL
-as it stands (1,366,387 standard cells and 22 register files) it passed in
-138 s over 37,022 clocks (268 clocks per second), and both reset runs of
-``make gl-reset`` passed in 3 s.
+as it stands (1,626,764 standard cells and 22 register files) it passed in
+185 s over 37,022 clocks (200 clocks per second), and both reset runs of
+``make gl-reset`` passed in 8 s.
 
 ``make gl-reset`` starts the netlist with every register and register-file
 word unknown, holds ``rst_ni`` low for one clock, and in a second run for two,
