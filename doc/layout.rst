@@ -107,7 +107,7 @@ by ``UNIT``.
 The wrapper of ``fg_dma`` has 10,070 ports with the covariance export, which
 do not fit the perimeter of a die at 50% utilization even on every track, so
 its core is sized at 30%.
-The dwell sequencer's 6,692 ports almost fill every track at 50%, so its core
+The dwell sequencer's 7,367 ports almost fill every track at 50%, so its core
 is sized at 40%.
 
 Hooks

@@ -35,7 +35,7 @@ endif
 ifneq ($(filter $(UNIT),ingest rank steer jacobi_rot16),)
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
-# The dwell sequencer's wrapper has 6,692 ports, almost every track of a die
+# The dwell sequencer's wrapper has 7,367 ports, almost every track of a die
 # at 50%. Its core is sized at 40% to leave the pins some room.
 ifeq ($(UNIT),dwell)
 export CORE_UTILIZATION = 40
