@@ -108,7 +108,7 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 | 20 back-to-back dwells of 8,192 snapshots, large build | no lost snapshot or record | none lost | `make test` (`long_large_back_to_back`) |
 | paper scenario, small build, 100 trials | 100 of 100 within one fine step of the float64 model; with the re-centre pass the float64 model reports a sidelobe in place of the emitter in none of them, against 12 without it (`dv/model/recentre_study.py`) | at least 98 | `make test` (`long_paper_accuracy`) |
 | spectrum floor, single emitters at 3 to 60 degrees elevation and four emitters at once, 25, 35 and 45 dB, 1,024 and 8,192 snapshots, both builds | every source within one fine step of the float64 model (30 results small, 38 large); the model's study puts all 132 emitters of each condition within one fine step (`dv/model/floor_study.py`) | within one fine step | `make test` (`top_floor_sweep`, `top_floor_sweep_large`) |
-| random top-level traffic, seeds 11 to 48 of both builds | 76 of 76 runs pass | every run passes | `make regress` |
+| random top-level traffic, seeds 11 to 48 of both builds, random coupling sets committed between and during dwells | 76 of 76 runs pass | every run passes | `make regress` |
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
 | polarization state, linear emitters at tilts 0 to 170 degrees, elevations 30 to 85 degrees and the zenith, both builds | every tilt within 1 degree of the emitter and within the specification's bound of the model | within the bound of the model | `make test` (`top_polar_tilts`, `top_polar_zenith` and their large versions) |
 | line and branch coverage of the RTL | 99.7% of lines (1,005 of 1,008) and 99.7% of branches (1,172 of 1,176), every unit at least 96.4%, `fg_couple` 100% and 96.4%, `fg_polar` 97.9% and 96.8%, `fg_rank` 99.1% of lines, `fg_valley`, `fg_csr`, `fg_dma`, `fg_cov`, `fg_ingest`, `fg_dwell` and `fg_spec` 100%; all cover points of the test plan hit | 90% | `make coverage` |
