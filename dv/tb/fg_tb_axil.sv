@@ -196,6 +196,14 @@ module fg_tb_axil
       errors++;
     end
     repeat (random_delay()) @(posedge clk_i);
+    take_read_data(addr, "read", data, resp);
+    release_bus();
+  endtask
+
+  // READ DATA
+  task automatic take_read_data(input logic [AXIL_ADDR_W-1:0] addr, input string what,
+                                output logic [31:0] data, output logic [1:0] resp);
+    int unsigned wait_count;
     rready_o <= 1'b1;
     wait_count = 0;
     do begin
@@ -205,13 +213,12 @@ module fg_tb_axil
     data = rdata_i;
     resp = rresp_i;
     if (wait_count > TIMEOUT) begin
-      $display("TB_ERROR axil read 0x%03h: no read data", addr);
+      $display("TB_ERROR axil %s 0x%03h: no read data", what, addr);
       errors++;
       data = 'x;
       resp = 2'bxx;
     end
     rready_o <= 1'b0;
-    release_bus();
   endtask
 
   // TIMED READ
@@ -221,7 +228,6 @@ module fg_tb_axil
                             output int unsigned ar_at, output logic [31:0] data,
                             output logic [1:0] resp);
     int unsigned clock;
-    int unsigned wait_count;
     acquire();
     ar_at = 0;
     clock = 0;
@@ -242,21 +248,7 @@ module fg_tb_axil
       $display("TB_ERROR axil timed read 0x%03h: no address handshake", addr);
       errors++;
     end
-    rready_o <= 1'b1;
-    wait_count = 0;
-    do begin
-      @(posedge clk_i);
-      wait_count++;
-    end while (!(rvalid_i && rready_o) && wait_count <= TIMEOUT);
-    data = rdata_i;
-    resp = rresp_i;
-    if (wait_count > TIMEOUT) begin
-      $display("TB_ERROR axil timed read 0x%03h: no read data", addr);
-      errors++;
-      data = 'x;
-      resp = 2'bxx;
-    end
-    rready_o <= 1'b0;
+    take_read_data(addr, "timed read", data, resp);
     release_bus();
   endtask
 
