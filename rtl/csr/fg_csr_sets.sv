@@ -83,6 +83,7 @@ module fg_csr_sets
   dwell_cfg_t pending_q;
   dwell_cfg_t active_q;
   logic pending_armed_q;
+  logic commit_hit;  // a write of CFG_COMMIT with byte 0
   logic commit_write;
   logic cancel_write;
   logic claim;
@@ -364,12 +365,9 @@ module fg_csr_sets
   // Bit 0 arms whatever bit 1 holds. A start in the clock of a commit or a
   // cancel sees the armed state from before the write, so it claims a set
   // that was armed already and a cancel then finds nothing left to disarm.
-  assign commit_write = write_i && word_match(
-      write_addr_i, REG_CFG_COMMIT
-  ) && write_strb_i[0] && write_data_i[0];
-  assign cancel_write = write_i && word_match(
-      write_addr_i, REG_CFG_COMMIT
-  ) && write_strb_i[0] && write_data_i[1] && !write_data_i[0];
+  assign commit_hit   = write_i && word_match(write_addr_i, REG_CFG_COMMIT) && write_strb_i[0];
+  assign commit_write = commit_hit && write_data_i[0];
+  assign cancel_write = commit_hit && write_data_i[1] && !write_data_i[0];
   assign claim = apply_i && pending_armed_q;
 
   always_ff @(posedge clk_i) begin
