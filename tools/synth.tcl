@@ -22,8 +22,9 @@ set_reset_inputs rst_ni
 # Arrays over 4,096 bits become RAM macros in layout. They are cut to one
 # word here, so a unit's figures hold its logic and registers only.
 set_memory_limit -mock 4096
-# Registers that feed wide datapaths (steering terms, Jacobi angles) are
-# copied so that no copy drives more than 24 pins.
+# Every register with a reset that more than 24 pins read is copied so that
+# no copy drives more than 24. Registers without a reset, such as the spectrum
+# unit's steering terms, are never copied.
 set_register_copies -max_fanout 24
 # SYNTH_REGISTER_POLICY=keep pairs every register with one of the source, for
 # units whose equivalence proof finds no relation for merged registers.
