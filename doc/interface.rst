@@ -131,8 +131,8 @@ sooner is dropped. It is not a snapshot, takes no timestamp, increments
 rate flag of the dwell that is running, if any.
 
 The time counter holds the timestamp of the next accepted beat. It starts at 0
-after reset and increments on every accepted beat. Timestamps are counted in
-snapshots.
+after reset and steps at the end of the clock in which a beat is accepted.
+Timestamps are counted in snapshots.
 
 ``PPS_TIME`` holds a pending time. Writing ``PPS_ARM.ARM`` arms it and writing
 ``PPS_ARM.DISARM`` disarms it. A ``pps_i`` pulse while armed loads the counter
@@ -226,11 +226,14 @@ dwell. A descriptor whose start time is below that sum can no longer start on
 time and is late. This includes a descriptor whose start falls inside the
 running dwell, which is rejected as soon as it is queued behind it. Late
 descriptors ahead of the first on-time descriptor are removed together, three
-clocks after the stamp that makes them late becomes the stamp of the next beat
-to reach the sequencer. That is three clocks after the time counter steps, or,
-when a PPS load steps the counter while a beat accepted before the load is
-still on its way to the sequencer, six clocks after that beat was accepted,
-whichever is later. Either is before the next beat can reach the sequencer.
+clocks after the end of the clock in which the stamp that makes them late
+becomes the stamp of the next beat to reach the sequencer. For a beat accepted
+in clock ``c`` that is the end of ``c + 3``, one clock before the beat reaches
+the sequencer, so the removal comes in ``c + 6``. For a PPS load in clock
+``p`` it is the end of ``p``, when the counter steps, so the removal comes in
+``p + 3``, or in ``c + 6`` if a beat accepted in ``c`` before the load is still
+on its way to the sequencer, whichever is later. Either is before the next
+beat can reach the sequencer.
 They complete as late records, so a run of late descriptors never delays an
 on-time start behind them. When no dwell is running
 and the head's start time equals the stamp of an accepted beat, the dwell
@@ -238,11 +241,15 @@ starts on that beat. The next dwell can start on the beat right after the
 previous dwell's last. A descriptor pushed behind a late one starts on time if
 its first beat arrives at least three clocks after the push.
 
-Removed late descriptors keep their queue entries until their late records are
-written to the record buffer, which takes ``B`` clocks a record (see "Error
-record clocks"). A run of 16 late records therefore frees its entries over
-about ``16 B`` clocks. ``LEVELS`` counts the entries in use, and
-a push that finds 16 entries in use is refused as full.
+Removed late descriptors keep their queue entries until their late records
+leave the queue for the record buffer, one at a time. The first leaves in the
+clock after the removal and each later one when the record path takes the one
+before it, which takes ``B`` clocks a record (see "Error record clocks"). A
+run of 16 late records therefore frees its entries over about ``16 B`` clocks.
+A started descriptor frees its entry at the end of the clock after its start
+(five clocks after its first beat's acceptance), or later while removed late
+descriptors ahead of it still hold theirs. ``LEVELS`` counts the entries in
+use, and a push that finds 16 entries in use is refused as full.
 
 At its start a dwell captures its descriptor, its grid profile, the pointing
 angles, the thresholds and the floors, and the calibration. Register writes
@@ -251,10 +258,12 @@ never affect a dwell that has started.
 A dwell starts in the clock in which its first beat reaches the sequencer,
 four clocks after the beat is accepted on ``s_axis``. A register write takes
 effect at the end of the clock after the later of its address and data
-handshakes, and its response is valid one clock after that. A ``CFG_COMMIT``
-whose later handshake is at most two clocks after the first beat's acceptance
-therefore applies to that dwell, and one that comes later waits for the next
-start.
+handshakes, and its response is valid one clock after that. A write of
+``PPS_ARM`` changes the armed state one clock later, at the end of the second
+clock after that handshake, so a ``pps_i`` in that clock still sees the old
+armed state. A ``CFG_COMMIT`` whose later handshake is at most two clocks
+after the first beat's acceptance therefore applies to that dwell, and one
+that comes later waits for the next start.
 
 The push checks the profile against the configuration set that a dwell
 starting then would use. A ``CFG_COMMIT`` between the push and the start can
@@ -757,7 +766,9 @@ register is ignored with OKAY. Fields not listed read as zero.
      - ``RING_ISSUE``
      - RO
      - 0
-     - sequence number of the next record to be issued
+     - sequence number of the next record to be issued, advanced at the end of
+       the clock of a record burst's address handshake (dump and export bursts
+       leave it)
    * - 0x0A8
      - ``DUMP_BASE_LO``
      - RW
@@ -941,6 +952,28 @@ one of the pending coupling set. Addresses of the elements beyond ``K`` or
 0xFFF in the large build. In the small build it ends at 0xB1F, and reads and
 writes from 0xB20 to 0xFFF get SLVERR.
 
+A read samples its register in the clock after its address handshake. For a
+dwell whose first and last beats are accepted in clocks ``a`` and ``l``, with
+its handoff in ``H = l + T_front``, its stage B start in ``S = H + T_A`` and
+its result's strobe in ``R`` (see "Latency"), a read sampled in clock ``k``
+sees these ``STATUS`` bits set for it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - set for ``k`` in
+   * - 0, dwell running
+     - ``a + 5`` to ``l + 4``
+   * - 1, stage A busy
+     - ``H + 1`` to ``S - D_A - 4``
+   * - 2, stage B busy
+     - ``S + 1`` to ``R - 1``
+
+A dwell that a stage refuses sets no busy bit of that stage. When the next
+dwell's first beat follows in ``l + 4``, bit 0 is clear for the four clocks
+from ``l + 5`` to ``l + 8``.
+
 Records
 -------
 
@@ -1093,7 +1126,11 @@ samples of the beats that the dwell takes.
 
 Late, overrun and profile records carry the sequence number, dwell ID, flags,
 ``L`` and the start time. An overrun record also carries the end time. Their
-other fields are zero, and they never carry the track or seeds-empty flag. ``res_error_o`` is set for all three.
+other fields are zero, and they never carry the track or seeds-empty flag.
+``res_error_o`` is set for all three. The flags of an overrun record are the
+overrun flag and its dwell's gap, overrange, time-load, rate and dead flags,
+with the export flags of a stage B overrun. It never carries the zero, dump
+cut, det G low or noise-form flag.
 
 Arithmetic
 ----------
@@ -1221,7 +1258,9 @@ no early exit.
 
 The model is held to ``scipy.linalg.eigh`` of ``m``: every eigenvalue field,
 divided by 16, within ``2^-14`` of the largest eigenvalue. Six sweeps meet this
-in both builds, and five in the small build (see the known issues).
+in both builds, and five in the small build (see the known issues). With fewer
+sweeps every field is within ``2^-14`` of the largest eigenvalue of a float64
+Jacobi solver of the same schedule at the dwell's sweep count.
 
 Source count and subspace
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1272,9 +1311,10 @@ With ``r <= K`` the spectrum uses the ``r`` signal eigenvectors (signal form).
 With ``r > K`` it uses the ``N - r`` noise eigenvectors (noise form, flag 10).
 
 The cosine and sine of each pointing angle ``alpha_n`` are rounded half up to
-17 fraction bits, which gives ``t_n``. Their products ``cos^2``, ``cos sin`` and
-``sin^2`` are the ``g`` terms of element ``n``, rounded half up to 21 fraction
-bits, and their sums over ``n`` form ``G0``.
+17 fraction bits and saturated to ``+-(2^17 - 1)``, which gives ``t_n``. Their
+products ``cos^2``, ``cos sin`` and ``sin^2`` are the ``g`` terms of element
+``n``, rounded half up to 21 fraction bits, and their sums over ``n`` form
+``G0``.
 
 Each column ``v`` is read from the eigensolver with 24 fraction bits, rounded
 half up from the eigensolver's own words, and folded with the pointing terms
@@ -1315,8 +1355,8 @@ with row ``n`` equal to ``c_n b_n^T`` and row ``K + n`` equal to
 This gives the paper's spectrum wherever the paper's form is defined, and has no
 singularity at ``el = 0``. The model checks the equivalence.
 
-Per grid point, with ``c_n`` and ``s_n`` rounded to 17 fraction bits and ``X``
-the folded columns:
+Per grid point, with ``c_n`` and ``s_n`` rounded to 17 fraction bits and
+saturated to ``+-(2^17 - 1)``, and ``X`` the folded columns:
 
 * ``W = X^T D`` (``K x 2``), ``H = W^T W``;
 * ``G = sum_n (c_n^2 + s_n^2) g_n`` from the same rounded values and the ``g``
@@ -2073,6 +2113,11 @@ in flight and unwritten records. The block has one clock domain, so this is
 the only reset. An AXI4-Lite access may start in the first clock after
 ``rst_ni`` rises.
 
+``rst_ni`` is the ARESETn of ``s_axil`` and ``m_axi``, so the register master
+and the write slave are reset with the block. A slave that kept a write
+response owed from before the reset would otherwise deliver it to a write
+master that no longer expects it.
+
 Write master
 ------------
 
@@ -2086,7 +2131,11 @@ sent before its address is issued, and responses return in address order.
 
 One address is issued at a time. A record is ready when it is written to the
 record buffer, ``CTRL.RING_EN`` is set, the ring check above passes and no
-dump or export of its dwell is still being written. Among the bursts ready
+dump or export of its dwell is still being written. A result is written in the
+``B`` clocks from its strobe, so with the rest met it is ready from ``R + B``,
+with ``R`` the clock of its strobe, and ``m_axi_awvalid`` can rise for it in
+``R + B + 1``. A late, overrun or profile record is written before its strobe,
+is ready from ``R``, and can be addressed from ``R + 1``. Among the bursts ready
 when an address can be issued, a dump burst goes first, then an export burst,
 then a record. The exception is a record that was ready when the last address
 was issued for a dump or export burst: it goes next. So at most one dump or

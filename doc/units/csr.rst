@@ -43,9 +43,12 @@ handshakes of a write occurs, or the address handshake of a read.
    * - write
      - end of ``h + 1``
      - ``h + 2``
-   * - write of ``DESC_PUSH``
+   * - write of ``DESC_PUSH`` with a byte strobe
      - ``push.valid`` in ``h + 2``, answer captured at the end of ``h + 3``
      - ``h + 4``
+   * - write of ``DESC_PUSH`` with no byte strobe
+     - nothing pushed
+     - ``h + 2``
    * - read
      - data sampled in ``h + 1``
      - ``h + 2``

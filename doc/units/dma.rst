@@ -189,9 +189,10 @@ is started when the FIFO, counting the read in flight and the beat leaving in
 that clock, has room, which gives one beat per clock with ``wready`` high and
 stable outputs under backpressure. The response queue holds the source, the
 address and, for a bulk burst, the dwell ID. The dwell ID of a record's
-response is ``head_id``. ``bready`` is high out of reset. A record response
-advances head and frees a slot, and a bulk response goes back to its own
-source. SLVERR and DECERR still retire a record, and on either, whatever the
+response is ``head_id``. ``bready`` is low in reset and in the first clock
+after it, and high from the second clock on, like the register slave's
+readies. A record response advances head and frees a slot, and a bulk
+response goes back to its own source. SLVERR and DECERR still retire a record, and on either, whatever the
 source, ``fg_dma_status`` pulses ``stat.bus_error`` one clock later with the
 response, the burst address and the dwell ID.
 
