@@ -193,7 +193,7 @@ it can fall in the clock of a beat.
      - check every window given so far
    * - ``commit_at``, ``tail_at``
      - line, clocks, offsets [, tail]
-     - ``CFG_COMMIT`` with its address and data handshakes at offsets from the clock of a stimulus line, given as clocks after the stream's launch, or a ``RING_TAIL`` write with both handshakes at one offset. A handshake off its clock fails the test. ``tail_at`` moves neither the reader's tail nor the memory monitor
+     - ``CFG_COMMIT`` with its address and data handshakes at offsets from the clock of a stimulus line, given as clocks after the stream's launch, or a ``RING_TAIL`` write with both handshakes at one offset. A handshake off its clock fails the test, including one delayed while another access holds the bus, because the clocks are counted from the call. ``tail_at`` moves neither the reader's tail nor the memory monitor
    * - ``wr_at``, ``rd_at``
      - line, clocks, offsets, address, data or expected value [, mask], response
      - any register write, or a read, with its handshakes at offsets from the clock of a stimulus line as for ``commit_at``, and its response (and read data under the mask) checked

@@ -43,9 +43,18 @@ module fg_tb_axil
   // BUS OWNERSHIP
   // The check and the set run without a wait between them, so two callers
   // released by the same edge cannot both take the bus.
-  task automatic acquire();
-    while (busy) @(posedge clk_i);
+  task automatic acquire_counted(output int unsigned clocks);
+    clocks = 0;
+    while (busy) begin
+      @(posedge clk_i);
+      clocks++;
+    end
     busy = 1'b1;
+  endtask
+
+  task automatic acquire();
+    int unsigned clocks;
+    acquire_counted(clocks);
   endtask
 
   task automatic release_bus();
@@ -130,7 +139,10 @@ module fg_tb_axil
   // TIMED WRITE
   // Each valid is raised so that the slave first samples it aw_wait + 1 (or
   // w_wait + 1) clocks after the call, and the handshake clocks are returned in
-  // the same count, so a caller can hold a write against another event.
+  // the same count, so a caller can hold a write against another event. The
+  // count includes the clocks spent waiting for the bus. A valid whose clock
+  // passed in that wait is raised at once, and its late handshake is returned
+  // as it came.
   task automatic write_timed(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
                              input int unsigned aw_wait, input int unsigned w_wait,
                              output int unsigned aw_at, output int unsigned w_at,
@@ -138,18 +150,17 @@ module fg_tb_axil
     bit aw_done;
     bit w_done;
     int unsigned clock;
-    acquire();
+    acquire_counted(clock);
     aw_done = 1'b0;
     w_done = 1'b0;
     aw_at = 0;
     w_at = 0;
-    clock = 0;
     while (!(aw_done && w_done) && clock <= TIMEOUT) begin
-      if (!aw_done && clock == aw_wait) begin
+      if (!aw_done && clock >= aw_wait) begin
         awvalid_o <= 1'b1;
         awaddr_o  <= addr;
       end
-      if (!w_done && clock == w_wait) begin
+      if (!w_done && clock >= w_wait) begin
         wvalid_o <= 1'b1;
         wdata_o  <= data;
         wstrb_o  <= 4'hF;
@@ -223,16 +234,16 @@ module fg_tb_axil
 
   // TIMED READ
   // The address valid is raised so that the slave first samples it ar_wait + 1
-  // clocks after the call, and the handshake clock is returned in that count.
+  // clocks after the call, and the handshake clock is returned in that count,
+  // which includes the wait for the bus as in write_timed.
   task automatic read_timed(input logic [AXIL_ADDR_W-1:0] addr, input int unsigned ar_wait,
                             output int unsigned ar_at, output logic [31:0] data,
                             output logic [1:0] resp);
     int unsigned clock;
-    acquire();
+    acquire_counted(clock);
     ar_at = 0;
-    clock = 0;
     while (ar_at == 0 && clock <= ar_wait + TIMEOUT) begin
-      if (clock == ar_wait) begin
+      if (clock >= ar_wait) begin
         arvalid_o <= 1'b1;
         araddr_o  <= addr;
       end
