@@ -9,12 +9,18 @@ try:
 except ImportError:
     from numpy.linalg import eigh
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
+import fg_model  # noqa: E402
+
 CASES = 200
 SEED = 20240611
 MANT_MAX = 2**23 - 1
 FAMILIES = ['psd', 'low_rank', 'clustered', 'near_diag', 'zero']
 WEIGHTS = [50, 50, 46, 46, 8]
 TOP = 3
+SUBSPACE_SWEEPS = range(5, 10)  # manifest sweep counts and the extra sweep on the last case
+EIG_BOUND = 2.0**-14
+GAP_BOUND = 2.0**-8
 
 
 def orthonormal(rng, n):
@@ -59,10 +65,34 @@ def mantissas(rng, r):
     return np.clip(m, -MANT_MAX, MANT_MAX)
 
 
+def columns(vec):
+    return ''.join(' '.join('%.17e' % v for v in vec[:, k]) + '\n' for k in range(vec.shape[1]))
+
+
+def subspace_head(lam, vec):
+    scale = max(lam[0], 1.0)
+    bound = EIG_BOUND * scale
+    held = []
+    sigma = []
+    for r in range(1, len(lam)):
+        width = lam[r - 1] - lam[r]
+        held.append(int(width / scale >= GAP_BOUND))
+        sigma.append(bound / (width - bound) if held[-1] else 0.0)
+    return (' '.join(str(h) for h in held) + '\n' + ' '.join('%.17e' % s for s in sigma) + '\n' +
+            columns(vec))
+
+
+def model_columns(m, sweeps):
+    model = fg_model.eigen(m, 'jacobi', sweeps)
+    return columns(model.vectors[:, np.argsort(-model.values, kind='stable')])
+
+
 def write_set(path, n, seed):
     rng = np.random.default_rng(seed)
     order = np.repeat(np.arange(len(FAMILIES)), WEIGHTS)
     rng.shuffle(order)
+    stem = os.path.splitext(path)[0]
+    subspace = {s: open('%s_s%d_subspace.txt' % (stem, s), 'w') for s in SUBSPACE_SWEEPS}
     with open(path, 'w') as out:
         for case, code in enumerate(order):
             m = mantissas(rng, family_matrix(rng, FAMILIES[code], n))
@@ -78,6 +108,11 @@ def write_set(path, n, seed):
             out.write(' '.join(str(g) for g in gaps) + '\n')
             for r in range(TOP):
                 out.write(' '.join('%.17e' % v for v in vec[:, r]) + '\n')
+            head = '%d\n' % case + subspace_head(lam, vec)
+            for sweeps, handle in subspace.items():
+                handle.write(head + model_columns(m, sweeps))
+    for handle in subspace.values():
+        handle.close()
 
 
 def main():

@@ -17,6 +17,8 @@ module tb_fg_jacobi
   localparam real ORTH_BOUND = 2.0 ** (-16);
   localparam real TRACE_BOUND = 2.0 ** (-18);
   localparam real PROJ_BOUND = 2.0 ** (-12);
+  localparam int NORM_SWEEPS = 30;
+  localparam real NORM_TOLERANCE = 2.0 ** (-80);  // off-diagonal over total sum of squares
 
   // CLOCK AND RESET
   logic clk;
@@ -67,6 +69,16 @@ module tb_fg_jacobi
   int case_index;
   int case_family;
 
+  // subspace references, vectors as [rank][component]
+  int held[N-1];  // gap below rank r+1 wide enough for the check
+  real sigma[N-1];
+  real eigh_vec[N][N];
+  real model_vec[N][N];  // float Jacobi of the model at the run's sweeps
+  real block_proj[N][N];
+  real eigh_proj[N][N];
+  real model_proj[N][N];
+  real diff[N][N];
+
   logic signed [JAC_W-1:0] hw_eig[N];
   logic signed [JAC_W-1:0] held_eig[N];
   real hw_vec[N][N];  // [eigenvalue index][component]
@@ -78,7 +90,13 @@ module tb_fg_jacobi
   real worst_orth_norm;  // largest absolute row sum of V^T V - I, at least its 2-norm
   real worst_trace;
   real worst_proj;
+  real worst_ratio;  // sin(theta) over its bound
+  real worst_backward;  // implied backward error over the largest eigenvalue
   int worst_eig_case;
+  int worst_ratio_case;
+  int worst_ratio_rank;
+  int worst_backward_case;
+  int worst_backward_rank;
   int failures;
 
   // STIMULUS FILE
@@ -103,6 +121,54 @@ module tb_fg_jacobi
       end
     end
     return code;
+  endfunction
+
+  // Returns the block's case index, or -1 for a short block.
+  function automatic int read_subspace(input int fd);
+    int index;
+    int fields;
+    if ($fscanf(fd, "%d", index) != 1) begin
+      return -1;
+    end
+    fields = 0;
+    for (int r = 0; r < N - 1; r++) begin
+      if ($fscanf(fd, "%d", held[r]) == 1) fields++;
+    end
+    for (int r = 0; r < N - 1; r++) begin
+      if ($fscanf(fd, "%f", sigma[r]) == 1) fields++;
+    end
+    for (int k = 0; k < N; k++) begin
+      for (int n = 0; n < N; n++) begin
+        if ($fscanf(fd, "%f", eigh_vec[k][n]) == 1) fields++;
+      end
+    end
+    for (int k = 0; k < N; k++) begin
+      for (int n = 0; n < N; n++) begin
+        if ($fscanf(fd, "%f", model_vec[k][n]) == 1) fields++;
+      end
+    end
+    return fields == 2 * (N - 1) + 2 * N * N ? index : -1;
+  endfunction
+
+  function automatic string subspace_path(input string work, input int sweeps);
+    string stem;
+    stem = CASES.substr(0, CASES.len() - 5);
+    return {work, "/", stem, $sformatf("_s%0d_subspace.txt", sweeps)};
+  endfunction
+
+  // Scans a whole file for one case, for the extra sweep on the last case.
+  function automatic bit find_subspace(input string path, input int index);
+    int fd;
+    int found;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      return 1'b0;
+    end
+    do begin
+      found = read_subspace(fd);
+    end while (found >= 0 && found != index);
+    $fclose(fd);
+    return found == index;
   endfunction
 
   // DWELL
@@ -234,6 +300,86 @@ module tb_fg_jacobi
     return value > 0.0 ? $ln(value) / $ln(2.0) : -99.0;
   endfunction
 
+  // SPECTRAL NORM
+  function automatic real off_diagonal();
+    real sum;
+    sum = 0.0;
+    for (int p = 0; p < N; p++) begin
+      for (int q = p + 1; q < N; q++) begin
+        sum += 2.0 * diff[p][q] * diff[p][q];
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic void rotate_sweep();
+    real theta;
+    real t;
+    real c;
+    real s;
+    real x;
+    real y;
+    for (int p = 0; p < N; p++) begin
+      for (int q = p + 1; q < N; q++) begin
+        if (diff[p][q] != 0.0) begin
+          theta = (diff[q][q] - diff[p][p]) / (2.0 * diff[p][q]);
+          if (magnitude(theta) > 2.0 ** 60) begin
+            t = 0.5 / magnitude(theta);
+          end else begin
+            t = 1.0 / (magnitude(theta) + $sqrt(theta * theta + 1.0));
+          end
+          if (theta < 0.0) t = -t;
+          c = 1.0 / $sqrt(t * t + 1.0);
+          s = t * c;
+          for (int k = 0; k < N; k++) begin
+            x = diff[k][p];
+            y = diff[k][q];
+            diff[k][p] = c * x - s * y;
+            diff[k][q] = s * x + c * y;
+          end
+          for (int k = 0; k < N; k++) begin
+            x = diff[p][k];
+            y = diff[q][k];
+            diff[p][k] = c * x - s * y;
+            diff[q][k] = s * x + c * y;
+          end
+          diff[p][q] = 0.0;
+          diff[q][p] = 0.0;
+        end
+      end
+    end
+  endfunction
+
+  // Largest absolute eigenvalue of the symmetric diff, which is overwritten.
+  // The remaining off-diagonal norm is added to the result, so that a sweep
+  // limit reached before convergence can only make a case fail.
+  function automatic real spectral_norm();
+    real total;
+    real off;
+    real largest;
+    total = 0.0;
+    for (int a = 0; a < N; a++) begin
+      for (int b = 0; b < N; b++) begin
+        total += diff[a][b] * diff[a][b];
+      end
+    end
+    if (total == 0.0) begin
+      return 0.0;
+    end
+
+    off = off_diagonal();
+    for (int sweep = 0; sweep < NORM_SWEEPS && off > NORM_TOLERANCE * total; sweep++) begin
+      rotate_sweep();
+      off = off_diagonal();
+    end
+
+    largest = 0.0;
+    for (int i = 0; i < N; i++) begin
+      if (magnitude(diff[i][i]) > largest) largest = magnitude(diff[i][i]);
+    end
+    return largest + $sqrt(off);
+  endfunction
+
   task automatic check_case(input int sweeps);
     real scale;
     real err;
@@ -244,6 +390,11 @@ module tb_fg_jacobi
     real row_sum;
     real proj_hw;
     real proj_ref;
+    real sin_eigh;
+    real sin_model;
+    real sin_near;
+    real ratio;
+    real backward;
     int  rank;
 
     // descending order, ties to the lower index
@@ -341,6 +492,62 @@ module tb_fg_jacobi
       end
     end
 
+    // leading subspaces against the nearer reference
+    for (int a = 0; a < N; a++) begin
+      for (int b = 0; b < N; b++) begin
+        block_proj[a][b] = 0.0;
+        eigh_proj[a][b]  = 0.0;
+        model_proj[a][b] = 0.0;
+      end
+    end
+    for (int r = 1; r < N; r++) begin
+      for (int a = 0; a < N; a++) begin
+        for (int b = 0; b < N; b++) begin
+          block_proj[a][b] += hw_vec[order[r-1]][a] * hw_vec[order[r-1]][b];
+          eigh_proj[a][b] += eigh_vec[r-1][a] * eigh_vec[r-1][b];
+          model_proj[a][b] += model_vec[r-1][a] * model_vec[r-1][b];
+        end
+      end
+      if (held[r-1] != 0) begin
+        for (int a = 0; a < N; a++) begin
+          for (int b = 0; b < N; b++) begin
+            diff[a][b] = block_proj[a][b] - eigh_proj[a][b];
+          end
+        end
+        sin_eigh = spectral_norm();
+
+        for (int a = 0; a < N; a++) begin
+          for (int b = 0; b < N; b++) begin
+            diff[a][b] = block_proj[a][b] - model_proj[a][b];
+          end
+        end
+        sin_model = spectral_norm();
+
+        sin_near = sin_eigh < sin_model ? sin_eigh : sin_model;
+        ratio = sigma[r-1] > 0.0 ? sin_near / sigma[r-1] : 1.0e300;  // no bound fails
+        backward = sin_near * (ref_eig[r-1] - ref_eig[r]) / (1.0 + sin_near) / scale;
+        if ($test$plusargs("verbose")) begin
+          $display("case %0d rank %0d: sin %g to the reference, %g to the model, bound %g",
+                   case_index, r, sin_eigh, sin_model, sigma[r-1]);
+        end
+        if (ratio > worst_ratio) begin
+          worst_ratio = ratio;
+          worst_ratio_case = case_index;
+          worst_ratio_rank = r;
+        end
+        if (backward > worst_backward) begin
+          worst_backward = backward;
+          worst_backward_case = case_index;
+          worst_backward_rank = r;
+        end
+        if (ratio > 1.0) begin
+          $display("case %0d (family %0d, %0d sweeps): rank-%0d subspace at sin %g, bound %g",
+                   case_index, case_family, sweeps, r, sin_near, sigma[r-1]);
+          failures++;
+        end
+      end
+    end
+
     // an all-zero matrix must come out exactly
     if (case_family == ZERO_FAMILY) begin
       for (int i = 0; i < N; i++) begin
@@ -361,6 +568,7 @@ module tb_fg_jacobi
     string work;
     string path;
     int fd;
+    int subspace_fd;
     int count;
     int sweeps;
     int clocks;
@@ -387,7 +595,13 @@ module tb_fg_jacobi
     worst_orth_norm = 0.0;
     worst_trace = 0.0;
     worst_proj = 0.0;
+    worst_ratio = 0.0;
+    worst_backward = 0.0;
     worst_eig_case = -1;
+    worst_ratio_case = -1;
+    worst_ratio_rank = 0;
+    worst_backward_case = -1;
+    worst_backward_rank = 0;
     failures = 0;
     first_clocks = 0;
     done_cases = 0;
@@ -403,6 +617,13 @@ module tb_fg_jacobi
       $display("TEST FAILED");
       $finish;
     end
+    path = subspace_path(work, sweeps);
+    subspace_fd = $fopen(path, "r");
+    if (subspace_fd == 0) begin
+      $display("cannot open %s", path);
+      $display("TEST FAILED");
+      $finish;
+    end
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -411,6 +632,11 @@ module tb_fg_jacobi
     while (done_cases < count && read_case(
         fd
     ) > 0) begin
+      if (read_subspace(subspace_fd) != case_index) begin
+        $display("case %0d: subspace data missing or short", case_index);
+        failures++;
+        break;
+      end
       // resets in the load window, in a sweep and in the result hold
       if (done_cases == 0 && $test$plusargs("reset_test")) begin
         interrupted_dwell(ENTRIES / 2);
@@ -428,8 +654,14 @@ module tb_fg_jacobi
       done_cases++;
     end
     $fclose(fd);
+    $fclose(subspace_fd);
 
     // One more sweep on the last case gives the clocks of a step.
+    path = subspace_path(work, sweeps + 1);
+    if (!find_subspace(path, case_index)) begin
+      $display("case %0d: no subspace data in %s", case_index, path);
+      failures++;
+    end
     run_dwell(SWEEP_W'(sweeps + 1), 1'b0, extra_clocks);
     check_case(sweeps + 1);
     step_clocks = (extra_clocks - first_clocks) / (N - 1);
@@ -465,6 +697,10 @@ module tb_fg_jacobi
     $display("worst trace error: %g of the largest eigenvalue (2^%0.1f)", worst_trace, log2_of(
              worst_trace));
     $display("worst projector error: %g (2^%0.1f)", worst_proj, log2_of(worst_proj));
+    $display("worst subspace sin(theta) over its bound: %g (2^%0.1f), case %0d, r = %0d",
+             worst_ratio, log2_of(worst_ratio), worst_ratio_case, worst_ratio_rank);
+    $display("worst implied backward error: %g of the largest (2^%0.1f), case %0d, r = %0d",
+             worst_backward, log2_of(worst_backward), worst_backward_case, worst_backward_rank);
     if (done_cases == 0 || done_cases < count) begin
       $display("only %0d of %0d cases read", done_cases, count);
       failures++;
