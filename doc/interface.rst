@@ -1496,6 +1496,59 @@ present design.
      - 132, 1
      - 132, 1
 
+Subspace bound
+~~~~~~~~~~~~~~
+
+The spectrum bound holds for the model's own folded columns. The block's
+columns come from its own fixed-point eigensolver, which rounds differently
+and, at the sweep counts that meet the eigenvalue bound, has not always
+converged the eigenvectors. Spectrum codes (see "Search") and the pencil of
+"Polarization state" are therefore held to reference subspaces with the
+following allowance, which is one rule for both.
+
+* A reference is the model's subspace of dimension ``r``, folded as above,
+  either from ``scipy.linalg.eigh`` of ``m`` or from a float64 Jacobi solver
+  of the block's schedule at the dwell's sweep count. At six sweeps or more a
+  value passes when it lies within its bound of either reference. Below six
+  sweeps the Jacobi solver's subspace is the only reference.
+* Let ``b`` be the eigenvalue bound (``2^-14`` of the largest eigenvalue
+  field, plus one LSB of the field) and ``w = lambda_r - lambda_(r+1)`` the
+  gap at ``r`` between a reference's sorted eigenvalue fields, the smaller of
+  the two references' gaps where both apply. The eigensolver's backward error
+  is held to ``b`` as well, so by the sin-theta theorem of Davis and Kahan the
+  block's subspace lies within an angle ``theta`` of a reference's with
+  ``sin theta <= omega = b / (w - b)``.
+* Every folded value may also differ by up to ``2^-22``, for the eigenvector
+  read and the columns' departure from orthonormal. Every term ``W_jk`` of
+  ``W`` is then off by up to ``x = 2^-22 |z|_1``, which adds
+  ``sum_j (x (|W_ji| + |W_jk|) + x^2)`` to ``d_ik``.
+* The turn is bounded in the frame of the eigenvectors ``e_0`` and ``e_1`` of
+  ``A``, in which ``A`` is diagonal. ``A = D^T Pn D`` in both forms, so with
+  ``n_k = |Pn D e_k| = sqrt(e_k^T A e_k)`` and
+  ``p_k = sqrt(e_k^T G0 e_k - n_k^2)`` the entry ``kl`` of ``A`` in that frame
+  moves by at most ``u_kl = omega^2 (p_k p_l + n_k n_l) + omega (p_k n_l + n_k p_l)``.
+  At a valley ``n_k`` is small in one direction, so the change there is of
+  second order in ``omega``. The ``d_ij`` are moved into the same frame through
+  the absolute values of the rotation, ``u_kl`` is added to them, and ``T`` is
+  formed there, because ``det A`` does not depend on the frame. ``t`` also
+  gains ``u_00 + u_11 + u_01``.
+* Where ``w`` is below ``2^-8`` of the largest eigenvalue the subspace is not
+  held. This includes every case in which eigenvalues on both sides of ``r``
+  lie within twice the bound, where any subspace spanned within that cluster is
+  as good as the reference. There the spectrum codes, the positions that rest
+  on them, ``mu1``, ``mu2`` and the tilt are not held. At ``w = 2^-8`` of the
+  largest eigenvalue ``omega`` is about ``2^-6``.
+
+The Jacobi unit's testbench checks the allowance for every ``r`` whose gap is
+held, on its 200 random covariances per build (``make test``, tests
+``jacobi_large_6`` and ``jacobi_small_5``). Against the nearer reference the
+largest backward error it implies is ``2^-15.6`` of the largest eigenvalue
+at six sweeps in the large build and ``2^-17.6`` at five in the small one,
+both from covariances with clustered eigenvalues. Against
+``scipy.linalg.eigh`` alone the large build misses the bound at six sweeps,
+because six sweeps do not converge the eigenvectors of a cluster (see the
+Jacobi unit note).
+
 Search
 ~~~~~~
 
@@ -1683,16 +1736,13 @@ fine step of the float64 model's estimate, the source count equal, and the
 spectrum codes within the spectrum bound.
 
 The block is held to the model within the model's bounds: the eigenvalue bound
-for ``q`` and ``q_c``, and for codes the spectrum bound, widened for folded
-columns that differ by up to ``2^-22`` in each value, because the block's
-columns come from its own fixed-point eigensolver. A count is open when moving every eigenvalue field by the
-bound changes ``q`` or ``q_c``, and two columns on either side of ``r`` may swap
-when their eigenvalues are within twice the bound. Each such count and order
-gives a subspace of its own, with its own code range at every point. Rather
-than list the outcomes that these ranges allow, we test conditions on the
-block's own record, whose cost grows with the grid points and the sources. The
-record passes when the following hold for one subspace whose dimension equals
-its ``r``.
+for ``q`` and ``q_c``, and for codes the spectrum bound with the allowance of
+"Subspace bound". A count is open when moving every eigenvalue field by the
+bound changes ``q`` or ``q_c``. Each such count gives a subspace of its own,
+with its own code range at every point. Rather than list the outcomes that
+these ranges allow, we test conditions on the block's own record, whose cost
+grows with the grid points and the sources. The record passes when the
+following hold for one subspace whose dimension equals its ``r``.
 
 * Every reported source lies on a point of a window that the plan can place,
   its code lies in that point's own range, and it can be a valley of that
@@ -1712,9 +1762,8 @@ its ``r``.
 * A zero, dead or det G low record has ``M = 0`` and ``r = 0``, and a track
   dwell with ``C = 0`` has ``M = 0``.
 * Every reported source meets the bounds of "Polarization state" at its own
-  point, with the reference of either the converged subspace or that of a
-  float64 Jacobi solver at the dwell's sweep count, and the fields of the
-  sources beyond ``M`` are zero.
+  point, with the references and the allowance of "Subspace bound", and the
+  fields of the sources beyond ``M`` are zero.
 
 The plan can place a fine window on any coarse point that can be a valley and
 that fewer than ``M_MAX`` certain coarse valleys lie certainly below, or with
@@ -1742,13 +1791,18 @@ the entry's set (or of its middle windows) places. A re-centre window
 certainly runs when its fine window is the only one that its entry can place
 and the ranges leave its trigger and ``E`` no choice.
 
-Below six sweeps the block is held to the model's Jacobi solver at the
-dwell's sweep count instead of its own eigensolver. Its subspaces give the
-code ranges, the positions are held to them, and the codes themselves are not
-held (a reported source is taken at the low end of its point's range wherever
-a condition compares its code). Below the fewest sweeps at which that solver
-meets the eigenvalue bound, only the elevation mark and the polarization rules
-that need no reference are held.
+Below six sweeps the Jacobi solver's subspaces alone give the code ranges, the
+positions are held to them, and the codes themselves are not held (a reported
+source is taken at the low end of its point's range wherever a condition
+compares its code). Below the fewest sweeps at which that solver meets the
+eigenvalue bound, only the elevation mark and the polarization rules that
+need no reference are held.
+
+Where "Subspace bound" does not hold the subspace, no code range applies, and
+only the conditions that need none are held: the count and its limit, the
+depth threshold in automatic mode, the order and the separation of the
+sources, the zero fields beyond ``M``, the elevation mark, and the marks that
+the ``mu`` codes force.
 
 The conditions are necessary, not sufficient, and each is tested on its own.
 The wrong records that they can pass are listed in the reference model's note
@@ -1895,15 +1949,16 @@ Accuracy
 ^^^^^^^^
 
 The block is held to a float64 evaluation of the rules above at the block's
-reported point, with the model's own folded columns, exact ``c_n`` and
-``s_n`` (so that ``G = G0`` in the signal form) and ``G0`` from the ``g``
-terms, which gives ``mu1_ref``, ``mu2_ref``, the spread
+reported point, with the folded columns of a reference of "Subspace bound",
+exact ``c_n`` and ``s_n`` (so that ``G = G0`` in the signal form) and ``G0``
+from the ``g`` terms, which gives ``mu1_ref``, ``mu2_ref``, the spread
 ``s_ref = mu2_ref - mu1_ref`` and ``tau_ref``. With ``d_ij`` and ``t`` the
-terms of the spectrum bound at the point, widened for folded columns that
-differ by up to half an LSB as for the codes, let
+terms of the spectrum bound at the point, with every folded value off by up to
+``2^-22`` as for the codes, and ``u_kl`` the turn of "Subspace bound" in the
+frame of ``A``, let
 
 * ``E_ij = d_ij + 2^-20 t``;
-* ``e = sqrt(E00^2 + E11^2 + 2 E01^2) / lambda_min(G0) + 2^-60``;
+* ``e = (sqrt(E00^2 + E11^2 + 2 E01^2) + sqrt(u00^2 + u11^2 + 2 u01^2)) / lambda_min(G0) + 2^-60``;
 * ``kappa = sqrt(lambda_max(G0) / lambda_min(G0)) / sin el``.
 
 Then:
@@ -1919,8 +1974,11 @@ Then:
 The ratio mark is open when some ``mu1`` and ``mu2`` within ``e`` of their
 references satisfy its rule and others do not, and the spread mark is open
 when ``|s_ref - F_pol| <= 2 e``. The model accepts either value of an open
-mark. The elevation mark is exact. Where the model's count or subspace is open,
-each of its outcomes gives its own pencil.
+mark. The elevation mark is exact. Where the model's count is open, each count
+gives its own pencil. A source passes with either reference of "Subspace
+bound", and where that section does not hold the subspace, ``mu1``, ``mu2``,
+the tilt and the ratio and spread marks are held only to each other, as the
+codes force the marks.
 
 Latency
 -------

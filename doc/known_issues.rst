@@ -211,19 +211,34 @@ Weaknesses
   elevation at its 0.1-degree step, and a 41-point window can hold two valleys
   of one emitter up to 39 steps apart. Such an emitter can still be reported
   twice at reset.
-* A source's polarization state is checked against the model's pencil at the
-  block's reported point. Where the model's subspace boundary is open, it
-  accepts the block's columns only as the one or the other side of the
-  boundary, not as a mixture of the boundary columns, which the block's
-  eigensolver can give when the boundary eigenvalues are close. The
-  noise-form polarization tests therefore use dwells with a clear boundary.
+* Spectrum codes, positions, ``mu`` values and tilts are not held where the
+  gap at ``r`` is below ``2^-8`` of the largest eigenvalue (the
+  specification's "Subspace bound"). Only the count, the order, the
+  separation, the depth threshold and the marks that the codes force are
+  checked there. In ``long_large_latency`` that is 59 of the 200 results by
+  the model's own eigenvalues, and in the paper scenario 11 of 100. A wrong
+  position in such a result is caught only by a test that holds its sources
+  to the float64 model or to the truth on its own.
+* The subspace allowance takes the eigenvalue bound ``2^-14`` as a bound of
+  the eigensolver's backward error. The Jacobi unit's testbench checks it on
+  its 200 random covariances per build at the sweep counts of the manifest
+  (six and eight large, five to eight small), not for every covariance. No
+  target runs it below six sweeps (large) or five (small). A run of the same
+  testbench outside the make targets found the backward error above the
+  bound there on covariances with clustered eigenvalues, so the positions and
+  pencils held to the Jacobi solver's subspace below those counts are held
+  with an allowance that the eigensolver can exceed.
+* The allowance grows as the gap at ``r`` shrinks, to a turn of about
+  ``2^-6`` at the ``2^-8`` limit. Near that limit a valley's code range spans
+  several fine steps of points that can be valleys, so the conditions place a
+  source only loosely, and a dropped valley is often not certain.
 * The model's bound ``e`` on the pencil eigenvalues comes mostly from the
-  widening for the block's own columns (``COLUMN_ERROR``). Where the spread of
-  a source lies within ``2e`` of the spread floor ``F_pol`` its spread mark is
-  open, and the tests of circular and strongly elliptical emitters hold the
-  mark only through its agreement with the block's ``mu`` codes. The figures
-  of ``e`` against ``F_pol`` were not measured again after the fold was
-  widened.
+  subspace allowance and the widening for the block's own columns
+  (``COLUMN_ERROR``). Where the spread of a source lies within ``2e`` of the
+  spread floor ``F_pol`` its spread mark is open, and the tests of circular
+  and strongly elliptical emitters hold the mark only through its agreement
+  with the block's ``mu`` codes. The figures of ``e`` against ``F_pol`` were
+  not measured again after the fold was widened.
 * The guard of ``2^-19`` keeps ``G - H`` positive semidefinite only for
   pointing angles with ``lambda_min(G0)`` of at least 3.42 (large build) and
   1.29 (small build), once the measured departure of the Jacobi unit's
@@ -232,12 +247,10 @@ Weaknesses
   build, not bounded. Pointing angles below these limits, or a covariance
   whose columns depart further, can give a signal-form spectrum of 0 at a deep
   valley.
-* The widening of the folded columns for the block's own eigensolver
-  (``COLUMN_ERROR``, ``2^-22``) rests on the top-level tests that ran with it,
-  not on a derivation. With the 25-bit fold half an LSB (``2^-25``) left one
-  ``mu2`` code of ``top_polar_noise_large`` a code outside its range, and
-  ``2^-23`` also did, so the difference between the block's fixed-point
-  eigensolver and the model's float64 solvers sets it.
+* The widening of every folded value for the block's own eigensolver
+  (``COLUMN_ERROR``, ``2^-22``, beside the subspace turn) rests on the
+  measured departure of the Jacobi unit's columns from orthonormal and on the
+  top-level tests that ran with it, not on a derivation.
 * A nonzero ``P`` below ``2^-159`` takes the smallest nonzero spectrum code
   (the specification, "Spectrum"), where the spectrum bound does not hold. Only
   a noise-form point whose ``W`` all lie within a few LSB of zero gets there.
@@ -262,10 +275,6 @@ Weaknesses
   covered by a hold, and reaches the record buffer well before the record
   can be issued only because of the stage B duration. An assertion checks
   that no note reaches an issued record.
-* The widening of the spectrum bound for the block's folded columns (half
-  an LSB per folded value) is the smallest that covered the cases seen, not a
-  derived bound. The block's eigensolver moved a deep valley's code by up to
-  2^-8 relative at 45 dB.
 * The merge separation is measured in azimuth and elevation angle, not on the
   sphere. Near the zenith a fixed azimuth separation spans a smaller true
   angle, so two close valleys of one emitter there can both be reported.

@@ -200,7 +200,7 @@ Bounds
        further point of the source's cluster
    * - spectrum code of a source
      - the code range of the 3x3 fine neighbourhood of its estimate, for both
-       eigensolvers
+       eigensolvers, with the specification's subspace allowance
    * - polarization of a source
      - the specification's polarization bounds at the point the block reported
 
@@ -214,32 +214,31 @@ LSB, ``2^-17``) on the terms ``A_ij = z^T S_ij z`` of ``A`` (``G - H`` or
 their errors (``spectrum_absolute``). The constants are the specification's:
 a relative ``2^-16`` and floors of ``2^-32`` and ``2^-33``.
 
-That bound holds for the block's own folded columns, which come from its own
-eigensolver and differ from the model's where the fold's rounding falls
-differently. ``code_ranges`` therefore adds the effect of every folded value
-off by ``COLUMN_ERROR`` (``2^-22``, the larger of half an LSB of the fold and
-``2^-22``) to the errors of the terms of ``A``, in the same form as ``T``. The constant is our choice. With the 18-bit
-fold of earlier releases the columns differed by about an LSB, which moved
-``P`` at a deep valley by up to ``2^-8`` of its value
-(``top_merge_separation`` at 45 dB), and half an LSB was the smallest of the
-values tried that covered both cases seen. With the 23-bit fold the LSB is as
-fine as the eigenvector read itself, so the difference between the two
-eigensolvers is a larger share of it. Half an LSB covered the block's codes in
-the top-level tests run with the 23-bit fold (``top_large_target``,
-``top_six_circular_strong_large``, the SNR sweeps, the reset-threshold tests
-and the polarization tests of tilts, zenith, marks and ellipses of both
-builds). With the 25-bit fold it covered ``top_paper``, ``top_large_target``,
-the reset-threshold tests, ``top_merge_separation``, both floor sweeps, the
-SNR sweeps, the circular-emitter tests and every polarization test of both
-builds except ``top_polar_noise_large``, where one ``mu2`` code lay a code
-outside. That test passes with ``2^-22`` and fails with ``2^-23``, so at the
-25-bit fold the difference between the block's fixed-point eigensolver and
-the model's float64 solvers, not the fold's rounding, sets the widening. The
-Jacobi testbench puts the block's departure of ``V^T V`` from the identity at
-about ``2^-23`` per element. We take ``2^-22``. It rests on those cases, not on
-a derivation. ``code_ranges`` turns the interval into
-codes. The code truncates, so the range runs from the code of the lowest value
-to the code of the highest.
+That bound holds for the model's own folded columns. The block's columns come
+from its own eigensolver, so ``code_ranges`` adds the specification's subspace
+allowance ("Subspace bound"). Every folded value may be off by
+``COLUMN_ERROR`` (``2^-22``), which enters the errors of the terms of ``A`` in
+the same form as ``T``, and the subspace may be turned by an angle whose sine
+is at most ``omega = b / (w - b)`` (``subspace_turn``, with ``b`` the
+eigenvalue bound and ``w`` the gap at ``r``). ``turned_terms`` bounds the
+turn in the frame of ``A``'s own eigenvectors, where a valley's change is of
+second order, and ``spectrum_absolute`` forms ``T`` in that frame.
+``reference_turn`` takes the larger ``omega`` of the converged and the Jacobi
+solver's eigenvalues, and gives ``None`` where either gap is below ``2^-8`` of
+the largest eigenvalue, where the subspace is not held.
+
+``COLUMN_ERROR`` rests on measurement, not on a derivation. With the 25-bit
+fold half an LSB (``2^-25``) left one ``mu2`` code of
+``top_polar_noise_large`` a code outside its range before the turn was
+bounded, and the Jacobi testbench puts the block's departure of ``V^T V``
+from the identity at about ``2^-23`` per element. The turn is derived from the
+eigenvalue bound. The self-test ``test_turned_subspace_stays_in_its_range``
+turns the model's own subspace by ``2^-12``, ``2^-8`` and ``2^-6`` radians in
+both forms and finds every ``P`` and pencil eigenvalue of the turned subspace
+inside the allowance, and some ``P`` outside the range without it.
+
+``code_ranges`` turns the interval into codes. The code truncates, so the
+range runs from the code of the lowest value to the code of the highest.
 
 Sources are matched by their angles, not by their order, because two sources
 of almost equal depth may come out in either order.
@@ -252,7 +251,8 @@ float64: ``Q`` from the same quadratic forms as the spectrum bound (the
 spectrum's ``A`` with exact ``c_n`` and ``s_n``), ``G0`` from the ``g`` terms,
 the eigenvalues of the whitened pencil less the column-scale offset, the tilt
 of the null vector through ``Xi^-1``, and the bound ``e``. The terms ``d_ij``
-and ``t`` come from ``spectrum_terms`` with ``COLUMN_ERROR``, as for the codes.
+and ``t`` come from ``spectrum_terms`` with ``COLUMN_ERROR``, as for the codes,
+and the turn's ``u_kl`` from ``turned_terms``.
 ``polar_refs`` turns this into a ``PolarRef`` per point:
 
 * the model's own marks, and the marks that are open (the ratio mark when the
@@ -308,16 +308,19 @@ fields are judged here. Header, flags, eigenvalues, latency and dump stay with
 the testbench's checker.
 
 The subspaces are those of ``subspace_variants``: every count that the
-eigenvalue bound leaves open and every column order at ``r`` whose eigenvalues
-are within twice the bound. Unlike the model's lister, a count that changes
-the spectrum form is kept, and an automatic count that may leave ``r = 0`` is
-searched as well. The record passes when, for one subspace with the record's
-``r``, every condition of the specification's "Merge" section holds. As
-built:
+eigenvalue bound leaves open, each with the turn of its two references
+(``reference_turn``). Unlike the model's lister, a count that changes the
+spectrum form is kept, and an automatic count that may leave ``r = 0`` is
+searched as well. A swap of the columns at ``r`` needs a gap within twice the
+bound, where the subspace is not held, so the lister's swapped orders add
+nothing and are dropped. The record passes when, for one subspace with the
+record's ``r``, every condition of the specification's "Merge" section holds.
+Where the subspace is not held only the conditions that need no code range are
+judged, as the specification's "Search" section lists them. As built:
 
 * Code ranges come from ``code_ranges`` over the model's eigensolver and its
-  Jacobi solver at the dwell's sweep count, once per lattice point (the
-  ``Ranges`` cache). The coarse grid and all fine windows are evaluated in
+  Jacobi solver at the dwell's sweep count, with the subspace's turn, once per
+  lattice point (the ``Ranges`` cache). The coarse grid and all fine windows are evaluated in
   one call each. A re-centre window is evaluated only where it certainly
   runs, and otherwise only at the points that a reported source needs.
 * The coarse grid gives the possible entries, every point that can be a valley
@@ -350,11 +353,10 @@ built:
   ``DEPTH_THRESH``, or by ``4 M_MAX`` disjoint certain sets whose high ends are
   below its low end.
 * Polarization is judged by ``polar_refs`` and ``polar_problems`` at each
-  reported point, with the reference of the subspace united with that of the
-  model's Jacobi solver at the dwell's sweep count (``unite``). The block's
-  columns come from its own Jacobi schedule, and at six sweeps their pencil
-  can lie outside the converged subspace's bound (``long_large_latency``,
-  sequence 27, ``mu2`` codes inside the Jacobi solver's ranges only).
+  reported point, with the subspace's turn, and with the reference of the
+  converged subspace united with that of the model's Jacobi solver at the
+  dwell's sweep count (``unite``), as the specification's "Subspace bound"
+  allows either.
 
 Below six sweeps the whole result follows the Jacobi solver at the dwell's
 sweep count, as the testbench's expected records do. Its subspaces alone set
@@ -394,6 +396,15 @@ The conditions are necessary, not sufficient. These wrong records can pass:
   solver's ranges, in the right order. Below four sweeps in the small build
   and five in the large one, any tilt, ratio and spread mark and ``mu``
   codes that agree with each other.
+* Where the gap at ``r`` is below ``2^-8`` of the largest eigenvalue, any
+  source at any point with any code, in the right order and separation, and
+  any tilt, ratio and spread mark and ``mu`` codes that agree with each other.
+  In ``long_large_latency`` this is 59 of the 200 results by the model's own
+  eigenvalues. Their positions are held only where a test holds them to the
+  float64 model or the truth on its own.
+* Within the allowance, a code or a pencil eigenvalue of a subspace turned by
+  up to ``omega``. At a small gap ``omega`` reaches ``2^-6``, and a valley's
+  code range then spans several fine steps of points that can be valleys.
 * A track record whose windows follow a wrong seed record of the block, since
   the seeds are taken from the block's own record of the seed dwell.
 * Any header, flag, eigenvalue or timing field. The noise-form flag is not

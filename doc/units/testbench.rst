@@ -410,18 +410,27 @@ Some expectations need care:
 * Where the model finds a count or a reported valley close to its threshold,
   the generator prints the decision, and the check after the run accepts
   either side.
-* Below six sweeps the specification does not bound the eigenvalue error, so
-  such a result comes from the model run with its Jacobi solver at the dwell's
-  own sweep count: eigenvalues under the same tolerance, and the context of
-  the check after the run from the same solver. The specification bounds no
-  spectrum code there, so the codes of such a result are not held. Its
-  polarization is held to the pencil of the same Jacobi subspace, and below
-  four sweeps (small build) or five (large) only to the elevation mark, the
-  zero fields and the marks that its own codes force.
+* Below six sweeps the specification holds the eigenvalues to a float64
+  Jacobi solver of the block's schedule at the dwell's sweep count, so such a
+  result comes from the model run with that solver: eigenvalues under the
+  same tolerance, and the context of the check after the run from the same
+  solver. The specification bounds no spectrum code there, so the codes of
+  such a result are not held. Its polarization is held to the pencil of the
+  same Jacobi subspace with the subspace allowance, and below four sweeps
+  (small build) or five (large) only to the elevation mark, the zero fields
+  and the marks that its own codes force.
+* The check after the run prints how many results it checked and how many of
+  them had a gap at ``r`` below ``2^-8`` of the largest eigenvalue, where the
+  specification holds no code, position, ``mu`` or tilt.
 * The emitter scenes of ``gen_emitters.py`` hold every source to the float64
   model's estimate (the accuracy run's float64 model), with the code range of
-  the specification's spectrum around that point, besides the check after
-  the run, where the block keeps near the model's own record (above).
+  the specification's spectrum around that point and its subspace allowance,
+  or any code where it does not hold the subspace, besides the check after
+  the run, where the block keeps near the model's own record (above). The
+  coupling and floor scenes hold codes the same way.
+* The polarization claims against the emitters' own tilts take the subspace
+  allowance into the model's tilt arc, and make no claim where the
+  specification does not hold the subspace.
   ``top_five_circular_large`` counts valleys of
   the float64 model closer than one degree to a deeper one as the same
   emitter, and expects one source per emitter. In ``top_skewed_valley`` the dwell without a

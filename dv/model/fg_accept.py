@@ -16,24 +16,28 @@ class Context:
     grid: fm.Grid
     desc: fm.Descriptor
     thresh: fm.Thresh
-    variants: list  # (ranked, sub, jsub) for every open count and column order
+    variants: list  # (ranked, sub, jsub, turn) for every open count, turn None where not held
     sweeps_ok: bool
     polar_held: bool = True  # False below the fewest sweeps of the Jacobi schedule
 
 
 # SUBSPACE VARIANTS
 def subspace_variants(build, desc, thresh, a, jac, no_source):
-    """The subspaces of fm.subspace_variants. A count that changes the spectrum form is kept
-    as a variant of its own, and so is an automatic count that may leave r = 0."""
+    """The subspaces of every count that the eigenvalue bound leaves open, each with the sine
+    of the angle by which the block's subspace may be turned off the references, or None
+    where the gap at r is within twice the bound. A count that changes the spectrum form is
+    kept as a variant of its own, and so is an automatic count that may leave r = 0. A swap of
+    the columns at r needs a gap within twice the bound, where nothing is held, so the swapped
+    orders of fm.subspace_variants add nothing and are dropped."""
     if no_source:
-        return [(a.ranked, a.sub, jac.sub)]
+        return [(a.ranked, a.sub, jac.sub, 0.0)]
     try:
         if a.ranked.dim > 0:
-            return fm.subspace_variants(build, desc, thresh, a, jac)
+            return with_turns(fm.subspace_variants(build, desc, thresh, a, jac), jac)
     except fm.Uncallable:
         pass
     ranked = a.ranked
-    tolerance = math.ldexp(max(abs(v) for v in ranked.eig_sorted), -14) + 1
+    tolerance = fm.eig_tolerance(ranked.eig_sorted)
     q_all = fm.count_above(ranked.eig_sorted, build.noise_count, thresh.auto_thresh,
                            thresh.noise_floor, tolerance)
     count_all = q_all
@@ -44,23 +48,25 @@ def subspace_variants(build, desc, thresh, a, jac, no_source):
              for c in range(count_all[1], count_all[2] + 1)}
     variants = []
     for sources_max, dim in sorted(sizes):
-        swaps = [False]
-        if 0 < dim < build.n and \
-                ranked.eig_sorted[dim - 1] - ranked.eig_sorted[dim] <= 2 * tolerance:
-            swaps.append(True)
-        for swap in swaps:
-            pair = []
-            for stage in (a, jac):
-                order = list(stage.ranked.order)
-                if swap:
-                    order[dim - 1], order[dim] = order[dim], order[dim - 1]
-                variant = dataclasses.replace(stage.ranked, order=order,
-                                              sources_max=sources_max, dim=dim,
-                                              noise_form=dim > build.k)
-                pair.append((variant, fm.fold(build, stage.eig, variant,
-                                              stage.sub.alpha_units.tolist())))
-            variants.append((pair[0][0], pair[0][1], pair[1][1]))
-    return variants
+        pair = []
+        for stage in (a, jac):
+            variant = dataclasses.replace(stage.ranked, sources_max=sources_max, dim=dim,
+                                          noise_form=dim > build.k)
+            pair.append((variant, fm.fold(build, stage.eig, variant,
+                                          stage.sub.alpha_units.tolist())))
+        variants.append((pair[0][0], pair[0][1], pair[1][1]))
+    return with_turns(variants, jac)
+
+
+def with_turns(variants, jac):
+    """One variant per count, with the larger turn of the two references."""
+    found = {}
+    for ranked, sub, jsub in variants:
+        key = (ranked.sources_max, ranked.dim)
+        if key in found:
+            continue
+        found[key] = (ranked, sub, jsub, fm.reference_turn(ranked, jac))
+    return list(found.values())
 
 
 def result_context(build, dwell, cfg, a, jac):
@@ -81,10 +87,11 @@ def result_context(build, dwell, cfg, a, jac):
 class Ranges:
     """Code range of every lattice point, evaluated once per point."""
 
-    def __init__(self, build, subs, rho):
+    def __init__(self, build, subs, rho, turn=0.0):
         self.build = build
         self.subs = subs
         self.rho = rho
+        self.turn = turn
         self.known = {}
 
     def __call__(self, az, el):
@@ -95,7 +102,7 @@ class Ranges:
         if missing:
             points = np.array(missing, dtype=np.int64)
             low, high = fm.code_ranges(self.build, self.subs, self.rho, points // 65536,
-                                       points % 65536)
+                                       points % 65536, turn=self.turn)
             self.known.update(zip(missing, zip(low.tolist(), high.tolist())))
         pairs = np.array([self.known[key] for key in keys], dtype=np.int64).reshape(
             az.shape + (2,))
@@ -378,7 +385,8 @@ def near_any(source, points, separation):
 
 
 def source_problems(build, ctx, ranked, ranges, record, seeds):
-    """Problems of the counts and sources of a record against one subspace variant."""
+    """Problems of the counts and sources of a record against one subspace variant. Without
+    ranges the subspace is not held, and only the rules that need no reference apply."""
     grid = ctx.grid
     thresh = ctx.thresh
     step = grid.fine_step
@@ -408,6 +416,9 @@ def source_problems(build, ctx, ranked, ranges, record, seeds):
             if (sources[m].az, sources[m].el) == (sources[n].az, sources[n].el) or \
                     fm.within_separation(sources[m], sources[n], separation):
                 problems.append('sources %d and %d within the separation' % (n, m))
+
+    if ranges is None:
+        return problems
 
     # PLACEMENT
     plan = plan_windows(build, grid, ranges, seeds)
@@ -447,10 +458,11 @@ def source_problems(build, ctx, ranked, ranges, record, seeds):
     return problems
 
 
-def polar_problems(build, ctx, ranked, sub, jsub, record):
+def polar_problems(build, ctx, ranked, sub, jsub, record, turn):
     """Polarization fields of the reported sources at their own points, zero beyond M. The
     block's columns come from its own Jacobi schedule, so at each point the reference of the
-    converged subspace and that of the model's Jacobi solver are united."""
+    converged subspace and that of the model's Jacobi solver are united. With turn None the
+    subspace is not held, and only the rules that need no reference apply."""
     count = min(record['sources'], build.m_max)
     words = record.get('polar', [])
     problems = ['source %d polarization 0x%016x beyond M' % (m, word)
@@ -462,12 +474,13 @@ def polar_problems(build, ctx, ranked, sub, jsub, record):
     if not count:
         return problems
     points = list(zip(record['az'][:count], record['el'][:count]))
-    refs = fm.polar_refs(build, sub, ranked.dim, ctx.desc.rho, ctx.thresh, points)
+    refs = fm.polar_refs(build, sub, ranked.dim, ctx.desc.rho, ctx.thresh, points, turn or 0.0)
     if jsub is not sub:
-        jacobi = fm.polar_refs(build, jsub, ranked.dim, ctx.desc.rho, ctx.thresh, points)
+        jacobi = fm.polar_refs(build, jsub, ranked.dim, ctx.desc.rho, ctx.thresh, points,
+                               turn or 0.0)
         refs = [fm.unite(first, second) for first, second in zip(refs, jacobi)]
     for m, ref in enumerate(refs):
-        if not ctx.polar_held:
+        if not ctx.polar_held or turn is None:
             ref.open = fm.MARKS_ALL & ~(1 << fm.MARK_ELEVATION)
             ref.tilt_low, ref.tilt_high = 0, fm.TILT_UNITS - 1
             ref.mu1_low = ref.mu2_low = 0
@@ -489,16 +502,16 @@ def check_result(ctx, record, seeds):
         return ['M %d above M_MAX' % record['sources']]
     seeds = None if seeds is None else [tuple(seed) for seed in seeds]
     best = None
-    for ranked, sub, jsub in ctx.variants:
+    for ranked, sub, jsub, turn in ctx.variants:
         if ranked.dim != record['dim']:
             continue
-        problems = polar_problems(build, ctx, ranked, sub, jsub, record)
+        problems = polar_problems(build, ctx, ranked, sub, jsub, record, turn)
         if ranked.sources_max == 0 or (seeds is not None and not seeds):
             if record['sources']:
                 problems.append('M %d, expected 0' % record['sources'])
         else:
             subs = [sub, jsub] if ctx.sweeps_ok else [jsub]
-            ranges = Ranges(build, subs, ctx.desc.rho)
+            ranges = None if turn is None else Ranges(build, subs, ctx.desc.rho, turn)
             problems = source_problems(build, ctx, ranked, ranges, record, seeds) + problems
         if not problems:
             return []

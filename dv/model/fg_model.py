@@ -877,6 +877,11 @@ class Ranked:
     margins: List[str]
 
 
+def eig_tolerance(sorted_fields):
+    """The eigenvalue bound in field units, with one LSB for the field rounding."""
+    return math.ldexp(max(abs(v) for v in sorted_fields), -EIG_BOUND_SHIFT) + 1
+
+
 def count_above(sorted_fields, smallest, auto_thresh, noise_floor, tolerance=0):
     """Count of eigenvalues above the threshold, and its range when each field may be off by
     tolerance."""
@@ -897,7 +902,7 @@ def subspace_size(build, desc, q, q_count):
 def rank(build, eig, desc, thresh, zero, dead):
     order = descending_order(eig.fields)
     eig_sorted = [eig.fields[i] for i in order]
-    tolerance = math.ldexp(max(abs(v) for v in eig_sorted), -14) + 1
+    tolerance = eig_tolerance(eig_sorted)
     q_all = count_above(eig_sorted, build.noise_count, thresh.auto_thresh, thresh.noise_floor,
                         tolerance)
     if thresh.count_rule:
@@ -1140,14 +1145,21 @@ def spectrum_forms(build, sub):
     return forms
 
 
-def spectrum_absolute(build, sub, rho_units, az, el, column_error=0.0):
+def spectrum_absolute(build, sub, rho_units, az, el, column_error=0.0, turn=0.0):
     """(T + F) / det G0 of every point, from the float64 terms of A. With column_error, every
-    folded column value may be off by that much as well, which adds to the errors of A."""
+    folded column value may be off by that much as well, and with turn the subspace may be
+    turned by an angle of that sine, which both add to the errors of A."""
     terms, errors = spectrum_terms(build, sub, rho_units, az, el, column_error)
     a00, a11, a01 = np.abs(terms['00']), np.abs(terms['11']), np.abs(terms['01'])
     d00, d11, d01 = errors['00'], errors['11'], errors['01']
-    effect = a00 * d11 + a11 * d00 + 2 * a01 * d01 + d00 * d11 + d01 ** 2
     t = a00 + a11 + a01 + d00 + d11 + d01
+    if turn:
+        # det A does not change with the frame, so its error is bounded in A's own frame.
+        values, moved, turned = turned_terms(sub, terms, errors, turn)
+        a00, a11, a01 = np.abs(values['00']), np.abs(values['11']), 0.0
+        d00, d11, d01 = (moved[name] + turned[name] for name in ('00', '11', '01'))
+        t = t + turned['00'] + turned['11'] + turned['01']
+    effect = a00 * d11 + a11 * d00 + 2 * a01 * d01 + d00 * d11 + d01 ** 2
     floor = FLOOR_SQUARE * t ** 2 + (0.0 if sub.noise_form else FLOOR_LINEAR * t)
     det_g0 = sub.det_g0 if sub.det_g0 > 0 else math.inf
     return (effect + floor) / det_g0
@@ -1174,24 +1186,89 @@ def spectrum_terms(build, sub, rho_units, az, el, column_error=0.0):
     return terms, errors
 
 
-def spectrum_interval(build, sub, rho_units, az, el, column_error=0.0):
+def turned_terms(sub, terms, errors, turn):
+    """Terms of A in the frame of A's own eigenvectors r_k (diagonal), the bound of the errors
+    moved into that frame, and the bound of the change that a subspace turned by an angle of
+    sine t adds. A is D^T Pn D in both forms, so with x_k = D r_k, n_k = |Pn x_k| =
+    sqrt(A'_kk) and s_k = |Ps x_k| = sqrt(G0'_kk - A'_kk), A'_kl moves by at most
+    t^2 (s_k s_l + n_k n_l) + t (s_k n_l + n_k s_l). At a valley n_k is small in one
+    direction, so the change there is of second order in t. The column scale of the signal
+    form makes n_k a little larger and s_k a little smaller than for exact columns, and H
+    moves by the square of that scale less, so the bound still holds."""
+    a00, a11, a01 = terms['00'], terms['11'], terms['01']
+    angle = 0.5 * np.arctan2(2 * a01, a00 - a11)
+    cos_r, sin_r = np.cos(angle), np.sin(angle)
+    frame = [(cos_r, sin_r), (-sin_r, cos_r)]
+    g0 = gram(sub)
+    values, noise, signal = [], [], []
+    for first, second in frame:
+        value = first * first * a00 + 2 * first * second * a01 + second * second * a11
+        gram_value = (first * first * g0[0, 0] + 2 * first * second * g0[0, 1]
+                      + second * second * g0[1, 1])
+        values.append(value)
+        noise.append(np.sqrt(np.maximum(value, 0.0)))
+        signal.append(np.sqrt(np.maximum(gram_value - value, 0.0)))
+    e00, e11, e01 = errors['00'], errors['11'], errors['01']
+    moved = {}
+    for name, (k, l) in (('00', (0, 0)), ('11', (1, 1)), ('01', (0, 1))):
+        (fk, sk), (fl, sl) = [(np.abs(u), np.abs(v)) for u, v in (frame[k], frame[l])]
+        moved[name] = fk * fl * e00 + sk * sl * e11 + (fk * sl + sk * fl) * e01
+    turned = {}
+    for name, (k, l) in (('00', (0, 0)), ('11', (1, 1)), ('01', (0, 1))):
+        turned[name] = (turn ** 2 * (signal[k] * signal[l] + noise[k] * noise[l])
+                        + turn * (signal[k] * noise[l] + noise[k] * signal[l]))
+    return {'00': values[0], '11': values[1], '01': np.zeros_like(a00)}, moved, turned
+
+
+def spectrum_interval(build, sub, rho_units, az, el, column_error=0.0, turn=0.0):
     """Lowest and highest P the block may give at each point."""
     ref = spectrum(build, sub, rho_units, az, el, 'ref')
-    bound = spectrum_bound(ref, spectrum_absolute(build, sub, rho_units, az, el, column_error))
+    bound = spectrum_bound(ref, spectrum_absolute(build, sub, rho_units, az, el, column_error,
+                                                  turn))
     return np.maximum(0.0, ref - bound), ref + bound
 
 
 # The block's folded columns come from its own eigensolver and differ from the model's,
 # which the spectrum bound, given for the same columns, does not cover. Records are
-# therefore compared with columns off by up to COLUMN_ERROR. With the 25-bit fold the
-# eigensolver's arithmetic, not the fold's half LSB, sets it: its columns depart from
-# orthonormal by about 2^-23 per element, and 2^-22 covers the block's polarization codes.
+# therefore compared with every folded value off by up to COLUMN_ERROR, beside the turn of
+# the subspace below. With the 25-bit fold the eigensolver's columns, not the fold's half
+# LSB, set it: they depart from orthonormal by about 2^-23 per element.
 COLUMN_ERROR = max(0.5 * 2.0 ** -COL_FRAC, 2.0 ** -22)
 
+# The block's subspace may also be turned off a reference by the eigensolver's error, which
+# the eigenvalue bound eps (2^-14 of the largest eigenvalue) bounds as a backward error: by
+# the sin-theta theorem of Davis and Kahan, sin(theta) <= eps / (gap - eps) at the gap below
+# the subspace. Below a gap of 2^-8 of the largest eigenvalue the subspace is not held. This
+# takes in every gap within twice the bound, where any subspace of the cluster of eigenvalues
+# around r is as good as the reference.
+EIG_BOUND_SHIFT = 14
+SUBSPACE_GAP_SHIFT = 8
 
-def code_ranges(build, subs, rho_units, az, el, column_error=COLUMN_ERROR):
+
+def subspace_turn(eig_sorted, dim):
+    """Sine of the largest angle by which the block's subspace of dimension dim may be turned
+    off a reference with these sorted eigenvalue fields, or None where it is not held."""
+    if not 0 < dim < len(eig_sorted):
+        return 0.0
+    largest = max(abs(v) for v in eig_sorted)
+    gap = eig_sorted[dim - 1] - eig_sorted[dim]
+    if gap < math.ldexp(largest, -SUBSPACE_GAP_SHIFT):
+        return None
+    eps = eig_tolerance(eig_sorted)
+    return eps / (gap - eps)
+
+
+def reference_turn(ranked, jac):
+    """The larger turn of the converged and the Jacobi solver's subspaces of ranked's count,
+    or None where either is not held."""
+    turns = [subspace_turn(eig_sorted, ranked.dim)
+             for eig_sorted in (ranked.eig_sorted, jac.ranked.eig_sorted)]
+    return None if None in turns else max(turns)
+
+
+def code_ranges(build, subs, rho_units, az, el, column_error=COLUMN_ERROR, turn=0.0):
     """Code range of every point over several subspaces (the model's eigensolvers)."""
-    lows, highs = zip(*(spectrum_interval(build, sub, rho_units, az, el, column_error)
+    lows, highs = zip(*(spectrum_interval(build, sub, rho_units, az, el, column_error, turn)
                         for sub in subs))
     return pcode(np.minimum.reduce(lows)), pcode(np.maximum.reduce(highs))
 
@@ -1354,7 +1431,7 @@ WANT_MARKED = 2
 WANT_NEAR = 3  # near the emitter's own tilt when determined
 
 
-def pencil(build, sub, rho_units, az, el):
+def pencil(build, sub, rho_units, az, el, turn=0.0):
     """Pencil eigenvalues less the offset (mu1 <= mu2), tau in degrees and the bound e of
     every point, in float64 with exact c_n and s_n."""
     az = np.atleast_1d(np.asarray(az, dtype=np.float64))
@@ -1373,9 +1450,14 @@ def pencil(build, sub, rho_units, az, el):
     tilt = tilt_of((null[:, 0], null[:, 1]), az, el)
     t = sum(np.abs(terms[name]) + errors[name] for name in ('00', '11', '01'))
     spread = {name: errors[name] + POL_TERM * t for name in errors}
+    norm = np.sqrt(spread['00'] ** 2 + spread['11'] ** 2 + 2 * spread['01'] ** 2)
+    if turn:
+        # The Frobenius norm does not change with the frame, so the change of a turned
+        # subspace is bounded in A's own frame and added.
+        _, _, turned = turned_terms(sub, terms, errors, turn)
+        norm = norm + np.sqrt(turned['00'] ** 2 + turned['11'] ** 2 + 2 * turned['01'] ** 2)
     g_values = np.linalg.eigvalsh(g0)
-    e = np.sqrt(spread['00'] ** 2 + spread['11'] ** 2 + 2 * spread['01'] ** 2) / g_values[0] \
-        + POL_HELD
+    e = norm / g_values[0] + POL_HELD
     return values[:, 0] - offset, values[:, 1] - offset, tilt, e
 
 
@@ -1384,13 +1466,13 @@ def pol_floor(build, sub):
     return POL_FLOOR * build.k * (g0[0, 0] + g0[1, 1]) / np.linalg.det(g0)
 
 
-def polar_refs(build, sub, dim, rho_units, thresh, points):
+def polar_refs(build, sub, dim, rho_units, thresh, points, turn=0.0):
     """PolarRef of every point, for one subspace."""
     if not points:
         return []
     az = np.array([p[0] for p in points], dtype=np.float64)
     el = np.array([p[1] for p in points], dtype=np.float64)
-    mu1, mu2, tilt, e = pencil(build, sub, rho_units, az, el)
+    mu1, mu2, tilt, e = pencil(build, sub, rho_units, az, el, turn)
     g_values = np.linalg.eigvalsh(gram(sub))
     floor = pol_floor(build, sub)
     ratio = thresh.pol_ratio / float(1 << POL_RATIO_FRAC)
@@ -2066,14 +2148,17 @@ def stage_a(build, dwell, cfg, solver='eigh'):
     return StageA(y, r, norm, eig, ranked, sub)
 
 
-def neighbourhood_range(build, subs, rho, grid, az, el, mode='ref'):
-    """Code range over the 3x3 fine neighbourhood of a valley, for every subspace given."""
+def neighbourhood_range(build, subs, rho, grid, az, el, mode='ref', turn=0.0):
+    """Code range over the 3x3 fine neighbourhood of a valley, for every subspace given, each
+    turned by up to an angle of sine turn, or every code where turn is None."""
+    if turn is None:
+        return 0, PCODE_MAX
     offsets = np.array([-1, 0, 1]) * grid.fine_step
     points_az, points_el = np.meshgrid((az + offsets) % FULL_CIRCLE, el + offsets, indexing='ij')
     points_az = points_az.ravel()
     points_el = points_el.ravel()
     keep = (points_el >= grid.el_min) & (points_el <= grid.el_max)
-    low, high = code_ranges(build, subs, rho, points_az[keep], points_el[keep])
+    low, high = code_ranges(build, subs, rho, points_az[keep], points_el[keep], turn=turn)
     return int(low.min()), int(high.max())
 
 
@@ -2258,7 +2343,7 @@ def subspace_variants(build, desc, thresh, a, jac):
     ranked = a.ranked
     if ranked.dim == 0:
         return [(ranked, a.sub, jac.sub)]
-    tolerance = math.ldexp(max(abs(v) for v in ranked.eig_sorted), -14) + 1
+    tolerance = eig_tolerance(ranked.eig_sorted)
     q_all = count_above(ranked.eig_sorted, build.noise_count, thresh.auto_thresh,
                         thresh.noise_floor, tolerance)
     if thresh.count_rule:

@@ -1,4 +1,6 @@
 import copy
+import dataclasses
+import math
 import os
 import sys
 import time
@@ -165,6 +167,70 @@ def test_five_sweeps_follow_the_jacobi_subspace():
     assert fa.check_result(ctx, moved, None)
 
 
+# SUBSPACE BOUND
+def test_turn_follows_the_gap():
+    largest = 1 << 30
+    fields = [largest, largest >> 2, largest >> 9, largest >> 12]
+    eps = fm.eig_tolerance(fields)
+    assert fm.subspace_turn(fields, 1) == pytest.approx(eps / (fields[0] - fields[1] - eps))
+    assert fm.subspace_turn(fields, 2) is not None
+    assert fm.subspace_turn(fields, 3) is None
+    assert fm.subspace_turn(fields, 0) == 0.0
+
+
+def turned(eig, order, dim, angle):
+    """eig with the last column inside the subspace of dimension dim turned towards the first
+    column outside it, which turns the subspace by exactly that angle."""
+    vectors = eig.vectors.copy()
+    inside, outside = order[dim - 1], order[dim]
+    first, second = vectors[:, inside].copy(), vectors[:, outside].copy()
+    vectors[:, inside] = math.cos(angle) * first + math.sin(angle) * second
+    vectors[:, outside] = -math.sin(angle) * first + math.cos(angle) * second
+    return fm.Eigen(eig.values, vectors, eig.fields)
+
+
+@pytest.mark.parametrize('noise_form', [False, True])
+def test_turned_subspace_stays_in_its_range(noise_form):
+    cfg = gen_cases.config(SMALL)
+    dwell = dwells(SMALL, cfg, [(SMALL_EMITTERS, dict(sources=0, sweeps=6))], 21)[0]
+    a = fm.stage_a(SMALL, dwell, cfg)
+    ranked = a.ranked
+    if noise_form:
+        ranked = dataclasses.replace(ranked, dim=SMALL.k + 1, noise_form=True)
+    alpha = a.sub.alpha_units.tolist()
+    reference = fm.fold(SMALL, a.eig, ranked, alpha)
+    grid = cfg.grids[0]
+    az, el = np.meshgrid(np.arange(0, 36000, 500), np.arange(grid.el_min, grid.el_max + 1, 100),
+                         indexing='ij')
+    for source in range(3):
+        near_az, near_el = np.meshgrid(
+            (dwell_points(SMALL_EMITTERS[source])[0] + np.arange(-10, 11) * 20) % 36000,
+            dwell_points(SMALL_EMITTERS[source])[1] + np.arange(-10, 11) * 20, indexing='ij')
+        az = np.concatenate([az.ravel(), near_az.ravel()])
+        el = np.concatenate([el.ravel(), near_el.ravel()])
+    outside = 0
+    for angle in (2.0 ** -12, 2.0 ** -8, 2.0 ** -6):
+        moved = fm.fold(SMALL, turned(a.eig, ranked.order, ranked.dim, angle), ranked, alpha)
+        value = fm.spectrum(SMALL, moved, dwell.desc.rho, az, el)
+        low, high = fm.spectrum_interval(SMALL, reference, dwell.desc.rho, az, el,
+                                         fm.COLUMN_ERROR, math.sin(angle))
+        assert (value >= low).all() and (value <= high).all()
+        low, high = fm.spectrum_interval(SMALL, reference, dwell.desc.rho, az, el,
+                                         fm.COLUMN_ERROR)
+        outside += int(((value < low) | (value > high)).sum())
+
+        # pencil eigenvalues within e
+        mu1, mu2, _, _ = fm.pencil(SMALL, moved, dwell.desc.rho, az, el)
+        ref1, ref2, _, bound = fm.pencil(SMALL, reference, dwell.desc.rho, az, el,
+                                         math.sin(angle))
+        assert (np.abs(mu1 - ref1) <= bound).all() and (np.abs(mu2 - ref2) <= bound).all()
+    assert outside
+
+
+def dwell_points(emitter):
+    return int(round(emitter.az * 100)), int(round(emitter.el * 100))
+
+
 # WRONG RECORDS
 def problems_of(search, record):
     _, ctx = search
@@ -211,8 +277,8 @@ def test_source_inside_the_separation_is_refused(large_search):
 
 def test_code_outside_its_range_is_refused(small_search):
     record, ctx = small_search
-    _, sub, jsub = ctx.variants[0]
-    ranges = fa.Ranges(fm.BUILDS[ctx.build], [sub, jsub], ctx.desc.rho)
+    _, sub, jsub, turn = ctx.variants[0]
+    ranges = fa.Ranges(fm.BUILDS[ctx.build], [sub, jsub], ctx.desc.rho, turn)
     low, high = ranges(record['az'][0], record['el'][0])
     for code in (int(low) - 1, int(high) + 1):
         wrong = copy.deepcopy(record)

@@ -60,6 +60,12 @@ def result_problems(job):
     return found, missed, applied
 
 
+def subspace_held(context, record):
+    """Whether some subspace of the record's r holds its codes and positions."""
+    turns = [variant[3] for variant in context.variants if variant[0].dim == record['dim']]
+    return not turns or any(turn is not None for turn in turns)
+
+
 def check(work):
     with open(os.path.join(work, ft.CONTEXT_FILE), 'rb') as handle:
         saved = pickle.load(handle)
@@ -88,6 +94,7 @@ def check(work):
         if job[5] is not None and not applied:
             print('seq %d: not the model\'s own sources, so not held to the reference' % seq)
     checked = len(jobs)
+    loose = sum(1 for job in jobs if not subspace_held(job[1], job[2]))
     missing = sorted(set(saved['contexts']) - {r['seq'] for r in records})
     problems += ['seq %d: never read' % seq for seq in missing]
     limit = saved['miss_limit']
@@ -100,8 +107,8 @@ def check(work):
         problems.append('%d sources missed their reference' % len(misses))
     for text in problems:
         print('CHECK_ERROR %s' % text)
-    print('condition check: %d records read, %d results checked, %d problems'
-          % (len(records), checked, len(problems)))
+    print('condition check: %d records read, %d results checked (%d with the subspace not '
+          'held), %d problems' % (len(records), checked, loose, len(problems)))
     return 1 if problems else 0
 
 

@@ -564,7 +564,7 @@ class TopTest:
             variants = fm.subspace_variants(self.build, dwell.desc, dwell_cfg.thresh, a, jac)
         except fm.Uncallable:
             variants = [(a.ranked, a.sub, jac.sub)]
-        subspaces = [(ranked.dim, sub) for ranked, sub, _ in variants]
+        subspaces = [(ranked.dim, sub, fm.reference_turn(ranked, jac)) for ranked, sub, _ in variants]
         self.claims[record.seq] = dict(kind=kind, tolerance=tolerance, emitters=list(emitters),
                                        subspaces=subspaces, rho=dwell.desc.rho,
                                        thresh=dwell_cfg.thresh)
@@ -752,7 +752,7 @@ def claim_problems(build, claim, record):
     """Problems of the reported sources of a decoded record against a polarization claim.
     A source passes when one subspace of the record's dimension gives no problem."""
     problems = []
-    subspaces = [sub for dim, sub in claim['subspaces'] if dim == record['dim']]
+    subspaces = [(sub, turn) for dim, sub, turn in claim['subspaces'] if dim == record['dim']]
     for m in range(min(record['sources'], build.m_max)):
         point = (record['az'][m], record['el'][m])
         if not subspaces:
@@ -760,9 +760,13 @@ def claim_problems(build, claim, record):
                             % (m, record['dim']))
             continue
         found = []
-        for sub in subspaces:
+        for sub, turn in subspaces:
+            # The specification holds no tilt where the subspace is not held.
+            if turn is None:
+                found.append([])
+                break
             ref = fm.polar_refs(build, sub, record['dim'], claim['rho'], claim['thresh'],
-                                [point])[0]
+                                [point], turn)[0]
             claim_ref(ref, claim['emitters'], claim['kind'], claim['tolerance'])
             found.append(truth_problems(ref, record['polar'][m]))
             if not found[-1]:

@@ -353,7 +353,8 @@ def couple_array(work):
         points = []
         for valley in reference[:record.sources]:
             low, high = fm.neighbourhood_range(build, [stage.sub, jacobi.sub], dwell.desc.rho,
-                                               grid, valley.az, valley.el, 'ref')
+                                               grid, valley.az, valley.el, 'ref',
+                                               fm.reference_turn(stage.ranked, jacobi))
             points.append((valley.az, valley.el, low, high))
             near = [p for p in truth if fm.angle_distance(valley.az, p[0]) <= TRUTH_TOLERANCE
                     and abs(valley.el - p[1]) <= TRUTH_TOLERANCE]

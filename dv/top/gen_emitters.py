@@ -72,7 +72,8 @@ def expect_float64(test, records, details, cfg, keep_model=()):
         points = []
         for valley in reference[:record.sources]:
             low, high = fm.neighbourhood_range(build, [stage.sub, jacobi.sub], dwell.desc.rho,
-                                               grid, valley.az, valley.el, 'ref')
+                                               grid, valley.az, valley.el, 'ref',
+                                               fm.reference_turn(stage.ranked, jacobi))
             points.append((valley.az, valley.el, low, high))
         test.hold(record, points)
         for index, (az, el, low, high) in enumerate(points):

@@ -61,7 +61,8 @@ def float64_points(build, stage, jacobi, rho, grid, reference, count, exact):
     if exact:
         for index in range(count):
             low[index], high[index] = fm.neighbourhood_range(
-                build, [stage.sub, jacobi.sub], rho, grid, az[index], el[index], 'ref')
+                build, [stage.sub, jacobi.sub], rho, grid, az[index], el[index], 'ref',
+                fm.reference_turn(stage.ranked, jacobi))
     return az, el, low, high
 
 
