@@ -103,13 +103,14 @@ each step are in [tools/README.rst](tools/README.rst). Software uses
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| latency, large build, target configuration | 32,610 clocks with the re-centre pass at its reset sizes and the coupling correction, identical over 200 random dwells and equal to the specification's formula; counts, sources and polarization states of all 200 checked by the acceptance conditions | at most 36,000, identical | `make test` (`long_large_latency`, `top_large_target`) |
+| latency, large build, target configuration | 32,610 clocks with the re-centre pass at its reset sizes and the coupling correction, identical over 200 random dwells and equal to the specification's formula; counts and sources of all 200 checked by the acceptance conditions, with codes, positions and polarization states held in the 141 of them whose gap at r is at least 2^-8 of the largest eigenvalue | at most 36,000, identical | `make test` (`long_large_latency`, `top_large_target`) |
 | track dwells, large build, target configuration | 24,168 clocks, identical over 20 back-to-back track dwells of 4,096 snapshots and equal to the specification's formula; none lost, each seeded from the one before | identical, the specification's formula | `make test` (`top_track_back_to_back_large`) |
 | 20 back-to-back dwells of 8,192 snapshots, large build | no lost snapshot or record | none lost | `make test` (`long_large_back_to_back`) |
 | paper scenario, small build, 100 trials | 100 of 100 within one fine step of the float64 model; with the re-centre pass the float64 model reports a sidelobe in place of the emitter in none of them, against 12 without it (`dv/model/recentre_study.py`) | at least 98 | `make test` (`long_paper_accuracy`) |
 | spectrum floor, single emitters at 3 to 60 degrees elevation and four emitters at once, 25, 35 and 45 dB, 1,024 and 8,192 snapshots, both builds | every source within one fine step of the float64 model (30 results small, 38 large); the model's study puts all 132 emitters of each condition within one fine step (`dv/model/floor_study.py`) | within one fine step | `make test` (`top_floor_sweep`, `top_floor_sweep_large`) |
 | random top-level traffic, seeds 11 to 48 of both builds, random coupling sets committed between and during dwells | 76 of 76 runs pass | every run passes | `make regress` |
 | eigenvalue error, 200 random covariances | 2^-22.0 (large, 6 sweeps), 2^-23.1 (small, 5 sweeps) of the largest | 2^-14 | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
+| subspace backward error against the nearer of the two references, same covariances | 2^-15.6 (large, 6 sweeps), 2^-17.6 (small, 5 sweeps) of the largest eigenvalue | 2^-14, the specification's subspace bound | `make test` (`jacobi_large_6`, `jacobi_small_5`) |
 | polarization state, linear emitters at tilts 0 to 170 degrees, elevations 30 to 85 degrees and the zenith, both builds | every tilt within 1 degree of the emitter and within the specification's bound of the model | within the bound of the model | `make test` (`top_polar_tilts`, `top_polar_zenith` and their large versions) |
 | line and branch coverage of the RTL | 99.7% of lines (1,005 of 1,008) and 99.7% of branches (1,172 of 1,176), every unit at least 96.4%, `fg_couple` 100% and 96.4%, `fg_polar` 97.9% and 96.8%, `fg_rank` 99.1% of lines, `fg_valley`, `fg_csr`, `fg_dma`, `fg_cov`, `fg_ingest`, `fg_dwell` and `fg_spec` 100%; all cover points of the test plan hit | 90% | `make coverage` |
 | mutants | 70 of 77 caught, three proved equivalent and two shown equivalent by identical netlists (all outside CI), two waived | a test or a proof for each, at most two waived | `make mutants` |
@@ -174,11 +175,15 @@ subspace columns and the coupling correction added, and with one leading-zero
 search and one divider shared between units. The top-level tests check the
 counts, sources and polarization states of every result after the run by the
 acceptance conditions of the reference model, on the block's own record.
+Codes, positions and polarization states are held only where the gap at `r`
+is at least 2^-8 of the largest eigenvalue, as the specification's subspace
+bound allows. Below that the eigensolver does not determine the subspace well
+enough to hold them.
 `make ci` passed through `.ci/run` on a clean clone of the code of this
 release. It runs lint and elab first, then formal, mutants, test and coverage
-side by side: lint 18 s, elab 1 s, formal 178 s (9 of 9), mutants 96 s, test
-757 s (338 passed, 0 failed, no listed known failure) and coverage 789 s,
-about 14 minutes in all on eight cores.
+side by side: lint 11 s, elab 1 s, formal 71 s (9 of 9), mutants 80 s, test
+1,009 s (338 passed, 0 failed, no listed known failure) and coverage 1,017 s,
+about 17 minutes in all on eight cores.
 
 The known issues, including checks not run yet, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
