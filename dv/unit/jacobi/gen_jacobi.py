@@ -69,15 +69,16 @@ def columns(vec):
     return ''.join(' '.join('%.17e' % v for v in vec[:, k]) + '\n' for k in range(vec.shape[1]))
 
 
-def subspace_head(lam, vec):
+def held_gaps(lam):
+    """For every r from 1 to N - 1, whether the gap below the r leading eigenvalues is held."""
     scale = max(lam[0], 1.0)
-    bound = EIG_BOUND * scale
-    held = []
-    sigma = []
-    for r in range(1, len(lam)):
-        width = lam[r - 1] - lam[r]
-        held.append(int(width / scale >= GAP_BOUND))
-        sigma.append(bound / (width - bound) if held[-1] else 0.0)
+    return [int((lam[r - 1] - lam[r]) / scale >= GAP_BOUND) for r in range(1, len(lam))]
+
+
+def subspace_head(lam, vec, held):
+    bound = EIG_BOUND * max(lam[0], 1.0)
+    sigma = [bound / (lam[r - 1] - lam[r] - bound) if held[r - 1] else 0.0
+             for r in range(1, len(lam))]
     return (' '.join(str(h) for h in held) + '\n' + ' '.join('%.17e' % s for s in sigma) + '\n' +
             columns(vec))
 
@@ -99,16 +100,15 @@ def write_set(path, n, seed):
             lam, vec = eigh(m.astype(np.float64))
             lam = lam[::-1]
             vec = vec[:, ::-1]
-            scale = max(lam[0], 1.0)
-            gaps = [int((lam[r - 1] - lam[r]) / scale >= 2.0**-8) for r in range(1, TOP + 1)]
+            held = held_gaps(lam)
             out.write('%d %d\n' % (case, code))
             upper = [m[i, j] for i in range(n) for j in range(i, n)]
             out.write(' '.join(str(v) for v in upper) + '\n')
             out.write(' '.join('%.17e' % v for v in lam) + '\n')
-            out.write(' '.join(str(g) for g in gaps) + '\n')
+            out.write(' '.join(str(g) for g in held[:TOP]) + '\n')
             for r in range(TOP):
                 out.write(' '.join('%.17e' % v for v in vec[:, r]) + '\n')
-            head = '%d\n' % case + subspace_head(lam, vec)
+            head = '%d\n' % case + subspace_head(lam, vec, held)
             for sweeps, handle in subspace.items():
                 handle.write(head + model_columns(m, sweeps))
     for handle in subspace.values():

@@ -380,6 +380,16 @@ module tb_fg_jacobi
     return largest + $sqrt(off);
   endfunction
 
+  // 2-norm of the block's projector less a reference projector, the sine of their angle.
+  function automatic real projector_distance(input real ref_proj[N][N]);
+    for (int a = 0; a < N; a++) begin
+      for (int b = 0; b < N; b++) begin
+        diff[a][b] = block_proj[a][b] - ref_proj[a][b];
+      end
+    end
+    return spectral_norm();
+  endfunction
+
   task automatic check_case(input int sweeps);
     real scale;
     real err;
@@ -509,19 +519,8 @@ module tb_fg_jacobi
         end
       end
       if (held[r-1] != 0) begin
-        for (int a = 0; a < N; a++) begin
-          for (int b = 0; b < N; b++) begin
-            diff[a][b] = block_proj[a][b] - eigh_proj[a][b];
-          end
-        end
-        sin_eigh = spectral_norm();
-
-        for (int a = 0; a < N; a++) begin
-          for (int b = 0; b < N; b++) begin
-            diff[a][b] = block_proj[a][b] - model_proj[a][b];
-          end
-        end
-        sin_model = spectral_norm();
+        sin_eigh = projector_distance(eigh_proj);
+        sin_model = projector_distance(model_proj);
 
         sin_near = sin_eigh < sin_model ? sin_eigh : sin_model;
         ratio = sigma[r-1] > 0.0 ? sin_near / sigma[r-1] : 1.0e300;  // no bound fails
