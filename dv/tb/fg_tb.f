@@ -1,13 +1,18 @@
 -F ../../rtl/fg_doa_common.f
 ../../rtl/top/fg_doa_small.sv
 ../../rtl/top/fg_doa_large.sv
+../../rtl/common/fg_reset_chk.sv
 ../../rtl/ingest/fg_ingest_chk.sv
+../../rtl/ingest/fg_ingest_time_chk.sv
 ../../rtl/dwell/fg_dwell_chk.sv
+../../rtl/dwell/fg_dwell_queue_chk.sv
 ../../rtl/couple/fg_couple_chk.sv
 ../../rtl/ingest/fg_ingest_cal_chk.sv
 ../../rtl/cov/fg_cov_chk.sv
 ../../rtl/jacobi/fg_jacobi_chk.sv
+../../rtl/jacobi/fg_jacobi_vect_chk.sv
 ../../rtl/rank/fg_rank_chk.sv
+../../rtl/rank/fg_rank_recip_chk.sv
 ../../rtl/common/fg_overrun_queue_chk.sv
 ../../rtl/steer/fg_steer_chk.sv
 ../../rtl/spec/fg_spec_chk.sv

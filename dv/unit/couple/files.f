@@ -5,6 +5,7 @@
 ../../../rtl/couple/fg_couple_channel.sv
 ../../../rtl/couple/fg_couple_sets.sv
 ../../../rtl/couple/fg_couple.sv
+../../../rtl/common/fg_reset_chk.sv
 ../../../rtl/couple/fg_couple_chk.sv
 tb_fg_couple.sv
 tb_fg_couple_large.sv

@@ -12,6 +12,7 @@
 ../../../rtl/common/fg_ram_1r1w.sv
 ../../../rtl/common/fg_overrun_queue.sv
 ../../../rtl/cov/fg_cov.sv
+../../../rtl/common/fg_reset_chk.sv
 ../../../rtl/cov/fg_cov_chk.sv
 ../../../rtl/common/fg_overrun_queue_chk.sv
 tb_fg_cov.sv

@@ -13,6 +13,7 @@
 ../../../rtl/couple/fg_couple.sv
 ../../../rtl/csr/fg_csr_sets.sv
 ../../../rtl/csr/fg_csr.sv
+../../../rtl/common/fg_reset_chk.sv
 ../../../rtl/csr/fg_csr_chk.sv
 ../../../rtl/couple/fg_couple_chk.sv
 fg_axil_master.sv

@@ -22,6 +22,7 @@
 ../../../rtl/dma/fg_dma_writer.sv
 ../../../rtl/dma/fg_dma_status.sv
 ../../../rtl/dma/fg_dma.sv
+../../../rtl/common/fg_reset_chk.sv
 ../../../rtl/dma/fg_dma_records_chk.sv
 ../../../rtl/dma/fg_dma_writer_chk.sv
 ../../../rtl/dma/fg_dma_chk.sv

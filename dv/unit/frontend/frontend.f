@@ -20,6 +20,7 @@
 ../../../rtl/couple/fg_couple.sv
 ../../../rtl/dwell/fg_dwell.sv
 ../../../rtl/rvt/fg_rvt.sv
+../../../rtl/common/fg_reset_chk.sv
 ../../../rtl/ingest/fg_ingest_chk.sv
 ../../../rtl/ingest/fg_ingest_time_chk.sv
 ../../../rtl/dwell/fg_dwell_chk.sv

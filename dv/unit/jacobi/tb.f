@@ -7,6 +7,7 @@
 ../../../rtl/jacobi/fg_jacobi_unit.sv
 ../../../rtl/jacobi/fg_jacobi_ctrl.sv
 ../../../rtl/jacobi/fg_jacobi.sv
+../../../rtl/common/fg_reset_chk.sv
 ../../../rtl/jacobi/fg_jacobi_chk.sv
 ../../../rtl/jacobi/fg_jacobi_vect_chk.sv
 tb_fg_jacobi.sv

@@ -13,6 +13,7 @@
 ../../../rtl/polar/fg_polar_sqrt.sv
 ../../../rtl/polar/fg_polar_setup.sv
 ../../../rtl/polar/fg_polar.sv
+../../../rtl/common/fg_reset_chk.sv
 ../../../rtl/polar/fg_polar_chk.sv
 tb_fg_polar.sv
 tb_fg_polar_large.sv

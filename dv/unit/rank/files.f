@@ -14,6 +14,7 @@
 ../../../rtl/rank/fg_rank_trig.sv
 ../../../rtl/rank/fg_rank_recip.sv
 ../../../rtl/rank/fg_rank.sv
+../../../rtl/common/fg_reset_chk.sv
 ../../../rtl/rank/fg_rank_chk.sv
 ../../../rtl/common/fg_overrun_queue_chk.sv
 ../../../rtl/rank/fg_rank_recip_chk.sv

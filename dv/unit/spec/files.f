@@ -8,6 +8,7 @@
 ../../../rtl/steer/fg_steer_angle.sv
 ../../../rtl/steer/fg_steer_phase.sv
 ../../../rtl/steer/fg_steer.sv
+../../../rtl/common/fg_reset_chk.sv
 ../../../rtl/steer/fg_steer_chk.sv
 ../../../rtl/spec/fg_spec_delay.sv
 ../../../rtl/spec/fg_spec_strobe.sv

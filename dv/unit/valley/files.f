@@ -14,6 +14,7 @@
 ../../../rtl/valley/fg_valley_plan.sv
 ../../../rtl/valley/fg_valley_record.sv
 ../../../rtl/valley/fg_valley.sv
+../../../rtl/common/fg_reset_chk.sv
 ../../../rtl/valley/fg_valley_chk.sv
 tb_fg_valley.sv
 tb_fg_valley_small.sv
