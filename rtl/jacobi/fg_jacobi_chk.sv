@@ -28,6 +28,18 @@ module fg_jacobi_chk
   localparam int unsigned DROP = V_FRAC - EVEC_FRAC;
   localparam int unsigned COUNT_W = 16;
 
+  // One clock of history is enough. The two-clock $past of read_latency_a
+  // reaches back only to the first clock of its own attempt, which is cut.
+  logic off;
+
+  fg_reset_chk #(
+    .DEPTH(1)
+  ) u_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .off_o (off)
+  );
+
   // EXPECTED DURATION
   logic running_q;
   logic [COUNT_W-1:0] elapsed_q;
@@ -58,7 +70,7 @@ module fg_jacobi_chk
   end
 
   duration_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (off) $rose(
       done_i
   ) |-> running_q && elapsed_q == expected_q)
   else
@@ -67,36 +79,36 @@ module fg_jacobi_chk
     );
 
   no_early_done_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) running_q && elapsed_q == expected_q |-> done_i);
+  assert property (@(posedge clk_i) disable iff (off) running_q && elapsed_q == expected_q |-> done_i);
 
   // HANDSHAKE
   start_when_ready_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ready_i);
+  assert property (@(posedge clk_i) disable iff (off) start_i |-> ready_i);
 
   busy_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_i == !ready_i);
+  assert property (@(posedge clk_i) disable iff (off) busy_i == !ready_i);
 
   done_not_ready_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> !ready_i);
+  assert property (@(posedge clk_i) disable iff (off) done_i |-> !ready_i);
 
   done_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_i && !release_i |=> done_i);
+  assert property (@(posedge clk_i) disable iff (off) done_i && !release_i |=> done_i);
 
   release_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_i && release_i |=> !done_i && ready_i);
+  assert property (@(posedge clk_i) disable iff (off) done_i && release_i |=> !done_i && ready_i);
 
   // The stream brings one entry per clock right after the start.
   load_window_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     running_q && elapsed_q < COUNT_W'(LOAD_CLOCKS) |-> valid_i);
 
   no_stray_entry_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     valid_i |-> running_q && elapsed_q < COUNT_W'(LOAD_CLOCKS));
 
   // HELD RESULTS
   results_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_i && $past(
+  assert property (@(posedge clk_i) disable iff (off) done_i && $past(
       done_i
   ) |-> $stable(
       a_i
@@ -107,7 +119,7 @@ module fg_jacobi_chk
   for (genvar r = 0; r < N; r++) begin : g_sym_row
     for (genvar c = r + 1; c < N; c++) begin : g_sym_col
       symmetric_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> a_i[r][c] == a_i[c][r]);
+      assert property (@(posedge clk_i) disable iff (off) done_i |-> a_i[r][c] == a_i[c][r]);
     end
   end
 
@@ -123,17 +135,17 @@ module fg_jacobi_chk
   end
 
   read_latency_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     rd_en_i && done_i ##1 done_i |-> ##1 rd_data_i == $past(
       row_rounded, READ_LATENCY
   ));
 
   // COVERAGE
   release_at_done_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(done_i) && release_i);
+  cover property (@(posedge clk_i) disable iff (off) $rose(done_i) && release_i);
 
   back_to_back_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) done_i && release_i ##1 start_i);
+  cover property (@(posedge clk_i) disable iff (off) done_i && release_i ##1 start_i);
 
 endmodule
 

@@ -13,18 +13,28 @@ module fg_jacobi_vect_chk #(
   input logic [ TURN_W-1:0] turn_count
 );
 
+  logic off;
+
+  fg_reset_chk #(
+    .DEPTH(1)
+  ) u_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .off_o (off)
+  );
+
   // The angle is taken exactly when the last iteration is done, and a new
   // pair starts only once the direction bits of the last are all out.
   a_angle_complete :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     angle_i |-> vect_count == COUNT_W'(ITER_V) && !$past(begin_i));
 
   a_angle_on_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     $rose(vect_count == COUNT_W'(ITER_V)) |-> angle_i);
 
   a_begin_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     begin_i |-> vect_count == COUNT_W'(ITER_V) && turn_count == TURN_W'(ITER_R));
 
 endmodule
