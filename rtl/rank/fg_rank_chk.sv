@@ -29,16 +29,15 @@ module fg_rank_chk
 
   localparam int unsigned K = N / 2;
 
-  // Attempts are also cut in the clock after reset, where the synchronous reset
-  // acts while the driven reset may already be released.
-  logic rst_q;
   logic off;
 
-  always_ff @(posedge clk_i) begin
-    rst_q <= rst_ni;
-  end
-
-  assign off = !rst_ni || !rst_q;
+  fg_reset_chk #(
+    .DEPTH(1)
+  ) u_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .off_o (off)
+  );
 
   // Releases since the start of the run
   logic [1:0] releases_q;
