@@ -15,16 +15,15 @@ module fg_overrun_queue_chk
 
   localparam int unsigned QUEUE_W = $clog2(SLOTS);
 
-  // Attempts are also cut in the clock after reset, where the synchronous reset
-  // acts while the driven reset may already be released.
-  logic rst_q;
   logic off;
 
-  always_ff @(posedge clk_i) begin
-    rst_q <= rst_ni;
-  end
-
-  assign off = !rst_ni || !rst_q;
+  fg_reset_chk #(
+      .DEPTH(1)
+  ) u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .off_o (off)
+  );
 
   // COMPLETIONS MADE AND TAKEN
   // A completion can be shown from the second clock after its push, so the

@@ -33,16 +33,15 @@ module fg_cov_chk
   localparam int unsigned HEADER = 2;  // take to header_valid
   localparam int unsigned ENTRY_W = $clog2(ENTRIES + 1);
 
-  // Attempts are also cut in the clock after reset, where the synchronous reset
-  // acts while the driven reset may already be released.
-  logic rst_q;
   logic off;
 
-  always_ff @(posedge clk_i) begin
-    rst_q <= rst_ni;
-  end
-
-  assign off = !rst_ni || !rst_q;
+  fg_reset_chk #(
+    .DEPTH(1)
+  ) u_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .off_o (off)
+  );
 
   // Independent count of the handoff delay
   logic [DECIDE:1] close_shadow_q;
@@ -52,6 +51,18 @@ module fg_cov_chk
       close_shadow_q <= '0;
     end else begin
       close_shadow_q <= {close_shadow_q[DECIDE-1:1], vec_valid & vec_last};
+    end
+  end
+
+  // Independent count of the start delay. It is reset with the design, where
+  // $past(decide && mat_ready, 3) would read clocks from before a reset.
+  logic [3:1] start_shadow_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      start_shadow_q <= '0;
+    end else begin
+      start_shadow_q <= {start_shadow_q[2:1], decide && mat_ready};
     end
   end
 
@@ -112,7 +123,7 @@ module fg_cov_chk
   assert property (@(posedge clk_i) disable iff (off) decide && mat_ready |-> ##3 mat_start);
 
   a_start_source :
-  assert property (@(posedge clk_i) disable iff (off) mat_start |-> $past(decide && mat_ready, 3));
+  assert property (@(posedge clk_i) disable iff (off) mat_start |-> start_shadow_q[3]);
 
   a_refuse_source :
   assert property (@(posedge clk_i) disable iff (off)
