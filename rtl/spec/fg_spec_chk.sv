@@ -29,6 +29,16 @@ module fg_spec_chk
   logic [LATENCY-1:0] valid_history_q;
   logic [TAG_W-1:0] tag_history_q[LATENCY];
 
+  logic off;
+
+  fg_reset_chk #(
+      .DEPTH(1)
+  ) u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .off_o (off)
+  );
+
   // POINT HISTORY
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -47,21 +57,21 @@ module fg_spec_chk
 
   // POINT SPACING
   if (SPEC_II > 1) begin : g_spacing
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (off)
                      steer_valid |=> !steer_valid [* (SPEC_II - 1)])
     else $error("grid points closer than %0d clocks", SPEC_II);
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (off)
                      pval_valid |=> !pval_valid [* (SPEC_II - 1)])
     else $error("spectrum values closer than %0d clocks", SPEC_II);
   end
 
   // FIXED LATENCY
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pval_valid == valid_history_q[LATENCY-1])
+  assert property (@(posedge clk_i) disable iff (off) pval_valid == valid_history_q[LATENCY-1])
   else $error("spectrum value not exactly %0d clocks after its point", LATENCY);
 
   // TAG PASSED ALONG
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
                    pval_valid |-> {pval_az, pval_el, pval_meta} == tag_history_q[LATENCY-1])
   else $error("spectrum value tag differs from its point");
 
@@ -75,16 +85,16 @@ module fg_spec_chk
     assign s_value = steer_s[element];
     assign circle_error = longint'(c_value) * longint'(c_value) + longint'(s_value) * longint'(s_value) - UNIT;
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (off)
                      steer_valid |-> circle_error >= -CIRCLE_LIMIT && circle_error < CIRCLE_LIMIT)
     else $error("c^2 + s^2 - 1 of element %0d outside 20 bits", element);
   end
 
   // KNOWN VALUES
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(pval_valid))
+  assert property (@(posedge clk_i) disable iff (off) !$isunknown(pval_valid))
   else $error("spectrum valid unknown");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pval_valid |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (off) pval_valid |-> !$isunknown(
       {pval_pcode, pval_az, pval_el, pval_meta}
   ))
   else $error("spectrum value unknown while valid");

@@ -25,6 +25,16 @@ module fg_steer_chk
   logic [LATENCY-1:0] valid_history_q;
   logic [TAG_W-1:0] tag_history_q[LATENCY];
 
+  logic off;
+
+  fg_reset_chk #(
+      .DEPTH(1)
+  ) u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .off_o (off)
+  );
+
   // POINT HISTORY
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -42,31 +52,31 @@ module fg_steer_chk
   end
 
   // INPUT RANGE
-  assert property (@(posedge clk_i) disable iff (!rst_ni) point_valid |->
+  assert property (@(posedge clk_i) disable iff (off) point_valid |->
                    point_az < ANGLE_W'(FULL_CIRCLE) && point_el <= ANGLE_W'(9000))
   else $error("grid point outside the angle range");
 
   // FIXED LATENCY
-  assert property (@(posedge clk_i) disable iff (!rst_ni) steer_valid == valid_history_q[LATENCY-1])
+  assert property (@(posedge clk_i) disable iff (off) steer_valid == valid_history_q[LATENCY-1])
   else $error("steering output not exactly %0d clocks after its point", LATENCY);
 
   // TAG PASSED ALONG
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
                    steer_valid |-> {steer_az, steer_el, steer_meta} == tag_history_q[LATENCY-1])
   else $error("steering output tag differs from its point");
 
   // KNOWN VALUES
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(steer_valid))
+  assert property (@(posedge clk_i) disable iff (off) !$isunknown(steer_valid))
   else $error("steering valid unknown");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) steer_valid |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (off) steer_valid |-> !$isunknown(
       {steer_c, steer_s, steer_az, steer_el, steer_meta}
   ))
   else $error("steering output unknown while valid");
 
   // SATURATION LIMIT
   for (genvar element = 0; element < N / 2; element++) begin : g_element
-    assert property (@(posedge clk_i) disable iff (!rst_ni) steer_valid |->
+    assert property (@(posedge clk_i) disable iff (off) steer_valid |->
                      steer_c[element] != MOST_NEGATIVE && steer_s[element] != MOST_NEGATIVE)
     else $error("steering value outside the saturation limit");
   end
