@@ -102,14 +102,15 @@ module fg_valley_chk
   localparam logic [1:0] PASS_POL = 2'd3;
   localparam int unsigned CIRCLE = 36000;
 
-  logic rst_q;
   logic off;
 
-  always_ff @(posedge clk_i) begin
-    rst_q <= rst_ni;
-  end
-
-  assign off = !rst_ni || !rst_q;
+  fg_reset_chk #(
+    .DEPTH(1)
+  ) u_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .off_o (off)
+  );
 
   // Stage duration from the grid alone. A track dwell has no coarse or
   // middle pass, whatever its profile holds.
