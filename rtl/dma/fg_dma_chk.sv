@@ -48,6 +48,16 @@ module fg_dma_chk
   localparam int unsigned OUTSTANDING_MAX = 4;
   localparam int unsigned LEN_QUEUE = 8;
 
+  logic off;
+
+  fg_reset_chk #(
+    .DEPTH(1)
+  ) u_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .off_o (off)
+  );
+
   // PROTOCOL BOOKKEEPING
   logic [31:0] aw_count_q;
   logic [31:0] w_burst_count_q;
@@ -85,59 +95,62 @@ module fg_dma_chk
   end
 
   // ADDRESS CHANNEL
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    awvalid && !awready |=> awvalid && $stable(
+  // The handshake checks look one clock back rather than ahead, so that a
+  // burst raised in the first clock after a reset is still held to them.
+  assert property (@(posedge clk_i) disable iff (off)
+    $past(awvalid && !awready) |-> awvalid && $stable(
     {awaddr, awlen, awsize, awburst, awcache, awprot}
   ))
   else $error("awvalid dropped or AW payload changed before awready");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     awvalid |-> 9'(awaddr[11:4]) + 9'(awlen) < 9'd256)
   else $error("burst crosses a 4 KB boundary");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_count_q - b_count_q <= OUTSTANDING_MAX)
+  assert property (@(posedge clk_i) disable iff (off) aw_count_q - b_count_q <= OUTSTANDING_MAX)
   else $error("more than four bursts outstanding");
 
   // DATA CHANNEL
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk_i) disable iff (off)
+    $past(wvalid && !wready) |-> wvalid && $stable(
     {wdata, wstrb, wlast}
   ))
   else $error("wvalid dropped or W payload changed before wready");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     wvalid |-> wstrb == '1 && wlast == (w_beat_q == len_q[len_rd_q]))
   else $error("wlast not on the last beat of the burst, or a strobe is low");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wvalid |-> aw_count_q > w_burst_count_q)
+  assert property (@(posedge clk_i) disable iff (off) wvalid |-> aw_count_q > w_burst_count_q)
   else $error("write data before its address was issued");
 
   // RESPONSE CHANNEL
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     bvalid && bready |-> b_count_q < w_burst_count_q)
   else $error("write response without a completed burst");
 
   // SEQUENCE POINTERS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> free_count != '0)
+  assert property (@(posedge clk_i) disable iff (off) alloc |-> free_count != '0)
   else $error("slot reserved with none free");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     (alloc_ptr - head_ptr) <= SLOTS && (alloc_ptr - commit_ptr) <= (alloc_ptr - issue_ptr)
     && (alloc_ptr - issue_ptr) <= (alloc_ptr - head_ptr))
   else $error("sequence pointers out of order");
 
   a_free_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     {1'b0, free_count} == (SLOT_W + 2)'(SLOTS) - (SLOT_W + 2)'(alloc_ptr - head_ptr))
   else $error("free slot count differs from the reserved slots");
 
   // SPECTRUM DUMP
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dump_start |-> !dump_streaming)
+  assert property (@(posedge clk_i) disable iff (off) dump_start |-> !dump_streaming)
   else $error("dump start while the previous grid is still streaming");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dump_overflow |=> !dump_streaming)
+  assert property (@(posedge clk_i) disable iff (off) $past(dump_overflow) |-> !dump_streaming)
   else $error("dump kept streaming after an overflow");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dump_streaming |-> dump_hold)
+  assert property (@(posedge clk_i) disable iff (off) dump_streaming |-> dump_hold)
   else $error("dump streaming without holding its record");
 
   // BULK NOTES
@@ -158,12 +171,12 @@ module fg_dma_chk
 
   for (genvar source = 0; source < BULK_SOURCES; source++) begin : g_note
     a_note_reserved :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (off)
       note_valid[source] |-> (note_seq[source] - head_ptr) < (alloc_ptr - head_ptr))
     else $error("bulk note for a sequence number that is not reserved");
 
     a_note_unissued :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (off)
       note_valid[source] |-> (note_seq[source] - head_ptr) >= (issue_ptr - head_ptr)
                           && !(aw_record && note_seq[source] == issue_ptr))
     else $error("bulk note for a record that has been issued");
@@ -171,20 +184,20 @@ module fg_dma_chk
 
   // The record of an open export waits for the export's last response.
   a_export_record :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     !(aw_record && export_hold && export_hold_seq == issue_ptr))
   else $error("record issued while its export is open");
 
   c_dump_overflow :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) dump_overflow);
+  cover property (@(posedge clk_i) disable iff (off) dump_overflow);
 
   c_dump_hold :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
+  cover property (@(posedge clk_i) disable iff (off)
     dump_hold && !dump_streaming && dump_hold_seq == issue_ptr && issue_ptr != commit_ptr);
 
   // The issue pointer moves with a record's address handshake.
   c_dump_interleave :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
+  cover property (@(posedge clk_i) disable iff (off)
     dump_hold && dump_valid ##1 issue_ptr != $past(issue_ptr));
 
 endmodule

@@ -51,6 +51,16 @@ module fg_dma_export_chk
   localparam int unsigned SLOT_BYTES = 4096;
   localparam int unsigned BURST_BYTES = BURST_MAX * AXI_DATA_W / 8;
 
+  logic off;
+
+  fg_reset_chk #(
+      .DEPTH(1)
+  ) u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .off_o (off)
+  );
+
   // Shadow of the export in flight: its slot, bursts claimed and answered,
   // and the clocks since the last response of the previous export
   logic                  open_q;
@@ -96,14 +106,26 @@ module fg_dma_export_chk
   logic [      1:0][SEQ_W-1:0] issue_q;
   logic                        refused_q;
 
+  // The request, RING_EN and skip copies are reset as the unit resets its
+  // own, so a take in the first clocks after a reset is refused, not judged
+  // by values from before it.
   always_ff @(posedge clk_i) begin
-    asked_q     <= ahead && ahead_request;
+    if (!rst_ni) begin
+      asked_q   <= 1'b0;
+      enable_q  <= '0;
+      refused_q <= 1'b0;
+    end else begin
+      asked_q   <= ahead && ahead_request;
+      enable_q  <= {enable_q[0], ring_enable};
+      refused_q <= take && asked_q && !accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     ahead_seq_q <= ahead_seq;
     mask_q      <= ring_mask;
-    enable_q    <= {enable_q[0], ring_enable};
     tail_q      <= {tail_q[0], ring_tail};
     issue_q     <= {issue_q[0], ring_issue};
-    refused_q   <= take && asked_q && !accept;
     if (accept) begin
       seq_q  <= ahead_seq_q;
       slot_q <= export_base + AXI_ADDR_W'(ahead_seq_q & ring_mask) * AXI_ADDR_W'(export_stride);
@@ -123,24 +145,24 @@ module fg_dma_export_chk
                         && !open_q && since_q >= 3;
 
   a_accept_rule :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> accept == expected_accept)
+  assert property (@(posedge clk_i) disable iff (off) take |-> accept == expected_accept)
   else $error("export accepted or refused against the rule of the register values");
 
   a_accept_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !open_q && since_q >= 3)
+  assert property (@(posedge clk_i) disable iff (off) accept |-> !open_q && since_q >= 3)
   else $error("export accepted while the buffer is busy");
 
   a_skip :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) skip == refused_q)
+  assert property (@(posedge clk_i) disable iff (off) skip == refused_q)
   else $error("export skip pulse differs from the refused takes");
 
   // BURSTS
   a_open_max :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claimed_q - answered_q <= OPEN_MAX)
+  assert property (@(posedge clk_i) disable iff (off) claimed_q - answered_q <= OPEN_MAX)
   else $error("more than two export bursts outstanding");
 
   a_burst_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     valid |-> open_q && addr[7:0] == '0
            && addr == slot_q + AXI_ADDR_W'(claimed_q * BURST_BYTES)
            && (claimed_q + 1) * BURST_BYTES <= SLOT_BYTES
@@ -149,36 +171,36 @@ module fg_dma_export_chk
   else $error("export burst not aligned or outside its slot");
 
   a_burst_filled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     valid |-> 32'(filled) >= claimed_q * BURST_MAX + 32'(len) + 1)
   else $error("export burst offered before its beats are in the buffer");
 
   // BUFFER
   a_read_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read |-> read_beat < filled)
+  assert property (@(posedge clk_i) disable iff (off) read |-> read_beat < filled)
   else $error("export beat read before it was written");
 
   a_write_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     ram_write |-> ram_write_beat == filled && 32'(ram_write_beat) < BEATS)
   else $error("export beat written out of order or beyond the export");
 
   a_header_seq :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) header_valid && filling |-> header_seq == seq_q)
+  assert property (@(posedge clk_i) disable iff (off) header_valid && filling |-> header_seq == seq_q)
   else $error("header of another dwell while an export fills");
 
   a_entries_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     entry_valid && entry_last && filling |=> !filling ##1 filled == 8'(BEATS))
   else $error("export buffer not full after the last entry");
 
   // HOLD AND NOTES
   a_hold_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q |-> hold && hold_seq == seq_q)
+  assert property (@(posedge clk_i) disable iff (off) open_q |-> hold && hold_seq == seq_q)
   else $error("record of an open export not held");
 
   a_note_before_release :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (off) $fell(
       hold
   ) |-> $past(
       note_valid && note_seq == hold_seq && !note_flags[FLAG_EXPORT_SKIP]
@@ -186,10 +208,10 @@ module fg_dma_export_chk
   else $error("export hold released before its note reached the record buffer");
 
   c_refused_busy :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) take && !accept && open_q);
+  cover property (@(posedge clk_i) disable iff (off) take && !accept && open_q);
 
   c_two_open :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) claimed_q - answered_q == OPEN_MAX);
+  cover property (@(posedge clk_i) disable iff (off) claimed_q - answered_q == OPEN_MAX);
 
 endmodule
 

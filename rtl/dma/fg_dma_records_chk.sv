@@ -56,6 +56,16 @@ module fg_dma_records_chk
 
   localparam int unsigned BEATS = record_beats(N, M_MAX);
 
+  logic off;
+
+  fg_reset_chk #(
+      .DEPTH(1)
+  ) u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .off_o (off)
+  );
+
   // Shadow of the record buffer: counts of the reservations, commits and
   // retires, and the completion of each slot until it retires
   logic [ SEQ_W-1:0] alloc_count_q;
@@ -118,52 +128,52 @@ module fg_dma_records_chk
 
   // RESERVATION AND COMPLETION
   a_pointer_counts :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     alloc_ptr == alloc_count_q && commit_ptr == commit_count_q)
   else $error("alloc or commit pointer differs from the count of its events");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     cmpl_take |-> (cmpl_seq - commit_ptr) < (alloc_ptr - commit_ptr)
                && !complete[cmpl_seq[SLOT_W-1:0]])
   else $error("completion of a slot that is not reserved or already complete");
 
   // COMMIT
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_now |-> !committed_q[commit_slot])
+  assert property (@(posedge clk_i) disable iff (off) commit_now |-> !committed_q[commit_slot])
   else $error("slot committed twice");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     result_valid |-> commit_now && commit_bypass)
   else $error("result did not commit in the clock it completed");
 
   a_commit_completed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     commit_now |-> done_q[commit_slot] || (cmpl_take && cmpl_slot == commit_slot))
   else $error("slot committed before it completed");
 
   a_commit_strobe :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     res_strobe |-> res_dwell_id == port_id_q[strobe_slot] && $past(
       commit_now
   ))
   else $error("result strobe does not carry the dwell ID of the committed record");
 
   a_strobe_error :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     res_strobe |-> res_error == port_error_q[strobe_slot])
   else $error("error qualifier differs from the kind of the committed record");
 
   a_commit_any_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     commit_ptr != alloc_ptr && done_q[commit_slot] |-> commit_now)
   else $error("the oldest completed slot did not commit");
 
   a_retire_committed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     retire |-> retire_count_q != commit_ptr && committed_q[head_slot])
   else $error("slot retired before it committed");
 
   a_latency_strobe :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     latency_valid == $past(res_strobe && !res_error))
   else $error("latency not reported exactly one clock after the strobe of a result");
 
@@ -171,17 +181,17 @@ module fg_dma_records_chk
   // Only the staged result can be committed and not yet written, so the
   // written pointer is the commit pointer or that result's number.
   a_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     (stage_busy ? (stage_seq - written_seq) < (alloc_ptr - written_seq) : written_seq == commit_ptr)
     && (commit_ptr - written_seq) <= (commit_ptr - retire_count_q))
   else $error("written pointer passes a staged result or lags the commit pointer");
 
   a_head_id :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> head_id == port_id_q[head_slot])
+  assert property (@(posedge clk_i) disable iff (off) retire |-> head_id == port_id_q[head_slot])
   else $error("dwell ID of the retiring record differs from the one that completed it");
 
   a_read_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     record_read && ram_wr_en |-> record_read_slot != ram_wr_slot)
   else $error("record beat read from a slot being written");
 
@@ -228,7 +238,7 @@ module fg_dma_records_chk
 
   for (genvar source = 0; source < BULK_SOURCES; source++) begin : g_note
     a_note_flags :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (off)
       note_valid[source] |-> (note_flags[source] & ~NOTE_FLAGS) == '0)
     else $error("bulk note sets a flag that the buffer does not keep");
   end
@@ -253,7 +263,7 @@ module fg_dma_records_chk
   end
 
   a_note_merged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     head_read_q |-> record_read_data[FLAGS_LSB+:FLAG_W] == head_flags_q
                  && record_read_data[DUMP_BEATS_LSB+:DUMP_BEATS_W] == head_count_q)
   else $error("beat 0 of a record does not carry its flags and its notes");
@@ -291,19 +301,19 @@ module fg_dma_records_chk
   end
 
   a_seed_beat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     seed_read_q |-> record_read_data == AXI_DATA_W'(seed_expected_q))
   else $error("last beat of a record does not carry its seed number alone");
 
   a_seed_of_track :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     result_valid |-> (result_flags[FLAG_TRACK] || result_seed_seq == '0)
                   && (!result_flags[FLAG_SEEDS_EMPTY] || result_flags[FLAG_TRACK]))
   else $error("seed number or seeds-empty flag on a result of a search dwell");
 
   for (genvar port = 0; port < 3; port++) begin : g_untracked
     a_error_untracked :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (off)
       wait_valid[port] |-> !wait_record[port].flags[FLAG_TRACK]
                         && !wait_record[port].flags[FLAG_SEEDS_EMPTY])
     else $error("late, overrun or profile record with the track or seeds-empty flag");
@@ -344,60 +354,62 @@ module fg_dma_records_chk
 
   for (genvar port = 0; port < 2; port++) begin : g_unnoted
     a_no_note_taken :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (off)
       wait_valid[port] && wait_ready[port] |-> !noted_now[wait_record[port].seq[SLOT_W-1:0]])
     else $error("late, profile or stage A overrun record of a noted slot");
   end
 
   for (genvar source = 0; source < BULK_SOURCES; source++) begin : g_unnoted_note
     a_no_note_after :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (off)
       note_valid[source] |-> !unnoted_q[note_seq[source][SLOT_W-1:0]])
     else $error("note for a late, profile or stage A overrun record");
   end
 
   // COMPLETION INTAKE
   a_result_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     result_valid |-> !stage_busy || stage_beat == 4'(BEATS - 1))
   else $error("result while the previous one is still being written");
 
   a_result_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     result_valid |-> result_kind == CMPL_RESULT)
   else $error("result port carries another completion kind");
 
   a_late_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     wait_valid[0] |-> wait_kind[0] == CMPL_LATE || wait_kind[0] == CMPL_PROFILE)
   else $error("late port carries a result or an overrun");
 
   a_overrun_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     wait_valid[1] || wait_valid[2] |-> (!wait_valid[1] || wait_kind[1] == CMPL_OVERRUN)
                                    && (!wait_valid[2] || wait_kind[2] == CMPL_OVERRUN))
   else $error("overrun port carries another completion kind");
 
+  // Looking one clock back keeps a completion offered in the first clock
+  // after a reset under the check.
   for (genvar port = 0; port < 3; port++) begin : g_held
     a_held_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wait_valid[port] && !wait_ready[port] |=> wait_valid[port] && $stable(
+    assert property (@(posedge clk_i) disable iff (off)
+      $past(wait_valid[port] && !wait_ready[port]) |-> wait_valid[port] && $stable(
         wait_record[port]
     ))
     else $error("held completion dropped or changed before it was taken");
   end
 
   a_held_lock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) held_lock |-> $onehot(
+  assert property (@(posedge clk_i) disable iff (off) held_lock |-> $onehot(
       held_port
   ) && (held_port & wait_valid) != '0)
   else $error("partly written completion left its port");
 
   c_held_paused :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) held_lock && result_valid);
+  cover property (@(posedge clk_i) disable iff (off) held_lock && result_valid);
 
   c_commit_waiting :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_now && !commit_bypass && $past(
+  cover property (@(posedge clk_i) disable iff (off) commit_now && !commit_bypass && $past(
       commit_now && commit_bypass
   ));
 

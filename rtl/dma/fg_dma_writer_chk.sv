@@ -50,6 +50,16 @@ module fg_dma_writer_chk
 
   localparam logic [SOURCE_W-1:0] SOURCE_RING = '0;
 
+  logic off;
+
+  fg_reset_chk #(
+      .DEPTH(1)
+  ) u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .off_o (off)
+  );
+
   logic record_start;
   logic aw_handshake;
   logic b_handshake;
@@ -80,32 +90,32 @@ module fg_dma_writer_chk
   end
 
   // ADDRESS ISSUE
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     awvalid |-> awsize == 3'd4 && awburst == 2'b01 && awcache == 4'b0011 && awprot == 3'b000
              && awaddr[7:0] == '0
              && (aw_source == SOURCE_RING ? awlen == 8'(BEATS - 1) : awlen < 8'(BURST_MAX)))
   else $error("AW attributes differ from the record or bulk burst");
 
   a_issue_counts :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     issue_ptr == issue_count_q && head_ptr == retire_count_q)
   else $error("issue or head pointer differs from the count of its events");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     record_start |-> ((issue_ptr - ring_tail) & ~ring_mask) == '0)
   else $error("record issued more than the ring size ahead of the tail");
 
   a_issue_committed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) record_start |-> issue_ptr != commit_seq)
+  assert property (@(posedge clk_i) disable iff (off) record_start |-> issue_ptr != commit_seq)
   else $error("record issued before it committed");
 
   a_written_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     (written_seq - issue_ptr) <= (commit_seq - issue_ptr))
   else $error("written pointer behind the issue pointer or ahead of the commit pointer");
 
   a_issue_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) record_start |-> issue_ptr != written_seq)
+  assert property (@(posedge clk_i) disable iff (off) record_start |-> issue_ptr != written_seq)
   else $error("record issued before the buffer had written it");
 
   // A new burst on AW with no take in the clock before is a record, and its
@@ -132,7 +142,7 @@ module fg_dma_writer_chk
   end
 
   a_issue_address :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_new && $past(
+  assert property (@(posedge clk_i) disable iff (off) aw_new && $past(
       bulk_take
   ) == '0 |-> awaddr == {$past(
       ring_base_row
@@ -144,18 +154,18 @@ module fg_dma_writer_chk
   // The record is checked from the clock its burst starts to its handshake,
   // so a hold that begins while the address waits is caught as well.
   a_issue_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) record_start || aw_record |-> !record_held)
+  assert property (@(posedge clk_i) disable iff (off) record_start || aw_record |-> !record_held)
   else $error("record issued while a bulk source holds it");
 
   a_retire_issued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> head_ptr != issue_ptr)
+  assert property (@(posedge clk_i) disable iff (off) retire |-> head_ptr != issue_ptr)
   else $error("record retired before it was issued");
 
   // RECORD PORT
   // Beats are read only from records whose address is issued and that have
   // not retired.
   a_record_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     record_read |-> SEQ_W'(SLOT_W'(record_read_slot - head_ptr[SLOT_W-1:0])) < issue_ptr - head_ptr)
   else $error("record beat read outside the issued records");
 
@@ -191,39 +201,41 @@ module fg_dma_writer_chk
     end
 
     a_bulk_take :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) bulk_take[source] |-> bulk_valid[source])
+    assert property (@(posedge clk_i) disable iff (off) bulk_take[source] |-> bulk_valid[source])
     else $error("bulk burst claimed without being offered");
 
+    // Both look one clock back, so that a burst claimed or offered in the
+    // first clock after a reset is still checked.
     a_bulk_issue :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bulk_take[source] |-> !awvalid ##1 (awvalid && awaddr == $past(
+    assert property (@(posedge clk_i) disable iff (off)
+      $past(bulk_take[source]) |-> !$past(awvalid) && awvalid && awaddr == $past(
         bulk_addr[source]
     ) && awlen == $past(
         bulk_len[source]
     ) && aw_id == $past(
         bulk_id[source]
-    )))
+    ))
     else $error("bulk burst on AW differs from the one claimed");
 
     a_bulk_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bulk_valid[source] && !bulk_take[source] |=> bulk_valid[source] && $stable(
+    assert property (@(posedge clk_i) disable iff (off)
+      $past(bulk_valid[source] && !bulk_take[source]) |-> bulk_valid[source] && $stable(
         {bulk_addr[source], bulk_len[source], bulk_id[source]}
     ))
     else $error("bulk burst withdrawn or changed before it was claimed");
 
     a_bulk_read :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (off)
       bulk_read[source] |-> bulk_reads_q[source] < bulk_beats_q[source])
     else $error("bulk beat read before its burst's address handshake");
 
     a_bulk_response :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (off)
       bulk_response[source] |-> bulk_responses_q[source] < bulk_bursts_q[source])
     else $error("bulk response without an issued burst of that source");
 
     c_record_behind_bulk :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) record_start && bulk_hold[source]);
+    cover property (@(posedge clk_i) disable iff (off) record_start && bulk_hold[source]);
   end
 
 endmodule
