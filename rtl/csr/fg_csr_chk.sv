@@ -38,6 +38,16 @@ module fg_csr_chk
   input logic   [COUPLE_INDEX_W-1:0] couple_read_index
 );
 
+  logic off;
+
+  fg_reset_chk #(
+    .DEPTH(1)
+  ) u_reset (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .off_o (off)
+  );
+
   // REQUEST AND RESPONSE COUNTS
   logic [31:0] aw_count_q;
   logic [31:0] w_count_q;
@@ -71,37 +81,37 @@ module fg_csr_chk
   else $error("a channel is open during reset");
 
   // HANDSHAKES
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bvalid && !bready |=> bvalid && $stable(
-      bresp
-  ))
+  // The handshake checks look one clock back rather than ahead, so that a
+  // response in the first clock after a reset is still held to them.
+  assert property (@(posedge clk_i) disable iff (off)
+    $past(bvalid && !bready) |-> bvalid && $stable(bresp))
   else $error("write response dropped or changed before bready");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid && !rready |=> rvalid && $stable(
-      {rdata, rresp}
-  ))
+  assert property (@(posedge clk_i) disable iff (off)
+    $past(rvalid && !rready) |-> rvalid && $stable({rdata, rresp}))
   else $error("read data dropped or changed before rready");
 
   // ONE RESPONSE PER REQUEST
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     aw_count_q - b_count_q <= 1 && w_count_q - b_count_q <= 1)
   else $error("more than one write outstanding");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     bvalid |-> aw_count_q == b_count_q + 1 && w_count_q == b_count_q + 1)
   else $error("write response without its address and data");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_count_q - r_count_q <= 1)
+  assert property (@(posedge clk_i) disable iff (off) ar_count_q - r_count_q <= 1)
   else $error("more than one read outstanding");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid |-> ar_count_q == r_count_q + 1)
+  assert property (@(posedge clk_i) disable iff (off) rvalid |-> ar_count_q == r_count_q + 1)
   else $error("read response without its address");
 
   // DESCRIPTOR PUSH AND PPS PULSES
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push_valid |=> !push_valid && push_resp_valid)
+  assert property (@(posedge clk_i) disable iff (off)
+    $past(push_valid) |-> !push_valid && push_resp_valid)
   else $error("push not a single clock, or no response in the next clock");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(arm && disarm))
+  assert property (@(posedge clk_i) disable iff (off) !(arm && disarm))
   else $error("arm and disarm together");
 
   // PROFILE CHECK
@@ -155,36 +165,37 @@ module fg_csr_chk
   assign claim = apply && set_armed;
 
   a_claim_set :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |=> claimed)
+  assert property (@(posedge clk_i) disable iff (off) $past(claim) |-> claimed)
   else $error("an armed start did not claim the coupling set");
 
   a_claim_only_by_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !claimed && !claim |=> !claimed)
+  assert property (@(posedge clk_i) disable iff (off) $past(!claimed && !claim) |-> !claimed)
   else $error("coupling claimed without an armed start");
 
   a_claim_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claimed && !loaded |=> claimed)
+  assert property (@(posedge clk_i) disable iff (off) $past(claimed && !loaded) |-> claimed)
   else $error("coupling claim ended without a load");
 
   a_claim_cleared :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claimed && loaded && !claim |=> !claimed)
+  assert property (@(posedge clk_i) disable iff (off)
+    $past(claimed && loaded && !claim) |-> !claimed)
   else $error("coupling claim held after its load");
 
   a_load_claimed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) loaded |-> claimed)
+  assert property (@(posedge clk_i) disable iff (off) loaded |-> claimed)
   else $error("coupling set loaded with no claim");
 
   a_no_write_frozen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) couple_write |-> !set_armed && !claimed)
+  assert property (@(posedge clk_i) disable iff (off) couple_write |-> !set_armed && !claimed)
   else $error("coupling write passed on while frozen");
 
   a_write_index :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     couple_write |-> 32'(couple_write_index) < N * N)
   else $error("coupling write beyond the build's coefficients");
 
   a_read_index :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (off)
     couple_read |-> 32'(couple_read_index) < N * N)
   else $error("coupling read beyond the build's coefficients");
 
