@@ -523,15 +523,21 @@ The last two are in ``fg_doa_chk``, which follows ``RING_TAIL`` and
   ``awprot = 0``, 16-byte alignment, no 4 KB crossing, full strobes, ``wlast``
   on the last beat of each burst, data never ahead of its address, at most four
   bursts outstanding;
-* reset: no handshake on any channel while ``rst_ni`` is low, every ready and
-  valid output, ``irq_o`` and ``res_strobe_o`` low from the second clock of
-  reset, control outputs known once reset has been seen;
+* reset: no handshake on any channel at an edge with ``rst_ni`` low, every
+  ready and valid output, ``irq_o`` and ``res_strobe_o`` low from the second
+  clock of reset (a reset of one clock has none), control outputs known once
+  reset has been seen;
 * ``res_dwell_id_o`` and ``res_error_o`` known with the strobe.
 
 Every antecedent that sits behind ``disable iff (!rst_ni)`` also holds the
-sampled ``rst_ni``. The disable condition sees the reset after the edge that
-releases it, so without the sampled term a request pending in the last clock
-of reset would be checked in the first clock after it.
+sampled ``rst_ni``. The disable condition reads ``rst_ni`` already high at the
+edge that releases it, which for a reset of one clock is its only edge. With the
+sampled term, an attempt that starts at a reset edge passes vacuously, and one
+that started earlier is disabled when ``rst_ni`` falls. None of them looks back
+past the clock of its attempt, so nothing is compared across a reset of any
+length. The shared ``fg_reset_chk`` term of the unit checkers is not used here,
+because it would also cut the first clock after reset, in which a register
+access may start and must already be held stable.
 
 With ``+trace`` the interpreter prints every command with its clock.
 

@@ -199,8 +199,10 @@ module fg_doa_chk
     rst_ni && res_strobe_o && !res_error_o && ring_full);
 
   // REGISTER SLAVE
-  // Each antecedent also holds the sampled reset, because disable iff sees
-  // the reset after the edge that releases it.
+  // Each antecedent also holds the sampled reset, because disable iff reads
+  // rst_ni already high at the edge that releases it, which for a reset of one
+  // clock is its only edge. The shared fg_reset_chk term is not used, because
+  // it would also cut the first clock after reset, in which an access may start.
   a_axil_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rst_ni && s_axil_awvalid_i && !s_axil_awready_o |=> s_axil_awvalid_i && $stable(

@@ -710,17 +710,18 @@ module fg_tb
   task automatic apply_reset(input int unsigned clocks, input bit scramble);
     stop_reader();
     u_axil.acquire();
-    u_snap.abort = 1'b1;
-    u_records.restart();
-    strobe_cycle.delete();
+    u_snap.stop();
     windows.delete();
     @(posedge clk);
     rst_ni <= 1'b0;
     u_axil.idle();
-    // Clear the memory model only once the block is in reset, because a burst
-    // accepted before it may still send data until then.
+    // Clear the memory model and the record checker only once the block is in
+    // reset, because a burst accepted before it may still send data, and a
+    // record may still commit, until then.
     @(posedge clk);
     u_mem.clear();
+    u_records.restart();
+    strobe_cycle.delete();
     if (scramble && clocks > 2) begin
       // Random values on every input from the second clock of reset on, and
       // idle inputs in its last clock.

@@ -19,6 +19,7 @@ module fg_tb_snap
   bit playing;
   logic from_file;  // the beat on the port comes from a stimulus file
   bit abort;
+  int unsigned stops;  // replays stopped for a reset
   int unsigned errors;
 
   initial begin
@@ -28,6 +29,7 @@ module fg_tb_snap
     playing      = 1'b0;
     from_file    = 1'b0;
     abort        = 1'b0;
+    stops        = 0;
     errors       = 0;
     tvalid_o     = 1'b0;
     tdata_o      = '0;
@@ -47,8 +49,13 @@ module fg_tb_snap
     end
 
   // PPS
+  // A pulse scheduled by a replay is dropped once a reset stops the replay,
+  // so that it cannot fire after a reset shorter than its offset.
   task automatic pulse_after(input int unsigned delay);
+    int unsigned stops_before;
+    stops_before = stops;
     repeat (delay) @(posedge clk_i);
+    if (stops != stops_before) return;
     pps_o <= 1'b1;
     @(posedge clk_i);
     pps_o <= 1'b0;
@@ -107,6 +114,12 @@ module fg_tb_snap
     $fclose(handle);
     playing = 1'b0;
   endtask
+
+  // Stop the replay and its pulses, ahead of a reset in mid-traffic.
+  function automatic void stop();
+    abort = 1'b1;
+    stops++;
+  endfunction
 
   // Number beats from zero again, after a reset in mid-traffic.
   function automatic void restart();
