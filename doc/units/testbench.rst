@@ -657,6 +657,10 @@ fine step from its direction) is held to the acceptance conditions only.
      - SLVERR and DECERR responses, the captured address and ID, the counter, ``ERROR.BUS`` and ``irq_o``
    * - ``top_reset_traffic``
      - random inputs during the first reset, a reset in the middle of a dwell, an access in the first clock after it, then a clean dwell
+   * - ``top_reset_one_clock``, ``top_reset_one_clock_large``
+     - resets of exactly one clock under four dwells of 64 snapshots and two sweeps, spaced by the stage A bound, on a short profile (6 x 4 coarse points at 10 degrees, three fine points at 1 degree, no re-centre pass). Points 4 to 28 clocks into the first step of each sweep and into the last step of the second dwell's Jacobi run catch its vectoring part-way through a pair, and points from 60 clocks after the take to 310 clocks after the strobe of the first dwell catch its export still owed responses, or with the address channel held shut, and its record held. Registers are read from the first clock after each reset, and a clean dwell then has its record, export and dump checked. The check after the run covers only the last of these dwells, so the earlier ones are held to the model's own count and sources, which the generator keeps clear of every threshold
+   * - ``top_reset_one_sweep``, ``top_reset_one_sweep_large``
+     - the same traffic and checks, with one-clock resets at the edges of every phase of the second dwell and at three clocks drawn from a fixed seed inside each: its beats, the front end, the export writes, the load window, the Jacobi steps, ranking, the search, the coarse codes and dump, the polarization pass and the record write and burst. Meanwhile the first dwell is searched and written and the third accumulates
    * - ``top_large_target``
      - the large build in the target configuration, one dwell, latency printed
    * - ``top_six_circular_large``, ``top_three_circular``
