@@ -302,3 +302,16 @@ Weaknesses
   65,536 snapshots per build, so lengths between these two are not reached.
   The longest dwell has decimation 1, and a dwell with decimation above 16
   spans at most 16,384 beats.
+* The tests of resets of one clock (``top_reset_one_clock``,
+  ``top_reset_one_sweep``) hold the count and sources of every checked dwell
+  but the last to the model's own, because the check after the run reads only
+  the records after the last reset. The generator keeps those dwells clear of
+  every threshold, so only the last is held to the acceptance conditions.
+* No test of ``make test`` resets the block for one clock while a calibration
+  set is being applied. The calibration checker's guard for the clock after
+  such a reset (``a_coef_change``) was shown to be needed only on scratch
+  copies of the front-end unit testbench, whose own reset tests hold reset
+  for two clocks or more.
+* After a reset the memory model's count of outstanding bursts, which the
+  testbench prints as information, still includes the bursts that the reset
+  dropped.

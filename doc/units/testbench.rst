@@ -13,14 +13,21 @@ with bus-functional models and runs in the simulator and in Verilator
 ``dv/tb/fg_tb.f``. It also brings in ``fg_doa_chk``, which is bound to
 ``fg_doa`` and checks the port protocols, and the checker of every unit
 (``rtl/*/fg_*_chk.sv``), each bound to its unit by its own file, so that the
-unit assertions and cover points run under top-level traffic.
+unit assertions and cover points run under top-level traffic. The unit
+checkers take their disable term from ``fg_reset_chk``, which is high from the
+first reset edge through the clock after the last one. In that clock a
+register is sampled at its reset value while ``$past``, ``$rose`` and
+``$stable`` still return its value from before the reset, and a reset may be a
+single clock. Checks of one clock ahead are written as ``$past(a) |-> b``
+where a bus or handshake may start in the first clock after reset, so that it
+is still checked there.
 
 A test is a command file, ``script.txt``, that a Python generator writes into
 the test's work folder together with the snapshot stimulus and the expected
 records. The testbench reads the folder from ``+work=``. The generators call
 the reference model in ``dv/model`` for every expected record, so no expected
 value comes from the design. ``gen_registers.py``, ``gen_dwells.py``,
-``gen_emitters.py``, ``gen_ring.py``, ``gen_handoff.py``, ``gen_commits.py``, ``gen_polar.py``, ``gen_track.py``, ``gen_recentre.py``, ``gen_floor.py``, ``gen_couple.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
+``gen_emitters.py``, ``gen_ring.py``, ``gen_handoff.py``, ``gen_commits.py``, ``gen_polar.py``, ``gen_track.py``, ``gen_recentre.py``, ``gen_floor.py``, ``gen_couple.py``, ``gen_reset_one.py`` and ``gen_long.py`` in ``dv/top`` choose what to write by
 the name of the work folder, which the test runner sets to the test name.
 
 Components
