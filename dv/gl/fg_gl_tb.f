@@ -3,7 +3,6 @@
 ../../rtl/common/fakeregfile_64x64.sv
 ../../rtl/common/fakeregfile_128x64.sv
 ../../rtl/common/fakeregfile_model.sv
-../../rtl/common/fg_reset_chk.sv
 ../tb/fg_doa_chk.sv
 fg_gl_bind.sv
 ../tb/fg_tb_axil.sv
