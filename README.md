@@ -181,9 +181,9 @@ bound allows. Below that the eigensolver does not determine the subspace well
 enough to hold them.
 `make ci` passed through `.ci/run` on a clean clone of the code of this
 release. It runs lint and elab first, then formal, mutants, test and coverage
-side by side: lint 11 s, elab 1 s, formal 71 s (9 of 9), mutants 80 s, test
-1,009 s (338 passed, 0 failed, no listed known failure) and coverage 1,017 s,
-about 17 minutes in all on eight cores.
+side by side: lint 13 s, elab 1 s, formal 86 s (9 of 9), mutants 84 s, test
+1,070 s (342 passed, 0 failed, no listed known failure) and coverage 1,096 s,
+about 19 minutes in all on eight cores.
 
 The known issues, including checks not run yet, are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
