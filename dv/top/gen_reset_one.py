@@ -7,8 +7,8 @@ from dataclasses import dataclass
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fg_top as ft  # noqa: E402
 from fg_top import fm, REG  # noqa: E402
-from gen_dwells import dump_ranges, lines  # noqa: E402
-from gen_ring import dump_stride  # noqa: E402
+from gen_dwells import lines  # noqa: E402
+from gen_ring import dump_stride, write_dump  # noqa: E402
 
 EMITTERS = [fm.Emitter(az=30.0, el=20.0)]  # on a coarse point of the short profile
 SNR_DB = 25.0
@@ -186,15 +186,6 @@ def reads_after_reset(test, index):
     s.add('irq', 0)
 
 
-def write_dump(test, cfg, details, seq, name):
-    dwell, stage_a, _ = details[seq]
-    ranges = dump_ranges(test.build, cfg, dwell, stage_a)
-    with open(os.path.join(test.work, name), 'w') as handle:
-        handle.write('%d\n' % len(ranges))
-        handle.writelines('%x %x\n' % pair for pair in ranges)
-    test.script.add('check_dump', '%x' % seq, name)
-
-
 def checked_dwell(build, cfg, seed):
     """Beats and model run of a clean dwell on the first seed from the one given whose
     result is one source clear of every threshold, and the seed after it."""
@@ -226,7 +217,7 @@ def run_checked(test, cfg, index, seed, final):
     test.expect(records, details, cfg=cfg if final else None)
     test.drops += len(trace.drops)
     test.wait_all()
-    write_dump(test, cfg, details, 0, 'dump%d.txt' % index)
+    write_dump(test, cfg, details, 0, name='dump%d.txt' % index)
     test.final_checks()
     return seed
 

@@ -39,14 +39,16 @@ def dump_bursts(grid):
     return -(-fm.dump_beats(grid) // BURST_BEATS)
 
 
-def write_dump(test, cfg, details, seq, beats=None):
+def write_dump(test, cfg, details, seq, beats=None, name=None):
     """Code ranges of a dump in the test folder, cut to its first beats when asked, and
-    the check of the slot against them."""
+    the check of the slot against them. The file is named after the slot unless a name
+    is given."""
     dwell, stage_a, _ = details[seq]
     ranges = dump_ranges(test.build, cfg, dwell, stage_a)
     if beats is not None:
         ranges = ranges[:4 * beats]
-    name = 'dump%d.txt' % seq
+    if name is None:
+        name = 'dump%d.txt' % seq
     with open(os.path.join(test.work, name), 'w') as handle:
         handle.write('%d\n' % len(ranges))
         handle.writelines('%x %x\n' % pair for pair in ranges)
